@@ -1,0 +1,327 @@
+// Single-port RAM wrapper.
+//
+// Up to 4096 bits the array is built from flops. Larger arrays are tiled from
+// the PDK's single-port SRAM macros, choosing the shape with the least total
+// footprint. The macros have no write mask, so a write always stores the whole
+// word. Contents are not reset and are unknown after power-up.
+
+`include "dm_assert.svh"
+
+module dm_ram_sp #(
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned WIDTH = 32,
+    localparam int unsigned AddrWidth = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // A write cycle returns the old word on rd_data_o
+    input  logic                 en_i,
+    input  logic                 we_i,
+    input  logic [AddrWidth-1:0] addr_i,
+    input  logic [    WIDTH-1:0] wr_data_i,
+    output logic [    WIDTH-1:0] rd_data_o
+);
+
+  localparam int unsigned FlopLimit = 4096;
+  localparam int unsigned NumShapes = 15;
+
+  // Macro shapes in order: fakeram7_256x256, fakeram7_64x256, fakeram7_128x64, fakeram7_256x32, fakeram7_256x34, fakeram7_2048x39, fakeram7_64x21, fakeram7_64x25, fakeram7_64x28, fakeram_256x128, fakeram_256x64, fakeram_512x8, fakeram_64x20, fakeram_64x22, fakeram_32x46
+  localparam int unsigned ShapeDepth[NumShapes] = '{
+      256,
+      64,
+      128,
+      256,
+      256,
+      2048,
+      64,
+      64,
+      64,
+      256,
+      256,
+      512,
+      64,
+      64,
+      32
+  };
+  localparam int unsigned ShapeWidth[NumShapes] = '{
+      256,
+      256,
+      64,
+      32,
+      34,
+      39,
+      21,
+      25,
+      28,
+      128,
+      64,
+      8,
+      20,
+      22,
+      46
+  };
+  // Footprint with a 2 um placement halo on every side, in um^2 x 1000
+  localparam longint unsigned ShapeArea[NumShapes] = '{
+      3278000,
+      1892300,
+      530432,
+      568560,
+      594780,
+      4150698,
+      144552,
+      171100,
+      186300,
+      1823360,
+      953120,
+      376280,
+      141664,
+      150328,
+      153216
+  };
+
+  function automatic int unsigned pick_shape();
+    longint unsigned best_area;
+    longint unsigned area;
+    int unsigned rows;
+    int unsigned cols;
+    int unsigned best;
+    best      = 0;
+    best_area = '1;
+    for (int unsigned s = 0; s < NumShapes; s++) begin
+      rows = (DEPTH + ShapeDepth[s] - 1) / ShapeDepth[s];
+      cols = (WIDTH + ShapeWidth[s] - 1) / ShapeWidth[s];
+      area = 64'(rows) * 64'(cols) * ShapeArea[s];
+      if (area < best_area) begin
+        best      = s;
+        best_area = area;
+      end
+    end
+    return best;
+  endfunction
+
+  `DM_STATIC_ASSERT(gen_size_check, DEPTH >= 1 && WIDTH >= 1)
+
+  if (DEPTH * WIDTH <= FlopLimit) begin : gen_flops
+
+    logic [WIDTH-1:0] mem_q[DEPTH];
+    logic [WIDTH-1:0] rd_data_q;
+
+`ifndef SYNTHESIS
+    initial begin
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        for (int unsigned b = 0; b < WIDTH; b++) begin
+          mem_q[i][b] = 1'($urandom);
+        end
+      end
+    end
+`endif
+
+    // Plain always, so the simulation-only initial block may also write the array
+    always @(posedge clk_i) begin
+      if (en_i && we_i) begin
+        mem_q[addr_i] <= wr_data_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (en_i) begin
+        rd_data_q <= mem_q[addr_i];
+      end
+    end
+
+    assign rd_data_o = rd_data_q;
+
+  end else begin : gen_macros
+
+    localparam int unsigned Shape = pick_shape();
+    localparam int unsigned MacroDepth = ShapeDepth[Shape];
+    localparam int unsigned MacroWidth = ShapeWidth[Shape];
+    localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
+    localparam int unsigned Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
+    localparam int unsigned Cols = (WIDTH + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int unsigned PadWidth = Cols * MacroWidth;
+
+    logic [PadWidth-1:0] wr_data_pad;
+    logic [MacroAddrWidth-1:0] macro_addr;
+    logic [RowWidth-1:0] row;
+    logic [RowWidth-1:0] rd_row_q;
+    // Pad bits of the last column are never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [PadWidth-1:0] rd_data_rows[Rows];
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign wr_data_pad = PadWidth'(wr_data_i);
+
+    // Address split
+    if (Rows > 1) begin : gen_rows
+      assign macro_addr = addr_i[MacroAddrWidth-1:0];
+      assign row = RowWidth'(addr_i >> MacroAddrWidth);
+    end else begin : gen_one_row
+      assign macro_addr = MacroAddrWidth'(addr_i);
+      assign row = '0;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (en_i) begin
+        rd_row_q <= row;
+      end
+    end
+
+    for (genvar r = 0; r < Rows; r++) begin : gen_row
+      logic row_ce;
+      assign row_ce = en_i && (row == RowWidth'(r));
+
+      for (genvar c = 0; c < Cols; c++) begin : gen_col
+        if (Shape == 0) begin : gen_fakeram7_256x256
+          fakeram7_256x256 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wr_data_pad[c*MacroWidth+:MacroWidth]),
+              .rd_out (rd_data_rows[r][c*MacroWidth+:MacroWidth])
+          );
+        end else if (Shape == 1) begin : gen_fakeram7_64x256
+          fakeram7_64x256 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wr_data_pad[c*MacroWidth+:MacroWidth]),
+              .rd_out (rd_data_rows[r][c*MacroWidth+:MacroWidth])
+          );
+        end else if (Shape == 2) begin : gen_fakeram7_128x64
+          fakeram7_128x64 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wr_data_pad[c*MacroWidth+:MacroWidth]),
+              .rd_out (rd_data_rows[r][c*MacroWidth+:MacroWidth])
+          );
+        end else if (Shape == 3) begin : gen_fakeram7_256x32
+          fakeram7_256x32 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wr_data_pad[c*MacroWidth+:MacroWidth]),
+              .rd_out (rd_data_rows[r][c*MacroWidth+:MacroWidth])
+          );
+        end else if (Shape == 4) begin : gen_fakeram7_256x34
+          fakeram7_256x34 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wr_data_pad[c*MacroWidth+:MacroWidth]),
+              .rd_out (rd_data_rows[r][c*MacroWidth+:MacroWidth])
+          );
+        end else if (Shape == 5) begin : gen_fakeram7_2048x39
+          fakeram7_2048x39 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wr_data_pad[c*MacroWidth+:MacroWidth]),
+              .rd_out (rd_data_rows[r][c*MacroWidth+:MacroWidth])
+          );
+        end else if (Shape == 6) begin : gen_fakeram7_64x21
+          fakeram7_64x21 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wr_data_pad[c*MacroWidth+:MacroWidth]),
+              .rd_out (rd_data_rows[r][c*MacroWidth+:MacroWidth])
+          );
+        end else if (Shape == 7) begin : gen_fakeram7_64x25
+          fakeram7_64x25 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wr_data_pad[c*MacroWidth+:MacroWidth]),
+              .rd_out (rd_data_rows[r][c*MacroWidth+:MacroWidth])
+          );
+        end else if (Shape == 8) begin : gen_fakeram7_64x28
+          fakeram7_64x28 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wr_data_pad[c*MacroWidth+:MacroWidth]),
+              .rd_out (rd_data_rows[r][c*MacroWidth+:MacroWidth])
+          );
+        end else if (Shape == 9) begin : gen_fakeram_256x128
+          fakeram_256x128 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wr_data_pad[c*MacroWidth+:MacroWidth]),
+              .rd_out (rd_data_rows[r][c*MacroWidth+:MacroWidth])
+          );
+        end else if (Shape == 10) begin : gen_fakeram_256x64
+          fakeram_256x64 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wr_data_pad[c*MacroWidth+:MacroWidth]),
+              .rd_out (rd_data_rows[r][c*MacroWidth+:MacroWidth])
+          );
+        end else if (Shape == 11) begin : gen_fakeram_512x8
+          fakeram_512x8 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wr_data_pad[c*MacroWidth+:MacroWidth]),
+              .rd_out (rd_data_rows[r][c*MacroWidth+:MacroWidth])
+          );
+        end else if (Shape == 12) begin : gen_fakeram_64x20
+          fakeram_64x20 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wr_data_pad[c*MacroWidth+:MacroWidth]),
+              .rd_out (rd_data_rows[r][c*MacroWidth+:MacroWidth])
+          );
+        end else if (Shape == 13) begin : gen_fakeram_64x22
+          fakeram_64x22 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wr_data_pad[c*MacroWidth+:MacroWidth]),
+              .rd_out (rd_data_rows[r][c*MacroWidth+:MacroWidth])
+          );
+        end else begin : gen_fakeram_32x46
+          fakeram_32x46 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wr_data_pad[c*MacroWidth+:MacroWidth]),
+              .rd_out (rd_data_rows[r][c*MacroWidth+:MacroWidth])
+          );
+        end
+      end
+    end
+
+    assign rd_data_o = rd_data_rows[rd_row_q][WIDTH-1:0];
+
+  end
+
+  // Checks
+  `DM_ASSERT_KNOWN(a_ctrl_known, en_i)
+  `DM_ASSERT_IMPL(a_known, en_i, !$isunknown({we_i, addr_i}))
+  if ((1 << AddrWidth) != DEPTH) begin : gen_range_checks
+    `DM_ASSERT_IMPL(a_addr_range, en_i, addr_i <= AddrWidth'(DEPTH - 1))
+  end
+
+endmodule

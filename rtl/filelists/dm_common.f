@@ -1,0 +1,7 @@
++incdir+rtl/common
+rtl/common/dm_tbr_pkg.sv
+rtl/common/dm_rst_sync.sv
+rtl/common/dm_fifo.sv
+rtl/common/dm_skid.sv
+rtl/common/dm_ram_1r1w.sv
+rtl/common/dm_ram_sp.sv

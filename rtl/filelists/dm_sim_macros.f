@@ -1,0 +1,21 @@
++incdir+rtl/common/macro_models
+rtl/common/macro_models/dm_model_regfile.sv
+rtl/common/macro_models/dm_model_sram.sv
+rtl/common/macro_models/fakeram7_128x64.sv
+rtl/common/macro_models/fakeram7_2048x39.sv
+rtl/common/macro_models/fakeram7_256x256.sv
+rtl/common/macro_models/fakeram7_256x32.sv
+rtl/common/macro_models/fakeram7_256x34.sv
+rtl/common/macro_models/fakeram7_64x21.sv
+rtl/common/macro_models/fakeram7_64x25.sv
+rtl/common/macro_models/fakeram7_64x256.sv
+rtl/common/macro_models/fakeram7_64x28.sv
+rtl/common/macro_models/fakeram_256x128.sv
+rtl/common/macro_models/fakeram_256x64.sv
+rtl/common/macro_models/fakeram_32x46.sv
+rtl/common/macro_models/fakeram_512x8.sv
+rtl/common/macro_models/fakeram_64x20.sv
+rtl/common/macro_models/fakeram_64x22.sv
+rtl/common/macro_models/fakeregfile_128x64.sv
+rtl/common/macro_models/fakeregfile_32x46.sv
+rtl/common/macro_models/fakeregfile_64x64.sv
