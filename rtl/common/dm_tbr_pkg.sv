@@ -376,8 +376,26 @@ package dm_tbr_pkg;
     FE_PASS_END   = 2'd3
   } fe_kind_e;
 
+  // Pass geometry that travels with FE_PASS_BEGIN tokens through the front end
+  typedef struct packed {
+    logic [PIX_W-1:0] width;
+    logic [PIX_W-1:0] height;
+    tile_size_e tile_size;
+    logic msaa4;
+  } fe_area_t;
+
+  // Command processor to primitive assembly; drop consumes a draw's vertices and emits nothing
   typedef struct packed {
     fe_kind_e kind;
+    draw_cmd_t draw;
+    fe_state_t fe;
+    fe_area_t area;
+    logic drop;
+  } pa_cmd_t;
+
+  typedef struct packed {
+    fe_kind_e kind;
+    fe_area_t area;
     pa_vertex_t [2:0] v;
     logic homogeneous;
     logic det_positive;
@@ -476,6 +494,7 @@ package dm_tbr_pkg;
 
   typedef struct packed {
     fe_kind_e kind;
+    fe_area_t area;
     record_kind_e rec_kind;
     logic [1023:0] record;
     edge_t [2:0] edges;
@@ -491,6 +510,7 @@ package dm_tbr_pkg;
   // One binner beat: up to four bins of one primitive; the record rides on the first beat
   typedef struct packed {
     fe_kind_e kind;
+    fe_area_t area;
     logic first;
     logic last;
     record_kind_e rec_kind;
@@ -519,9 +539,28 @@ package dm_tbr_pkg;
     logic [TILE_COORD_W-1:0] tx;
     logic [TILE_COORD_W-1:0] ty;
     logic buffer;
+    logic job_slot;
     logic load;
     logic last_of_job;
+    logic msaa4;
+    tile_size_e tile_size;
+    logic [TARGET_IDX_W:0] targets;
+    color_format_e [MAX_TARGETS-1:0] formats;
+    logic [PIX_W-1:0] width;
+    logic [PIX_W-1:0] height;
   } tile_t;
+
+  typedef enum logic {
+    TCMD_RENDER = 1'b0,
+    TCMD_EMPTY  = 1'b1
+  } tile_cmd_kind_e;
+
+  // Tile scheduler to resolve: prepare a buffer before raster, store it after, or serve an empty tile
+  typedef struct packed {
+    tile_cmd_kind_e kind;
+    tile_t tile;
+    logic touched;
+  } tile_cmd_t;
 
   typedef enum logic [1:0] {
     BK_TILE_BEGIN = 2'd0,
@@ -554,6 +593,8 @@ package dm_tbr_pkg;
     logic [BLOCK_IN_TILE_W-1:0] block_in_tile;
     logic tile_last;
     logic msaa4;
+    logic [TARGET_IDX_W:0] targets;
+    color_format_e [MAX_TARGETS-1:0] formats;
     quad_t [QUADS_PER_GROUP-1:0] quad;
     logic signed [2:0][EDGE_E_W-1:0] edge_at_block;
     logic signed [2:0][EDGE_AB_W-1:0] edge_a;
@@ -580,15 +621,20 @@ package dm_tbr_pkg;
     logic [PIXELS_PER_GROUP-1:0] discard;
   } shaded_t;
 
-  // Tag and holding-slot reservation made before an early group enters the depth pipeline
-  typedef struct packed {logic [TAG_W-1:0] tag;} tag_grant_t;
+  // Tag and holding slots handed back for a group that lost all coverage before the shader
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [TARGET_IDX_W:0] targets;
+  } tag_free_t;
 
-  // Retired group on its way to the late test or to blend
+  // One beat per render target of a retired group, in retire order
   typedef struct packed {
     group_t group;
-    logic [HOLD_SLOT_W-1:0] slot;
+    logic [TARGET_IDX_W-1:0] target;
+    logic first;
+    logic last;
+    logic [PIXELS_PER_GROUP-1:0][COLOR_W-1:0] color;
     logic [PIXELS_PER_GROUP-1:0] discard;
-    logic [TARGET_IDX_W:0] targets;
   } retire_t;
 
   // Block-by-block store: counts of groups not yet committed per block of each buffer
@@ -596,6 +642,69 @@ package dm_tbr_pkg;
     logic buffer;
     logic [BLOCK_IN_TILE_W-1:0] block_in_tile;
   } block_commit_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Tile buffer bank ports: one bank per quad parity class, one word per quad and layer
+  // ---------------------------------------------------------------------------------------------
+
+  localparam int unsigned TB_BANKS = 4;
+  localparam int unsigned TB_WORD_W = 512;
+  localparam int unsigned TB_LANE_W = 32;
+  localparam int unsigned TB_LANES = TB_WORD_W / TB_LANE_W;
+  localparam int unsigned TB_COLOR_ADDR_W = 8;
+  localparam int unsigned TB_DEPTH_ADDR_W = 6;
+
+  typedef struct packed {
+    logic buffer;
+    logic [TB_COLOR_ADDR_W-1:0] addr;
+  } tb_rd_req_t;
+
+  typedef struct packed {
+    logic buffer;
+    logic [TB_COLOR_ADDR_W-1:0] addr;
+    logic [TB_LANES-1:0] lane_en;
+    logic [TB_WORD_W-1:0] data;
+  } tb_wr_req_t;
+
+  // Fast-clear values of one buffer, latched when its tile starts
+  typedef struct packed {
+    logic [MAX_TARGETS-1:0][COLOR_W-1:0] color;
+    color_format_e [MAX_TARGETS-1:0] format;
+    logic [DEPTH_W-1:0] depth;
+    logic [STENCIL_W-1:0] stencil;
+  } tb_clear_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // AXI channels
+  // ---------------------------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [AXI_LEN_W-1:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+    logic [3:0] cache;
+    logic [2:0] prot;
+  } axi_ax_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic last;
+  } axi_w_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    axi_resp_e resp;
+  } axi_b_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [AXI_DATA_W-1:0] data;
+    axi_resp_e resp;
+    logic last;
+  } axi_r_t;
 
   // ---------------------------------------------------------------------------------------------
   // Memory clients and switch
@@ -697,6 +806,18 @@ package dm_tbr_pkg;
     axi_resp_e resp;
     logic [ADDR_W-1:0] addr;
   } axi_error_t;
+
+  // Primitive assembly event pulses for the counters
+  typedef struct packed {
+    logic tri_in;
+    logic nan;
+    logic frustum;
+    logic culled;
+    logic zero_area;
+    logic homogeneous;
+  } pa_stat_t;
+
+  localparam int unsigned TB_RD_LATENCY = 2;
 
   // Busy bits that make up the idle status
   typedef struct packed {
