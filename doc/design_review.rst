@@ -1,0 +1,172 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written, by reviewers who had only the requirements and
+the plan. A second reading of the plan later found six more cases. Every finding that held is
+listed here with the fix that went into the plan and the test or run that covers it. "Planned"
+in the last column means that the test is in the test plan but does not run yet. The known-issues
+list in the README says which of these are still open.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - A pass with depth clear and depth store left stale depth in tiles without geometry. After
+       a partial render, a tile drawn only before the flush was never resolved at 4x MSAA, and a
+       tile drawn only after it loaded spill memory that nobody wrote.
+     - High
+     - A touched bit per tile across a pass's renders chooses between a load from the spill
+       surfaces and the pass's load operation. The last render loads, resolves and stores
+       touched empty tiles, and cleared empty tiles get clear values on every stored attachment.
+     - Planned: top-level ring exhausted mid-pass at 4x MSAA with resolve, tiles covered only
+       before and only after the flush; zero-draw pass with depth clear and store.
+       Tile-scheduler unit test of the touched decisions.
+   * - R2
+     - The bin tail table relied on an epoch field. From random power-up contents, or after 2^k
+       jobs, stale entries read as live and lists were appended into reused memory.
+     - High
+     - The header dump clears every entry as it reads it, the whole table is swept once after
+       reset, and no epoch is kept.
+     - List-writer unit test from random RAM contents with many jobs of alternating area sizes.
+   * - R3
+     - The writer reset the ring once lists were fetched, while record reads were still in
+       flight, so the last tile could read a rewritten record or a stale cached state.
+     - High
+     - The ring is reset only after the data of every read of the partial job has returned, and
+       the state-record cache is invalidated at every job start.
+     - List-writer unit test of partial renders with a delayed read-done signal; planned
+       top-level partial render whose first draw covers every tile with a state change across
+       the flush.
+   * - R4
+     - A reset in the middle of a write burst left the AXI slave waiting for the second beat,
+       and stale read data filled reissued tags.
+     - High
+     - The specification allows two ways: quiesce, then reset the block alone, or reset the AXI
+       fabric and the shader with the block.
+     - Planned: top-level reset in mid-traffic both ways, with an APB and a vertex access in the
+       first cycle after reset and a full frame checked afterwards.
+   * - R5
+     - A 2912x2880 area (91x90 bins) needs 2070 entries in one tail-table bank of 2048, so lists
+       merge.
+     - Medium
+     - The area must satisfy ceil(Bx/2) x ceil(By/2) <= 2048, checked at pass start.
+     - Command-processor unit test: 3840x2160 accepted, 2912x2880 rejected with a configuration
+       error and nothing written.
+   * - R6
+     - The pending-late count fell at retire, before the late write committed, so an opaque group
+       one cycle later was tested against old depth.
+     - High
+     - One shared depth and stencil read-modify-write pipeline with an arbiter and forwarding
+       across both streams. The count falls when the late write commits.
+     - Depth unit test of a discard-draw group followed at once by an opaque group at the same
+       quad on every arbiter timing; top-level two out-of-order groups to one pixel with the
+       older one discarded.
+   * - R7
+     - A buffer went to the resolve unit only after the tile's last group retired, so two-layer
+       tiles left the rasterizer at 68% with gaps near 60 cycles.
+     - High
+     - Groups carry their buffer, the next tile starts once the current tile's last group is
+       issued, and the store runs block by block as blocks drain.
+     - Planned: raster throughput and inter-tile gap on two- and four-layer opaque tiles with a
+       120-cycle shader round trip.
+   * - R8
+     - Hierarchical Z rejected blocks whose samples fail depth and so skipped their stencil
+       depth-fail operation.
+     - Medium
+     - No hierarchical-Z rejection for a draw whose stencil fail or depth-fail operation writes
+       stencil.
+     - Depth unit test: back faces with depth-fail increment behind existing depth, with
+       hierarchical Z on, against the reference.
+   * - R9
+     - With one tile of prefetch each tile waited for a chunk read and then its record reads, so
+       short tiles left the rasterizer idle.
+     - High
+     - The fetcher walks the chains of up to eight tiles ahead with about 20 KB of record buffer.
+     - Fetcher unit test: primitives per clock on 40-triangle tiles and on a 300-triangle tile at
+       150-cycle latency.
+   * - R10
+     - Write combining in a few flop lines did not keep lines open for a mesh row across many
+       bins, and the budget ignored the concurrent tile store.
+     - High
+     - 128 combining lines in a 1R1W RAM indexed by bin, at most 72 bytes per triangle, and the
+       target measured with the back end idle.
+     - List-writer unit test: bytes written per triangle on a sweeping strip and on scattered
+       triangles; planned top-level front-end throughput.
+   * - R11
+     - Two iSLIP iterations in one clock took about 3.0 ns before clock-to-Q and setup.
+     - Medium
+     - The iterations are pipelined: the second works a cycle later on what the first left
+       unmatched.
+     - Switch unit test of the bounded wait in simulation; planned synthesis timing of the switch
+       at 320 MHz.
+   * - R12
+     - The holding buffer was sized at 128 x 1 KB although a beat is 128 bytes.
+     - Low
+     - Sized at 128 beats of 128 bytes (16 KB).
+     - Scoreboard unit test of holding-slot accounting.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - S1
+     - A vertex outside the guard band scaled to 24 significant bits keeps about three bits of
+       W, so its edges move by tens of pixels (a vertex at x = 10000 with w = 1.1 moves to
+       x = 11000).
+     - High
+     - Homogeneous triples keep 42 bits, at least 16 more than the largest component, and only
+       the finished edge coefficients are reduced. The homogeneous path is not built yet.
+     - Planned: homogeneous-path edge position against a double-precision reference.
+   * - S2
+     - An FP32 depth plane built from the adjugate's constant terms cancels catastrophically: a
+       10-pixel sky triangle at z = w = 1 gets depth 1.000019 and is rejected by the [0, 1] test.
+     - High
+     - The plane is anchored at vertex 0 with its depth and two FP32 slopes, evaluated exactly in
+       fixed point. When every vertex has 0 <= z <= w the sample depth is clamped instead of
+       rejected.
+     - Setup unit test of the far-plane triangle; depth unit test of clamp against reject.
+   * - S3
+     - A discard draw holds all 128 tags with late groups. Early groups that wait for a tag
+       inside the shared depth pipeline stall it, and the late groups need that pipeline to
+       retire.
+     - High
+     - A group enters the depth pipeline only after taking its tag and holding slots, and only
+       when the output has room. A dropped group gives them back.
+     - Depth and scoreboard unit tests of the 128-late-group case.
+   * - S4
+     - With 16x16 tiles and two partial renders, one touched bit per bin makes the second tile
+       of a bin load memory that no render stored.
+     - High
+     - One touched bit per tile (up to 32768), cleared at the pass's first job.
+     - Tile-scheduler unit test over partial, partial and last renders with 16x16 tiles.
+   * - S5
+     - Idle ignored the shader and started draws, so after a stop and a reset of the block alone
+       an old return was accepted for a reissued tag, and a new draw took the old draw's vertices.
+     - High
+     - A stop finishes every started draw, and idle requires no group in the shader and no
+       started draw with vertices left, besides no AXI transaction.
+     - Register unit test of the idle bits; planned top-level stop, idle and reset in traffic.
+   * - S6
+     - A block's in-flight count fell at retire, so the resolve unit could store the block before
+       its last retired group reached the tile buffer.
+     - High
+     - The count falls when the blend unit commits the group's writes, or drops the group.
+     - Scoreboard unit test of block counts against commits; planned top-level store check with
+       random shader latency.
