@@ -1,0 +1,45 @@
+"""Loader for dv/known_issues.txt.
+
+Each line is one known issue with its reason, in one of three forms:
+
+    test NAME: reason
+    target WHAT: reason
+    feature WHAT: reason
+
+Blank lines and lines starting with # are ignored. Any other line is an error.
+"""
+
+import re
+
+ENTRY_RE = re.compile(r"^(test|target|feature)\s+(\S.*?)\s*:\s+(\S.*)$")
+
+
+class KnownIssuesError(Exception):
+    pass
+
+
+def load(path):
+    """Return {"test": {name: reason}, "target": [...], "feature": [...]}."""
+    issues = {"test": {}, "target": [], "feature": []}
+    try:
+        handle = open(path, encoding="utf-8")
+    except OSError as error:
+        raise KnownIssuesError(f"{path}: {error.strerror}") from error
+    with handle:
+        for number, line in enumerate(handle, start=1):
+            text = line.strip()
+            if not text or text.startswith("#"):
+                continue
+            match = ENTRY_RE.match(text)
+            if not match:
+                raise KnownIssuesError(f"{path}:{number}: not of the form 'test|target|feature WHAT: reason': {text}")
+            kind, what, reason = match.groups()
+            if kind == "test":
+                if " " in what:
+                    raise KnownIssuesError(f"{path}:{number}: a test name has no spaces: {what}")
+                if what in issues["test"]:
+                    raise KnownIssuesError(f"{path}:{number}: test {what} is listed twice")
+                issues["test"][what] = reason
+            else:
+                issues[kind].append((what, reason))
+    return issues

@@ -1,0 +1,33 @@
+# ASAP7 layout settings for the OpenROAD flow, with dm_tbr laid out whole
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = dm_tbr
+export DESIGN_NICKNAME = dm_tbr
+
+SYN_DIR   := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+REPO_ROOT := $(patsubst %/,%,$(dir $(SYN_DIR)))
+
+export SDC_FILE = $(SYN_DIR)/constraints.sdc
+export VERILOG_FILES = $(addprefix $(REPO_ROOT)/, \
+  $(shell cd $(REPO_ROOT) && python3 dv/scripts/filelist.py sources rtl/filelists/dm_tbr.f))
+export VERILOG_INCLUDE_DIRS = $(REPO_ROOT)/rtl/common
+
+# RAM macros that the wrappers can choose
+RAM_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 \
+             fakeram7_2048x39 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
+             fakeram_256x128 fakeram_256x64 fakeram_512x8 fakeram_64x20 fakeram_64x22 fakeram_32x46 \
+             fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.60
+export MACRO_PLACE_HALO = 2 2
