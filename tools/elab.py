@@ -1,0 +1,138 @@
+#!/usr/bin/env python3
+"""Elaborate the design with gatesyn lint and refuse latches, loops and bad drivers.
+
+Reads rtl/filelists/dm_tbr.f with top dm_tbr. Until rtl/dm_tbr.sv is written,
+each unit list and each module of dm_common.f is elaborated on its own instead.
+Macro models are read as trusted black boxes. A run passes only when gatesyn
+exits 0 and its run record agrees.
+"""
+
+import argparse
+import concurrent.futures
+import json
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.join(ROOT, "dv", "scripts"))
+import filelist  # noqa: E402
+
+LISTS = "rtl/filelists"
+CLOCK_GATE_RE = re.compile(r"clock_gate|clk_gate|clkgate|icg", re.I)
+
+
+def builds():
+    """(top, list) pairs to elaborate, and what was skipped."""
+    top_list = f"{LISTS}/dm_tbr.f"
+    if os.path.exists("rtl/dm_tbr.sv") or os.path.exists(top_list):
+        if not os.path.exists(top_list):
+            raise filelist.FileListError(f"rtl/dm_tbr.sv exists but {top_list} is missing")
+        return [("dm_tbr", top_list)], []
+    skipped = ["dm_tbr (rtl/dm_tbr.sv is not written yet, so each unit is elaborated alone)"]
+    pairs = []
+    common = f"{LISTS}/dm_common.f"
+    if os.path.exists(common):
+        pairs += [(module, common) for module in filelist.modules_in(filelist.parse(common)["sources"])]
+    for name in sorted(os.listdir(LISTS)) if os.path.isdir(LISTS) else []:
+        if name.startswith("dm_") and name.endswith(".f") and name not in (
+                "dm_common.f", "dm_sim_macros.f", "dm_tbr.f"):
+            pairs.append((name[:-2], f"{LISTS}/{name}"))
+    return pairs, skipped
+
+
+def black_boxes():
+    """Trusted macro model files, and every module to keep as a black box."""
+    files, boxes = [], []
+    macros = f"{LISTS}/dm_sim_macros.f"
+    if os.path.exists(macros):
+        files = filelist.parse(macros)["sources"]
+        boxes = filelist.modules_in(files)
+    common = f"{LISTS}/dm_common.f"
+    if os.path.exists(common):
+        boxes += [m for m in filelist.modules_in(filelist.parse(common)["sources"]) if CLOCK_GATE_RE.search(m)]
+    return files, boxes
+
+
+def elaborate(gatesyn, top, listfile, ours, boxes, out):
+    record = os.path.join(out, f"{top}.run.json")
+    log = os.path.join(out, f"{top}.log")
+    if os.path.exists(record):
+        os.remove(record)
+    command = [gatesyn, "--run-record", record, "lint", "--top", top, "--rules", "chip", "--no-latches"]
+    for path in ours:
+        command += ["--ours", path]
+    for module in boxes:
+        if module != top:
+            command += ["--blackbox", module]
+    command += ["-f", listfile]
+    with open(log, "w", encoding="utf-8") as handle:
+        handle.write(" ".join(command) + "\n")
+        handle.flush()
+        try:
+            code = subprocess.run(command, stdin=subprocess.DEVNULL, stdout=handle,
+                                  stderr=subprocess.STDOUT, timeout=1800).returncode
+        except subprocess.TimeoutExpired:
+            return top, False, ["no end after 1800 s"], log
+    try:
+        with open(record, encoding="utf-8") as handle:
+            verdict = json.load(handle)
+        end = verdict["end"]
+        recorded = verdict["exit_code"]
+        reasons = [f"{r.get('code', '?')} {r.get('detail', '')}" for r in verdict.get("reasons", [])]
+    except (OSError, ValueError, KeyError, TypeError) as error:
+        return top, False, [f"exit code {code}, run record unreadable ({error})"], log
+    if recorded != code:
+        return top, False, [f"exit code {code} but the run record says {recorded}"], log
+    if code != 0 or end != "pass":
+        return top, False, [f"exit code {code}, {end}"] + reasons, log
+    return top, True, [], log
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    args = parser.parse_args()
+
+    gatesyn = shutil.which(os.environ.get("GATESYN", "gatesyn"))
+    if not gatesyn:
+        print("elab: gatesyn is not on PATH")
+        return 1
+    try:
+        pairs, skipped = builds()
+        ours, boxes = black_boxes()
+    except (filelist.FileListError, OSError) as error:
+        print(f"elab: {error}")
+        return 1
+    if not pairs:
+        print(f"elab: nothing to elaborate, no file list in {LISTS}/")
+        return 1
+    os.makedirs(args.out, exist_ok=True)
+
+    failed = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        jobs = [pool.submit(elaborate, gatesyn, top, listfile, ours, boxes, args.out) for top, listfile in pairs]
+        for job in jobs:
+            top, ok, reasons, log = job.result()
+            if ok:
+                print(f"elab: {top} clean")
+                continue
+            failed.append(top)
+            print(f"elab: {top} FAILED (log: {log})")
+            for reason in reasons:
+                print(f"  {reason}")
+            with open(log, encoding="utf-8", errors="replace") as handle:
+                for line in handle:
+                    if line.startswith(("ERROR", "Warning")) or "/" in line and " " not in line.strip():
+                        print(f"  {line.rstrip()}")
+    for item in skipped:
+        print(f"elab: skipped {item}")
+    print(f"elab: {len(pairs) - len(failed)} clean, {len(failed)} refused")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
