@@ -1,0 +1,118 @@
+Surfaces, tile loads and stores
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The resolve unit moves tiles between the tile buffers and the pass's surfaces in memory. It
+loads or clears a tile buffer before the rasterizer starts on the tile, and stores the tile
+block by block once the tile's last group has been issued, overlapping the shader's drain. Loads
+use memory client 3 and stores client 4, always in whole 64-byte lines. A store writes only the
+bytes of pixels inside the render area, through the byte strobes, and a load reads only lines
+that hold at least one pixel inside the render area.
+
+Surface layouts
+^^^^^^^^^^^^^^^
+
+Surfaces are linear. Pixel (x, y) is counted from the render-area origin, so the surface's first
+byte is pixel (0, 0). B is the bytes per pixel of the format: 4 for ``FMT_RGBA8`` and
+``FMT_RGB10A2``, 8 for ``FMT_RGBA16F``. Values are little-endian, with the bit layouts of the
+pixel section.
+
+=================================== ============================================================
+Surface                             Byte address
+=================================== ============================================================
+Colour target (resolved or 1x)      base + y x pitch + x x B
+Colour multisample, sample s        ms_base + y x 4 x pitch + x x 4 x B + s x B
+Depth-stencil, single sample        base + y x pitch + 4 x
+Depth-stencil, 4x, sample s         ms_base + y x 4 x pitch + 16 x + 4 s
+=================================== ============================================================
+
+``base``, ``ms_base`` and ``pitch`` are the attachment's own fields in ``pass_state_t``, all
+multiples of 64. The multisample surface keeps a pixel's four samples next to each other and
+its rows four pitches apart. Depth and stencil share one 32-bit value per sample (depth in bits
+23:0, stencil in 31:24). A 4x pass keeps depth and stencil only in the multisample depth surface.
+
+Rendered tiles
+^^^^^^^^^^^^^^
+
+A TCMD_RENDER first prepares its tile buffer. Each enabled colour target and, when enabled, the
+depth-stencil attachment starts as follows:
+
+=================================== ============================================================
+Case                                The attachment's samples in the tile buffer
+=================================== ============================================================
+``touched`` set                     Loaded from memory
+``LOAD_LOAD``                       Loaded from memory
+``LOAD_CLEAR``                      Fast cleared to the clear value
+``LOAD_DONT_CARE``                  Fast cleared to the clear value, without memory traffic
+=================================== ============================================================
+
+A load reads the colour target surface in a single-sample pass and the multisample surface in a
+4x pass, and the depth-stencil surface that holds the pass's samples. A depth-stencil attachment
+that is not enabled starts at ``clear_depth`` and ``clear_stencil`` and is never loaded or
+stored. When every load of the tile has landed in the buffer, ``tile_loaded_o[buffer]`` pulses
+once and the rasterizer may start on the tile.
+
+Once the tile's last group has been issued (``tile_issued_i[buffer]``), the tile is stored in
+pairs of horizontally adjacent 8x8 blocks, block ``2k`` with block ``2k + 1`` of the tile's
+row-major block order (tiles are 16 or 32 pixels wide, so every block has a partner). A pair is
+stored as soon as
+``block_busy_i`` is low for both of its blocks, which means every group in them has committed
+its colour. What is stored depends on the job:
+
+==================================== ===========================================================
+Job and attachment                   Stored to
+==================================== ===========================================================
+Partial render, colour target        Every sample: the target surface in a single-sample pass,
+                                     the multisample surface in a 4x pass
+Partial render, depth-stencil        Every sample, whatever its store operation
+Last render, ``STORE_NONE``          Nothing
+Last render, ``STORE_RESOLVE``       The target surface, resolved in a 4x pass
+Last render, ``STORE_SAMPLES``       The target surface in a single-sample pass, the
+                                     multisample surface in a 4x pass
+Last render, ``STORE_BOTH``          Both of the above (once in a single-sample pass)
+Last render, depth-stencil           Every sample with ``DEPTH_STORE_STORE``, nothing with
+                                     ``DEPTH_STORE_DISCARD``
+==================================== ===========================================================
+
+A job is a partial render when ``partial`` is set in its ``job_t`` and the last render otherwise.
+After the last block pair has been read out of the buffer, ``tile_issued_clear_o[buffer]`` and
+then ``buffer_free_o[buffer]`` pulse once each, and the buffer may take the next tile.
+
+Empty tiles
+^^^^^^^^^^^
+
+A TCMD_EMPTY has no tile buffer. The resolve unit streams what the tile needs from memory to
+memory or writes clear values. A partial render needs nothing for an empty tile. In the last
+render:
+
+==================================== ===========================================================
+Case                                 Work per enabled attachment
+==================================== ===========================================================
+``touched`` set, 4x, colour target   The multisample surface is read, resolved and written to
+with ``STORE_RESOLVE`` or            the target surface
+``STORE_BOTH``
+``touched`` set, anything else       Nothing, memory already holds the tile
+Untouched, ``LOAD_CLEAR``            Every surface that the store operation names is written
+                                     with the clear value, as a rendered tile without
+                                     primitives would be
+Untouched, ``LOAD_LOAD``, 4x,        The multisample surface is read, resolved and written to
+colour target with ``STORE_RESOLVE`` the target surface
+or ``STORE_BOTH``
+Untouched, anything else             Nothing
+==================================== ===========================================================
+
+A resolved clear value is the resolve of four samples at the clear value, which is the clear
+value itself except that an ``FMT_RGBA16F`` NaN becomes 0x7E00.
+
+Ordering and completion
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The resolve unit takes tile commands in order. It issues no load and no store of a job until
+every store of the earlier jobs has been acknowledged on B. A tile's load therefore never
+overtakes an earlier job's store of the same lines, and two stores to one line from different
+jobs reach memory in job order. Within one job the surfaces of a pass must not overlap, and
+tiles never share a line, so the order of a job's own loads and stores is free.
+
+``job_stored_o`` pulses, with the job's slot in ``job_stored_slot_o``, once the command whose
+tile has ``last_of_job`` set has been carried out and every store of the job has been
+acknowledged. A read or write response with ``SLVERR`` or ``DECERR`` does not stop the tile. A
+failed load leaves the returned data in the buffer, and the memory switch records the error.
