@@ -114,14 +114,14 @@ def make_env():
     return env
 
 
-def run_test(directory, test, log):
+def run_test(directory, test, log, jobs=1):
     """Build and run a test inside a tree; returns (status, detail) as testrun judges it."""
     seeds = seeds_of(directory, test)
     if not seeds:
         return "build", f"the Makefile gives no seeds for {test}"
     with open(log, "w", encoding="utf-8") as handle:
         try:
-            subprocess.run(["make", "-C", directory, f"check-test-{test}", "VERILATOR_MAKE_JOBS=1"],
+            subprocess.run(["make", "-C", directory, f"check-test-{test}", f"VERILATOR_MAKE_JOBS={jobs}"],
                            env=make_env(), stdin=subprocess.DEVNULL, stdout=handle,
                            stderr=subprocess.STDOUT, timeout=3600)
         except subprocess.TimeoutExpired:
@@ -136,6 +136,8 @@ def mutate(row, out):
     if problem:
         return row, "not applied", problem
     status, detail = run_test(directory, row["test"], os.path.join(directory, "make.log"))
+    if status not in ("pass", "fail"):
+        detail += f" (tree {os.path.relpath(directory, ROOT)})"
     return row, status, detail
 
 
@@ -173,11 +175,14 @@ def main():
     broken = {}
     if chosen:
         make_tree(base)
-        for test in sorted({row["test"] for row in chosen}):
-            status, detail = run_test(base, test, os.path.join(base, f"make_{test}.log"))
-            print(f"mutants: clean run of {test}: {status}{', ' + detail if detail else ''}")
-            if status != "pass":
-                broken[test] = f"{test} does not pass on the clean design"
+        tests = sorted({row["test"] for row in chosen})
+        jobs = max(1, args.jobs // len(tests))
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+            outcomes = pool.map(lambda t: run_test(base, t, os.path.join(base, f"make_{t}.log"), jobs), tests)
+            for test, (status, detail) in zip(tests, outcomes):
+                print(f"mutants: clean run of {test}: {status}{', ' + detail if detail else ''}")
+                if status != "pass":
+                    broken[test] = f"{test} does not pass on the clean design"
 
     passed, failed = [], []
     runnable = [row for row in chosen if row["test"] not in broken]
@@ -207,7 +212,7 @@ def main():
             else:
                 failed.append(row["id"])
                 word = {"build": "does not build (no kill)", "timeout": "timed out (no kill)",
-                        "not applied": "not applied"}[status]
+                        "missing": "left no result (no kill)", "not applied": "not applied"}[status]
                 print(f"{label}: {word}, {detail}{note}")
 
     for problem in problems:

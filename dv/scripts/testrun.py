@@ -37,10 +37,14 @@ def run(args):
         command = args.command[1:] if args.command[:1] == ["--"] else args.command
         start = time.monotonic()
         with open(log_path, "wb") as log:
-            process = subprocess.Popen(command, stdin=subprocess.DEVNULL, stdout=log,
-                                       stderr=subprocess.STDOUT, start_new_session=True)
             try:
-                code = process.wait(timeout=args.timeout)
+                process = subprocess.Popen(command, stdin=subprocess.DEVNULL, stdout=log,
+                                           stderr=subprocess.STDOUT, start_new_session=True)
+            except OSError as error:
+                log.write(f"cannot start {command[0]}: {error.strerror}\n".encode())
+                process = None
+            try:
+                code = process.wait(timeout=args.timeout) if process else 127
                 timed_out = False
             except subprocess.TimeoutExpired:
                 os.killpg(process.pid, signal.SIGKILL)
@@ -78,7 +82,7 @@ def read_text(path):
 
 
 def outcome(directory, seeds):
-    """Status of a whole test: pass, fail, timeout or build, with a detail."""
+    """Status of a whole test: pass, fail, timeout, build or missing, with a detail."""
     results = []
     for seed in seeds:
         path = os.path.join(directory, f"seed_{seed}.result")
@@ -86,7 +90,7 @@ def outcome(directory, seeds):
             with open(path, encoding="utf-8") as handle:
                 results.append(json.load(handle))
         except (OSError, ValueError):
-            return "fail", f"seed {seed} left no result"
+            return "missing", f"seed {seed} left no result"
     for status in ("build", "fail", "timeout"):
         for result in results:
             if result["status"] == status:
@@ -131,7 +135,7 @@ def summary(args):
             print(f"{name}: passed (seeds {' '.join(tests[name])})")
         else:
             failed.append(name)
-            word = {"build": "build failed", "timeout": "timed out", "fail": "failed"}[status]
+            word = {"build": "build failed", "timeout": "timed out", "fail": "failed", "missing": "not run"}[status]
             print(f"{name}: {word}, {detail}")
 
     for problem in problems:
