@@ -5,3 +5,5 @@ rtl/common/dm_fifo.sv
 rtl/common/dm_skid.sv
 rtl/common/dm_ram_1r1w.sv
 rtl/common/dm_ram_sp.sv
+rtl/common/dm_fifo_ram.sv
+rtl/common/dm_rr_arb.sv

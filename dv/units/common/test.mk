@@ -1,0 +1,21 @@
+# Shared library tests
+
+UNIT_TESTS += common_fifo common_skid common_ram
+
+common_fifo_TOP   := tb_fifo
+common_fifo_FILES := -f dv/units/common/tb_fifo.f
+common_fifo_CPP   :=
+common_fifo_ARGS  :=
+common_fifo_SEEDS := 1 2
+
+common_skid_TOP   := tb_skid
+common_skid_FILES := -f dv/units/common/tb_skid.f
+common_skid_CPP   :=
+common_skid_ARGS  :=
+common_skid_SEEDS := 1 2
+
+common_ram_TOP   := tb_ram
+common_ram_FILES := -f dv/units/common/tb_ram.f
+common_ram_CPP   :=
+common_ram_ARGS  :=
+common_ram_SEEDS := 1 2
