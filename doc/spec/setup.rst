@@ -1,5 +1,5 @@
-Triangle setup
-~~~~~~~~~~~~~~
+Triangle setup and binning
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Setup turns each screen-path triangle from primitive assembly into integer edge equations, a
 pixel bounding box and the 64-byte parameter record. The binner then tests every 32x32 bin
@@ -21,7 +21,7 @@ exactly, dropped every triangle with det = 0, and set ``det_positive`` (det > 0)
 one triangle every two clocks that the front end needs.
 
 Edge equations
-~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^
 
 Edge i lies opposite vertex i. With j = (i + 1) mod 3 and k = (i + 2) mod 3 its coefficients
 are the exact integers
@@ -53,7 +53,7 @@ Sample x offset      y offset
 ====== ============= =============
 
 Bounding box
-~~~~~~~~~~~~
+^^^^^^^^^^^^
 
 The box holds every pixel that can contain a covered sample. With m = 0 in a single-sample pass
 and m = 96 in a 4x pass, and minX, maxX, minY, maxY the extents of the three vertices:
@@ -70,7 +70,7 @@ Setup takes the render area (width, height and ``msaa4``) from the most recent
 empty.
 
 Depth plane and barycentric scales
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The plane gives depth z/w as an affine function of the sample position, anchored at vertex 0:
 
@@ -100,7 +100,7 @@ z_ref is d0. The barycentric scale of vertex i is r_i. The clamp bit is set when
 has 0 <= z_i <= w_i, compared as IEEE values without flushing (-0 equals +0).
 
 Parameter record
-~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^
 
 Setup fills ``screen_record_t`` as follows. The list writer fills ``state_line``.
 
@@ -124,7 +124,7 @@ The record occupies ``record[511:0]`` of ``setup_tri_t`` and of the binner's bea
 ``record[1023:512]`` is zero.
 
 Setup output
-~~~~~~~~~~~~
+^^^^^^^^^^^^
 
 Setup keeps token order. A triangle leaves as an ``FE_TRI`` token with the fields below. Every
 other token (``FE_STATE``, ``FE_PASS_BEGIN``, ``FE_PASS_END``) leaves with its kind and area
@@ -147,7 +147,7 @@ The homogeneous path (triangles with a vertex outside the guard band or with w <
 Assembly rejects these triangles, so ``pa_tri_t.homogeneous`` is always zero at setup.
 
 Bin test and walk order
-~~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^^
 
 Bins are 32x32 pixels, and bin (bx, by) covers pixels 32 * bx to 32 * bx + 31 in x and
 likewise in y. The bins of a non-empty box run from (x0 / 32, y0 / 32) to (x1 / 32, y1 / 32),
@@ -175,7 +175,7 @@ bin's samples, every bin that holds a covered sample is listed. The test uses th
 even where it reaches past the render area.
 
 Binner output
-~~~~~~~~~~~~~
+^^^^^^^^^^^^^
 
 A triangle produces one ``bin_beat_t`` per step that lists at least one bin, in walk order.
 Slot k of the step goes to ``hit[k]``: a listed bin has ``valid`` = 1 and its ``bx``, ``by``,
@@ -197,7 +197,7 @@ tri_binned_o     One in the cycle that the first beat of a triangle with at leas
 ================ =============================================================================
 
 Rates
-~~~~~
+^^^^^
 
 Setup takes one triangle per clock without back-pressure, and its rate target is one triangle
 every two clocks. The binner spends one clock per 2x2 step, and one clock on a triangle with an
