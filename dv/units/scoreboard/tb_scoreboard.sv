@@ -1,0 +1,708 @@
+// Scoreboard testbench: random depth, shader, blend and resolve models around dm_scoreboard
+
+module tb_scoreboard;
+  import dm_tbr_pkg::*;
+
+  localparam int unsigned Watchdog = 400000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  // DUT ports
+  logic tag_avail;
+  logic [TAG_W-1:0] tag_next;
+  logic [HOLD_SLOT_W:0] slots_free;
+  logic tag_take;
+  logic [TARGET_IDX_W:0] tag_take_targets;
+  logic tag_free_valid;
+  tag_free_t tag_free;
+  logic issue_valid;
+  group_t issue;
+  logic ret_valid;
+  logic ret_ready;
+  shaded_t ret;
+  logic retire_valid;
+  logic retire_ready;
+  retire_t retire;
+  logic commit_valid;
+  block_commit_t commit;
+  logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_busy;
+  logic [NUM_TILE_BUFFERS-1:0] tile_issued;
+  logic [NUM_TILE_BUFFERS-1:0] tile_issued_clear;
+  logic tag_error_valid;
+  logic [TAG_W-1:0] tag_error;
+  logic group_issued;
+  logic busy;
+
+  dm_scoreboard u_dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .tag_avail_o        (tag_avail),
+      .tag_o              (tag_next),
+      .slots_free_o       (slots_free),
+      .tag_take_i         (tag_take),
+      .tag_take_targets_i (tag_take_targets),
+      .tag_free_valid_i   (tag_free_valid),
+      .tag_free_i         (tag_free),
+      .issue_valid_i      (issue_valid),
+      .issue_i            (issue),
+      .ret_valid_i        (ret_valid),
+      .ret_ready_o        (ret_ready),
+      .ret_i              (ret),
+      .retire_valid_o     (retire_valid),
+      .retire_ready_i     (retire_ready),
+      .retire_o           (retire),
+      .commit_valid_i     (commit_valid),
+      .commit_i           (commit),
+      .block_busy_o       (block_busy),
+      .tile_issued_o      (tile_issued),
+      .tile_issued_clear_i(tile_issued_clear),
+      .tag_error_valid_o  (tag_error_valid),
+      .tag_error_o        (tag_error),
+      .group_issued_o     (group_issued),
+      .busy_o             (busy)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Model state
+  // ---------------------------------------------------------------------------------------
+
+  int errors = 0;
+  longint cycle = 0;
+
+  bit m_inflight[NUM_TAGS];
+  bit m_taken[NUM_TAGS];
+  group_t m_group[NUM_TAGS];
+  int unsigned m_id[NUM_TAGS];
+  bit m_returning[NUM_TAGS];
+  bit m_returned[NUM_TAGS];
+  logic [PIXELS_PER_GROUP*COLOR_W-1:0] m_color[NUM_TAGS][MAX_TARGETS];
+  logic [PIXELS_PER_GROUP-1:0] m_discard[NUM_TAGS];
+  int unsigned m_slots_free;
+  int unsigned next_id;
+  int unsigned loc_order[int][$];
+  int m_block_count[NUM_TILE_BUFFERS][BLOCKS_PER_TILE_MAX];
+  int m_retire_tag;
+  int m_retire_target;
+  int unsigned retired_groups;
+  int unsigned issued_groups;
+  int unsigned error_reports;
+  int unsigned expected_errors[$];
+  longint expected_error_cycle[$];
+
+  // Stimulus controls
+  int issue_rate = 60;
+  int return_rate = 50;
+  int retire_rate = 70;
+  int free_rate = 5;
+  int marker_rate = 3;
+  int bogus_rate = 2;
+  int block_range = 2;
+  bit hold_returns = 1'b0;
+  bit depth_enable = 1'b1;
+  int forced_targets = 0;
+  bit force_same_loc = 1'b0;
+  int directed_return[$];
+
+  function automatic int loc_key(logic buffer, logic [3:0] block, logic [1:0] qx, logic [1:0] qy);
+    return {buffer, block, qy, qx};
+  endfunction
+
+  function automatic logic [PIXELS_PER_GROUP*COLOR_W-1:0] random_color();
+    logic [PIXELS_PER_GROUP*COLOR_W-1:0] c;
+    for (int i = 0; i < PIXELS_PER_GROUP * COLOR_W; i += 32) c[i+:32] = $urandom;
+    return c;
+  endfunction
+
+  function automatic group_t random_group(logic [TAG_W-1:0] tag, int targets);
+    logic [$bits(group_t)-1:0] bits;
+    group_t g;
+    for (int i = 0; i < $bits(group_t); i += 32) bits[i+:32] = $urandom;
+    g = group_t'(bits);
+    g.tile_last = 1'b0;
+    g.targets = (TARGET_IDX_W + 1)'(targets);
+    g.tag = tag;
+    g.buffer = 1'($urandom);
+    g.block_in_tile = 4'($urandom_range(0, block_range - 1));
+    do begin
+      for (int q = 0; q < QUADS_PER_GROUP; q++) begin
+        g.quad[q].valid = 1'($urandom);
+        g.quad[q].qx = {1'($urandom), 1'(q)};
+        g.quad[q].qy = {1'($urandom), 1'(q >> 1)};
+        if (!g.quad[q].valid) begin
+          g.quad[q].qx = '0;
+          g.quad[q].qy = '0;
+          g.quad[q].coverage = '0;
+        end
+      end
+    end while (g.quad == '0 ||
+               !(|{g.quad[0].valid, g.quad[1].valid, g.quad[2].valid, g.quad[3].valid}));
+    if (force_same_loc) begin
+      g.buffer = 1'b0;
+      g.block_in_tile = '0;
+      g.quad[0].valid = 1'b1;
+      g.quad[0].qx = '0;
+      g.quad[0].qy = '0;
+    end
+    return g;
+  endfunction
+
+  task automatic model_reset();
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      m_inflight[t] = 1'b0;
+      m_taken[t] = 1'b0;
+      m_returning[t] = 1'b0;
+      m_returned[t] = 1'b0;
+    end
+    m_slots_free = HOLD_SLOTS;
+    loc_order.delete();
+    for (int b = 0; b < NUM_TILE_BUFFERS; b++)
+      for (int k = 0; k < BLOCKS_PER_TILE_MAX; k++) m_block_count[b][k] = 0;
+    m_retire_tag = -1;
+    m_retire_target = 0;
+    expected_errors.delete();
+    expected_error_cycle.delete();
+    pending_frees.delete();
+    commits.delete();
+    commit_due.delete();
+    directed_return.delete();
+    ret_tag_cur = -1;
+    ret_order.delete();
+    issue_hist.delete();
+    marker_hist.delete();
+    m_tile_issued = '0;
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Depth model: takes tags, issues groups and markers, gives some tags back
+  // ---------------------------------------------------------------------------------------
+
+  int pending_frees[$];
+  int blocked_cycles = 0;
+  bit continue_drive;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Observe the cycle that just ended
+      if (tag_take) begin
+        if (!tag_avail) begin
+          $display("ERROR: take without an offered tag");
+          errors++;
+        end
+        if (m_taken[tag_next] || m_inflight[tag_next]) begin
+          $display("ERROR: tag %0d offered while in use", tag_next);
+          errors++;
+        end
+        m_taken[tag_next] = 1'b1;
+        m_slots_free -= tag_take_targets;
+      end
+      if (tag_free_valid) begin
+        m_taken[tag_free.tag] = 1'b0;
+        m_slots_free += tag_free.targets;
+      end
+      if (issue_valid && !issue.tile_last) begin
+        m_taken[issue.tag] = 1'b0;
+        m_inflight[issue.tag] = 1'b1;
+        m_group[issue.tag] = issue;
+        m_id[issue.tag] = next_id;
+        m_returning[issue.tag] = 1'b0;
+        m_returned[issue.tag] = 1'b0;
+        for (int q = 0; q < QUADS_PER_GROUP; q++) begin
+          if (issue.quad[q].valid) begin
+            int key;
+            key = loc_key(issue.buffer, issue.block_in_tile, issue.quad[q].qx, issue.quad[q].qy);
+            loc_order[key].push_back(next_id);
+          end
+        end
+        next_id++;
+        issued_groups++;
+      end
+
+      // Drive the next cycle from the registered outputs after the edge
+      #0.2;
+      if (!rst_n) continue_drive = 1'b0;
+      else continue_drive = 1'b1;
+    end
+    if (rst_n && continue_drive) begin
+      tag_take <= 1'b0;
+      issue_valid <= 1'b0;
+      tag_free_valid <= 1'b0;
+      if (pending_frees.size() > 0 && $urandom_range(0, 3) == 0) begin
+        tag_free_valid <= 1'b1;
+        tag_free.tag <= TAG_W'(pending_frees[0] & 127);
+        tag_free.targets <= (TARGET_IDX_W + 1)'(pending_frees[0] >> 8);
+        pending_frees.delete(0);
+      end else if (depth_enable && $urandom_range(0, 99) < issue_rate) begin
+        int targets;
+        targets = (forced_targets != 0) ? forced_targets : $urandom_range(1, MAX_TARGETS);
+        if ($urandom_range(0, 99) < marker_rate) begin
+          group_t m;
+          m = '0;
+          m.tile_last = 1'b1;
+          m.buffer = 1'($urandom);
+          issue_valid <= 1'b1;
+          issue <= m;
+        end else if (tag_avail && slots_free >= (HOLD_SLOT_W + 1)'(targets)) begin
+          tag_take <= 1'b1;
+          tag_take_targets <= (TARGET_IDX_W + 1)'(targets);
+          if ($urandom_range(0, 99) < free_rate) begin
+            pending_frees.push_back(int'(tag_next) | (targets << 8));
+          end else begin
+            issue_valid <= 1'b1;
+            issue <= random_group(tag_next, targets);
+          end
+        end else begin
+          blocked_cycles++;
+        end
+      end
+
+      // Holding slot accounting
+      if (slots_free != (HOLD_SLOT_W + 1)'(m_slots_free)) begin
+        $display("ERROR: slots_free %0d, model %0d", slots_free, m_slots_free);
+        errors++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Shader model: returns groups back to back, in random order, with unknown tags mixed in
+  // ---------------------------------------------------------------------------------------
+
+  int ret_tag_cur = -1;
+  int ret_order[$];
+
+  bit ret_stalled;
+
+  always @(posedge clk) begin
+    ret_stalled = ret_valid && !ret_ready;
+    #0.2;
+    if (rst_n) begin
+      if (!ret_stalled) begin
+        ret_valid <= 1'b0;
+        if (ret_tag_cur >= 0 && ret_order.size() > 0) begin
+          int t;
+          t = ret_order.pop_front();
+          ret_valid <= 1'b1;
+          ret.tag <= TAG_W'(ret_tag_cur);
+          ret.target <= TARGET_IDX_W'(t);
+          m_color[ret_tag_cur][t] = random_color();
+          ret.color   <= m_color[ret_tag_cur][t];
+          ret.discard <= 16'($urandom);
+          if (ret_order.size() == 0) begin
+            m_returned[ret_tag_cur] = 1'b1;
+            ret_tag_cur = -1;
+          end
+        end else if (!hold_returns && $urandom_range(0, 99) < return_rate) begin
+          int candidates[$];
+          candidates.delete();
+          if (directed_return.size() > 0) begin
+            if (m_inflight[directed_return[0]] && !m_returning[directed_return[0]])
+              candidates.push_back(directed_return.pop_front());
+          end else begin
+            for (int t = 0; t < NUM_TAGS; t++) begin
+              if (m_inflight[t] && !m_returning[t]) candidates.push_back(t);
+            end
+          end
+          if (directed_return.size() == 0 && $urandom_range(0, 99) < bogus_rate) begin
+            // A beat for a tag that is neither in flight nor being issued now
+            int t;
+            t = $urandom_range(0, NUM_TAGS - 1);
+            if (!m_inflight[t] && !(issue_valid && issue.tag == TAG_W'(t))) begin
+              ret_valid <= 1'b1;
+              ret.tag <= TAG_W'(t);
+              ret.target <= TARGET_IDX_W'($urandom);
+              ret.color <= random_color();
+              ret.discard <= 16'($urandom);
+              expected_errors.push_back(t);
+              expected_error_cycle.push_back(cycle + 2);
+            end
+          end else if (candidates.size() > 0) begin
+            int t;
+            int n;
+            t = candidates[$urandom_range(0, candidates.size()-1)];
+            n = int'(m_group[t].targets);
+            m_returning[t] = 1'b1;
+            ret_order.delete();
+            for (int i = 0; i < n; i++) ret_order.push_back(i);
+            ret_order.shuffle();
+            begin
+              int first;
+              first = ret_order.pop_front();
+              m_color[t][first] = random_color();
+              m_discard[t] = (directed_discard >= 0 && t == directed_discard) ? 16'h0001 :
+                                                                                   16'($urandom);
+              ret_valid <= 1'b1;
+              ret.tag <= TAG_W'(t);
+              ret.target <= TARGET_IDX_W'(first);
+              ret.color <= m_color[t][first];
+              ret.discard <= m_discard[t];
+              if (ret_order.size() == 0) m_returned[t] = 1'b1;
+              else ret_tag_cur = t;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  int directed_discard = -1;
+
+  // Tag error reports
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (tag_error_valid) begin
+        error_reports++;
+        if (expected_errors.size() == 0 || expected_error_cycle[0] != cycle ||
+            TAG_W'(expected_errors[0]) != tag_error) begin
+          $display("ERROR: unexpected tag error %0d at cycle %0d (expected %0d at %0d)", tag_error,
+                   cycle, expected_errors.size() ? expected_errors[0] : -1,
+                   expected_error_cycle.size() ? expected_error_cycle[0] : -1);
+          errors++;
+        end else begin
+          void'(expected_errors.pop_front());
+          void'(expected_error_cycle.pop_front());
+        end
+      end else if (expected_error_cycle.size() > 0 && expected_error_cycle[0] <= cycle) begin
+        $display("ERROR: missing tag error for tag %0d", expected_errors[0]);
+        errors++;
+        void'(expected_errors.pop_front());
+        void'(expected_error_cycle.pop_front());
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Retire checker and blend model
+  // ---------------------------------------------------------------------------------------
+
+  int commits[$];
+  longint commit_due[$];
+  longint last_retire_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (retire_valid && retire_ready) begin
+        int t;
+        t = int'(retire.group.tag);
+        last_retire_cycle = cycle;
+        if (m_retire_tag < 0) begin
+          // First beat of a group
+          if (!m_inflight[t] || !m_returned[t]) begin
+            $display("ERROR: retire of tag %0d that is not complete", t);
+            errors++;
+          end
+          for (int q = 0; q < QUADS_PER_GROUP; q++) begin
+            if (m_group[t].quad[q].valid) begin
+              int key;
+              key = loc_key(
+                m_group[t].buffer,
+                m_group[t].block_in_tile,
+                m_group[t].quad[q].qx,
+                m_group[t].quad[q].qy
+              );
+              if (loc_order[key].size() == 0 || loc_order[key][0] != m_id[t]) begin
+                $display("ERROR: tag %0d retired out of order at location %0h", t, key);
+                errors++;
+              end else begin
+                void'(loc_order[key].pop_front());
+              end
+            end
+          end
+          m_retire_tag = t;
+          m_retire_target = 0;
+        end
+        if (t != m_retire_tag) begin
+          $display("ERROR: retire beats of tags %0d and %0d interleaved", m_retire_tag, t);
+          errors++;
+        end
+        if (retire.group != m_group[t]) begin
+          $display("ERROR: retired group of tag %0d differs from the issued one", t);
+          errors++;
+        end
+        if (int'(retire.target) != m_retire_target || retire.first != (m_retire_target == 0) ||
+            retire.last != (m_retire_target == int'(m_group[t].targets) - 1)) begin
+          $display("ERROR: tag %0d beat %0d: target %0d first %0b last %0b", t, m_retire_target,
+                   retire.target, retire.first, retire.last);
+          errors++;
+        end
+        if (retire.color != m_color[t][retire.target]) begin
+          $display("ERROR: tag %0d target %0d: wrong colours", t, retire.target);
+          errors++;
+        end
+        if (retire.discard != m_discard[t]) begin
+          $display("ERROR: tag %0d: discard %h, first returned %h", t, retire.discard,
+                   m_discard[t]);
+          errors++;
+        end
+        m_retire_target++;
+        if (retire.last) begin
+          m_inflight[t] = 1'b0;
+          m_slots_free += m_group[t].targets;
+          m_retire_tag = -1;
+          retired_groups++;
+          commits.push_back({m_group[t].buffer, m_group[t].block_in_tile});
+          commit_due.push_back(cycle + $urandom_range(1, 20));
+        end
+      end
+    end
+    #0.2;
+    if (rst_n) begin
+      retire_ready <= ($urandom_range(0, 99) < retire_rate);
+
+      // Blend commits, in retire order
+      commit_valid <= 1'b0;
+      if (commits.size() > 0 && commit_due[0] <= cycle) begin
+        commit_valid <= 1'b1;
+        commit.buffer <= 1'(commits[0] >> 4);
+        commit.block_in_tile <= 4'(commits[0]);
+        void'(commits.pop_front());
+        void'(commit_due.pop_front());
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Block counts and tile state, with the scoreboard's own register delays
+  // ---------------------------------------------------------------------------------------
+
+  int issue_hist[$];
+  int marker_hist[$];
+  logic [NUM_TILE_BUFFERS-1:0] m_tile_issued;
+
+  always @(posedge clk) begin
+    int e;
+    if (rst_n) begin
+      // After the edge that ends cycle n the outputs show issues up to n-1 and commits and
+      // clears up to n; a marker and a clear in one clock leave the bit set
+      issue_hist.push_back(
+          (issue_valid && !issue.tile_last) ? {1'b1, issue.buffer, issue.block_in_tile} : 0);
+      marker_hist.push_back((issue_valid && issue.tile_last) ? {1'b1, issue.buffer} : 0);
+      if (commit_valid) m_block_count[commit.buffer][commit.block_in_tile]--;
+      for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
+        if (tile_issued_clear[b]) m_tile_issued[b] = 1'b0;
+      end
+      if (issue_hist.size() > 1) begin
+        e = issue_hist.pop_front();
+        if (e != 0) m_block_count[(e>>4)&1][e&15]++;
+        e = marker_hist.pop_front();
+        if (e != 0) m_tile_issued[e&1] = 1'b1;
+      end
+      #0.2;
+      if (rst_n && issue_hist.size() == 1) begin
+        for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
+          for (int k = 0; k < BLOCKS_PER_TILE_MAX; k++) begin
+            if (block_busy[b][k] != (m_block_count[b][k] != 0)) begin
+              $display("ERROR: block_busy[%0d][%0d] = %0b, model count %0d", b, k,
+                       block_busy[b][k], m_block_count[b][k]);
+              errors++;
+            end
+            if (m_block_count[b][k] < 0) begin
+              $display("ERROR: block count below zero");
+              errors++;
+            end
+          end
+          if (tile_issued[b] != m_tile_issued[b]) begin
+            $display("ERROR: tile_issued[%0d] = %0b, model %0b", b, tile_issued[b],
+                     m_tile_issued[b]);
+            errors++;
+          end
+        end
+      end
+      // Resolve model: clear a buffer's bit once it is set and all its blocks are idle
+      tile_issued_clear <= '0;
+      if (rst_n) begin
+        for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
+          if (tile_issued[b] && block_busy[b] == '0 && $urandom_range(0, 3) == 0) begin
+            tile_issued_clear[b] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Reset checks
+  // ---------------------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    #0.1 cycle++;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (tag_avail || ret_ready || retire_valid || tag_error_valid || group_issued) begin
+        $display("ERROR: valid or ready output high in reset");
+        errors++;
+      end
+    end
+  end
+
+  task automatic drive_idle();
+    tag_take <= 1'b0;
+    tag_take_targets <= '0;
+    tag_free_valid <= 1'b0;
+    tag_free <= '0;
+    issue_valid <= 1'b0;
+    issue <= '0;
+    ret_valid <= 1'b0;
+    ret <= '0;
+    retire_ready <= 1'b0;
+    commit_valid <= 1'b0;
+    commit <= '0;
+    tile_issued_clear <= '0;
+  endtask
+
+  task automatic do_reset(int cycles);
+    rst_n <= 1'b0;
+    drive_idle();
+    repeat (cycles) @(posedge clk);
+    model_reset();
+    #0.5 rst_n <= 1'b1;
+  endtask
+
+  task automatic wait_drained(int limit, string what);
+    int n;
+    n = 0;
+    while (n < limit) begin
+      bit any;
+      any = 1'b0;
+      for (int t = 0; t < NUM_TAGS; t++) any |= m_inflight[t] | m_taken[t];
+      if (!any && pending_frees.size() == 0 && commits.size() == 0) break;
+      @(posedge clk);
+      n++;
+    end
+    if (n >= limit) begin
+      $display("ERROR: %s: not drained after %0d cycles", what, limit);
+      errors++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------------------
+
+  initial begin
+    int seed;
+    int unsigned late_retired;
+    int unsigned issued_before;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    drive_idle();
+    model_reset();
+    next_id = 0;
+    retired_groups = 0;
+    issued_groups = 0;
+    error_reports = 0;
+    do_reset(5);
+
+    // Random traffic on few locations
+    repeat (20000) @(posedge clk);
+
+    // Reset in mid-traffic, then random traffic again
+    do_reset(3);
+    repeat (15000) @(posedge clk);
+    depth_enable = 1'b0;
+    wait_drained(20000, "random traffic");
+    repeat (30) @(posedge clk);
+    if (busy) begin
+      $display("ERROR: busy after drain");
+      errors++;
+    end
+
+    // Every tag held by a late group; retire must drain them while the next group waits
+    hold_returns = 1'b1;
+    forced_targets = 1;
+    marker_rate = 0;
+    free_rate = 0;
+    bogus_rate = 0;
+    issue_rate = 100;
+    depth_enable = 1'b1;
+    while (!(tag_avail == 1'b0 && slots_free == 0)) @(posedge clk);
+    repeat (50) @(posedge clk);
+    issued_before = issued_groups;
+    if (tag_avail || retire_valid) begin
+      $display("ERROR: tags or retire beats with no return");
+      errors++;
+    end
+    late_retired = retired_groups;
+    hold_returns = 1'b0;
+    return_rate  = 100;
+    retire_rate  = 100;
+    repeat (1000) @(posedge clk);
+    if (retired_groups - late_retired < NUM_TAGS) begin
+      $display("ERROR: only %0d of %0d late groups retired", retired_groups - late_retired,
+               NUM_TAGS);
+      errors++;
+    end
+    $display("late groups: %0d held tags drained, %0d groups issued after them",
+             retired_groups - late_retired, issued_groups - issued_before);
+    depth_enable = 1'b0;
+    wait_drained(20000, "late groups");
+
+    // Two groups at one pixel returned out of order, the older one discarded
+    force_same_loc = 1'b1;
+    hold_returns = 1'b1;
+    issue_rate = 100;
+    depth_enable = 1'b1;
+    begin
+      int first_tag;
+      int second_tag;
+      int unsigned base_count;
+      base_count = issued_groups;
+      while (issued_groups < base_count + 2) @(posedge clk);
+      depth_enable = 1'b0;
+      repeat (3) @(posedge clk);
+      first_tag  = -1;
+      second_tag = -1;
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (m_inflight[t]) begin
+          if (m_id[t] == next_id - 2) first_tag = t;
+          if (m_id[t] == next_id - 1) second_tag = t;
+        end
+      end
+      directed_discard = first_tag;
+      directed_return.push_back(second_tag);
+      directed_return.push_back(first_tag);
+      hold_returns = 1'b0;
+      wait_drained(2000, "discard pair");
+      directed_discard = -1;
+    end
+    force_same_loc = 1'b0;
+
+    // Final random burst with heavy back-pressure
+    forced_targets = 0;
+    issue_rate = 80;
+    retire_rate = 20;
+    bogus_rate = 3;
+    free_rate = 5;
+    marker_rate = 3;
+    depth_enable = 1'b1;
+    repeat (10000) @(posedge clk);
+    depth_enable = 1'b0;
+    retire_rate  = 70;
+    wait_drained(30000, "final traffic");
+    repeat (30) @(posedge clk);
+
+    $display(
+        "scoreboard: %0d groups issued, %0d retired, %0d tag errors reported, %0d blocked depth cycles",
+        issued_groups, retired_groups, error_reports, blocked_cycles);
+    if (retired_groups < 1000 || error_reports == 0) begin
+      $display("ERROR: too little traffic");
+      errors++;
+    end
+    if (errors == 0) begin
+      $display("tb_scoreboard: PASS");
+      $finish;
+    end
+    $display("tb_scoreboard: %0d errors FAIL", errors);
+    $fatal(1);
+  end
+
+  initial begin
+    repeat (Watchdog) @(posedge clk);
+    $display("tb_scoreboard: watchdog expired FAIL");
+    $fatal(1);
+  end
+
+endmodule

@@ -1,0 +1,420 @@
+// Tile fetcher: turns tile descriptors into the rasterizer's primitive stream (memory client 2).
+//
+// The list walker reads the chains of up to eight tiles ahead and hands their entries on in list
+// order. The record stage reads records and state records into buffers whose slots are the reads'
+// tags and delivers primitives in list order. This level shares the client port between the two
+// stages and the scheduler's header reads, counts each job's reads and reports pointer errors.
+
+`include "dm_assert.svh"
+
+module dm_tile_fetch
+  import dm_tbr_pkg::*;
+  import dm_tile_fetch_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic  tile_valid_i,
+    output logic  tile_ready_o,
+    input  tile_t tile_i,
+
+    input job_t [1:0] job_table_i,
+
+    input  logic        hdr_req_valid_i,
+    output logic        hdr_req_ready_o,
+    input  mem_rd_req_t hdr_req_i,
+    output logic        hdr_rsp_valid_o,
+    output mem_rd_rsp_t hdr_rsp_o,
+
+    output logic        rd_req_valid_o,
+    input  logic        rd_req_ready_i,
+    output mem_rd_req_t rd_req_o,
+    input  logic        rd_rsp_valid_i,
+    input  mem_rd_rsp_t rd_rsp_i,
+
+    output logic     prim_valid_o,
+    input  logic     prim_ready_i,
+    output bk_prim_t prim_o,
+
+    output logic job_reads_done_o,
+
+    output logic       ptr_error_valid_o,
+    output axi_error_t ptr_error_o,
+
+    output logic busy_o
+);
+
+  localparam int unsigned OutstandingW = 10;
+  localparam logic [7:0] TagHdrBase = 8'(TAG_HDR_BASE);
+
+  tile_t       [FETCH_CONTEXTS-1:0] ctx_tile;
+  logic                             ctx_free;
+
+  // ---------------------------------------------------------------------------------------------
+  // Response register
+  // ---------------------------------------------------------------------------------------------
+
+  logic                             rsp_valid_q;
+  mem_rd_rsp_t                      rsp_q;
+  logic                             hdr_rsp_valid_q;
+  mem_rd_rsp_t                      hdr_rsp_q;
+  logic                             rsp_hdr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q     <= 1'b0;
+      hdr_rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q     <= rd_rsp_valid_i;
+      hdr_rsp_valid_q <= rsp_hdr;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_rsp_valid_i) begin
+      rsp_q <= rd_rsp_i;
+    end
+    if (rsp_hdr) begin
+      hdr_rsp_q     <= rsp_q;
+      hdr_rsp_q.tag <= rsp_q.tag - TagHdrBase;
+    end
+  end
+
+  assign rsp_hdr = rsp_valid_q && (rsp_q.tag >= TagHdrBase) &&
+      (rsp_q.tag < TagHdrBase + 8'(HDR_TAGS));
+  assign hdr_rsp_valid_o = hdr_rsp_valid_q;
+  assign hdr_rsp_o = hdr_rsp_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Stages
+  // ---------------------------------------------------------------------------------------------
+
+  logic           creq_valid;
+  logic           creq_ready;
+  mem_rd_req_t    creq;
+  logic           creq_job;
+  logic           crsp_done;
+  logic           crsp_job;
+  logic           item_valid;
+  logic           item_ready;
+  fetch_item_t    item;
+  logic           cperr_valid;
+  logic           cperr_ready;
+  fetch_ptr_err_t cperr;
+  logic           list_busy;
+
+  logic           rreq_valid;
+  logic           rreq_ready;
+  mem_rd_req_t    rreq;
+  logic           rreq_job;
+  logic           sreq_valid;
+  logic           sreq_ready;
+  mem_rd_req_t    sreq;
+  logic           sreq_job;
+  logic           rrsp_done;
+  logic           rrsp_job;
+  logic           rperr_valid;
+  logic           rperr_ready;
+  fetch_ptr_err_t rperr;
+  logic           sperr_valid;
+  logic           sperr_ready;
+  fetch_ptr_err_t sperr;
+  logic           job_end;
+  logic           job_end_slot;
+  logic           rec_busy;
+
+  dm_tile_fetch_list u_list (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .tile_valid_i(tile_valid_i),
+      .tile_ready_o(tile_ready_o),
+      .tile_i      (tile_i),
+      .job_table_i (job_table_i),
+      .ctx_tile_o  (ctx_tile),
+      .ctx_free_i  (ctx_free),
+      .req_valid_o (creq_valid),
+      .req_ready_i (creq_ready),
+      .req_o       (creq),
+      .req_job_o   (creq_job),
+      .rsp_valid_i (rsp_valid_q),
+      .rsp_i       (rsp_q),
+      .rsp_done_o  (crsp_done),
+      .rsp_job_o   (crsp_job),
+      .item_valid_o(item_valid),
+      .item_ready_i(item_ready),
+      .item_o      (item),
+      .perr_valid_o(cperr_valid),
+      .perr_ready_i(cperr_ready),
+      .perr_o      (cperr),
+      .busy_o      (list_busy)
+  );
+
+  dm_tile_fetch_rec u_rec (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .item_valid_i  (item_valid),
+      .item_ready_o  (item_ready),
+      .item_i        (item),
+      .job_table_i   (job_table_i),
+      .ctx_tile_i    (ctx_tile),
+      .ctx_free_o    (ctx_free),
+      .rreq_valid_o  (rreq_valid),
+      .rreq_ready_i  (rreq_ready),
+      .rreq_o        (rreq),
+      .rreq_job_o    (rreq_job),
+      .sreq_valid_o  (sreq_valid),
+      .sreq_ready_i  (sreq_ready),
+      .sreq_o        (sreq),
+      .sreq_job_o    (sreq_job),
+      .rsp_valid_i   (rsp_valid_q),
+      .rsp_i         (rsp_q),
+      .rsp_done_o    (rrsp_done),
+      .rsp_job_o     (rrsp_job),
+      .prim_valid_o  (prim_valid_o),
+      .prim_ready_i  (prim_ready_i),
+      .prim_o        (prim_o),
+      .rperr_valid_o (rperr_valid),
+      .rperr_ready_i (rperr_ready),
+      .rperr_o       (rperr),
+      .sperr_valid_o (sperr_valid),
+      .sperr_ready_i (sperr_ready),
+      .sperr_o       (sperr),
+      .job_end_o     (job_end),
+      .job_end_slot_o(job_end_slot),
+      .busy_o        (rec_busy)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Client port: state fills, chunk lines, headers, records, in that priority
+  // ---------------------------------------------------------------------------------------------
+
+  logic              hdr_valid;
+  logic              hdr_ready;
+  mem_rd_req_t       hdr_req;
+  logic              out_ready;
+  logic              out_valid;
+  mem_rd_req_t       out_req;
+  logic        [1:0] out_count;
+  logic              grant_job;
+  logic              grant_counted;
+
+  dm_skid #(
+      .T(mem_rd_req_t)
+  ) u_hdr_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (hdr_req_valid_i),
+      .in_ready_o (hdr_req_ready_o),
+      .in_data_i  (hdr_req_i),
+      .out_valid_o(hdr_valid),
+      .out_ready_i(hdr_ready),
+      .out_data_o (hdr_req)
+  );
+
+  always_comb begin
+    sreq_ready    = 1'b0;
+    creq_ready    = 1'b0;
+    hdr_ready     = 1'b0;
+    rreq_ready    = 1'b0;
+    out_valid     = 1'b0;
+    out_req       = rreq;
+    grant_job     = rreq_job;
+    grant_counted = 1'b0;
+    if (out_ready) begin
+      if (sreq_valid) begin
+        sreq_ready    = 1'b1;
+        out_valid     = 1'b1;
+        out_req       = sreq;
+        grant_job     = sreq_job;
+        grant_counted = 1'b1;
+      end else if (creq_valid) begin
+        creq_ready    = 1'b1;
+        out_valid     = 1'b1;
+        out_req       = creq;
+        grant_job     = creq_job;
+        grant_counted = 1'b1;
+      end else if (hdr_valid) begin
+        hdr_ready   = 1'b1;
+        out_valid   = 1'b1;
+        out_req     = hdr_req;
+        out_req.tag = hdr_req.tag + TagHdrBase;
+      end else if (rreq_valid) begin
+        rreq_ready    = 1'b1;
+        out_valid     = 1'b1;
+        grant_counted = 1'b1;
+      end
+    end
+  end
+
+  dm_fifo #(
+      .T    (mem_rd_req_t),
+      .DEPTH(2)
+  ) u_req_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (out_valid),
+      .in_ready_o (out_ready),
+      .in_data_i  (out_req),
+      .out_valid_o(rd_req_valid_o),
+      .out_ready_i(rd_req_ready_i),
+      .out_data_o (rd_req_o),
+      .count_o    (out_count)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Reads in flight per job slot, two beats each
+  // ---------------------------------------------------------------------------------------------
+
+  logic [OutstandingW-1:0] outstanding_q[2];
+  logic                    beat_done;
+  logic                    beat_job;
+
+  assign beat_done = crsp_done || rrsp_done;
+  assign beat_job  = crsp_done ? crsp_job : rrsp_job;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q[0] <= '0;
+      outstanding_q[1] <= '0;
+    end else begin
+      for (int unsigned j = 0; j < 2; j++) begin
+        outstanding_q[j] <= outstanding_q[j]
+            + ((grant_counted && (grant_job == 1'(j))) ? OutstandingW'(2) : '0)
+            - OutstandingW'(beat_done && (beat_job == 1'(j)));
+      end
+    end
+  end
+
+  // Jobs whose last read has been issued, in job order
+  logic [1:0] end_valid_q;
+  logic [1:0] end_slot_q;
+  logic       end_head_done;
+  logic       end_pop;
+  logic       done_q;
+
+  assign end_head_done = end_valid_q[0] && (outstanding_q[end_slot_q[0]] == '0) &&
+      !(rreq_valid && (rreq_job == end_slot_q[0])) &&
+      !(sreq_valid && (sreq_job == end_slot_q[0])) &&
+      !(creq_valid && (creq_job == end_slot_q[0]));
+  assign end_pop = end_head_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_valid_q <= '0;
+      end_slot_q  <= '0;
+      done_q      <= 1'b0;
+    end else begin
+      done_q <= end_pop;
+      unique case ({
+        job_end, end_pop
+      })
+        2'b10: begin
+          if (!end_valid_q[0]) begin
+            end_valid_q[0] <= 1'b1;
+            end_slot_q[0]  <= job_end_slot;
+          end else begin
+            end_valid_q[1] <= 1'b1;
+            end_slot_q[1]  <= job_end_slot;
+          end
+        end
+        2'b01: begin
+          end_valid_q <= {1'b0, end_valid_q[1]};
+          end_slot_q  <= {1'b0, end_slot_q[1]};
+        end
+        2'b11: begin
+          if (end_valid_q[1]) begin
+            end_valid_q <= 2'b11;
+            end_slot_q  <= {job_end_slot, end_slot_q[1]};
+          end else begin
+            end_valid_q <= 2'b01;
+            end_slot_q  <= {1'b0, job_end_slot};
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign job_reads_done_o = done_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Pointer errors: one report per tile
+  // ---------------------------------------------------------------------------------------------
+
+  // Contexts are freed in allocation order
+  logic [FETCH_CTX_W-1:0] item_ctx_head_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      item_ctx_head_q <= '0;
+    end else if (ctx_free) begin
+      item_ctx_head_q <= item_ctx_head_q + 1'b1;
+    end
+  end
+
+  logic           [FETCH_CONTEXTS-1:0] reported_q;
+  logic                                perr_take;
+  fetch_ptr_err_t                      perr_sel;
+  logic                                perr_valid_q;
+  axi_error_t                          perr_q;
+
+  always_comb begin
+    cperr_ready = 1'b0;
+    rperr_ready = 1'b0;
+    sperr_ready = 1'b0;
+    perr_take   = 1'b0;
+    perr_sel    = cperr;
+    if (cperr_valid) begin
+      cperr_ready = 1'b1;
+      perr_take   = 1'b1;
+    end else if (rperr_valid) begin
+      rperr_ready = 1'b1;
+      perr_take   = 1'b1;
+      perr_sel    = rperr;
+    end else if (sperr_valid) begin
+      sperr_ready = 1'b1;
+      perr_take   = 1'b1;
+      perr_sel    = sperr;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reported_q   <= '0;
+      perr_valid_q <= 1'b0;
+      perr_q       <= '0;
+    end else begin
+      perr_valid_q <= perr_take && !reported_q[perr_sel.ctx];
+      if (perr_take) begin
+        perr_q.client <= CLIENT_FETCH;
+        perr_q.resp   <= AXI_DECERR;
+        perr_q.addr   <= perr_sel.addr;
+      end
+      for (int unsigned c = 0; c < FETCH_CONTEXTS; c++) begin
+        if (ctx_free && (item_ctx_head_q == FETCH_CTX_W'(c))) begin
+          reported_q[c] <= 1'b0;
+        end else if (perr_take && (perr_sel.ctx == FETCH_CTX_W'(c))) begin
+          reported_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign ptr_error_valid_o = perr_valid_q;
+  assign ptr_error_o = perr_q;
+
+  assign busy_o = list_busy || rec_busy || hdr_valid || (out_count != '0) ||
+      (outstanding_q[0] != '0) || (outstanding_q[1] != '0) || (end_valid_q != '0) || done_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------------------------
+
+  `DM_ASSERT_STABLE_HS(a_rd_req_stable, rd_req_valid_o, rd_req_ready_i, rd_req_o)
+  `DM_ASSERT_STABLE_HS(a_tile_stable, tile_valid_i, tile_ready_o, tile_i)
+  `DM_ASSERT_NEVER(a_end_overflow, job_end && !end_pop && (end_valid_q == 2'b11))
+  `DM_ASSERT_NEVER(a_tag_range, rd_req_valid_o && (32'(rd_req_o.tag) >= TAG_END))
+  `DM_ASSERT_NEVER(a_hdr_tag_range, hdr_req_valid_i && (32'(hdr_req_i.tag) >= HDR_TAGS))
+  `DM_ASSERT_NEVER(a_outstanding_underflow, beat_done && (outstanding_q[beat_job] == '0))
+
+endmodule

@@ -1,0 +1,648 @@
+// List chain walker of the tile fetcher.
+//
+// Each tile descriptor takes one of eight contexts. An allocator reserves chunk buffer slots for
+// the lines of each tile's list in list order, so slots are consumed in order while contexts
+// issue their line reads independently, each waiting only for its own next-chunk pointer. A reader
+// turns completed lines back into a stream of tile starts, list entries and tile ends.
+
+`include "dm_assert.svh"
+
+module dm_tile_fetch_list
+  import dm_tbr_pkg::*;
+  import dm_tile_fetch_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic  tile_valid_i,
+    output logic  tile_ready_o,
+    input  tile_t tile_i,
+
+    input  job_t  [               1:0] job_table_i,
+    output tile_t [FETCH_CONTEXTS-1:0] ctx_tile_o,
+    input  logic                       ctx_free_i,
+
+    output logic        req_valid_o,
+    input  logic        req_ready_i,
+    output mem_rd_req_t req_o,
+    output logic        req_job_o,
+
+    input logic        rsp_valid_i,
+    input mem_rd_rsp_t rsp_i,
+
+    output logic rsp_done_o,
+    output logic rsp_job_o,
+
+    output logic        item_valid_o,
+    input  logic        item_ready_i,
+    output fetch_item_t item_o,
+
+    output logic           perr_valid_o,
+    input  logic           perr_ready_i,
+    output fetch_ptr_err_t perr_o,
+
+    output logic busy_o
+);
+
+  localparam int unsigned CtxCountW = $clog2(FETCH_CONTEXTS + 1);
+  localparam int unsigned ChunkCountW = $clog2(CHUNK_SLOTS + 1);
+  localparam int unsigned EntryCountW = $clog2(ENTRIES_PER_LINE + 1);
+  localparam int unsigned LineInChunkW = 4;
+  localparam int unsigned ChunkLogW = 3;
+  localparam int unsigned ChunkLinesW = 5;
+  localparam logic [7:0] TagChunkBase = 8'(TAG_CHUNK_BASE);
+
+  typedef logic [CHUNK_SLOT_W-1:0] slot_t;
+  typedef logic [FETCH_CTX_W-1:0] ctx_t;
+  typedef logic [RING_LINE_W-1:0] ring_line_t;
+
+  typedef struct packed {
+    ctx_t ctx;
+    logic job;
+    logic [LineInChunkW-1:0] line;
+    logic first_of_chunk;
+    logic chunk0;
+    logic ptr_line;
+    logic [EntryCountW-1:0] entries;
+    logic first_of_tile;
+    logic last_of_tile;
+    logic marker;
+  } chunk_meta_t;
+
+  function automatic slot_t slot_inc(slot_t s);
+    return (s == slot_t'(CHUNK_SLOTS - 1)) ? '0 : s + 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Contexts
+  // ---------------------------------------------------------------------------------------------
+
+  tile_t      [FETCH_CONTEXTS-1:0] ctx_tile_q;
+  logic       [FETCH_CONTEXTS-1:0] ctx_valid_q;
+  logic       [FETCH_CONTEXTS-1:0] dead_q;
+  logic       [FETCH_CONTEXTS-1:0] next_valid_q;
+  ring_line_t                      base_q       [FETCH_CONTEXTS];
+  ring_line_t                      next_q       [FETCH_CONTEXTS];
+  slot_t                           iss_slot_q   [FETCH_CONTEXTS];
+  logic       [   ChunkCountW-1:0] pend_q       [FETCH_CONTEXTS];
+  ctx_t                            ctx_head_q;
+  ctx_t                            ctx_tail_q;
+  logic       [     CtxCountW-1:0] ctx_count_q;
+  logic                            tile_take;
+
+  assign tile_ready_o = (ctx_count_q != CtxCountW'(FETCH_CONTEXTS));
+  assign tile_take    = tile_valid_i && tile_ready_o;
+  assign ctx_tile_o   = ctx_tile_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Chunk buffer slots
+  // ---------------------------------------------------------------------------------------------
+
+  chunk_meta_t                   meta_q       [CHUNK_SLOTS];
+  logic        [CHUNK_SLOTS-1:0] beat0_q;
+  logic        [CHUNK_SLOTS-1:0] beat1_q;
+  logic        [CHUNK_SLOTS-1:0] noread_q;
+  logic        [CHUNK_SLOTS-1:0] err_q;
+  slot_t                         alloc_ptr_q;
+  slot_t                         read_ptr_q;
+  logic        [ChunkCountW-1:0] slot_count_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Allocator: one chunk per step, then one line per clock
+  // ---------------------------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    ALC_START,
+    ALC_CHUNK,
+    ALC_LINE,
+    ALC_MARKER
+  } alc_state_e;
+
+  alc_state_e                     alc_state_q;
+  ctx_t                           alc_ctx_q;
+  logic        [   CtxCountW-1:0] alc_count_q;
+  logic        [            31:0] rem_q;
+  logic        [   ChunkLogW-1:0] chunk_log_q;
+  logic        [ ChunkLinesW-1:0] lines_q;
+  logic        [LineInChunkW-1:0] line_q;
+  logic                           has_next_q;
+  logic                           chunk0_q;
+  logic        [ EntryCountW-1:0] last_count_q;
+  logic                           alloc_line;
+  logic                           alloc_marker;
+  logic                           alloc_done;
+  logic                           slot_free;
+  chunk_meta_t                    alloc_meta;
+  tile_t                          alc_tile;
+
+  // Chunk k holds min(16 * 2^k, 256) - 1 entries
+  logic        [            31:0] chunk_cap;
+  logic                           chunk_more;
+  logic        [ ChunkLinesW-1:0] chunk_lines;
+  logic        [ EntryCountW-1:0] chunk_last_count;
+  logic        [             7:0] rem_low;
+
+  assign alc_tile  = ctx_tile_q[alc_ctx_q];
+  assign slot_free = (slot_count_q != ChunkCountW'(CHUNK_SLOTS));
+
+  always_comb begin
+    chunk_cap = (32'(ENTRIES_PER_LINE) << chunk_log_q) - 32'd1;
+    chunk_more = (rem_q > chunk_cap);
+    rem_low = rem_q[7:0];
+    if (chunk_more) begin
+      chunk_lines      = ChunkLinesW'(1) << chunk_log_q;
+      chunk_last_count = EntryCountW'(ENTRIES_PER_LINE - 1);
+    end else begin
+      chunk_lines      = ChunkLinesW'(({1'b0, rem_low} + 9'd15) >> 4);
+      chunk_last_count = EntryCountW'({1'b0, rem_low[3:0] - 4'd1}) + EntryCountW'(1);
+    end
+  end
+
+  assign alloc_line = (alc_state_q == ALC_LINE) && slot_free;
+  assign alloc_marker = (alc_state_q == ALC_MARKER) && slot_free;
+  assign alloc_done = alloc_marker ||
+      (alloc_line && (ChunkLinesW'(line_q) == lines_q - 1'b1) && !has_next_q);
+
+  always_comb begin
+    alloc_meta = '0;
+    alloc_meta.ctx = alc_ctx_q;
+    alloc_meta.job = alc_tile.job_slot;
+    if (alc_state_q == ALC_MARKER) begin
+      alloc_meta.first_of_tile = 1'b1;
+      alloc_meta.last_of_tile  = 1'b1;
+      alloc_meta.marker        = 1'b1;
+    end else begin
+      alloc_meta.line = line_q;
+      alloc_meta.first_of_chunk = (line_q == '0);
+      alloc_meta.chunk0 = chunk0_q;
+      alloc_meta.first_of_tile = chunk0_q && (line_q == '0);
+      if (ChunkLinesW'(line_q) == lines_q - 1'b1) begin
+        alloc_meta.ptr_line     = has_next_q;
+        alloc_meta.last_of_tile = !has_next_q;
+        alloc_meta.entries      = last_count_q;
+      end else begin
+        alloc_meta.entries = EntryCountW'(ENTRIES_PER_LINE);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alc_state_q  <= ALC_START;
+      alc_ctx_q    <= '0;
+      rem_q        <= '0;
+      chunk_log_q  <= '0;
+      lines_q      <= '0;
+      line_q       <= '0;
+      has_next_q   <= 1'b0;
+      chunk0_q     <= 1'b0;
+      last_count_q <= '0;
+    end else begin
+      unique case (alc_state_q)
+        ALC_START: begin
+          if (alc_count_q != '0) begin
+            rem_q       <= alc_tile.entry_count;
+            chunk_log_q <= '0;
+            chunk0_q    <= 1'b1;
+            alc_state_q <= (alc_tile.entry_count == '0) ? ALC_MARKER : ALC_CHUNK;
+          end
+        end
+        ALC_CHUNK: begin
+          lines_q      <= chunk_lines;
+          has_next_q   <= chunk_more;
+          last_count_q <= chunk_last_count;
+          line_q       <= '0;
+          rem_q        <= chunk_more ? rem_q - chunk_cap : '0;
+          alc_state_q  <= ALC_LINE;
+        end
+        ALC_LINE: begin
+          if (alloc_line) begin
+            line_q <= line_q + 1'b1;
+            if (ChunkLinesW'(line_q) == lines_q - 1'b1) begin
+              chunk0_q <= 1'b0;
+              if (chunk_log_q != ChunkLogW'(MAX_CHUNK_LOG2)) begin
+                chunk_log_q <= chunk_log_q + 1'b1;
+              end
+              alc_state_q <= has_next_q ? ALC_CHUNK : ALC_START;
+            end
+          end
+        end
+        default: begin
+          if (alloc_marker) begin
+            alc_state_q <= ALC_START;
+          end
+        end
+      endcase
+      if (alloc_done) begin
+        alc_ctx_q <= alc_ctx_q + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Issue, stage 1: oldest context with a line ready
+  // ---------------------------------------------------------------------------------------------
+
+  logic        [FETCH_CONTEXTS-1:0] elig;
+  logic        [FETCH_CONTEXTS-1:0] elig_rot;
+  logic                             sel_valid;
+  ctx_t                             sel_ctx;
+  ctx_t                             sel_offset;
+  slot_t                            sel_slot;
+  chunk_meta_t                      sel_meta;
+  logic                             sel_noread;
+  logic                             sel_needs_next;
+  logic                             sel_issue;
+  logic                             sel_complete;
+  ring_line_t                       sel_line;
+
+  // Stage 2 request register
+  logic                             creq_valid_q;
+  slot_t                            creq_slot_q;
+  ctx_t                             creq_ctx_q;
+  ring_line_t                       creq_line_q;
+  logic                             creq_ptr_line_q;
+  logic                             creq_job_q;
+  logic                             creq_bad;
+  logic                             creq_leave;
+  logic                             creq_load;
+  logic                             creq_error_done;
+
+  always_comb begin
+    for (int unsigned c = 0; c < FETCH_CONTEXTS; c++) begin
+      chunk_meta_t m;
+      logic needs_next;
+      m = meta_q[iss_slot_q[c]];
+      needs_next = m.first_of_chunk && !m.chunk0;
+      elig[c] = ctx_valid_q[c] && (pend_q[c] != '0) &&
+          (m.marker || dead_q[c] || !needs_next || next_valid_q[c]);
+    end
+  end
+
+  // Rotate so that the oldest context has priority
+  assign elig_rot = FETCH_CONTEXTS'({elig, elig} >> ctx_head_q);
+
+  always_comb begin
+    sel_valid  = 1'b0;
+    sel_offset = '0;
+    for (int c = FETCH_CONTEXTS - 1; c >= 0; c--) begin
+      if (elig_rot[c]) begin
+        sel_valid  = 1'b1;
+        sel_offset = ctx_t'(c);
+      end
+    end
+  end
+
+  assign sel_ctx = ctx_head_q + sel_offset;
+  assign sel_slot = iss_slot_q[sel_ctx];
+  assign sel_meta = meta_q[sel_slot];
+  assign sel_noread = sel_meta.marker || dead_q[sel_ctx];
+  assign sel_needs_next = sel_meta.first_of_chunk && !sel_meta.chunk0;
+  assign sel_line = (sel_needs_next ? next_q[sel_ctx] : base_q[sel_ctx])
+      + ring_line_t'(sel_meta.line);
+  assign creq_leave = creq_valid_q && (creq_bad ? perr_ready_i : req_ready_i);
+  assign creq_load = !creq_valid_q || creq_leave;
+  assign sel_complete = sel_valid && sel_noread;
+  assign sel_issue = sel_valid && ((sel_noread) || creq_load);
+
+  // ---------------------------------------------------------------------------------------------
+  // Issue, stage 2: range check and request
+  // ---------------------------------------------------------------------------------------------
+
+  pass_state_t creq_pass;
+  logic [RING_OFFSET_W:0] creq_offset;
+
+  assign creq_pass = job_table_i[creq_job_q].pass;
+  assign creq_offset = {1'b0, creq_line_q, LINE_SHIFT'(0)};
+  assign creq_bad = (creq_offset >= {1'b0, creq_pass.ring_size});
+  assign creq_error_done = creq_valid_q && creq_bad && perr_ready_i;
+
+  assign req_valid_o = creq_valid_q && !creq_bad;
+  assign req_o.line = creq_pass.ring_base[ADDR_W-1:LINE_SHIFT] + LINE_ADDR_W'(creq_line_q);
+  assign req_o.tag = TagChunkBase + 8'(creq_slot_q);
+  assign req_job_o = creq_job_q;
+
+  assign perr_valid_o = creq_valid_q && creq_bad;
+  assign perr_o.ctx = creq_ctx_q;
+  assign perr_o.addr = creq_pass.ring_base + ADDR_W'(creq_offset);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      creq_valid_q <= 1'b0;
+    end else if (creq_load) begin
+      creq_valid_q <= sel_valid && !sel_noread;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (creq_load) begin
+      creq_slot_q     <= sel_slot;
+      creq_ctx_q      <= sel_ctx;
+      creq_line_q     <= sel_line;
+      creq_ptr_line_q <= sel_meta.ptr_line;
+      creq_job_q      <= sel_meta.job;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Responses
+  // ---------------------------------------------------------------------------------------------
+
+  logic               rsp_mine;
+  slot_t              rsp_slot;
+  chunk_meta_t        rsp_meta;
+  logic               rsp_ptr;
+  logic               rsp_error;
+  logic        [31:0] rsp_pointer;
+
+  assign rsp_mine = rsp_valid_i && (rsp_i.tag >= TagChunkBase) &&
+      (rsp_i.tag < TagChunkBase + 8'(CHUNK_SLOTS));
+  assign rsp_slot = slot_t'(rsp_i.tag - TagChunkBase);
+  assign rsp_meta = meta_q[rsp_slot];
+  assign rsp_error = (rsp_i.resp != AXI_OKAY) && (rsp_i.resp != AXI_EXOKAY);
+  assign rsp_ptr = rsp_mine && rsp_i.last && rsp_meta.ptr_line;
+  assign rsp_pointer = rsp_i.data[AXI_DATA_W-1-:32];
+  assign rsp_done_o = rsp_mine;
+  assign rsp_job_o = rsp_meta.job;
+
+  // ---------------------------------------------------------------------------------------------
+  // Reader
+  // ---------------------------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    RD_IDLE,
+    RD_LOAD,
+    RD_EMIT
+  } rd_state_e;
+
+  rd_state_e                     rd_state_q;
+  chunk_meta_t                   rd_meta_q;
+  logic                          rd_err_q;
+  logic        [     LINE_W-1:0] lbuf_q;
+  logic        [EntryCountW-1:0] rd_index_q;
+  logic                          rd_begin_q;
+  logic                          rd_dead_q;
+  logic                          rd_slot_ready;
+  logic                          rd_start;
+  logic                          rd_release;
+  logic        [     LINE_W-1:0] ram_rd_data;
+  logic                          item_in_valid;
+  logic                          item_in_ready;
+  fetch_item_t                   item_in;
+  logic                          rd_entries_left;
+  // Fill level is not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [            1:0] item_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign rd_slot_ready = (slot_count_q != '0) &&
+      ((beat0_q[read_ptr_q] && beat1_q[read_ptr_q]) || noread_q[read_ptr_q]);
+  assign rd_start = (rd_state_q == RD_IDLE) && rd_slot_ready;
+  assign rd_entries_left = (rd_index_q != rd_meta_q.entries) && !rd_dead_q && !rd_err_q;
+
+  dm_ram_1r1w #(
+      .DEPTH(CHUNK_SLOTS),
+      .WIDTH(LINE_W),
+      .LANE (AXI_DATA_W)
+  ) u_chunk_ram (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .wr_en_i     (rsp_mine),
+      .wr_addr_i   (rsp_slot),
+      .wr_lane_en_i({rsp_i.last, !rsp_i.last}),
+      .wr_data_i   ({rsp_i.data, rsp_i.data}),
+      .rd_en_i     (rd_start),
+      .rd_addr_i   (read_ptr_q),
+      .rd_data_o   (ram_rd_data)
+  );
+
+  // One item per clock: tile start, entries, tile end
+  always_comb begin
+    item_in_valid = 1'b0;
+    item_in = '0;
+    item_in.ctx = rd_meta_q.ctx;
+    rd_release = 1'b0;
+    if (rd_state_q == RD_EMIT) begin
+      if (rd_meta_q.marker) begin
+        item_in_valid = 1'b1;
+        item_in.kind = ITEM_MARKER;
+        rd_release = item_in_ready;
+      end else if (rd_begin_q) begin
+        item_in_valid = 1'b1;
+        item_in.kind  = ITEM_BEGIN;
+      end else if (rd_entries_left) begin
+        item_in_valid = 1'b1;
+        item_in.kind  = ITEM_PRIM;
+        item_in.entry = lbuf_q[32*rd_index_q[3:0]+:32];
+      end else if (rd_meta_q.last_of_tile) begin
+        item_in_valid = 1'b1;
+        item_in.kind = ITEM_END;
+        item_in.error = rd_dead_q || rd_err_q;
+        rd_release = item_in_ready;
+      end else begin
+        rd_release = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_state_q <= RD_IDLE;
+      rd_index_q <= '0;
+      rd_begin_q <= 1'b0;
+      rd_dead_q  <= 1'b0;
+      rd_err_q   <= 1'b0;
+      rd_meta_q  <= '0;
+    end else begin
+      unique case (rd_state_q)
+        RD_IDLE: begin
+          if (rd_start) begin
+            rd_meta_q  <= meta_q[read_ptr_q];
+            rd_err_q   <= err_q[read_ptr_q];
+            rd_state_q <= RD_LOAD;
+          end
+        end
+        RD_LOAD: begin
+          rd_index_q <= '0;
+          rd_begin_q <= rd_meta_q.first_of_tile && !rd_meta_q.marker;
+          if (rd_meta_q.first_of_tile) begin
+            rd_dead_q <= 1'b0;
+          end
+          rd_state_q <= RD_EMIT;
+        end
+        default: begin
+          if (item_in_valid && item_in_ready) begin
+            if (item_in.kind == ITEM_BEGIN) begin
+              rd_begin_q <= 1'b0;
+            end else if (item_in.kind == ITEM_PRIM) begin
+              rd_index_q <= rd_index_q + 1'b1;
+            end
+          end
+          if (rd_release) begin
+            rd_state_q <= RD_IDLE;
+            if (rd_err_q) begin
+              rd_dead_q <= !rd_meta_q.last_of_tile;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_state_q == RD_LOAD) begin
+      lbuf_q <= ram_rd_data;
+    end
+  end
+
+  dm_fifo #(
+      .T    (fetch_item_t),
+      .DEPTH(2)
+  ) u_item_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (item_in_valid),
+      .in_ready_o (item_in_ready),
+      .in_data_i  (item_in),
+      .out_valid_o(item_valid_o),
+      .out_ready_i(item_ready_i),
+      .out_data_o (item_o),
+      .count_o    (item_count)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // State updates
+  // ---------------------------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_valid_q  <= '0;
+      dead_q       <= '0;
+      next_valid_q <= '0;
+      ctx_head_q   <= '0;
+      ctx_tail_q   <= '0;
+      ctx_count_q  <= '0;
+      alc_count_q  <= '0;
+      alloc_ptr_q  <= '0;
+      read_ptr_q   <= '0;
+      slot_count_q <= '0;
+      beat0_q      <= '0;
+      beat1_q      <= '0;
+      noread_q     <= '0;
+      err_q        <= '0;
+      for (int unsigned c = 0; c < FETCH_CONTEXTS; c++) begin
+        pend_q[c]     <= '0;
+        iss_slot_q[c] <= '0;
+        base_q[c]     <= '0;
+        next_q[c]     <= '0;
+      end
+    end else begin
+      // Context ring
+      if (tile_take) begin
+        ctx_valid_q[ctx_tail_q]  <= 1'b1;
+        dead_q[ctx_tail_q]       <= 1'b0;
+        next_valid_q[ctx_tail_q] <= 1'b0;
+        base_q[ctx_tail_q]       <= tile_i.head_chunk[RING_OFFSET_W-1:LINE_SHIFT];
+        ctx_tail_q               <= ctx_tail_q + 1'b1;
+      end
+      if (ctx_free_i) begin
+        ctx_valid_q[ctx_head_q] <= 1'b0;
+        ctx_head_q <= ctx_head_q + 1'b1;
+      end
+      ctx_count_q <= ctx_count_q + CtxCountW'(tile_take) - CtxCountW'(ctx_free_i);
+      alc_count_q <= alc_count_q + CtxCountW'(tile_take) - CtxCountW'(alloc_done);
+
+      // Allocation
+      if ((alc_state_q == ALC_START) && (alc_count_q != '0)) begin
+        iss_slot_q[alc_ctx_q] <= alloc_ptr_q;
+      end
+      if (alloc_line || alloc_marker) begin
+        beat0_q[alloc_ptr_q]  <= 1'b0;
+        beat1_q[alloc_ptr_q]  <= 1'b0;
+        noread_q[alloc_ptr_q] <= 1'b0;
+        err_q[alloc_ptr_q]    <= 1'b0;
+        alloc_ptr_q           <= slot_inc(alloc_ptr_q);
+      end
+
+      // Pending lines per context
+      for (int unsigned c = 0; c < FETCH_CONTEXTS; c++) begin
+        pend_q[c] <= pend_q[c]
+            + ChunkCountW'((alloc_line || alloc_marker) && (alc_ctx_q == ctx_t'(c)))
+            - ChunkCountW'(sel_issue && (sel_ctx == ctx_t'(c)));
+      end
+
+      // Issue
+      if (sel_issue) begin
+        iss_slot_q[sel_ctx] <= slot_inc(sel_slot);
+        if (!sel_noread && sel_needs_next) begin
+          base_q[sel_ctx]       <= next_q[sel_ctx];
+          next_valid_q[sel_ctx] <= 1'b0;
+        end
+        if (sel_noread) begin
+          noread_q[sel_slot] <= 1'b1;
+          err_q[sel_slot]    <= !sel_meta.marker;
+        end
+      end
+      if (creq_error_done) begin
+        noread_q[creq_slot_q] <= 1'b1;
+        err_q[creq_slot_q]    <= 1'b1;
+        if (creq_ptr_line_q) begin
+          dead_q[creq_ctx_q] <= 1'b1;
+        end
+      end
+
+      // Responses
+      if (rsp_mine) begin
+        if (rsp_i.last) begin
+          beat1_q[rsp_slot] <= 1'b1;
+        end else begin
+          beat0_q[rsp_slot] <= 1'b1;
+        end
+        if (rsp_error) begin
+          err_q[rsp_slot] <= 1'b1;
+        end
+      end
+      if (rsp_ptr) begin
+        if (rsp_error) begin
+          dead_q[rsp_meta.ctx] <= 1'b1;
+        end else begin
+          next_q[rsp_meta.ctx]       <= rsp_pointer[RING_OFFSET_W-1:LINE_SHIFT];
+          next_valid_q[rsp_meta.ctx] <= 1'b1;
+        end
+      end
+
+      // Reader
+      if (rd_release) begin
+        read_ptr_q <= slot_inc(read_ptr_q);
+      end
+      slot_count_q <= slot_count_q + ChunkCountW'(alloc_line || alloc_marker)
+          - ChunkCountW'(rd_release);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tile_take) begin
+      ctx_tile_q[ctx_tail_q] <= tile_i;
+    end
+    if (alloc_line || alloc_marker) begin
+      meta_q[alloc_ptr_q] <= alloc_meta;
+    end
+  end
+
+  assign busy_o = (ctx_count_q != '0);
+
+  // ---------------------------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------------------------
+
+  `DM_ASSERT_NEVER(a_free_empty, ctx_free_i && (ctx_count_q == '0))
+  `DM_ASSERT(a_slot_bound, slot_count_q <= ChunkCountW'(CHUNK_SLOTS))
+  `DM_ASSERT(a_alloc_bound, alc_count_q <= ctx_count_q)
+  `DM_ASSERT_IMPL(a_issue_pending, sel_issue, pend_q[sel_ctx] != '0)
+  `DM_ASSERT_STABLE_HS(a_req_stable, req_valid_o, req_ready_i, req_o)
+  `DM_ASSERT_STABLE_HS(a_perr_stable, perr_valid_o, perr_ready_i, perr_o)
+  `DM_ASSERT_NEVER(a_rsp_unexpected, rsp_mine && (slot_count_q == '0))
+  `DM_ASSERT_NEVER(a_tile_unknown, tile_valid_i && $isunknown(tile_i.entry_count))
+
+endmodule

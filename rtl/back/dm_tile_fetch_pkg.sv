@@ -1,0 +1,50 @@
+// Sizes, tag map and internal stream types of the tile fetcher
+
+package dm_tile_fetch_pkg;
+
+  import dm_tbr_pkg::*;
+
+  // Buffers
+  localparam int unsigned FETCH_CONTEXTS = 8;
+  localparam int unsigned FETCH_CTX_W = 3;
+  localparam int unsigned REC_SLOTS = 176;
+  localparam int unsigned REC_SLOT_W = 8;
+  localparam int unsigned CHUNK_SLOTS = 48;
+  localparam int unsigned CHUNK_SLOT_W = 6;
+  localparam int unsigned HDR_TAGS = 28;
+  localparam int unsigned STATE_LINES = 4;
+  localparam int unsigned STATE_LINE_IDX_W = 2;
+
+  // Tag map on client 2
+  localparam int unsigned TAG_REC_BASE = 0;
+  localparam int unsigned TAG_CHUNK_BASE = TAG_REC_BASE + REC_SLOTS;
+  localparam int unsigned TAG_HDR_BASE = TAG_CHUNK_BASE + CHUNK_SLOTS;
+  localparam int unsigned TAG_STATE_BASE = TAG_HDR_BASE + HDR_TAGS;
+  localparam int unsigned TAG_END = TAG_STATE_BASE + STATE_LINES;
+
+  // Chunk geometry
+  localparam int unsigned ENTRIES_PER_LINE = 16;
+  localparam int unsigned MAX_CHUNK_LOG2 = 4;
+
+  typedef enum logic [1:0] {
+    ITEM_BEGIN  = 2'd0,
+    ITEM_PRIM   = 2'd1,
+    ITEM_END    = 2'd2,
+    ITEM_MARKER = 2'd3
+  } item_kind_e;
+
+  // List reader to record stage: one per tile start, list entry, tile end or job-end marker
+  typedef struct packed {
+    item_kind_e kind;
+    logic [FETCH_CTX_W-1:0] ctx;
+    list_entry_t entry;
+    logic error;
+  } fetch_item_t;
+
+  // Pointer error found by one of the fetch stages
+  typedef struct packed {
+    logic [FETCH_CTX_W-1:0] ctx;
+    logic [ADDR_W-1:0] addr;
+  } fetch_ptr_err_t;
+
+endpackage
