@@ -6,7 +6,7 @@ module tb_scoreboard;
   localparam int unsigned Watchdog = 400000;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   always #1 clk = !clk;
 
   // DUT ports
@@ -554,7 +554,7 @@ module tb_scoreboard;
   endtask
 
   task automatic do_reset(int cycles);
-    rst_n <= 1'b0;
+    #0.1 rst_n <= 1'b0;
     drive_idle();
     repeat (cycles) @(posedge clk);
     model_reset();
@@ -694,9 +694,10 @@ module tb_scoreboard;
     if (errors == 0) begin
       $display("tb_scoreboard: PASS");
       $finish;
+    end else begin
+      $display("tb_scoreboard: %0d errors FAIL", errors);
+      $fatal(1);
     end
-    $display("tb_scoreboard: %0d errors FAIL", errors);
-    $fatal(1);
   end
 
   initial begin
