@@ -1,0 +1,291 @@
+// Blend: read-modify-write of the tile buffer's colour for each retired target beat.
+//
+// A beat takes one pass per colour word of its quads (two for RGBA16F at 4x, one otherwise). A
+// pass reads a word from each bank, blends every enabled lane and writes the lanes back. Blend
+// does not forward: a pass waits in the input stage while a pass still in the pipeline will
+// write one of its words, so its read always sees the earlier write.
+
+`include "dm_assert.svh"
+
+module dm_blend
+  import dm_tbr_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic    in_valid_i,
+    output logic    in_ready_o,
+    input  retire_t in_i,
+
+    output logic       [TB_BANKS-1:0]                tb_rd_valid_o,
+    output tb_rd_req_t [TB_BANKS-1:0]                tb_rd_o,
+    input  logic       [TB_BANKS-1:0][TB_WORD_W-1:0] tb_rd_data_i,
+    output logic       [TB_BANKS-1:0]                tb_wr_valid_o,
+    output tb_wr_req_t [TB_BANKS-1:0]                tb_wr_o,
+
+    output logic          commit_valid_o,
+    output block_commit_t commit_o,
+
+    output logic busy_o
+);
+
+  // Read request, two cycles of read latency, three of arithmetic
+  localparam int unsigned ReadStages = 1 + TB_RD_LATENCY;
+  localparam int unsigned MathStages = 3;
+  localparam int unsigned Flight = ReadStages + MathStages;
+  localparam int unsigned HalfLanes = TB_LANES / 2;
+
+  typedef struct packed {
+    logic valid;
+    logic buffer;
+    logic [TB_BANKS-1:0] bank_en;
+    logic [TB_BANKS-1:0][TB_COLOR_ADDR_W-1:0] addr;
+    logic [TB_BANKS-1:0][TB_LANES-1:0] lanes;
+    logic write;
+    logic commit;
+    logic [BLOCK_IN_TILE_W-1:0] block;
+  } pass_t;
+
+  typedef struct packed {
+    logic half;
+    logic rgb10;
+    blend_target_t state;
+    logic [COLOR_W-1:0] constant;
+    logic [PIXELS_PER_GROUP-1:0][COLOR_W-1:0] color;
+  } operands_t;
+
+  // Input stage
+  logic s0_valid_q;
+  retire_t s0_q;
+  logic s0_pass_q;
+  logic s0_last_pass;
+  logic s0_hazard;
+  logic s0_advance;
+  pass_t s0_pass;
+  operands_t s0_operands;
+
+  color_format_e s0_format;
+  logic [TARGET_IDX_W+1:0] s0_layer;
+  logic [TARGET_IDX_W+1:0] s0_base;
+  blend_target_t s0_state;
+
+  assign s0_format = s0_q.group.formats[s0_q.target];
+  assign s0_state = s0_q.group.state.blend[s0_q.target];
+  assign s0_last_pass = !(s0_q.group.msaa4 && s0_format == FMT_RGBA16F) || s0_pass_q;
+
+  // Layer of the target: its slot at 1x, the slots below it counted at 4x
+  always_comb begin
+    s0_base = '0;
+    for (int unsigned u = 0; u < MAX_TARGETS; u++) begin
+      if (u < 32'(s0_q.target)) begin
+        s0_base = s0_base + ((s0_q.group.formats[u] == FMT_RGBA16F) ? 2 : 1);
+      end
+    end
+    s0_layer = s0_q.group.msaa4 ? s0_base + (TARGET_IDX_W + 2)'(s0_pass_q)
+                                : (TARGET_IDX_W + 2)'(s0_q.target);
+  end
+
+  always_comb begin
+    s0_pass = '0;
+    s0_pass.valid = s0_valid_q;
+    s0_pass.buffer = s0_q.group.buffer;
+    s0_pass.write = (s0_state.write_mask != '0);
+    s0_pass.commit = s0_q.last && s0_last_pass;
+    s0_pass.block = s0_q.group.block_in_tile;
+    for (int unsigned k = 0; k < TB_BANKS; k++) begin
+      quad_t quad;
+      logic [5:0] index;
+      quad = s0_q.group.quad[k];
+      index = {s0_q.group.block_in_tile, quad.qy[1], quad.qx[1]};
+      s0_pass.addr[k] = {s0_layer[1:0], index[5] | s0_layer[2], index[4] | s0_layer[3], index[3:0]};
+      for (int unsigned p = 0; p < PIXELS_PER_QUAD; p++) begin
+        logic live;
+        live = quad.valid && !s0_q.discard[4*k+p];
+        if (s0_format != FMT_RGBA16F) begin
+          for (int unsigned s = 0; s < SAMPLES_PER_PIXEL; s++) begin
+            s0_pass.lanes[k][4*p+s] = live && quad.coverage[4*p+s];
+          end
+        end else if (!s0_q.group.msaa4) begin
+          s0_pass.lanes[k][4*p]   = live && quad.coverage[4*p];
+          s0_pass.lanes[k][4*p+1] = live && quad.coverage[4*p];
+        end else begin
+          for (int unsigned j = 0; j < 2; j++) begin
+            s0_pass.lanes[k][4*p+2*j]   = live && quad.coverage[4*p+2*(32'(s0_pass_q))+j];
+            s0_pass.lanes[k][4*p+2*j+1] = live && quad.coverage[4*p+2*(32'(s0_pass_q))+j];
+          end
+        end
+      end
+      s0_pass.bank_en[k] = s0_pass.write && (|s0_pass.lanes[k]);
+    end
+  end
+
+  assign s0_operands.half = (s0_format == FMT_RGBA16F);
+  assign s0_operands.rgb10 = (s0_format == FMT_RGB10A2);
+  assign s0_operands.state = s0_state;
+  assign s0_operands.constant = s0_q.group.state.blend_constant;
+  assign s0_operands.color = s0_q.color;
+
+  // Passes in flight; all but the one writing now have their write still ahead
+  pass_t [Flight-1:0] flight_q;
+
+  always_comb begin
+    s0_hazard = 1'b0;
+    for (int unsigned f = 0; f < Flight - 1; f++) begin
+      for (int unsigned k = 0; k < TB_BANKS; k++) begin
+        if (flight_q[f].valid && flight_q[f].bank_en[k] && s0_pass.bank_en[k]
+            && flight_q[f].buffer == s0_pass.buffer && flight_q[f].addr[k] == s0_pass.addr[k])
+        begin
+          s0_hazard = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign s0_advance = s0_valid_q && !s0_hazard;
+  assign in_ready_o = !s0_valid_q || (s0_advance && s0_last_pass);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s0_valid_q <= 1'b0;
+      s0_pass_q  <= 1'b0;
+    end else begin
+      if (in_valid_i && in_ready_o) begin
+        s0_valid_q <= 1'b1;
+        s0_pass_q  <= 1'b0;
+      end else if (s0_advance) begin
+        if (s0_last_pass) begin
+          s0_valid_q <= 1'b0;
+        end else begin
+          s0_pass_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i && in_ready_o) begin
+      s0_q <= in_i;
+    end
+  end
+
+  // Pass pipeline
+  pass_t issue;
+  assign issue = s0_advance ? s0_pass : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_q <= '0;
+    end else begin
+      flight_q[0] <= issue;
+      for (int unsigned f = 1; f < Flight; f++) begin
+        flight_q[f] <= flight_q[f-1];
+      end
+    end
+  end
+
+  // Operands follow the pass to the arithmetic
+  operands_t [ReadStages-1:0] operands_q;
+
+  always_ff @(posedge clk_i) begin
+    operands_q[0] <= s0_operands;
+    for (int unsigned f = 1; f < ReadStages; f++) begin
+      operands_q[f] <= operands_q[f-1];
+    end
+  end
+
+  // Reads from the first flight stage
+  for (genvar k = 0; k < TB_BANKS; k++) begin : gen_read
+    assign tb_rd_valid_o[k]  = flight_q[0].valid && flight_q[0].bank_en[k];
+    assign tb_rd_o[k].buffer = flight_q[0].buffer;
+    assign tb_rd_o[k].addr   = flight_q[0].addr[k];
+  end
+
+  // Arithmetic on the returned words
+  pass_t math_in;
+  operands_t math_ops;
+  logic [TB_BANKS-1:0][TB_WORD_W-1:0] result;
+
+  assign math_in  = flight_q[ReadStages-1];
+  assign math_ops = operands_q[ReadStages-1];
+
+  for (genvar k = 0; k < TB_BANKS; k++) begin : gen_bank
+    for (genvar l = 0; l < TB_LANES; l++) begin : gen_lane
+      localparam int unsigned Pixel = 4 * k + l / 4;
+      dm_blend_unorm u_unorm (
+          .clk_i     (clk_i),
+          .rst_ni    (rst_ni),
+          .en_i      (math_in.valid && math_in.bank_en[k] && !math_ops.half),
+          .rgb10_i   (math_ops.rgb10),
+          .state_i   (math_ops.state),
+          .source_i  (math_ops.color[Pixel]),
+          .constant_i(math_ops.constant),
+          .stored_i  (tb_rd_data_i[k][TB_LANE_W*l+:TB_LANE_W]),
+          .result_o  (result[k][TB_LANE_W*l+:TB_LANE_W])
+      );
+    end
+  end
+
+  logic [TB_BANKS-1:0][TB_WORD_W-1:0] half_result;
+  for (genvar k = 0; k < TB_BANKS; k++) begin : gen_half_bank
+    for (genvar h = 0; h < HalfLanes; h++) begin : gen_half
+      localparam int unsigned Pixel = 4 * k + h / 2;
+      dm_blend_half u_half (
+          .clk_i     (clk_i),
+          .rst_ni    (rst_ni),
+          .en_i      (math_in.valid && math_in.bank_en[k] && math_ops.half),
+          .state_i   (math_ops.state),
+          .source_i  (math_ops.color[Pixel]),
+          .constant_i(math_ops.constant),
+          .stored_i  (tb_rd_data_i[k][COLOR_W*h+:COLOR_W]),
+          .result_o  (half_result[k][COLOR_W*h+:COLOR_W])
+      );
+    end
+  end
+
+  // Format of each pass at the write
+  logic [MathStages-1:0] half_q;
+  always_ff @(posedge clk_i) begin
+    half_q[0] <= math_ops.half;
+    for (int unsigned f = 1; f < MathStages; f++) begin
+      half_q[f] <= half_q[f-1];
+    end
+  end
+
+  // Write stage
+  pass_t write_pass;
+  assign write_pass = flight_q[Flight-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_valid_o <= 1'b0;
+      commit_o <= '0;
+    end else begin
+      commit_valid_o <= flight_q[Flight-2].valid && flight_q[Flight-2].commit;
+      commit_o.buffer <= flight_q[Flight-2].buffer;
+      commit_o.block_in_tile <= flight_q[Flight-2].block;
+    end
+  end
+
+  for (genvar k = 0; k < TB_BANKS; k++) begin : gen_write
+    assign tb_wr_valid_o[k] = write_pass.valid && write_pass.bank_en[k];
+    assign tb_wr_o[k].buffer = write_pass.buffer;
+    assign tb_wr_o[k].addr = write_pass.addr[k];
+    assign tb_wr_o[k].lane_en = write_pass.lanes[k];
+    assign tb_wr_o[k].data = half_q[MathStages-1] ? half_result[k] : result[k];
+  end
+
+  assign busy_o = s0_valid_q || (|flight_q);
+
+  // The arithmetic and write stages read only some fields of a pass, and the beat's first and
+  // late flags have no use here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_fields;
+  assign unused_fields = ^{math_in, write_pass, s0_q};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Checks
+  `DM_ASSERT_KNOWN(a_in_valid_known, in_valid_i)
+  `DM_ASSERT_STABLE_HS(a_in_stable, in_valid_i, in_ready_o, in_i)
+  `DM_ASSERT_IMPL(a_layer_range, s0_valid_q && s0_q.group.msaa4, 32'(s0_layer) < 16)
+
+endmodule
