@@ -1,0 +1,9 @@
+# Register file
+UNIT_TESTS += regs
+regs_TOP := tb_regs
+regs_FILES := -f rtl/filelists/dm_regs.f dv/units/regs/tb_regs.sv
+regs_CPP :=
+regs_ARGS :=
+regs_SEEDS := 1 2 3
+# The testbench model samples the design's outputs from plain always blocks
+regs_VFLAGS := -Wno-fatal
