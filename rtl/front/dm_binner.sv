@@ -124,7 +124,7 @@ module dm_binner
   logic next_column;
   logic [3:0] in_range;
 
-  assign final_step = !walk_q || (columns_left_q == '0 && rows_left_q == '0);
+  assign final_step  = !walk_q || (columns_left_q == '0 && rows_left_q == '0);
   assign next_column = (columns_left_q != '0);
   assign walker_load = back_en && (!walk_valid_q || final_step);
 
@@ -174,7 +174,7 @@ module dm_binner
         by_q <= by_q + BIN_COORD_W'(2);
         for (int i = 0; i < 3; i++) begin
           h_step_q[i] <= h_row_q[i] + HW'({b_q[i], 1'b0});
-          h_row_q[i] <= h_row_q[i] + HW'({b_q[i], 1'b0});
+          h_row_q[i]  <= h_row_q[i] + HW'({b_q[i], 1'b0});
         end
       end
     end
@@ -321,7 +321,8 @@ module dm_binner
   `DM_ASSERT_IMPL(a_open_same_triangle, hold_open && test_valid_q, test_token_q.kind == FE_TRI)
   `DM_ASSERT_IMPL(a_walk_only_triangles, walk_valid_q && walk_q, walk_token_q.kind == FE_TRI)
   `DM_ASSERT_NEVER(a_hits_outside_walk, test_valid_q && step_hits && test_token_q.kind != FE_TRI)
-  `DM_ASSERT_IMPL(a_empty_beat_alone, push && push_beat.hit == '0, push_beat.first && push_beat.last)
+  `DM_ASSERT_IMPL(a_empty_beat_alone, push && push_beat.hit == '0,
+                  push_beat.first && push_beat.last)
   `DM_COVER(c_skipped_step, test_valid_q && !step_hits && !test_final_q && hold_open)
   `DM_COVER(c_close_on_empty_step, test_valid_q && !step_hits && test_final_q && hold_open)
 

@@ -1,0 +1,7 @@
+-f rtl/filelists/dm_common.f
++incdir+rtl/common
+rtl/front/dm_setup_delay.sv
+rtl/front/dm_setup_imul.sv
+rtl/front/dm_setup_edges.sv
+rtl/front/dm_setup_plane.sv
+rtl/front/dm_setup.sv
