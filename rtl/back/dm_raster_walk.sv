@@ -1,0 +1,470 @@
+// Rasterizer primitive setup and block walk.
+//
+// Each primitive of the current tile gets its edges rebuilt from the record's vertices, its
+// edge values at the centre of the tile's first pixel and its pixel box clamped to the tile and
+// the render area, over a four-stage pipeline. The walker then issues one block of the clamped
+// box per clock in row-major order, and a marker for each tile end. A primitive's shared group
+// fields are pushed once, with its first block.
+
+`include "dm_assert.svh"
+
+module dm_raster_walk
+  import dm_tbr_pkg::*;
+  import dm_raster_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Primitives and tile ends
+    input  logic     in_valid_i,
+    output logic     in_ready_o,
+    input  bk_prim_t in_i,
+
+    // Room for one more block in the coverage pipeline and the block FIFO
+    input logic credit_i,
+
+    // Blocks to test
+    output logic          blk_valid_o,
+    output raster_block_t blk_o,
+
+    // Shared fields of a primitive, pushed with its first block
+    output logic         prim_valid_o,
+    input  logic         prim_ready_i,
+    output raster_prim_t prim_o,
+
+    output logic busy_o
+);
+
+  localparam int unsigned BoxW = 16;
+  localparam int unsigned HalfW = RAS_AB_W / 2;
+
+  typedef logic signed [RAS_AB_W-1:0] ab_t;
+  typedef logic signed [BoxW-1:0] box_t;
+
+  // Tile geometry shared by the setup stages
+  typedef struct packed {
+    logic marker;
+    raster_tile_t tile;
+    logic [PIX_W-1:0] width;
+    logic [PIX_W-1:0] height;
+    logic [PIX_W-1:0] origin_x;
+    logic [PIX_W-1:0] origin_y;
+    logic wide;
+    logic tall;
+  } geom_t;
+
+  logic adv;
+
+  // ---------------------------------------------------------------------------------------
+  // Stage 1: decode, edge coefficients, vertex extents
+  // ---------------------------------------------------------------------------------------
+
+  // The state line and the reserved bits of the record are not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  screen_record_t rec;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic in_prim;
+  logic in_marker;
+
+  assign rec = screen_record_t'(in_i.record[$bits(screen_record_t)-1:0]);
+  assign in_prim = (in_i.kind == BK_PRIM) && (in_i.rec_kind == REC_SCREEN) && !in_i.read_error;
+  assign in_marker = (in_i.kind == BK_TILE_END);
+  assign in_ready_o = adv;
+
+  logic s1_valid_q;
+  geom_t s1_geom_q;
+  raster_prim_t s1_prim_q;
+  ab_t s1_a_q[3];
+  ab_t s1_b_q[3];
+  logic signed [COORD_W-1:0] s1_x_q[3];
+  logic signed [COORD_W-1:0] s1_y_q[3];
+  logic signed [COORD_W-1:0] s1_min_x_q;
+  logic signed [COORD_W-1:0] s1_max_x_q;
+  logic signed [COORD_W-1:0] s1_min_y_q;
+  logic signed [COORD_W-1:0] s1_max_y_q;
+
+  geom_t in_geom;
+  raster_prim_t in_prim_fields;
+  ab_t in_a[3];
+  ab_t in_b[3];
+  logic signed [COORD_W-1:0] min_x;
+  logic signed [COORD_W-1:0] max_x;
+  logic signed [COORD_W-1:0] min_y;
+  logic signed [COORD_W-1:0] max_y;
+
+  always_comb begin
+    in_geom.marker = in_marker;
+    in_geom.tile.buffer = in_i.tile.buffer;
+    in_geom.tile.msaa4 = in_i.tile.msaa4;
+    in_geom.tile.targets = in_i.tile.targets;
+    in_geom.tile.formats = in_i.tile.formats;
+    in_geom.width = in_i.tile.width;
+    in_geom.height = in_i.tile.height;
+    in_geom.wide = (in_i.tile.tile_size != TILE_16X16);
+    in_geom.tall = (in_i.tile.tile_size == TILE_32X32);
+    in_geom.origin_x = in_geom.wide ? PIX_W'({in_i.tile.tx, 5'd0}) : PIX_W'({in_i.tile.tx, 4'd0});
+    in_geom.origin_y = in_geom.tall ? PIX_W'({in_i.tile.ty, 5'd0}) : PIX_W'({in_i.tile.ty, 4'd0});
+
+    // Opposite edges come out with swapped operands when the determinant is negative
+    for (int i = 0; i < 3; i++) begin
+      int j;
+      int k;
+      j = (i + 1) % 3;
+      k = (i + 2) % 3;
+      in_a[i] = rec.det_positive ? ab_t'(rec.vy[j]) - ab_t'(rec.vy[k]) :
+                                   ab_t'(rec.vy[k]) - ab_t'(rec.vy[j]);
+      in_b[i] = rec.det_positive ? ab_t'(rec.vx[k]) - ab_t'(rec.vx[j]) :
+                                   ab_t'(rec.vx[j]) - ab_t'(rec.vx[k]);
+    end
+
+    min_x = rec.vx[0];
+    max_x = rec.vx[0];
+    min_y = rec.vy[0];
+    max_y = rec.vy[0];
+    for (int i = 1; i < 3; i++) begin
+      if (rec.vx[i] < min_x) min_x = rec.vx[i];
+      if (rec.vx[i] > max_x) max_x = rec.vx[i];
+      if (rec.vy[i] < min_y) min_y = rec.vy[i];
+      if (rec.vy[i] > max_y) max_y = rec.vy[i];
+    end
+
+    in_prim_fields.plane.z_ref  = rec.z_ref;
+    in_prim_fields.plane.dzdx   = rec.dzdx;
+    in_prim_fields.plane.dzdy   = rec.dzdy;
+    in_prim_fields.plane.x_ref  = rec.vx[0];
+    in_prim_fields.plane.y_ref  = rec.vy[0];
+    in_prim_fields.plane.clamp  = rec.clamp;
+    in_prim_fields.bary_scale   = rec.bary_scale;
+    in_prim_fields.index        = rec.index;
+    in_prim_fields.front_facing = rec.front_facing;
+    in_prim_fields.state        = in_i.state;
+    for (int i = 0; i < 3; i++) begin
+      in_prim_fields.edge_a[i] = EDGE_AB_W'(in_a[i]);
+      in_prim_fields.edge_b[i] = EDGE_AB_W'(in_b[i]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else if (adv) begin
+      s1_valid_q <= in_valid_i && (in_prim || in_marker);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (adv) begin
+      s1_geom_q  <= in_geom;
+      s1_prim_q  <= in_prim_fields;
+      s1_min_x_q <= min_x;
+      s1_max_x_q <= max_x;
+      s1_min_y_q <= min_y;
+      s1_max_y_q <= max_y;
+      for (int i = 0; i < 3; i++) begin
+        s1_a_q[i] <= in_a[i];
+        s1_b_q[i] <= in_b[i];
+        s1_x_q[i] <= rec.vx[i];
+        s1_y_q[i] <= rec.vy[i];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Stage 2: tie bits, offsets from each edge's start vertex, pixel box
+  // ---------------------------------------------------------------------------------------
+
+  logic s2_valid_q;
+  geom_t s2_geom_q;
+  raster_prim_t s2_prim_q;
+  ab_t s2_a_q[3];
+  ab_t s2_b_q[3];
+  logic [2:0] s2_tie_q;
+  ab_t s2_dx_q[3];
+  ab_t s2_dy_q[3];
+  box_t s2_px_lo_q;
+  box_t s2_px_hi_q;
+  box_t s2_py_lo_q;
+  box_t s2_py_hi_q;
+
+  logic signed [COORD_W-1:0] margin;
+  logic signed [COORD_W-1:0] centre_x;
+  logic signed [COORD_W-1:0] centre_y;
+  logic signed [COORD_W-1:0] lo_x;
+  logic signed [COORD_W-1:0] hi_x;
+  logic signed [COORD_W-1:0] lo_y;
+  logic signed [COORD_W-1:0] hi_y;
+
+  assign margin   = s1_geom_q.tile.msaa4 ? COORD_W'(96) : COORD_W'(0);
+  assign centre_x = COORD_W'({s1_geom_q.origin_x, 8'd128});
+  assign centre_y = COORD_W'({s1_geom_q.origin_y, 8'd128});
+  assign lo_x     = s1_min_x_q + COORD_W'(127) - margin;
+  assign hi_x     = s1_max_x_q - COORD_W'(128) + margin;
+  assign lo_y     = s1_min_y_q + COORD_W'(127) - margin;
+  assign hi_y     = s1_max_y_q - COORD_W'(128) + margin;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+    end else if (adv) begin
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (adv) begin
+      s2_geom_q  <= s1_geom_q;
+      s2_prim_q  <= s1_prim_q;
+      s2_px_lo_q <= box_t'(lo_x >>> 8);
+      s2_px_hi_q <= box_t'(hi_x >>> 8);
+      s2_py_lo_q <= box_t'(lo_y >>> 8);
+      s2_py_hi_q <= box_t'(hi_y >>> 8);
+      for (int i = 0; i < 3; i++) begin
+        s2_a_q[i]   <= s1_a_q[i];
+        s2_b_q[i]   <= s1_b_q[i];
+        s2_tie_q[i] <= (s1_a_q[i] > 0) || ((s1_a_q[i] == 0) && (s1_b_q[i] > 0));
+        s2_dx_q[i]  <= centre_x - s1_x_q[(i+1)%3];
+        s2_dy_q[i]  <= centre_y - s1_y_q[(i+1)%3];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Stage 3: partial products, box clamp
+  // ---------------------------------------------------------------------------------------
+
+  typedef logic signed [RAS_AB_W+HalfW:0] part_t;
+
+  logic s3_valid_q;
+  geom_t s3_geom_q;
+  raster_prim_t s3_prim_q;
+  ab_t s3_a_q[3];
+  ab_t s3_b_q[3];
+  logic [2:0] s3_tie_q;
+  part_t s3_ax_hi_q[3];
+  part_t s3_ax_lo_q[3];
+  part_t s3_by_hi_q[3];
+  part_t s3_by_lo_q[3];
+  box_t s3_x0_q;
+  box_t s3_x1_q;
+  box_t s3_y0_q;
+  box_t s3_y1_q;
+
+  box_t tile_x0;
+  box_t tile_y0;
+  box_t tile_x1;
+  box_t tile_y1;
+  box_t area_x1;
+  box_t area_y1;
+
+  assign tile_x0 = box_t'(s2_geom_q.origin_x);
+  assign tile_y0 = box_t'(s2_geom_q.origin_y);
+  assign tile_x1 = tile_x0 + (s2_geom_q.wide ? box_t'(31) : box_t'(15));
+  assign tile_y1 = tile_y0 + (s2_geom_q.tall ? box_t'(31) : box_t'(15));
+  assign area_x1 = box_t'(s2_geom_q.width) - box_t'(1);
+  assign area_y1 = box_t'(s2_geom_q.height) - box_t'(1);
+
+  function automatic box_t box_max(box_t x, box_t y);
+    return (x > y) ? x : y;
+  endfunction
+
+  function automatic box_t box_min(box_t x, box_t y);
+    return (x < y) ? x : y;
+  endfunction
+
+  // Signed times the unsigned low half, and times the signed high half
+  function automatic part_t mul_lo(ab_t x, logic [HalfW-1:0] y);
+    return part_t'(x) * part_t'({1'b0, y});
+  endfunction
+
+  function automatic part_t mul_hi(ab_t x, logic signed [HalfW-1:0] y);
+    return part_t'(x) * part_t'(y);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_valid_q <= 1'b0;
+    end else if (adv) begin
+      s3_valid_q <= s2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (adv) begin
+      s3_geom_q <= s2_geom_q;
+      s3_prim_q <= s2_prim_q;
+      s3_tie_q  <= s2_tie_q;
+      s3_x0_q   <= box_max(s2_px_lo_q, tile_x0);
+      s3_x1_q   <= box_min(box_min(s2_px_hi_q, tile_x1), area_x1);
+      s3_y0_q   <= box_max(s2_py_lo_q, tile_y0);
+      s3_y1_q   <= box_min(box_min(s2_py_hi_q, tile_y1), area_y1);
+      for (int i = 0; i < 3; i++) begin
+        s3_a_q[i]     <= s2_a_q[i];
+        s3_b_q[i]     <= s2_b_q[i];
+        s3_ax_hi_q[i] <= mul_hi(s2_a_q[i], s2_dx_q[i][RAS_AB_W-1:HalfW]);
+        s3_ax_lo_q[i] <= mul_lo(s2_a_q[i], s2_dx_q[i][HalfW-1:0]);
+        s3_by_hi_q[i] <= mul_hi(s2_b_q[i], s2_dy_q[i][RAS_AB_W-1:HalfW]);
+        s3_by_lo_q[i] <= mul_lo(s2_b_q[i], s2_dy_q[i][HalfW-1:0]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Stage 4: products, block range
+  // ---------------------------------------------------------------------------------------
+
+  typedef logic signed [RAS_E_W-1:0] edge_t;
+
+  logic s4_valid_q;
+  geom_t s4_geom_q;
+  raster_prim_t s4_prim_q;
+  ab_t s4_a_q[3];
+  ab_t s4_b_q[3];
+  logic [2:0] s4_tie_q;
+  edge_t s4_ax_q[3];
+  edge_t s4_by_q[3];
+  logic [1:0] s4_u0_q;
+  logic [1:0] s4_u1_q;
+  logic [1:0] s4_v0_q;
+  logic [1:0] s4_v1_q;
+  logic s4_empty_q;
+
+  // Blocks of the tile from the box, which lies inside the tile when it is not empty. Tile
+  // origins are multiples of 16 pixels, so the low pixel bits never borrow.
+  function automatic logic [1:0] block_of(logic [1:0] pixel, logic [1:0] origin);
+    return pixel - origin;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_valid_q <= 1'b0;
+    end else if (adv) begin
+      s4_valid_q <= s3_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (adv) begin
+      s4_geom_q  <= s3_geom_q;
+      s4_prim_q  <= s3_prim_q;
+      s4_tie_q   <= s3_tie_q;
+      s4_u0_q    <= block_of(s3_x0_q[4:3], s3_geom_q.origin_x[4:3]);
+      s4_u1_q    <= block_of(s3_x1_q[4:3], s3_geom_q.origin_x[4:3]);
+      s4_v0_q    <= block_of(s3_y0_q[4:3], s3_geom_q.origin_y[4:3]);
+      s4_v1_q    <= block_of(s3_y1_q[4:3], s3_geom_q.origin_y[4:3]);
+      s4_empty_q <= (s3_x0_q > s3_x1_q) || (s3_y0_q > s3_y1_q);
+      for (int i = 0; i < 3; i++) begin
+        s4_a_q[i]  <= s3_a_q[i];
+        s4_b_q[i]  <= s3_b_q[i];
+        s4_ax_q[i] <= (edge_t'(s3_ax_hi_q[i]) <<< HalfW) + edge_t'(s3_ax_lo_q[i]);
+        s4_by_q[i] <= (edge_t'(s3_by_hi_q[i]) <<< HalfW) + edge_t'(s3_by_lo_q[i]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Walker: edge values at the tile, then one block per clock
+  // ---------------------------------------------------------------------------------------
+
+  logic walk_valid_q;
+  // The walker needs the tile height no more
+  /* verilator lint_off UNUSEDSIGNAL */
+  geom_t walk_geom_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  raster_prim_t walk_prim_q;
+  ab_t walk_a_q[3];
+  ab_t walk_b_q[3];
+  logic [2:0] walk_tie_q;
+  edge_t walk_edge_q[3];
+  logic [1:0] walk_u0_q;
+  logic [1:0] walk_u1_q;
+  logic [1:0] walk_v1_q;
+  logic [1:0] u_q;
+  logic [1:0] v_q;
+  logic walk_first_q;
+
+  logic walk_last;
+  logic emit;
+  logic s4_keep;
+
+  assign walk_last = walk_geom_q.marker || ((u_q == walk_u1_q) && (v_q == walk_v1_q));
+  assign emit = walk_valid_q && credit_i && (walk_geom_q.marker || !walk_first_q || prim_ready_i);
+  assign adv = !walk_valid_q || (emit && walk_last);
+  assign s4_keep = s4_valid_q && (s4_geom_q.marker || !s4_empty_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_valid_q <= 1'b0;
+      walk_first_q <= 1'b0;
+      u_q          <= '0;
+      v_q          <= '0;
+    end else if (adv) begin
+      walk_valid_q <= s4_keep;
+      walk_first_q <= 1'b1;
+      u_q          <= s4_u0_q;
+      v_q          <= s4_v0_q;
+    end else if (emit) begin
+      walk_first_q <= 1'b0;
+      if (u_q == walk_u1_q) begin
+        u_q <= walk_u0_q;
+        v_q <= v_q + 1'b1;
+      end else begin
+        u_q <= u_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (adv) begin
+      walk_geom_q <= s4_geom_q;
+      walk_prim_q <= s4_prim_q;
+      walk_tie_q  <= s4_tie_q;
+      walk_u0_q   <= s4_u0_q;
+      walk_u1_q   <= s4_u1_q;
+      walk_v1_q   <= s4_v1_q;
+      for (int i = 0; i < 3; i++) begin
+        walk_a_q[i]    <= s4_a_q[i];
+        walk_b_q[i]    <= s4_b_q[i];
+        walk_edge_q[i] <= s4_ax_q[i] + s4_by_q[i];
+      end
+    end
+  end
+
+  // Block token
+  always_comb begin
+    blk_o.marker = walk_geom_q.marker;
+    blk_o.last = walk_last;
+    blk_o.tile = walk_geom_q.tile;
+    blk_o.block_x = BLOCK_COORD_W'(walk_geom_q.origin_x >> 3) + BLOCK_COORD_W'(u_q);
+    blk_o.block_y = BLOCK_COORD_W'(walk_geom_q.origin_y >> 3) + BLOCK_COORD_W'(v_q);
+    blk_o.block_in_tile = walk_geom_q.wide ? {v_q, u_q} : {2'b00, v_q[0], u_q[0]};
+    blk_o.u = u_q;
+    blk_o.v = v_q;
+    blk_o.width = walk_geom_q.width;
+    blk_o.height = walk_geom_q.height;
+    blk_o.tie = walk_tie_q;
+    for (int i = 0; i < 3; i++) begin
+      blk_o.edge_tile[i] = walk_edge_q[i];
+      blk_o.a[i] = walk_a_q[i];
+      blk_o.b[i] = walk_b_q[i];
+    end
+    if (walk_geom_q.marker) begin
+      blk_o.block_x = '0;
+      blk_o.block_y = '0;
+      blk_o.block_in_tile = '0;
+    end
+  end
+
+  assign blk_valid_o  = emit;
+  assign prim_valid_o = emit && walk_first_q && !walk_geom_q.marker;
+  assign prim_o       = walk_prim_q;
+  assign busy_o       = walk_valid_q || s1_valid_q || s2_valid_q || s3_valid_q || s4_valid_q;
+
+  // Checks
+  `DM_ASSERT_NEVER(a_homogeneous,
+                   in_valid_i && (in_i.kind == BK_PRIM) && (in_i.rec_kind == REC_HOMOGENEOUS))
+  `DM_ASSERT_NEVER(a_begin_here, in_valid_i && (in_i.kind == BK_TILE_BEGIN))
+  `DM_ASSERT_IMPL(a_prim_room, prim_valid_o, prim_ready_i)
+  `DM_ASSERT_STABLE_HS(a_in_stable, in_valid_i, in_ready_o, in_i)
+  `DM_ASSERT_KNOWN(a_ctrl_known, {in_valid_i, credit_i, prim_ready_i})
+
+endmodule
