@@ -165,7 +165,7 @@ module dm_binner
         columns_left_q <= columns_left_q - 1'b1;
         bx_q <= bx_q + BIN_COORD_W'(2);
         for (int i = 0; i < 3; i++) begin
-          h_step_q[i] <= h_step_q[i] + HW'({a_q[i], 1'b0});
+          h_step_q[i] <= h_step_q[i] + (HW'(a_q[i]) <<< 1);
         end
       end else begin
         columns_left_q <= columns_q;
@@ -173,8 +173,8 @@ module dm_binner
         bx_q <= bx_first_q;
         by_q <= by_q + BIN_COORD_W'(2);
         for (int i = 0; i < 3; i++) begin
-          h_step_q[i] <= h_row_q[i] + HW'({b_q[i], 1'b0});
-          h_row_q[i]  <= h_row_q[i] + HW'({b_q[i], 1'b0});
+          h_step_q[i] <= h_row_q[i] + (HW'(b_q[i]) <<< 1);
+          h_row_q[i]  <= h_row_q[i] + (HW'(b_q[i]) <<< 1);
         end
       end
     end

@@ -427,6 +427,8 @@ void setup_out(int cycle, int kind, int width, int height, int msaa4, int rec_ki
   if (e.token.rate) rate_out_count++;
 }
 
+int setup_outstanding() { return static_cast<int>(expected.size()); }
+
 int setup_finish(int cycle) {
   (void)cycle;
   for (auto &entry : meshes) {

@@ -73,6 +73,7 @@ module tb_setup;
     input int spare_zero,
     input int token_zero
   );
+  import "DPI-C" function int setup_outstanding();
   import "DPI-C" function int setup_finish(input int cycle);
 
   localparam int unsigned MaxCycles = 400000;
@@ -133,7 +134,7 @@ module tb_setup;
 
   // Driver: every decision uses the values from before the clock edge
   int reset_left = 0;
-  int drain_left = 200;
+  int drain_left = 20000;
   bit finished = 1'b0;
 
   task automatic fetch();
@@ -210,7 +211,7 @@ module tb_setup;
     end else if (!finished) begin
       if (in_valid && in_ready) setup_in(cycle);
       in_valid <= 1'b0;
-      if (drain_left > 0) begin
+      if (drain_left > 0 && (setup_outstanding() != 0 || busy)) begin
         drain_left--;
       end else begin
         finished = 1'b1;
