@@ -11,7 +11,7 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 NPROC     := $(shell nproc 2>/dev/null || echo 2)
 
-BUILD     := build
+BUILD     ?= build
 FILELISTS := rtl/filelists
 SCRIPTS   := dv/scripts
 
@@ -95,6 +95,7 @@ include $(TEST_FRAGMENTS)
 TESTS        ?= $(UNIT_TESTS)
 KNOWN_ISSUES ?= dv/known_issues.txt
 TEST_TIMEOUT ?= 300
+RUN_TIMEOUT  ?=
 TEST_DIR     := $(BUILD)/test
 
 # Without a parent jobserver the model's C++ is compiled on this many jobs
@@ -108,7 +109,9 @@ VERILATOR_MAKE_ARGS := $(if $(CCACHE),OBJCACHE=$(CCACHE))
 
 # Random initial state in every test; each run gets its seed. The model's C++
 # compiles in build/test/NAME/obj, so include folders are given from there.
-TEST_TO_ROOT := ../../../..
+empty :=
+space := $(empty) $(empty)
+TEST_TO_ROOT := $(subst $(space),/,$(patsubst %,..,$(subst /, ,$(TEST_DIR)/name/obj)))
 VERILATOR_TEST_FLAGS := --timing --assert -Wall --x-assign unique --x-initial unique \
                         -CFLAGS -I$(TEST_TO_ROOT)
 TEST_RUN_ARGS = +verilator+seed+$(1) +verilator+rand+reset+2 +seed=$(1)
@@ -149,7 +152,7 @@ endef
 define seed_rule
 run-test-$(1)-$(2): build-test-$(1)
 	@$(PYTHON) $(SCRIPTS)/testrun.py run --dir $(TEST_DIR)/$(1) --name $(1) --seed $(2) \
-	  --timeout $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT)) -- \
+	  --timeout $(or $(RUN_TIMEOUT),$($(1)_TIMEOUT),$(TEST_TIMEOUT)) -- \
 	  $(TEST_DIR)/$(1)/obj/$(1) $(call TEST_RUN_ARGS,$(2)) $($(1)_ARGS)
 endef
 

@@ -8,6 +8,8 @@ most two rows) or 'equivalent: reason'. Only rows of active units run.
 
 import argparse
 import concurrent.futures
+import json
+import math
 import os
 import re
 import shutil
@@ -19,6 +21,11 @@ import testrun  # noqa: E402
 
 COLUMNS = ["id", "unit", "file", "line", "operator", "old", "new", "kind", "test", "status"]
 MAX_WAIVED = 2
+
+# A mutant's run may take this many times its clean run (at least MIN_TIMEOUT
+# seconds) before it counts as timed out, which is no kill.
+TIMEOUT_FACTOR = 10
+MIN_TIMEOUT = 30
 ROOT = os.getcwd()
 
 
@@ -114,14 +121,17 @@ def make_env():
     return env
 
 
-def run_test(directory, test, log, jobs=1):
+def run_test(directory, test, log, jobs=1, timeout=None):
     """Build and run a test inside a tree; returns (status, detail) as testrun judges it."""
     seeds = seeds_of(directory, test)
     if not seeds:
         return "build", f"the Makefile gives no seeds for {test}"
+    words = ["make", "-C", directory, f"check-test-{test}", "BUILD=build", f"VERILATOR_MAKE_JOBS={jobs}"]
+    if timeout:
+        words.append(f"RUN_TIMEOUT={timeout}")
     with open(log, "w", encoding="utf-8") as handle:
         try:
-            subprocess.run(["make", "-C", directory, f"check-test-{test}", f"VERILATOR_MAKE_JOBS={jobs}"],
+            subprocess.run(words,
                            env=make_env(), stdin=subprocess.DEVNULL, stdout=handle,
                            stderr=subprocess.STDOUT, timeout=3600)
         except subprocess.TimeoutExpired:
@@ -129,13 +139,25 @@ def run_test(directory, test, log, jobs=1):
     return testrun.outcome(os.path.join(directory, "build", "test", test), seeds)
 
 
-def mutate(row, out):
+def clean_seconds(base, test):
+    """Longest clean run of a test, from its result files."""
+    longest = 0.0
+    folder = os.path.join(base, "build", "test", test)
+    for name in os.listdir(folder):
+        if name.endswith(".result"):
+            with open(os.path.join(folder, name), encoding="utf-8") as handle:
+                longest = max(longest, float(json.load(handle).get("seconds", 0)))
+    return longest
+
+
+def mutate(row, out, limits):
     directory = os.path.join(out, row["id"])
     make_tree(directory)
     problem = apply(row, directory)
     if problem:
         return row, "not applied", problem
-    status, detail = run_test(directory, row["test"], os.path.join(directory, "make.log"))
+    status, detail = run_test(directory, row["test"], os.path.join(directory, "make.log"),
+                              timeout=limits[row["test"]])
     if status not in ("pass", "fail"):
         detail += f" (tree {os.path.relpath(directory, ROOT)})"
     return row, status, detail
@@ -173,6 +195,7 @@ def main():
     # Each test must pass on the clean copy, or a kill would prove nothing
     base = os.path.join(out, "base")
     broken = {}
+    limits = {}
     if chosen:
         make_tree(base)
         tests = sorted({row["test"] for row in chosen})
@@ -183,6 +206,8 @@ def main():
                 print(f"mutants: clean run of {test}: {status}{', ' + detail if detail else ''}")
                 if status != "pass":
                     broken[test] = f"{test} does not pass on the clean design"
+                else:
+                    limits[test] = max(MIN_TIMEOUT, math.ceil(TIMEOUT_FACTOR * clean_seconds(base, test)))
 
     passed, failed = [], []
     runnable = [row for row in chosen if row["test"] not in broken]
@@ -191,7 +216,7 @@ def main():
             failed.append(row["id"])
             print(f"{row['id']}: not run, {broken[row['test']]}")
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for row, status, detail in pool.map(lambda r: mutate(r, out), runnable):
+        for row, status, detail in pool.map(lambda r: mutate(r, out, limits), runnable):
             label = f"{row['id']} ({row['unit']} {row['file']}:{row['line']} {row['operator']}, {row['test']})"
             note = f" [{row['note']}]" if row.get("note") else ""
             expected = row["status"].split(":", 1)[0]

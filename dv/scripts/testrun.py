@@ -43,6 +43,15 @@ def run(args):
             except OSError as error:
                 log.write(f"cannot start {command[0]}: {error.strerror}\n".encode())
                 process = None
+            if process:
+                # The test runs in a session of its own, so a stop of make must reach it here
+                def stop(signum, frame):
+                    os.killpg(process.pid, signal.SIGKILL)
+                    sys.exit(128 + signum)
+
+                signal.signal(signal.SIGTERM, stop)
+                signal.signal(signal.SIGINT, stop)
+                signal.signal(signal.SIGHUP, stop)
             try:
                 code = process.wait(timeout=args.timeout) if process else 127
                 timed_out = False
