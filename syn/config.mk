@@ -8,7 +8,7 @@ SYN_DIR   := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 REPO_ROOT := $(patsubst %/,%,$(dir $(SYN_DIR)))
 
 export SDC_FILE = $(SYN_DIR)/constraints.sdc
-export VERILOG_FILES = $(addprefix $(REPO_ROOT)/, \
+export VERILOG_FILES := $(addprefix $(REPO_ROOT)/, \
   $(shell cd $(REPO_ROOT) && python3 dv/scripts/filelist.py sources rtl/filelists/dm_tbr.f))
 export VERILOG_INCLUDE_DIRS = $(REPO_ROOT)/rtl/common
 
