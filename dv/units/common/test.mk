@@ -1,6 +1,6 @@
 # Shared library tests
 
-UNIT_TESTS += common_fifo common_skid common_ram
+UNIT_TESTS += common_fifo common_skid common_ram common_fp32
 
 common_fifo_TOP   := tb_fifo
 common_fifo_FILES := -f dv/units/common/tb_fifo.f
@@ -19,3 +19,9 @@ common_ram_FILES := -f dv/units/common/tb_ram.f
 common_ram_CPP   :=
 common_ram_ARGS  :=
 common_ram_SEEDS := 1 2
+
+# The reciprocal is also run over every significand once (about 40 s)
+common_fp32_TOP   := tb_fp32
+common_fp32_FILES := -f dv/units/common/tb_fp32.f
+common_fp32_CPP   := dv/units/common/fp32_ref.cpp
+common_fp32_ARGS  := +count=250000 +recip_sweep
