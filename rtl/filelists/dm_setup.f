@@ -3,5 +3,6 @@
 rtl/front/dm_setup_delay.sv
 rtl/front/dm_setup_imul.sv
 rtl/front/dm_setup_edges.sv
+rtl/front/dm_setup_det.sv
 rtl/front/dm_setup_plane.sv
 rtl/front/dm_setup.sv

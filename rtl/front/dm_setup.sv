@@ -3,7 +3,9 @@
 //
 // One fixed-latency pipeline carries every token, so order is kept and non-triangle tokens ride
 // along unchanged. The whole pipeline moves when the output skid buffer has room, which lets it
-// take one token per clock. The render area is latched from each pass-begin token.
+// take one token per clock. The render area is latched from each pass-begin token. The edges
+// and the box are computed from the delayed vertices near the end of the pipeline, so they need
+// no delay line of their own.
 
 `include "dm_assert.svh"
 
@@ -32,7 +34,7 @@ module dm_setup
   // Stage plan, counted from the input register
   localparam int unsigned DeltaStage = 4;
   localparam int unsigned EdgeStage = 5;
-  localparam int unsigned DetStage = 10;
+  localparam int unsigned DetStage = 9;
   localparam int unsigned NumerStage = RecipLatency + 3 * MulLatency + 2 * AddLatency - MulLatency;
   localparam int unsigned RdetStage = DetStage + RecipLatency;
   localparam int unsigned OutStage = ((NumerStage > RdetStage) ? NumerStage : RdetStage) +
@@ -133,18 +135,13 @@ module dm_setup
   logic [FP32_W-1:0] dzdx;
   logic [FP32_W-1:0] dzdy;
 
-  dm_setup_edges u_edges (
+  dm_setup_det u_det (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .en_i          (advance),
       .x_i           (x_q),
       .y_i           (y_q),
       .det_positive_i(det_positive_q),
-      .width_i       (token_area_q.width),
-      .height_i      (token_area_q.height),
-      .msaa4_i       (token_area_q.msaa4),
-      .edges_o       (edges),
-      .bbox_o        (bbox),
       .deltas_o      (deltas),
       .detf_o        (detf)
   );
@@ -186,17 +183,12 @@ module dm_setup
     logic front_facing;
   } token_t;
 
-  typedef struct packed {
-    edge_t [2:0] edges;
-    bbox_t bbox;
-  } bounds_t;
-
   token_t token_in;
+  token_t token_late;
   token_t token_out;
-  bounds_t bounds_out;
-  logic clamp_q;
-  logic clamp_out;
-  logic out_valid;
+  logic   clamp_q;
+  logic   clamp_out;
+  logic   out_valid;
 
   assign token_in = '{
           is_tri: in_tri_q,
@@ -234,12 +226,37 @@ module dm_setup
 
   dm_setup_delay #(
       .T    (token_t),
-      .DEPTH(OutStage)
+      .DEPTH(OutStage - EdgeStage)
   ) u_token_delay (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .en_i  (advance),
       .data_i(token_in),
+      .data_o(token_late)
+  );
+
+  dm_setup_edges u_edges (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .en_i          (advance),
+      .x_i           (token_late.x),
+      .y_i           (token_late.y),
+      .det_positive_i(token_late.det_positive),
+      .width_i       (token_late.area.width),
+      .height_i      (token_late.area.height),
+      .msaa4_i       (token_late.area.msaa4),
+      .edges_o       (edges),
+      .bbox_o        (bbox)
+  );
+
+  dm_setup_delay #(
+      .T    (token_t),
+      .DEPTH(EdgeStage)
+  ) u_token_end (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (advance),
+      .data_i(token_late),
       .data_o(token_out)
   );
 
@@ -252,17 +269,6 @@ module dm_setup
       .en_i  (advance),
       .data_i(clamp_q),
       .data_o(clamp_out)
-  );
-
-  dm_setup_delay #(
-      .T    (bounds_t),
-      .DEPTH(OutStage - EdgeStage)
-  ) u_bounds_delay (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (advance),
-      .data_i('{edges: edges, bbox: bbox}),
-      .data_o(bounds_out)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -292,8 +298,8 @@ module dm_setup
     result.rec_kind = REC_SCREEN;
     if (token_out.is_tri) begin
       result.record[$bits(screen_record_t)-1:0] = record;
-      result.edges = bounds_out.edges;
-      result.bbox = bounds_out.bbox;
+      result.edges = edges;
+      result.bbox = bbox;
     end
   end
 
@@ -336,11 +342,10 @@ module dm_setup
   `DM_ASSERT_NEVER(a_no_homogeneous, accept && tri_i.kind == FE_TRI && tri_i.homogeneous)
   `DM_ASSERT_IMPL(a_reset_ready_low, !live_q, !tri_ready_o)
   `DM_ASSERT_NEVER(a_in_flight_wrap, in_flight_q == '0 && leave)
-  `DM_ASSERT_IMPL(
-      a_box_encoding, out_valid && token_out.is_tri,
-      (bounds_out.bbox.x0 <= bounds_out.bbox.x1 && bounds_out.bbox.y0 <= bounds_out.bbox.y1) || bounds_out.bbox == EmptyBox)
+  `DM_ASSERT_IMPL(a_box_encoding, out_valid && token_out.is_tri,
+                  (bbox.x0 <= bbox.x1 && bbox.y0 <= bbox.y1) || bbox == EmptyBox)
   `DM_ASSERT_IMPL(a_detf_nonzero, in_valid_q && in_tri_q, x_q != '0 || y_q != '0)
-  `DM_COVER(c_empty_box, out_valid && token_out.is_tri && bounds_out.bbox.x0 > bounds_out.bbox.x1)
+  `DM_COVER(c_empty_box, out_valid && token_out.is_tri && bbox.x0 > bbox.x1)
   `DM_COVER(c_stall, out_valid && !skid_ready)
 
 endmodule

@@ -1,17 +1,15 @@
-// Integer half of setup: normalized edge equations with tie bits, the clamped pixel box, the
-// vertex deltas as FP32 and the determinant rounded to FP32.
+// Normalized edge equations with tie bits, and the clamped pixel box.
 //
-// Every result leaves at a fixed stage after its input and all stages move together on en_i.
-// The edges are normalized by swapping subtraction operands when the determinant is negative,
-// so no wide negation is needed, and the sum of the normalized constant terms is then |det|.
+// Both leave at a fixed stage after their input and all stages move together on en_i. The
+// edges are normalized by swapping subtraction operands when the determinant is negative, so no
+// wide negation is needed.
 
 `include "dm_assert.svh"
 
 module dm_setup_edges
   import dm_tbr_pkg::*;
 #(
-    localparam int unsigned EdgeStage = 5,
-    localparam int unsigned DetStage  = 10
+    localparam int unsigned EdgeStage = 5
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -24,13 +22,9 @@ module dm_setup_edges
     input logic [PIX_W-1:0] height_i,
     input logic msaa4_i,
 
-    // Stage 5
+    // Stage EdgeStage
     output edge_t [2:0] edges_o,
-    output bbox_t bbox_o,
-    // Stage 4: x1 - x0, y1 - y0, x2 - x0, y2 - y0
-    output logic [3:0][FP32_W-1:0] deltas_o,
-    // Stage 10
-    output logic [FP32_W-1:0] detf_o
+    output bbox_t bbox_o
 );
 
   localparam int unsigned AbW = COORD_W + 1;
@@ -39,34 +33,14 @@ module dm_setup_edges
   localparam int unsigned PixW = COORD_W - SUBPIX_BITS + 1;
   localparam int unsigned LimitW = PIX_W + 1;
 
-  // Leading zeros of a magnitude
-  function automatic logic [5:0] leading_zeros48(logic [ProductW-1:0] value);
-    logic [5:0] count;
-    count = 6'(ProductW);
-    for (int i = 0; i < ProductW; i++) begin
-      if (value[i]) count = 6'(ProductW - 1 - i);
-    end
-    return count;
-  endfunction
-
-  function automatic logic [4:0] leading_zeros24(logic [COORD_W-1:0] value);
-    logic [4:0] count;
-    count = 5'(COORD_W);
-    for (int i = 0; i < COORD_W; i++) begin
-      if (value[i]) count = 5'(COORD_W - 1 - i);
-    end
-    return count;
-  endfunction
-
   // ---------------------------------------------------------------------------------------------
-  // Stage 1: a, b, deltas, first extent compare
+  // Stage 1: a, b, first extent compare
   // ---------------------------------------------------------------------------------------------
 
   logic signed [COORD_W-1:0] x[3];
   logic signed [COORD_W-1:0] y[3];
   logic signed [AbW-1:0] a_q[3];
   logic signed [AbW-1:0] b_q[3];
-  logic signed [COORD_W-1:0] delta_q[4];
   logic signed [COORD_W-1:0] min_x01_q;
   logic signed [COORD_W-1:0] max_x01_q;
   logic signed [COORD_W-1:0] min_y01_q;
@@ -93,10 +67,6 @@ module dm_setup_edges
           b_q[i] <= AbW'(x[(i+1)%3]) - AbW'(x[(i+2)%3]);
         end
       end
-      delta_q[0] <= x[1] - x[0];
-      delta_q[1] <= y[1] - y[0];
-      delta_q[2] <= x[2] - x[0];
-      delta_q[3] <= y[2] - y[0];
       min_x01_q <= (x[0] < x[1]) ? x[0] : x[1];
       max_x01_q <= (x[0] < x[1]) ? x[1] : x[0];
       min_y01_q <= (y[0] < y[1]) ? y[0] : y[1];
@@ -137,7 +107,7 @@ module dm_setup_edges
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Stage 2: tie bits, extents, delta magnitudes
+  // Stage 2: tie bits, extents
   // ---------------------------------------------------------------------------------------------
 
   logic [2:0] tie_q;
@@ -150,8 +120,6 @@ module dm_setup_edges
   logic signed [LimitW-1:0] width_last2_q;
   logic signed [LimitW-1:0] height_last2_q;
   logic [6:0] margin2_q;
-  logic [3:0] delta_sign_q;
-  logic [3:0][COORD_W-1:0] delta_mag_q;
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
@@ -169,32 +137,25 @@ module dm_setup_edges
       width_last2_q <= width_last_q;
       height_last2_q <= height_last_q;
       margin2_q <= margin_q;
-      for (int i = 0; i < 4; i++) begin
-        delta_sign_q[i] <= delta_q[i][COORD_W-1];
-        delta_mag_q[i]  <= delta_q[i][COORD_W-1] ? COORD_W'(-delta_q[i]) : COORD_W'(delta_q[i]);
-      end
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Stage 3: pixel range, delta leading zeros
+  // Stage 3: pixel range
   // ---------------------------------------------------------------------------------------------
 
-  logic signed [PixW-1:0] px_low_q;
-  logic signed [PixW-1:0] px_high_q;
-  logic signed [PixW-1:0] py_low_q;
-  logic signed [PixW-1:0] py_high_q;
+  logic signed [  PixW-1:0] px_low_q;
+  logic signed [  PixW-1:0] px_high_q;
+  logic signed [  PixW-1:0] py_low_q;
+  logic signed [  PixW-1:0] py_high_q;
   logic signed [LimitW-1:0] width_last3_q;
   logic signed [LimitW-1:0] height_last3_q;
-  logic [3:0] delta_sign3_q;
-  logic [3:0][COORD_W-1:0] delta_mag3_q;
-  logic [3:0][4:0] delta_zeros_q;
 
   // ceil((min - 128 - m) / 256) and floor((max - 128 + m) / 256)
-  logic signed [COORD_W:0] low_x_sum;
-  logic signed [COORD_W:0] high_x_sum;
-  logic signed [COORD_W:0] low_y_sum;
-  logic signed [COORD_W:0] high_y_sum;
+  logic signed [ COORD_W:0] low_x_sum;
+  logic signed [ COORD_W:0] high_x_sum;
+  logic signed [ COORD_W:0] low_y_sum;
+  logic signed [ COORD_W:0] high_y_sum;
 
   assign low_x_sum  = (COORD_W + 1)'(min_x_q) + (COORD_W + 1)'(127) - (COORD_W + 1)'(margin2_q);
   assign high_x_sum = (COORD_W + 1)'(max_x_q) - (COORD_W + 1)'(128) + (COORD_W + 1)'(margin2_q);
@@ -209,16 +170,11 @@ module dm_setup_edges
       py_high_q <= PixW'(high_y_sum >>> SUBPIX_BITS);
       width_last3_q <= width_last2_q;
       height_last3_q <= height_last2_q;
-      delta_sign3_q <= delta_sign_q;
-      delta_mag3_q <= delta_mag_q;
-      for (int i = 0; i < 4; i++) begin
-        delta_zeros_q[i] <= leading_zeros24(delta_mag_q[i]);
-      end
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Stage 4: clamp, low half of c, deltas packed as FP32
+  // Stage 4: clamp, low half of c
   // ---------------------------------------------------------------------------------------------
 
   logic signed [PixW-1:0] box_x0_q;
@@ -228,7 +184,6 @@ module dm_setup_edges
   logic [2:0][HalfW:0] c_low_q;
   logic [2:0][ProductW-HalfW-1:0] plus_high_q;
   logic [2:0][ProductW-HalfW-1:0] minus_high_q;
-  logic [3:0][FP32_W-1:0] deltas_q;
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
@@ -241,19 +196,8 @@ module dm_setup_edges
         plus_high_q[i] <= plus_product[i][ProductW-1:HalfW];
         minus_high_q[i] <= minus_product[i][ProductW-1:HalfW];
       end
-      for (int i = 0; i < 4; i++) begin
-        if (delta_mag3_q[i] == '0) begin
-          deltas_q[i] <= '0;
-        end else begin
-          deltas_q[i][31] <= delta_sign3_q[i];
-          deltas_q[i][30:23] <= 8'(127 + COORD_W - 1) - 8'(delta_zeros_q[i]);
-          deltas_q[i][22:0] <= 23'(delta_mag3_q[i] << delta_zeros_q[i]);
-        end
-      end
     end
   end
-
-  assign deltas_o = deltas_q;
 
   // ---------------------------------------------------------------------------------------------
   // Stage 5: high half of c, box encoding, edges out
@@ -305,71 +249,6 @@ module dm_setup_edges
   end
 
   assign bbox_o = bbox_q;
-
-  // ---------------------------------------------------------------------------------------------
-  // Stages 6 and 7: |det| as the sum of the normalized constant terms
-  // ---------------------------------------------------------------------------------------------
-
-  logic [HalfW+1:0] det_low_q;
-  logic [2:0][ProductW-HalfW-1:0] c_high6_q;
-  logic [ProductW-1:0] det_mag_q;
-
-  always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      det_low_q <= (HalfW + 2)'(c_q[0][HalfW-1:0]) + (HalfW + 2)'(c_q[1][HalfW-1:0]) +
-          (HalfW + 2)'(c_q[2][HalfW-1:0]);
-      for (int i = 0; i < 3; i++) begin
-        c_high6_q[i] <= c_q[i][ProductW-1:HalfW];
-      end
-      det_mag_q <= {
-        c_high6_q[0] + c_high6_q[1] + c_high6_q[2] + (ProductW - HalfW)'(det_low_q[HalfW+1:HalfW]),
-        det_low_q[HalfW-1:0]
-      };
-    end
-  end
-
-  // Orientation travels beside the magnitude
-  logic det_negative;
-
-  dm_setup_delay #(
-      .T    (logic),
-      .DEPTH(DetStage - 1)
-  ) u_sign_delay (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (en_i),
-      .data_i(!det_positive_i),
-      .data_o(det_negative)
-  );
-
-  // ---------------------------------------------------------------------------------------------
-  // Stages 8 to 10: round |det| to FP32
-  // ---------------------------------------------------------------------------------------------
-
-  logic [ProductW-1:0] det_mag8_q;
-  logic [5:0] det_zeros_q;
-  logic [ProductW-1:0] det_norm_q;
-  logic [5:0] det_zeros9_q;
-  logic [FP32_W-1:0] detf_q;
-  logic round_up;
-
-  assign round_up = det_norm_q[ProductW-25] &&
-      (det_norm_q[ProductW-24] || (det_norm_q[ProductW-26:0] != '0));
-
-  always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      det_mag8_q <= det_mag_q;
-      det_zeros_q <= leading_zeros48(det_mag_q);
-      det_norm_q <= det_mag8_q << det_zeros_q;
-      det_zeros9_q <= det_zeros_q;
-      detf_q[31] <= det_negative;
-      // The carry out of the fraction moves into the exponent
-      detf_q[30:0] <= {8'(127 + ProductW - 1) - 8'(det_zeros9_q), det_norm_q[ProductW-2-:23]} +
-          31'(round_up);
-    end
-  end
-
-  assign detf_o = detf_q;
 
   `DM_ASSERT_KNOWN(a_en_known, en_i)
 
