@@ -3,6 +3,8 @@
 // Memory layouts (command packets, records, list chunks, bin headers) are the packed structs
 // below, least significant field last: bit 0 of a struct is bit 0 of its first little-endian
 // byte in memory.
+// Each unit's build uses only part of the package, so unused parameters are expected here.
+/* verilator lint_off UNUSEDPARAM */
 package dm_tbr_pkg;
 
   // ---------------------------------------------------------------------------------------------
@@ -830,3 +832,4 @@ package dm_tbr_pkg;
   } busy_t;
 
 endpackage
+/* verilator lint_on UNUSEDPARAM */
