@@ -201,6 +201,7 @@ module dm_tile_buffer_bank
   `DM_ASSERT_IMPL(a_main_wr_addr, main_wr_valid_i, addr_fits(main_wr_i.addr))
   `DM_ASSERT_IMPL(a_side_wr_addr, side_wr_valid_i, addr_fits(side_wr_i.addr))
   `DM_ASSERT_NEVER(a_clear_during_write, clear_valid_i && wr_en[clear_buffer_i])
+  `DM_ASSERT_NEVER(a_clear_during_read, clear_valid_i && rd_en[clear_buffer_i])
   `DM_ASSERT_IMPL(a_side_rd_only_free, side_rd_gnt_o,
                   !(main_rd_valid_i && main_rd_i.buffer == side_rd_i.buffer))
 
