@@ -97,16 +97,16 @@ module dm_raster_cover
     s1_tie_q  <= blk_i.tie;
     s1_msaa_q <= blk_i.tile.msaa4;
     for (int e = 0; e < 3; e++) begin
-      s1_edge_q[e] <= blk_i.edge_tile[e];
-      s1_au_q[e]   <= term_t'(blk_i.a[e]) * term_t'({1'b0, blk_i.u});
-      s1_bv_q[e]   <= term_t'(blk_i.b[e]) * term_t'({1'b0, blk_i.v});
-      s1_a_q[e]    <= term_t'(blk_i.a[e]);
-      s1_b_q[e]    <= term_t'(blk_i.b[e]);
-      s1_a3_q[e]   <= term_t'(blk_i.a[e]) * term_t'(3);
-      s1_b3_q[e]   <= term_t'(blk_i.b[e]) * term_t'(3);
+      s1_edge_q[e] <= $signed(blk_i.edge_tile[e]);
+      s1_au_q[e]   <= term_t'($signed(blk_i.a[e])) * term_t'({1'b0, blk_i.u});
+      s1_bv_q[e]   <= term_t'($signed(blk_i.b[e])) * term_t'({1'b0, blk_i.v});
+      s1_a_q[e]    <= term_t'($signed(blk_i.a[e]));
+      s1_b_q[e]    <= term_t'($signed(blk_i.b[e]));
+      s1_a3_q[e]   <= term_t'($signed(blk_i.a[e])) * term_t'(3);
+      s1_b3_q[e]   <= term_t'($signed(blk_i.b[e])) * term_t'(3);
       for (int c = 0; c < Cols; c++) begin
-        s1_am_q[e][c] <= term_t'(blk_i.a[e]) * term_t'(c);
-        s1_bm_q[e][c] <= term_t'(blk_i.b[e]) * term_t'(c);
+        s1_am_q[e][c] <= term_t'($signed(blk_i.a[e])) * term_t'(c);
+        s1_bm_q[e][c] <= term_t'($signed(blk_i.b[e])) * term_t'(c);
       end
     end
   end
@@ -267,7 +267,8 @@ module dm_raster_cover
     out_q.block_in_tile <= last_side.block_in_tile;
     out_q.coverage      <= coverage;
     for (int e = 0; e < 3; e++) begin
-      out_q.edge_at_block[e] <= last_side.marker ? '0 : EDGE_E_W'(s5_edge_q[e]);
+      out_q.edge_at_block[e] <= last_side.marker ? '0 :
+          {{(EDGE_E_W - RAS_E_W) {s5_edge_q[e][RAS_E_W-1]}}, s5_edge_q[e]};
     end
   end
 

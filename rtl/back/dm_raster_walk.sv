@@ -117,15 +117,16 @@ module dm_raster_walk
                                    ab_t'(rec.vx[j]) - ab_t'(rec.vx[k]);
     end
 
-    min_x = rec.vx[0];
-    max_x = rec.vx[0];
-    min_y = rec.vy[0];
-    max_y = rec.vy[0];
+    // Elements of a packed array are unsigned, so each is read back as signed
+    min_x = $signed(rec.vx[0]);
+    max_x = $signed(rec.vx[0]);
+    min_y = $signed(rec.vy[0]);
+    max_y = $signed(rec.vy[0]);
     for (int i = 1; i < 3; i++) begin
-      if (rec.vx[i] < min_x) min_x = rec.vx[i];
-      if (rec.vx[i] > max_x) max_x = rec.vx[i];
-      if (rec.vy[i] < min_y) min_y = rec.vy[i];
-      if (rec.vy[i] > max_y) max_y = rec.vy[i];
+      if ($signed(rec.vx[i]) < min_x) min_x = $signed(rec.vx[i]);
+      if ($signed(rec.vx[i]) > max_x) max_x = $signed(rec.vx[i]);
+      if ($signed(rec.vy[i]) < min_y) min_y = $signed(rec.vy[i]);
+      if ($signed(rec.vy[i]) > max_y) max_y = $signed(rec.vy[i]);
     end
 
     in_prim_fields.plane.z_ref  = rec.z_ref;

@@ -1,0 +1,633 @@
+// Rasterizer testbench: random tiles and triangles against the C++ coverage and group model,
+// shared-edge checks, reset in traffic and rate measurements
+
+module tb_raster;
+  import dm_tbr_pkg::*;
+
+  import "DPI-C" function void ref_reset();
+  import "DPI-C" function void ref_tile(
+    int tx,
+    int ty,
+    int tile_size,
+    int msaa4,
+    int width,
+    int height
+  );
+  import "DPI-C" function void ref_tile_end();
+  import "DPI-C" function void ref_prim(
+    int id,
+    int x0,
+    int y0,
+    int x1,
+    int y1,
+    int x2,
+    int y2,
+    int det_positive
+  );
+  import "DPI-C" function int ref_count();
+  import "DPI-C" function int ref_pop(
+    output int prim_id,
+    output int tile_last,
+    output int block_x,
+    output int block_y,
+    output int block_in_tile,
+    output int quad_valid,
+    output int quad_pos,
+    output longint coverage,
+    output longint e0,
+    output longint e1,
+    output longint e2,
+    output longint a0,
+    output longint a1,
+    output longint a2,
+    output longint b0,
+    output longint b1,
+    output longint b2
+  );
+
+  localparam int unsigned Watchdog = 2000000;
+  localparam real LargeTarget = 0.9 * 16.0;
+  localparam real SmallTarget = 2.0;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #1 clk = !clk;
+
+  logic prim_valid;
+  logic prim_ready;
+  bk_prim_t prim;
+  logic [NUM_TILE_BUFFERS-1:0] tile_loaded;
+  logic grp_valid;
+  logic grp_ready;
+  group_t grp;
+  logic busy;
+
+  dm_raster u_dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .prim_valid_i (prim_valid),
+      .prim_ready_o (prim_ready),
+      .prim_i       (prim),
+      .tile_loaded_i(tile_loaded),
+      .grp_valid_o  (grp_valid),
+      .grp_ready_i  (grp_ready),
+      .grp_o        (grp),
+      .busy_o       (busy)
+  );
+
+  int errors = 0;
+  longint cycle = 0;
+
+  // Stimulus state
+  bk_prim_t tokens[$];
+  bk_prim_t prims[int];
+  int pair_of[int];
+  bit pair_cov[longint];
+  int next_prim = 0;
+  int next_pair = 0;
+  int tile_count = 0;
+  logic next_buffer = 1'b0;
+  int valid_rate = 70;
+  int ready_rate = 70;
+  int loaded_delay = 20;
+  int loaded_due[NUM_TILE_BUFFERS];
+  int begins_sent[NUM_TILE_BUFFERS];
+  int pulses_sent[NUM_TILE_BUFFERS];
+  int begins_queued[NUM_TILE_BUFFERS];
+  longint pixels_out = 0;
+  longint groups_out = 0;
+  longint first_out = -1;
+  longint last_out = 0;
+  longint first_in;
+
+  // ---------------------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------------------
+
+  function automatic int rand_range(int lo, int hi);
+    return lo + int'($urandom_range(0, hi - lo));
+  endfunction
+
+  typedef struct {
+    int tx;
+    int ty;
+    int size;
+    int tw;
+    int th;
+    int msaa4;
+    int width;
+    int height;
+    logic buffer;
+    tile_t desc;
+  } tile_info_t;
+
+  function automatic tile_info_t new_tile(int size, int msaa4, int fixed_tx, int fixed_ty,
+                                          int width, int height);
+    tile_info_t t;
+    t.size = size;
+    t.tw = (size == 2) ? 16 : 32;
+    t.th = (size == 0) ? 32 : 16;
+    t.msaa4 = msaa4;
+    if (fixed_tx >= 0) begin
+      t.tx = fixed_tx;
+      t.ty = fixed_ty;
+      t.width = width;
+      t.height = height;
+    end else begin
+      t.tx = rand_range(0, 4096 / t.tw - 1);
+      t.ty = rand_range(0, 4096 / t.th - 1);
+      t.width = t.tx * t.tw + rand_range(1, t.tw + 24);
+      t.height = t.ty * t.th + rand_range(1, t.th + 24);
+      if (t.width > 4096) t.width = 4096;
+      if (t.height > 4096) t.height = 4096;
+    end
+    t.buffer = next_buffer;
+    next_buffer = !next_buffer;
+    t.desc = '0;
+    t.desc.tx = TILE_COORD_W'(t.tx);
+    t.desc.ty = TILE_COORD_W'(t.ty);
+    t.desc.bx = BIN_COORD_W'(t.tx * t.tw / 32);
+    t.desc.by = BIN_COORD_W'(t.ty * t.th / 32);
+    t.desc.buffer = t.buffer;
+    t.desc.msaa4 = 1'(msaa4);
+    t.desc.tile_size = tile_size_e'(size);
+    t.desc.targets = (TARGET_IDX_W + 1)'(rand_range(1, 4));
+    for (int i = 0; i < MAX_TARGETS; i++) t.desc.formats[i] = color_format_e'(rand_range(0, 2));
+    t.desc.width = PIX_W'(t.width);
+    t.desc.height = PIX_W'(t.height);
+    t.desc.entry_count = 32'($urandom);
+    return t;
+  endfunction
+
+  task automatic begin_tile(tile_info_t t);
+    bk_prim_t tok;
+    tok = '0;
+    tok.kind = BK_TILE_BEGIN;
+    tok.tile = t.desc;
+    tokens.push_back(tok);
+    begins_queued[t.buffer]++;
+    ref_tile(t.tx, t.ty, t.size, t.msaa4, t.width, t.height);
+    tile_count++;
+  endtask
+
+  task automatic end_tile(tile_info_t t);
+    bk_prim_t tok;
+    tok = '0;
+    tok.kind = BK_TILE_END;
+    tok.tile = t.desc;
+    tokens.push_back(tok);
+    ref_tile_end();
+  endtask
+
+  // Adds one triangle; returns 0 when it is degenerate and was not added
+  function automatic int add_prim(tile_info_t t, int x[3], int y[3], int pair);
+    bk_prim_t tok;
+    screen_record_t rec;
+    logic [$bits(screen_record_t)+31:0] bits;
+    logic [$bits(be_state_t)+31:0] state_bits;
+    longint det;
+    det = (longint'(x[1]) - x[0]) * (longint'(y[2]) - y[0]) -
+        (longint'(x[2]) - x[0]) * (longint'(y[1]) - y[0]);
+    if (det == 0) return 0;
+    for (int i = 0; i < $bits(screen_record_t); i += 32) bits[i+:32] = $urandom;
+    rec = screen_record_t'(bits[$bits(screen_record_t)-1:0]);
+    for (int i = 0; i < 3; i++) begin
+      rec.vx[i] = COORD_W'(x[i]);
+      rec.vy[i] = COORD_W'(y[i]);
+    end
+    rec.det_positive = (det > 0);
+    rec.kind = REC_SCREEN;
+    tok = '0;
+    tok.kind = BK_PRIM;
+    tok.tile = t.desc;
+    tok.rec_kind = REC_SCREEN;
+    tok.record[$bits(screen_record_t)-1:0] = rec;
+    for (int i = 0; i < $bits(be_state_t); i += 32) state_bits[i+:32] = $urandom;
+    tok.state = be_state_t'(state_bits[$bits(be_state_t)-1:0]);
+    tokens.push_back(tok);
+    prims[next_prim]   = tok;
+    pair_of[next_prim] = pair;
+    ref_prim(next_prim, x[0], y[0], x[1], y[1], x[2], y[2], int'(det > 0));
+    next_prim++;
+    return 1;
+  endfunction
+
+  // Vertex in 1/256 pixel around the tile; grid snaps to multiples of 32 for exact ties
+  function automatic int coord(int base_px, int span_px, int grid);
+    int v;
+    v = base_px * 256 + rand_range(0, span_px * 256);
+    if (grid) v = v - (v % 32 + 32) % 32;
+    return v;
+  endfunction
+
+  task automatic random_prim(tile_info_t t);
+    int x[3];
+    int y[3];
+    int mode;
+    int grid;
+    int ox;
+    int oy;
+    mode = rand_range(0, 5);
+    grid = rand_range(0, 2) == 0;
+    ox   = t.tx * t.tw;
+    oy   = t.ty * t.th;
+    case (mode)
+      0: begin
+        int bx;
+        int by;
+        bx = ox + rand_range(-2, t.tw - 6);
+        by = oy + rand_range(-2, t.th - 6);
+        for (int i = 0; i < 3; i++) begin
+          x[i] = coord(bx, 8, grid);
+          y[i] = coord(by, 8, grid);
+        end
+      end
+      1, 2: begin
+        for (int i = 0; i < 3; i++) begin
+          x[i] = coord(ox - 12, t.tw + 24, grid);
+          y[i] = coord(oy - 12, t.th + 24, grid);
+        end
+      end
+      3: begin
+        for (int i = 0; i < 3; i++) begin
+          x[i] = coord(ox - 2500, 5000 + t.tw, grid);
+          y[i] = coord(oy - 2500, 5000 + t.th, grid);
+        end
+      end
+      default: begin
+        // Sliver along a block or tile edge, vertical or horizontal
+        int line;
+        int vertical;
+        vertical = rand_range(0, 1);
+        line = (vertical ? ox : oy) * 256 + 8 * 256 * rand_range(0, 4) + rand_range(-2, 2) +
+            (rand_range(0, 3) == 0 ? 128 : 0);
+        for (int i = 0; i < 3; i++) begin
+          int along;
+          int across;
+          along  = coord((vertical ? oy : ox) - 20, (vertical ? t.th : t.tw) + 40, 0);
+          across = line + rand_range(-3, 3);
+          x[i]   = vertical ? across : along;
+          y[i]   = vertical ? along : across;
+        end
+      end
+    endcase
+    void'(add_prim(t, x, y, -1));
+  endtask
+
+  // Two triangles on opposite sides of one shared edge
+  task automatic random_pair(tile_info_t t);
+    int px[4];
+    int py[4];
+    int x[3];
+    int y[3];
+    int r;
+    int grid;
+    longint side2;
+    longint side3;
+    grid = rand_range(0, 1);
+    r = rand_range(2, 40);
+    do begin
+      for (int i = 0; i < 4; i++) begin
+        px[i] = coord(t.tx * t.tw - r / 2, t.tw + r, grid);
+        py[i] = coord(t.ty * t.th - r / 2, t.th + r, grid);
+      end
+      side2 = (longint'(px[1]) - px[0]) * (longint'(py[2]) - py[0]) -
+          (longint'(px[2]) - px[0]) * (longint'(py[1]) - py[0]);
+      side3 = (longint'(px[1]) - px[0]) * (longint'(py[3]) - py[0]) -
+          (longint'(px[3]) - px[0]) * (longint'(py[1]) - py[0]);
+    end while (!((side2 > 0 && side3 < 0) || (side2 < 0 && side3 > 0)));
+    x = '{px[0], px[1], px[2]};
+    y = '{py[0], py[1], py[2]};
+    void'(add_prim(t, x, y, next_pair));
+    x = '{px[1], px[0], px[3]};
+    y = '{py[1], py[0], py[3]};
+    void'(add_prim(t, x, y, next_pair));
+    next_pair++;
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Drivers
+  // ---------------------------------------------------------------------------------------
+
+  bit stalled;
+
+  always @(posedge clk) begin
+    stalled = prim_valid && !prim_ready;
+    if (rst_n && prim_valid && prim_ready) begin
+      if (first_in < 0) first_in = cycle;
+      if (prim.kind == BK_TILE_BEGIN) begins_sent[prim.tile.buffer]++;
+      void'(tokens.pop_front());
+    end
+    #0.2;
+    if (rst_n) begin
+      if (!stalled) begin
+        prim_valid <= 1'b0;
+        if (tokens.size() > 0 && $urandom_range(0, 99) < valid_rate) begin
+          prim_valid <= 1'b1;
+          prim <= tokens[0];
+        end
+      end
+      grp_ready   <= ($urandom_range(0, 99) < ready_rate);
+
+      // Load pulses in tile order, at most two ahead of the tile starts taken
+      tile_loaded <= '0;
+      for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
+        if (pulses_sent[b] < begins_queued[b] && pulses_sent[b] < begins_sent[b] + 2) begin
+          if (loaded_due[b] <= 0) begin
+            tile_loaded[b] <= 1'b1;
+            pulses_sent[b]++;
+            loaded_due[b] = rand_range(0, loaded_delay);
+          end else begin
+            loaded_due[b]--;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    #0.1 cycle++;
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Checker
+  // ---------------------------------------------------------------------------------------
+
+  task automatic check_group();
+    int id;
+    int last;
+    int bx;
+    int by;
+    int bit_index;
+    int qvalid;
+    int qpos;
+    longint cov;
+    longint e[3];
+    longint a[3];
+    longint b[3];
+    bk_prim_t src;
+    screen_record_t rec;
+    if (ref_pop(
+            id,
+            last,
+            bx,
+            by,
+            bit_index,
+            qvalid,
+            qpos,
+            cov,
+            e[0],
+            e[1],
+            e[2],
+            a[0],
+            a[1],
+            a[2],
+            b[0],
+            b[1],
+            b[2]
+        ) == 0) begin
+      $display("ERROR: group with no expected group (block %0d,%0d)", grp.block_x, grp.block_y);
+      errors++;
+      return;
+    end
+    groups_out++;
+    if (grp.tile_last != 1'(last) || grp.late || grp.tag != '0) begin
+      $display("ERROR: tile_last %0b late %0b tag %0d, expected tile_last %0d", grp.tile_last,
+               grp.late, grp.tag, last);
+      errors++;
+      return;
+    end
+    if (last) begin
+      if (grp.block_x != '0 || grp.block_y != '0 || grp.quad != '0 || grp.edge_at_block != '0 ||
+          grp.index != '0) begin
+        $display("ERROR: marker group with non-zero fields");
+        errors++;
+      end
+      return;
+    end
+    src = prims[id];
+    rec = screen_record_t'(src.record[$bits(screen_record_t)-1:0]);
+    if (int'(grp.block_x) != bx || int'(grp.block_y) != by ||
+        int'(grp.block_in_tile) != bit_index) begin
+      $display("ERROR: prim %0d: block %0d,%0d (%0d), expected %0d,%0d (%0d)", id, grp.block_x,
+               grp.block_y, grp.block_in_tile, bx, by, bit_index);
+      errors++;
+    end
+    for (int q = 0; q < QUADS_PER_GROUP; q++) begin
+      logic [15:0] exp_cov;
+      exp_cov = 16'(cov >> (16 * q));
+      if (grp.quad[q].valid != qvalid[q] || grp.quad[q].coverage != exp_cov ||
+          (qvalid[q] && ({grp.quad[q].qy, grp.quad[q].qx} != 4'(qpos >> (4 * q))))) begin
+        $display(
+            "ERROR: prim %0d block %0d,%0d slot %0d: valid %0b q %0d,%0d cov %h, expected %0d %h cov %h",
+            id, bx, by, q, grp.quad[q].valid, grp.quad[q].qx, grp.quad[q].qy, grp.quad[q].coverage,
+            qvalid[q], 4'(qpos >> (4 * q)), exp_cov);
+        errors++;
+      end
+      if (!grp.quad[q].valid && (grp.quad[q].qx != '0 || grp.quad[q].qy != '0)) begin
+        $display("ERROR: empty slot with a position");
+        errors++;
+      end
+      if (grp.quad[q].valid) begin
+        for (int p = 0; p < PIXELS_PER_QUAD; p++) begin
+          pixels_out += (grp.quad[q].coverage[4*p+:4] != '0);
+          for (int s = 0; s < SAMPLES_PER_PIXEL; s++) begin
+            if (grp.quad[q].coverage[4*p+s] && pair_of[id] >= 0) begin
+              longint key;
+              key = (longint'(pair_of[id]) << 32) |
+                  (longint'(8 * bx + 2 * grp.quad[q].qx + p % 2) << 16) |
+                  (longint'(8 * by + 2 * grp.quad[q].qy + p / 2) << 2) | longint'(s);
+              if (pair_cov.exists(key)) begin
+                $display("ERROR: shared edge: sample covered twice (pair %0d)", pair_of[id]);
+                errors++;
+              end
+              pair_cov[key] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+    for (int i = 0; i < 3; i++) begin
+      if (grp.edge_at_block[i] != EDGE_E_W'(e[i]) || grp.edge_a[i] != EDGE_AB_W'(a[i]) ||
+          grp.edge_b[i] != EDGE_AB_W'(b[i])) begin
+        $display("ERROR: prim %0d edge %0d: E %0d a %0d b %0d, expected %0d %0d %0d", id, i,
+                 $signed(grp.edge_at_block[i]), $signed(grp.edge_a[i]), $signed(grp.edge_b[i]),
+                 e[i], a[i], b[i]);
+        errors++;
+      end
+    end
+    if (grp.buffer != src.tile.buffer || grp.msaa4 != src.tile.msaa4 ||
+        grp.targets != src.tile.targets || grp.formats != src.tile.formats ||
+        grp.plane.z_ref != rec.z_ref || grp.plane.dzdx != rec.dzdx ||
+        grp.plane.dzdy != rec.dzdy || grp.plane.clamp != rec.clamp ||
+        grp.plane.x_ref != rec.vx[0] || grp.plane.y_ref != rec.vy[0] ||
+        grp.bary_scale != rec.bary_scale || grp.index != rec.index ||
+        grp.front_facing != rec.front_facing || grp.state != src.state) begin
+      $display("ERROR: prim %0d: copied fields differ", id);
+      errors++;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && grp_valid && grp_ready) begin
+      if (first_out < 0) first_out = cycle;
+      last_out = cycle;
+      check_group();
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------------------
+
+  task automatic clear_state();
+    tokens.delete();
+    ref_reset();
+    for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
+      loaded_due[b] = 0;
+      begins_sent[b] = 0;
+      pulses_sent[b] = 0;
+      begins_queued[b] = 0;
+    end
+    next_buffer = 1'b0;
+  endtask
+
+  task automatic do_reset();
+    #0.1 rst_n <= 1'b0;
+    prim_valid  <= 1'b0;
+    grp_ready   <= 1'b0;
+    tile_loaded <= '0;
+    repeat (3) @(posedge clk);
+    clear_state();
+    #0.5 rst_n <= 1'b1;
+  endtask
+
+  task automatic wait_done(int limit, string what);
+    int n;
+    n = 0;
+    while ((tokens.size() > 0 || ref_count() > 0 || busy) && n < limit) begin
+      @(posedge clk);
+      n++;
+    end
+    if (n >= limit) begin
+      $display("ERROR: %s: %0d tokens and %0d groups left after %0d cycles", what, tokens.size(),
+               ref_count(), limit);
+      errors++;
+    end
+  endtask
+
+  task automatic random_tiles(int count, int max_prims);
+    for (int i = 0; i < count; i++) begin
+      tile_info_t t;
+      int n;
+      t = new_tile(rand_range(0, 2), rand_range(0, 1), -1, 0, 0, 0);
+      begin_tile(t);
+      n = rand_range(0, max_prims);
+      for (int k = 0; k < n; k++) begin
+        if (rand_range(0, 4) == 0) random_pair(t);
+        else random_prim(t);
+      end
+      end_tile(t);
+    end
+  endtask
+
+  initial begin
+    int seed;
+    longint small_tris;
+    real rate;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    prim_valid = 1'b0;
+    prim = '0;
+    grp_ready = 1'b0;
+    tile_loaded = '0;
+    do_reset();
+
+    // Random tiles, then a reset in mid-traffic, then random tiles again
+    random_tiles(150, 12);
+    repeat (1500) @(posedge clk);
+    do_reset();
+    random_tiles(250, 12);
+    wait_done(400000, "random tiles");
+
+    // Large triangles: one triangle over every tile, 32x32 single sample, no back-pressure
+    valid_rate   = 100;
+    ready_rate   = 100;
+    loaded_delay = 0;
+    repeat (10) @(posedge clk);
+    pixels_out = 0;
+    first_out  = -1;
+    for (int i = 0; i < 64; i++) begin
+      tile_info_t t;
+      int x[3];
+      int y[3];
+      t = new_tile(0, 0, i % 16, i / 16, 2048, 2048);
+      begin_tile(t);
+      x = '{-2100 * 256, 6200 * 256, -100 * 256};
+      y = '{-100 * 256, -100 * 256, 6200 * 256};
+      void'(add_prim(t, x, y, -1));
+      end_tile(t);
+    end
+    wait_done(100000, "large triangles");
+    rate = real'(pixels_out) / real'(last_out - first_out + 1);
+    $display("large triangles: %0d pixels in %0d clocks, %.2f pixels per clock (target %.1f)",
+             pixels_out, last_out - first_out + 1, rate, LargeTarget);
+    if (rate < LargeTarget) begin
+      $display("ERROR: large-triangle rate below target");
+      errors++;
+    end
+
+    // Small triangles inside one 4x4-pixel square each (one group), then larger ones inside one
+    // block (up to two groups), 40 to a tile
+    for (int size = 4; size <= 6; size += 2) begin
+      repeat (10) @(posedge clk);
+      first_in   = -1;
+      small_tris = 0;
+      groups_out = 0;
+      for (int i = 0; i < 50; i++) begin
+        tile_info_t t;
+        t = new_tile(0, 0, i % 16, i / 16, 2048, 2048);
+        begin_tile(t);
+        for (int k = 0; k < 40; k++) begin
+          int x  [3];
+          int y  [3];
+          int bx;
+          int by;
+          bx = t.tx * 32 + 8 * rand_range(0, 3) + ((size == 4) ? 2 * rand_range(0, 2) : 1);
+          by = t.ty * 32 + 8 * rand_range(0, 3) + ((size == 4) ? 2 * rand_range(0, 2) : 1);
+          x  = '{bx * 256 + 20, (bx + size) * 256 - 20, bx * 256 + rand_range(20, size * 256 - 20)};
+          y  = '{by * 256 + 20, by * 256 + rand_range(20, size * 256 - 20), (by + size) * 256 - 20};
+          small_tris += add_prim(t, x, y, -1);
+        end
+        end_tile(t);
+      end
+      wait_done(100000, "small triangles");
+      rate = real'(last_out - first_in + 1) / real'(small_tris);
+      $display(
+          "%0dx%0d-pixel triangles: %0d in %0d clocks, %.2f clocks per triangle, %.2f groups per triangle (target %.1f clocks for one group)",
+          size, size, small_tris, last_out - first_in + 1, rate,
+          real'(groups_out - 50) / real'(small_tris), SmallTarget);
+      if (size == 4 && rate > SmallTarget) begin
+        $display("ERROR: small-triangle rate below target");
+        errors++;
+      end
+    end
+
+    $display("raster: %0d tiles, %0d primitives, %0d groups checked, %0d shared-edge pairs",
+             tile_count, next_prim, groups_out, next_pair);
+    if (errors == 0) begin
+      $display("tb_raster: PASS");
+      $finish;
+    end else begin
+      $display("tb_raster: %0d errors FAIL", errors);
+      $fatal(1);
+    end
+  end
+
+  initial begin
+    repeat (Watchdog) @(posedge clk);
+    $display("tb_raster: watchdog expired FAIL");
+    $fatal(1);
+  end
+
+endmodule
