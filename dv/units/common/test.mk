@@ -1,6 +1,6 @@
 # Shared library tests
 
-UNIT_TESTS += common_fifo common_skid common_ram common_fp32
+UNIT_TESTS += common_fifo common_skid common_ram common_fp32 common_misc
 
 common_fifo_TOP   := tb_fifo
 common_fifo_FILES := -f dv/units/common/tb_fifo.f
@@ -25,3 +25,9 @@ common_fp32_TOP   := tb_fp32
 common_fp32_FILES := -f dv/units/common/tb_fp32.f
 common_fp32_CPP   := dv/units/common/fp32_ref.cpp
 common_fp32_ARGS  := +count=250000 +recip_sweep
+
+common_misc_TOP   := tb_misc
+common_misc_FILES := -f dv/units/common/tb_misc.f
+common_misc_CPP   :=
+common_misc_ARGS  :=
+common_misc_SEEDS := 1 2
