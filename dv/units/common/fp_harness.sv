@@ -280,7 +280,8 @@ module fp_harness #(
       @(negedge clk_i);
       valid_in = ($urandom_range(9) < 8);
       if (sweep_i && issued >= count_i && sweep_index < (1 << 23)) begin
-        // Every significand once, under a random exponent
+        // Every significand once, under a random exponent, without gaps
+        valid_in = 1'b1;
         a_in = pack(1'($urandom), 1 + int'($urandom_range(253)), 23'(sweep_index));
         b_in = '0;
       end else begin
