@@ -50,11 +50,18 @@ module dm_fp32_add (
   assign valid_o = valid_q[LATENCY-1];
 
   // Stage 1: unpack and order by magnitude
-  logic a_zero, b_zero, a_inf, b_inf, a_nan, b_nan;
-  logic [30:0] a_mag, b_mag;
+  logic a_zero;
+  logic b_zero;
+  logic a_inf;
+  logic b_inf;
+  logic a_nan;
+  logic b_nan;
+  logic [30:0] a_mag;
+  logic [30:0] b_mag;
   logic a_larger;
   logic effective_sub;
-  logic [7:0] diff_ab, diff_ba;
+  logic [7:0] diff_ab;
+  logic [7:0] diff_ba;
   special_t s1_special;
   logic s1_sub;
   logic [7:0] s1_exp;

@@ -46,8 +46,14 @@ module dm_fp32_mul (
   assign valid_o = valid_q[LATENCY-1];
 
   // Stage 1: unpack and partial products
-  logic a_zero, b_zero, a_inf, b_inf, a_nan, b_nan;
-  logic [23:0] a_sig, b_sig;
+  logic a_zero;
+  logic b_zero;
+  logic a_inf;
+  logic b_inf;
+  logic a_nan;
+  logic b_nan;
+  logic [23:0] a_sig;
+  logic [23:0] b_sig;
   special_t s1_special;
   exp_t s1_exp;
   logic [31:0] s1_ll;

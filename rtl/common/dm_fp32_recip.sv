@@ -63,7 +63,9 @@ module dm_fp32_recip (
   assign valid_o = valid_q[LATENCY-1];
 
   // Stage 1: unpack, result exponent and seed lookup
-  logic in_zero, in_inf, in_nan;
+  logic in_zero;
+  logic in_inf;
+  logic in_nan;
   logic in_exact;
   logic [8:0] exact_exp;
   logic [8:0] inexact_exp;

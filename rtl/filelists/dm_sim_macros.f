@@ -1,4 +1,3 @@
-+incdir+rtl/common/macro_models
 rtl/common/macro_models/dm_model_regfile.sv
 rtl/common/macro_models/dm_model_sram.sv
 rtl/common/macro_models/fakeram7_128x64.sv
