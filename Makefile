@@ -28,7 +28,6 @@ help:
 	@echo "  make test TESTS='name ...'   runs a subset of the declared tests"
 	@echo "Declared tests: $(sort $(UNIT_TESTS))"
 
-# ---------------------------------------------------------------------------
 # Lint
 
 TOP_LIST    := $(FILELISTS)/dm_tbr.f
@@ -81,7 +80,6 @@ lint-%:
 	@$(VERILATOR_LINT) --top-module dm_$* -f $(FILELISTS)/dm_$*.f $(MACRO_ARGS)
 	@$(SLANG_LINT) --top dm_$* -f $(FILELISTS)/dm_$*.f $(MACRO_ARGS)
 
-# ---------------------------------------------------------------------------
 # Tests
 #
 # Every dv/units/<unit>/test.mk and dv/tb/test.mk declares its tests with
@@ -170,7 +168,6 @@ comma := ,
 test-seeds-%:
 	@$(if $(filter $*,$(UNIT_TESTS)),echo $(call test_seeds,$*),echo "no test $*" >&2; false)
 
-# ---------------------------------------------------------------------------
 # Mutants
 
 MUTANT_TABLE  ?= dv/mutants/mutants.tsv
@@ -181,7 +178,6 @@ mutants:
 	@$(PYTHON) $(SCRIPTS)/mutants.py --table $(MUTANT_TABLE) --active $(MUTANT_ACTIVE) \
 	  --jobs $(MUTANT_JOBS) --build $(BUILD)/mutants
 
-# ---------------------------------------------------------------------------
 # Synthesis, elaboration and layout
 
 include tools/tools.mk

@@ -1,13 +1,4 @@
-"""Loader for dv/known_issues.txt.
-
-Each line is one known issue with its reason, in one of three forms:
-
-    test NAME: reason
-    target WHAT: reason
-    feature WHAT: reason
-
-Blank lines and lines starting with # are ignored. Any other line is an error.
-"""
+"""Loader for dv/known_issues.txt, whose header gives the line format."""
 
 import re
 

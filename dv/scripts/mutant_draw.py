@@ -1,14 +1,5 @@
 #!/usr/bin/env python3
-"""Draw mutant lines with shuf and append them to the mutant table.
-
-Candidate lines come from the RTL files of the given units (a unit's own files
-in rtl/filelists/dm_<unit>.f, or dm_common.f for 'common'). Half are drawn from
-control lines and half from data lines, by shuf with a random source made from
-the seed, so a draw can be repeated. Each line gets one fault from a fixed list
-of operators. Rows are only ever appended, never rewritten.
-
-    mutant_draw.py --count 6 --seed 1 raster=raster_test depth=depth_test
-"""
+"""Draw mutant lines with shuf and append them to the mutant table."""
 
 import argparse
 import hashlib
@@ -253,11 +244,15 @@ def shuffle(items, seed, count, workdir, name):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
+    # Half the lines come from control logic and half from data, shuffled by
+    # shuf with a random source made from the seed, so a draw can be repeated.
+    parser = argparse.ArgumentParser(
+        description=__doc__, epilog="example: mutant_draw.py --count 6 --seed 1 raster=raster depth=depth")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--seed", required=True)
-    parser.add_argument("units", nargs="+", help="UNIT=TEST, the test that should catch the unit's mutants")
+    parser.add_argument("units", nargs="+",
+                        help="UNIT=TEST: the unit's own files (dm_common.f for common) and the test that should kill them")
     args = parser.parse_args()
 
     tests = {}

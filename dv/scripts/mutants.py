@@ -1,10 +1,5 @@
 #!/usr/bin/env python3
-"""Run the mutant table: each row is applied to a copy of rtl/ and its test is run.
-
-A mutant is killed when its test fails. A build error or a wall-clock time-out
-is no kill. A survivor fails the run unless its status is 'waived: reason' (at
-most two rows) or 'equivalent: reason'. Only rows of active units run.
-"""
+"""Apply each active mutant to a copy of rtl/ and run the test that should kill it."""
 
 import argparse
 import concurrent.futures
