@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Elaborate the design with gatesyn lint and refuse latches, loops and bad drivers.
-
-Reads rtl/filelists/dm_tbr.f with top dm_tbr. Until rtl/dm_tbr.sv is written,
-each unit list and each module of dm_common.f is elaborated on its own instead.
-Macro models are read as trusted black boxes. A run passes only when gatesyn
-exits 0 and its run record agrees.
-"""
+"""Elaborate the design with gatesyn lint, refusing latches, loops and bad drivers."""
 
 import argparse
 import concurrent.futures
