@@ -71,14 +71,16 @@ lint-common:
 
 lint-tbr:
 	@test -f $(TOP_LIST) || { echo "lint: rtl/dm_tbr.sv exists but $(TOP_LIST) is missing"; false; }
-	@echo "lint: dm_tbr ($(TOP_LIST))"
-	@$(VERILATOR_LINT) --top-module dm_tbr -f $(TOP_LIST) $(MACRO_ARGS)
-	@$(SLANG_LINT) --top dm_tbr -f $(TOP_LIST) $(MACRO_ARGS)
+	@$(call lint_one,dm_tbr,$(TOP_LIST))
 
 lint-%:
-	@echo "lint: dm_$* ($(FILELISTS)/dm_$*.f)"
-	@$(VERILATOR_LINT) --top-module dm_$* -f $(FILELISTS)/dm_$*.f $(MACRO_ARGS)
-	@$(SLANG_LINT) --top dm_$* -f $(FILELISTS)/dm_$*.f $(MACRO_ARGS)
+	@$(call lint_one,dm_$*,$(FILELISTS)/dm_$*.f)
+
+# Both linters run, so one report shows every finding
+lint_one = echo "lint: $(1) ($(2))"; status=0; \
+	$(VERILATOR_LINT) --top-module $(1) -f $(2) $(MACRO_ARGS) || status=1; \
+	$(SLANG_LINT) --top $(1) -f $(2) $(MACRO_ARGS) || status=1; \
+	exit $$status
 
 # Tests
 #
