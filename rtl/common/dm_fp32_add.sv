@@ -197,7 +197,10 @@ module dm_fp32_add (
 
   // Stage 6: round and pack
   logic round_up;
+  // The hidden bit of the rounded significand is only checked by an assertion
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [24:0] rounded;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic carry;
   exp_t final_exp;
   logic [31:0] result_d;

@@ -269,11 +269,15 @@ module dm_fp32_recip (
   // Stage 11: c * x + x - 2^48 is negative exactly when c is one short. It is
   // never zero, since X would then divide 2^48. Bit 0 of the corrected
   // quotient says on which side of the midpoint 1/x lies.
+  // The result takes only the sign of the excess and the fraction bits of the
+  // significand; the assertions read the rest
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [26:0] excess;
+  logic [23:0] sig;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic c_short;
   logic [23:0] sig_down;
   logic [23:0] sig_up;
-  logic [23:0] sig;
   logic [31:0] result_d;
   logic [31:0] result_q;
 

@@ -15,7 +15,10 @@ module dm_ram_1r1w #(
     localparam int unsigned Lanes = WIDTH / LANE
 ) (
     input logic clk_i,
+    // Only the assertions use the reset
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic rst_ni,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input logic                 wr_en_i,
     input logic [AddrWidth-1:0] wr_addr_i,

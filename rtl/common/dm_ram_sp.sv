@@ -13,7 +13,10 @@ module dm_ram_sp #(
     localparam int unsigned AddrWidth = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic clk_i,
+    // Only the assertions use the reset
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic rst_ni,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // A write cycle returns the old word on rd_data_o
     input  logic                 en_i,
