@@ -19,7 +19,8 @@ two pointers are equal, so software can fill at most size - 4 bytes.
 
 ``CMD_RPTR`` is the offset of the first packet that has not been fully parsed. It moves past a
 packet once the packet's last dword has been parsed, and software may then reuse the space
-behind it. Both pointers are zero after reset. Base and size may only be changed while
+behind it. A packet must therefore fit in the ring (at most size - 4 bytes with its header),
+or software could never write its end. Both pointers are zero after reset. Base and size may only be changed while
 ``CTRL.ENABLE`` is zero and ``STATUS.IDLE`` reads one. The pointers are kept across such a
 change, so software normally sets ``CMD_WPTR`` to ``CMD_RPTR`` before it starts writing into the
 new ring.
@@ -31,10 +32,12 @@ dwords are valid. It then uses only the dwords below ``CMD_WPTR`` and reads the 
 past it. Each read is one line at address base + (offset rounded down to 64).
 
 Clearing ``CTRL.ENABLE`` stops new reads. Dwords that have already been fetched are still
-parsed. Setting ``CTRL.STOP`` stops new reads and stops the parser before the next packet header,
-so every packet that has been started is finished, draws included. With ``CTRL.STOP`` set and
-every read returned, the processor is idle and ``STATUS`` no longer shows it busy. Clearing
-``CTRL.STOP`` resumes from ``CMD_RPTR``.
+parsed. Setting ``CTRL.STOP`` stops the parser before the next packet header, so every packet
+that has been started is finished, draws included. Reads go on until the packet under way has
+been fetched and then stop. A packet that ``CMD_WPTR`` does not yet cover completely keeps the
+processor busy until software moves the pointer past its end. With ``CTRL.STOP`` set, the
+parser at a packet boundary and every read returned, the processor is idle and ``STATUS`` no
+longer shows it busy. Clearing ``CTRL.STOP`` resumes from ``CMD_RPTR``.
 
 Packets
 ^^^^^^^

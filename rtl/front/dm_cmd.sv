@@ -57,13 +57,18 @@ module dm_cmd
   cmd_opcode_e pkt_opcode;
   logic [PayloadW-1:0] pkt_payload;
   logic parse_busy;
+  logic in_packet;
+  logic fetch_stop;
   logic pass_busy;
+
+  // A stop lets the packet under way be fetched to its end
+  assign fetch_stop = cfg_i.stop_request && !in_packet;
 
   dm_cmd_fetch u_fetch (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .enable_i      (cfg_i.enable),
-      .stop_i        (cfg_i.stop_request),
+      .stop_i        (fetch_stop),
       .halt_i        (halted),
       .ring_base_i   (cfg_i.cmd_ring_base),
       .ring_size_i   (cfg_i.cmd_ring_size),
@@ -100,6 +105,7 @@ module dm_cmd
       .cmd_error_o      (cmd_error_o),
       .halted_o         (halted),
       .rptr_o           (rptr_o),
+      .in_packet_o      (in_packet),
       .busy_o           (parse_busy)
   );
 

@@ -33,6 +33,7 @@ module dm_cmd_parse
     output cmd_error_t                     cmd_error_o,
     output logic                           halted_o,
     output logic       [RING_OFFSET_W-1:0] rptr_o,
+    output logic                           in_packet_o,
     output logic                           busy_o
 );
 
@@ -239,7 +240,8 @@ module dm_cmd_parse
   assign cmd_error_o = error_q;
   assign halted_o = halted_q;
   assign rptr_o = rptr_q;
-  assign busy_o = in_packet_q || pkt_valid_q || error_valid_q;
+  assign in_packet_o = in_packet_q;
+  assign busy_o = (in_packet_q && !halted_q) || pkt_valid_q || error_valid_q;
 
   // Checks
   `DM_ASSERT_STABLE_HS(a_pkt_stable, pkt_valid_o, pkt_ready_i, {pkt_opcode_o, pkt_payload_o})
