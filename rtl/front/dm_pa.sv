@@ -12,9 +12,9 @@ module dm_pa
   import dm_tbr_pkg::*;
   import dm_pa_pkg::*;
 #(
-    parameter int unsigned RECIP_LATENCY = 4,
-    parameter int unsigned MUL_LATENCY   = 3,
-    parameter int unsigned ADD_LATENCY   = 3
+    parameter int unsigned RECIP_LATENCY = 11,
+    parameter int unsigned MUL_LATENCY   = 5,
+    parameter int unsigned ADD_LATENCY   = 6
 ) (
     input logic clk_i,
     input logic rst_ni,

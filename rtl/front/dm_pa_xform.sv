@@ -10,9 +10,9 @@ module dm_pa_xform
   import dm_tbr_pkg::*;
   import dm_pa_pkg::*;
 #(
-    parameter int unsigned RECIP_LATENCY = 4,
-    parameter int unsigned MUL_LATENCY = 3,
-    parameter int unsigned ADD_LATENCY = 3,
+    parameter int unsigned RECIP_LATENCY = 11,
+    parameter int unsigned MUL_LATENCY = 5,
+    parameter int unsigned ADD_LATENCY = 6,
     localparam int unsigned SNAP_LATENCY = 2,
     localparam int unsigned OUT_STAGE = RECIP_LATENCY + 2 * MUL_LATENCY + ADD_LATENCY + SNAP_LATENCY
 ) (
