@@ -122,7 +122,7 @@ when its slot is free and frees it at the ``job_stored`` pulse for that slot. ``
 pulses with the ``job_stored`` pulse of a job that has ``last_of_pass`` set.
 
 Header reads go out through the fetcher, which forwards them on client 2 with tags of their own
-(below). Header lines are read ahead of the tile walk, up to 28 lines in flight, so that runs of
+(below). Header lines are read ahead of the tile walk, up to 16 lines in flight, so that runs of
 empty bins cost one clock per bin and the next non-empty tile is found while the rasterizer
 works on the current one.
 
@@ -154,9 +154,9 @@ BK_TILE_END   ``tile``, ``read_error`` set when the tile's list was ended early 
 Fields that the table does not name are zero. ``read_error`` is zero in BK_TILE_BEGIN and
 BK_PRIM.
 
-State records go through a four-line cache, fully associative and keyed by ``state_line``. The
-cache is emptied when the first tile of each job enters the fetcher, and a fill still in flight
-from an earlier job does not make its line valid. A state record is therefore never taken from a
+State records go through a sixteen-line cache, fully associative and keyed by ``state_line``. The
+cache is emptied when the first tile of each job reaches the state lookup, and a fill still in
+flight from an earlier job does not make its line valid. A state record is therefore never taken from a
 previous job, although the list writer may rewrite a ring offset between jobs.
 
 Errors
@@ -169,10 +169,16 @@ with ``read_error`` set, and ``ptr_error_valid_o`` pulses with ``ptr_error_o`` =
 {``CLIENT_FETCH``, ``AXI_DECERR``, ``ring_base`` + the line's byte offset}. A read that returns
 SLVERR or DECERR on either beat ends the tile's list in the same way from the first primitive that
 needs the line, without a pointer error report (the memory switch records it). A state record
-whose read failed is not kept in the cache, so each primitive that names it ends its tile's list. A pointer error
-found while another one of the same kind (chunk, record or state) is waiting to be reported is
-not reported. The primitives before the error are delivered normally, and the following tiles
-are not affected.
+whose read failed is not kept in the cache, so each primitive that names it ends its tile's list.
+The primitives before the error are delivered normally, and the following tiles are not
+affected.
+
+A tile reports at most one pointer error. When its first failing primitive fails on a pointer
+outside the ring, the tile reports exactly one, which may name that pointer or another bad pointer
+further on in the same list, because the fetcher reads ahead of the point where the list ends.
+
+A header line outside the ring is not read, and a header line whose read fails, reads as eight
+empty bins. Neither is reported by the fetcher.
 
 Reads done
 ~~~~~~~~~~
@@ -184,14 +190,14 @@ then reuse the ring.
 Memory tags
 ~~~~~~~~~~~
 
-Client 2 has 256 tags, split between the reorder buffers so that a tag names the buffer slot its
-data lands in. At most one read is in flight per tag.
+Client 2 has 256 tags. Chunk, header and state reads use a fixed tag per buffer slot, and a
+record read takes any free tag of its range. At most one read is in flight per tag.
 
 ========= ======================================
 Tags      Reads
 ========= ======================================
 0-175     Records (one line each)
 176-223   List chunk lines
-224-251   Header lines
-252-255   State records (one per cache line)
+224-239   Header lines
+240-255   State records (one per cache line)
 ========= ======================================

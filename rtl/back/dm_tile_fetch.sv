@@ -47,18 +47,18 @@ module dm_tile_fetch
   localparam int unsigned OutstandingW = 10;
   localparam logic [7:0] TagHdrBase = 8'(TAG_HDR_BASE);
 
-  tile_t       [FETCH_CONTEXTS-1:0] ctx_tile;
-  logic                             ctx_free;
+  tile_t       [FETCH_TILES-1:0] tile_info;
+  logic                          tile_free;
 
   // ---------------------------------------------------------------------------------------------
   // Response register
   // ---------------------------------------------------------------------------------------------
 
-  logic                             rsp_valid_q;
-  mem_rd_rsp_t                      rsp_q;
-  logic                             hdr_rsp_valid_q;
-  mem_rd_rsp_t                      hdr_rsp_q;
-  logic                             rsp_hdr;
+  logic                          rsp_valid_q;
+  mem_rd_rsp_t                   rsp_q;
+  logic                          hdr_rsp_valid_q;
+  mem_rd_rsp_t                   hdr_rsp_q;
+  logic                          rsp_hdr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -130,8 +130,8 @@ module dm_tile_fetch
       .tile_ready_o(tile_ready_o),
       .tile_i      (tile_i),
       .job_table_i (job_table_i),
-      .ctx_tile_o  (ctx_tile),
-      .ctx_free_i  (ctx_free),
+      .tile_info_o (tile_info),
+      .tile_free_i (tile_free),
       .req_valid_o (creq_valid),
       .req_ready_i (creq_ready),
       .req_o       (creq),
@@ -156,8 +156,8 @@ module dm_tile_fetch
       .item_ready_o  (item_ready),
       .item_i        (item),
       .job_table_i   (job_table_i),
-      .ctx_tile_i    (ctx_tile),
-      .ctx_free_o    (ctx_free),
+      .tile_info_i   (tile_info),
+      .tile_free_o   (tile_free),
       .rreq_valid_o  (rreq_valid),
       .rreq_ready_i  (rreq_ready),
       .rreq_o        (rreq),
@@ -342,21 +342,21 @@ module dm_tile_fetch
   // Pointer errors: one report per tile
   // ---------------------------------------------------------------------------------------------
 
-  // Contexts are freed in allocation order
-  logic [FETCH_CTX_W-1:0] item_ctx_head_q;
+  // Tiles are freed in arrival order
+  logic [FETCH_TILE_W-1:0] tile_head_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      item_ctx_head_q <= '0;
-    end else if (ctx_free) begin
-      item_ctx_head_q <= item_ctx_head_q + 1'b1;
+      tile_head_q <= '0;
+    end else if (tile_free) begin
+      tile_head_q <= tile_head_q + 1'b1;
     end
   end
 
-  logic           [FETCH_CONTEXTS-1:0] reported_q;
-  logic                                perr_take;
-  fetch_ptr_err_t                      perr_sel;
-  logic                                perr_valid_q;
-  axi_error_t                          perr_q;
+  logic           [FETCH_TILES-1:0] reported_q;
+  logic                             perr_take;
+  fetch_ptr_err_t                   perr_sel;
+  logic                             perr_valid_q;
+  axi_error_t                       perr_q;
 
   always_comb begin
     cperr_ready = 1'b0;
@@ -384,16 +384,16 @@ module dm_tile_fetch
       perr_valid_q <= 1'b0;
       perr_q       <= '0;
     end else begin
-      perr_valid_q <= perr_take && !reported_q[perr_sel.ctx];
+      perr_valid_q <= perr_take && !reported_q[perr_sel.tile];
       if (perr_take) begin
         perr_q.client <= CLIENT_FETCH;
         perr_q.resp   <= AXI_DECERR;
         perr_q.addr   <= perr_sel.addr;
       end
-      for (int unsigned c = 0; c < FETCH_CONTEXTS; c++) begin
-        if (ctx_free && (item_ctx_head_q == FETCH_CTX_W'(c))) begin
+      for (int unsigned c = 0; c < FETCH_TILES; c++) begin
+        if (tile_free && (tile_head_q == FETCH_TILE_W'(c))) begin
           reported_q[c] <= 1'b0;
-        end else if (perr_take && (perr_sel.ctx == FETCH_CTX_W'(c))) begin
+        end else if (perr_take && (perr_sel.tile == FETCH_TILE_W'(c))) begin
           reported_q[c] <= 1'b1;
         end
       end

@@ -18,9 +18,9 @@ module dm_tile_fetch_list
     output logic  tile_ready_o,
     input  tile_t tile_i,
 
-    input  job_t  [               1:0] job_table_i,
-    output tile_t [FETCH_CONTEXTS-1:0] ctx_tile_o,
-    input  logic                       ctx_free_i,
+    input  job_t  [            1:0] job_table_i,
+    output tile_t [FETCH_TILES-1:0] tile_info_o,
+    input  logic                    tile_free_i,
 
     output logic        req_valid_o,
     input  logic        req_ready_i,
@@ -90,9 +90,21 @@ module dm_tile_fetch_list
   logic       [     CtxCountW-1:0] ctx_count_q;
   logic                            tile_take;
 
-  assign tile_ready_o = (ctx_count_q != CtxCountW'(FETCH_CONTEXTS));
-  assign tile_take    = tile_valid_i && tile_ready_o;
-  assign ctx_tile_o   = ctx_tile_q;
+  // Tile descriptors stay until their tile end leaves the fetcher, contexts only until the
+  // list has been read
+  localparam int unsigned TileCountW = $clog2(FETCH_TILES + 1);
+  typedef logic [FETCH_TILE_W-1:0] tile_id_t;
+  tile_t    [FETCH_TILES-1:0] tile_info_q;
+  tile_id_t                   ctx_tid_q   [FETCH_CONTEXTS];
+  tile_id_t                   tid_head_q;
+  tile_id_t                   tid_tail_q;
+  logic     [ TileCountW-1:0] tid_count_q;
+  logic                       ctx_release;
+
+  assign tile_ready_o = (ctx_count_q != CtxCountW'(FETCH_CONTEXTS)) &&
+      (tid_count_q != TileCountW'(FETCH_TILES));
+  assign tile_take = tile_valid_i && tile_ready_o;
+  assign tile_info_o = tile_info_q;
 
   // ---------------------------------------------------------------------------------------------
   // Chunk buffer slots
@@ -133,7 +145,10 @@ module dm_tile_fetch_list
   logic                           alloc_done;
   logic                           slot_free;
   chunk_meta_t                    alloc_meta;
+  // Only some fields are used here
+  /* verilator lint_off UNUSEDSIGNAL */
   tile_t                          alc_tile;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Chunk k holds min(16 * 2^k, 256) - 1 entries
   logic        [            31:0] chunk_cap;
@@ -249,11 +264,13 @@ module dm_tile_fetch_list
   ctx_t                             sel_ctx;
   ctx_t                             sel_offset;
   slot_t                            sel_slot;
+  // Only some fields are used here
+  /* verilator lint_off UNUSEDSIGNAL */
   chunk_meta_t                      sel_meta;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                             sel_noread;
   logic                             sel_needs_next;
   logic                             sel_issue;
-  logic                             sel_complete;
   ring_line_t                       sel_line;
 
   // Stage 2 request register
@@ -270,7 +287,10 @@ module dm_tile_fetch_list
 
   always_comb begin
     for (int unsigned c = 0; c < FETCH_CONTEXTS; c++) begin
+      // Only some fields are used here
+      /* verilator lint_off UNUSEDSIGNAL */
       chunk_meta_t m;
+      /* verilator lint_on UNUSEDSIGNAL */
       logic needs_next;
       m = meta_q[iss_slot_q[c]];
       needs_next = m.first_of_chunk && !m.chunk0;
@@ -302,14 +322,16 @@ module dm_tile_fetch_list
       + ring_line_t'(sel_meta.line);
   assign creq_leave = creq_valid_q && (creq_bad ? perr_ready_i : req_ready_i);
   assign creq_load = !creq_valid_q || creq_leave;
-  assign sel_complete = sel_valid && sel_noread;
   assign sel_issue = sel_valid && ((sel_noread) || creq_load);
 
   // ---------------------------------------------------------------------------------------------
   // Issue, stage 2: range check and request
   // ---------------------------------------------------------------------------------------------
 
+  // Only some fields are used here
+  /* verilator lint_off UNUSEDSIGNAL */
   pass_state_t creq_pass;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [RING_OFFSET_W:0] creq_offset;
 
   assign creq_pass = job_table_i[creq_job_q].pass;
@@ -323,7 +345,7 @@ module dm_tile_fetch_list
   assign req_job_o = creq_job_q;
 
   assign perr_valid_o = creq_valid_q && creq_bad;
-  assign perr_o.ctx = creq_ctx_q;
+  assign perr_o.tile = ctx_tid_q[creq_ctx_q];
   assign perr_o.addr = creq_pass.ring_base + ADDR_W'(creq_offset);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -350,10 +372,16 @@ module dm_tile_fetch_list
 
   logic               rsp_mine;
   slot_t              rsp_slot;
+  // Only some fields are used here
+  /* verilator lint_off UNUSEDSIGNAL */
   chunk_meta_t        rsp_meta;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic               rsp_ptr;
   logic               rsp_error;
+  // Only some fields are used here
+  /* verilator lint_off UNUSEDSIGNAL */
   logic        [31:0] rsp_pointer;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign rsp_mine = rsp_valid_i && (rsp_i.tag >= TagChunkBase) &&
       (rsp_i.tag < TagChunkBase + 8'(CHUNK_SLOTS));
@@ -376,7 +404,10 @@ module dm_tile_fetch_list
   } rd_state_e;
 
   rd_state_e                     rd_state_q;
+  // Only some fields are used here
+  /* verilator lint_off UNUSEDSIGNAL */
   chunk_meta_t                   rd_meta_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                          rd_err_q;
   logic        [     LINE_W-1:0] lbuf_q;
   logic        [EntryCountW-1:0] rd_index_q;
@@ -420,7 +451,7 @@ module dm_tile_fetch_list
   always_comb begin
     item_in_valid = 1'b0;
     item_in = '0;
-    item_in.ctx = rd_meta_q.ctx;
+    item_in.tile = ctx_tid_q[rd_meta_q.ctx];
     rd_release = 1'b0;
     if (rd_state_q == RD_EMIT) begin
       if (rd_meta_q.marker) begin
@@ -518,6 +549,9 @@ module dm_tile_fetch_list
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctx_valid_q  <= '0;
+      tid_head_q   <= '0;
+      tid_tail_q   <= '0;
+      tid_count_q  <= '0;
       dead_q       <= '0;
       next_valid_q <= '0;
       ctx_head_q   <= '0;
@@ -546,11 +580,18 @@ module dm_tile_fetch_list
         base_q[ctx_tail_q]       <= tile_i.head_chunk[RING_OFFSET_W-1:LINE_SHIFT];
         ctx_tail_q               <= ctx_tail_q + 1'b1;
       end
-      if (ctx_free_i) begin
+      if (ctx_release) begin
         ctx_valid_q[ctx_head_q] <= 1'b0;
         ctx_head_q <= ctx_head_q + 1'b1;
       end
-      ctx_count_q <= ctx_count_q + CtxCountW'(tile_take) - CtxCountW'(ctx_free_i);
+      ctx_count_q <= ctx_count_q + CtxCountW'(tile_take) - CtxCountW'(ctx_release);
+      if (tile_take) begin
+        tid_tail_q <= tid_tail_q + 1'b1;
+      end
+      if (tile_free_i) begin
+        tid_head_q <= tid_head_q + 1'b1;
+      end
+      tid_count_q <= tid_count_q + TileCountW'(tile_take) - TileCountW'(tile_free_i);
       alc_count_q <= alc_count_q + CtxCountW'(tile_take) - CtxCountW'(alloc_done);
 
       // Allocation
@@ -623,20 +664,24 @@ module dm_tile_fetch_list
 
   always_ff @(posedge clk_i) begin
     if (tile_take) begin
-      ctx_tile_q[ctx_tail_q] <= tile_i;
+      ctx_tile_q[ctx_tail_q]  <= tile_i;
+      ctx_tid_q[ctx_tail_q]   <= tid_tail_q;
+      tile_info_q[tid_tail_q] <= tile_i;
     end
     if (alloc_line || alloc_marker) begin
       meta_q[alloc_ptr_q] <= alloc_meta;
     end
   end
 
-  assign busy_o = (ctx_count_q != '0);
+  assign ctx_release = rd_release && rd_meta_q.last_of_tile;
+  assign busy_o = (ctx_count_q != '0) || (tid_count_q != '0);
 
   // ---------------------------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------------------------
 
-  `DM_ASSERT_NEVER(a_free_empty, ctx_free_i && (ctx_count_q == '0))
+  `DM_ASSERT_NEVER(a_free_empty, tile_free_i && (tid_count_q == '0))
+  `DM_ASSERT_NEVER(a_release_empty, ctx_release && (ctx_count_q == '0))
   `DM_ASSERT(a_slot_bound, slot_count_q <= ChunkCountW'(CHUNK_SLOTS))
   `DM_ASSERT(a_alloc_bound, alc_count_q <= ctx_count_q)
   `DM_ASSERT_IMPL(a_issue_pending, sel_issue, pend_q[sel_ctx] != '0)

@@ -7,17 +7,20 @@ package dm_tile_fetch_pkg;
   // Buffers
   localparam int unsigned FETCH_CONTEXTS = 8;
   localparam int unsigned FETCH_CTX_W = 3;
-  localparam int unsigned REC_SLOTS = 176;
-  localparam int unsigned REC_SLOT_W = 8;
+  localparam int unsigned FETCH_TILES = 16;
+  localparam int unsigned FETCH_TILE_W = 4;
+  localparam int unsigned REC_SLOTS = 320;
+  localparam int unsigned REC_SLOT_W = 9;
+  localparam int unsigned REC_TAGS = 176;
   localparam int unsigned CHUNK_SLOTS = 48;
   localparam int unsigned CHUNK_SLOT_W = 6;
-  localparam int unsigned HDR_TAGS = 28;
-  localparam int unsigned STATE_LINES = 4;
-  localparam int unsigned STATE_LINE_IDX_W = 2;
+  localparam int unsigned HDR_TAGS = 16;
+  localparam int unsigned STATE_LINES = 16;
+  localparam int unsigned STATE_LINE_IDX_W = 4;
 
   // Tag map on client 2
   localparam int unsigned TAG_REC_BASE = 0;
-  localparam int unsigned TAG_CHUNK_BASE = TAG_REC_BASE + REC_SLOTS;
+  localparam int unsigned TAG_CHUNK_BASE = TAG_REC_BASE + REC_TAGS;
   localparam int unsigned TAG_HDR_BASE = TAG_CHUNK_BASE + CHUNK_SLOTS;
   localparam int unsigned TAG_STATE_BASE = TAG_HDR_BASE + HDR_TAGS;
   localparam int unsigned TAG_END = TAG_STATE_BASE + STATE_LINES;
@@ -36,14 +39,14 @@ package dm_tile_fetch_pkg;
   // List reader to record stage: one per tile start, list entry, tile end or job-end marker
   typedef struct packed {
     item_kind_e kind;
-    logic [FETCH_CTX_W-1:0] ctx;
+    logic [FETCH_TILE_W-1:0] tile;
     list_entry_t entry;
     logic error;
   } fetch_item_t;
 
   // Pointer error found by one of the fetch stages
   typedef struct packed {
-    logic [FETCH_CTX_W-1:0] ctx;
+    logic [FETCH_TILE_W-1:0] tile;
     logic [ADDR_W-1:0] addr;
   } fetch_ptr_err_t;
 

@@ -1,7 +1,8 @@
 // Record stage of the tile fetcher: record reads, state lookup and the primitive stream.
 //
 // Every item from the list reader takes record buffer slots in list order (two for a
-// homogeneous record, one for anything else), and a record read's tag is its slot. Once a
+// homogeneous record, one for anything else), and each record read takes a tag from a free list
+// that maps it back to its slot. Once a
 // record has arrived, the state stage looks its state line up in a four-line cache and starts a
 // fill on a miss without blocking later records. The output stage reads slots in order and
 // drops the rest of a tile after the first primitive that failed.
@@ -19,9 +20,9 @@ module dm_tile_fetch_rec
     output logic        item_ready_o,
     input  fetch_item_t item_i,
 
-    input  job_t  [               1:0] job_table_i,
-    input  tile_t [FETCH_CONTEXTS-1:0] ctx_tile_i,
-    output logic                       ctx_free_o,
+    input  job_t  [            1:0] job_table_i,
+    input  tile_t [FETCH_TILES-1:0] tile_info_i,
+    output logic                    tile_free_o,
 
     output logic        rreq_valid_o,
     input  logic        rreq_ready_i,
@@ -67,8 +68,11 @@ module dm_tile_fetch_rec
 
   typedef struct packed {
     item_kind_e kind;
-    logic [FETCH_CTX_W-1:0] ctx;
+    logic [FETCH_TILE_W-1:0] tile;
+    // Only some fields are used here
+    /* verilator lint_off UNUSEDSIGNAL */
     logic homog;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic second;
     logic job;
     logic end_error;
@@ -117,28 +121,50 @@ module dm_tile_fetch_rec
   // Record stage: one slot per clock
   // ---------------------------------------------------------------------------------------------
 
-  logic                             rs_second_q;
-  logic                             rs_slot_free;
-  logic                             rs_homog;
-  logic                             rs_prim;
-  logic                             rs_take_slot;
-  logic                             rs_read;
-  logic                             rs_bad;
-  logic                             rs_item_done;
-  ring_line_t                       rs_line;
-  pass_state_t                      rs_pass;
-  tile_t                            rs_tile;
-  logic           [RING_OFFSET_W:0] rs_offset;
-  rec_meta_t                        rs_meta;
+  logic                          rs_second_q;
+  logic                          rs_slot_free;
+  logic                          rs_homog;
+  logic                          rs_prim;
+  logic                          rs_take_slot;
+  logic                          rs_read;
+  logic                          rs_bad;
+  logic                          rs_item_done;
+  ring_line_t                    rs_line;
+  // Only some fields are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  pass_state_t                   rs_pass;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Only some fields are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  tile_t                         rs_tile;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [RING_OFFSET_W:0] rs_offset;
+  rec_meta_t                     rs_meta;
+  // Record tags: free list and the slot each tag fills
+  localparam int unsigned TagCountW = $clog2(REC_TAGS + 1);
+  typedef logic [$clog2(REC_TAGS)-1:0] rec_tag_t;
+  rec_tag_t                 free_tag_q   [REC_TAGS];
+  rec_tag_t                 free_head_q;
+  rec_tag_t                 free_tail_q;
+  logic     [TagCountW-1:0] free_count_q;
+  slot_t                    tag_slot_q   [REC_TAGS];
+  rec_tag_t                 take_tag;
+  logic                     tag_release;
+  rec_tag_t                 release_tag;
 
-  logic                             rreq_valid_q;
-  mem_rd_req_t                      rreq_q;
-  logic                             rreq_job_q;
-  logic                             rreq_free;
-  logic                             rperr_valid_q;
-  fetch_ptr_err_t                   rperr_q;
+  function automatic rec_tag_t tag_inc(rec_tag_t t);
+    return (t == rec_tag_t'(REC_TAGS - 1)) ? '0 : t + 1'b1;
+  endfunction
 
-  assign rs_tile = ctx_tile_i[item_i.ctx];
+
+  logic           rreq_valid_q;
+  mem_rd_req_t    rreq_q;
+  logic           rreq_job_q;
+  logic           rreq_free;
+  logic           rperr_valid_q;
+  fetch_ptr_err_t rperr_q;
+
+  assign rs_tile = tile_info_i[item_i.tile];
   assign rs_pass = job_table_i[rs_tile.job_slot].pass;
   assign rs_prim = (item_i.kind == ITEM_PRIM);
   assign rs_homog = rs_prim && (item_i.entry.kind == REC_HOMOGENEOUS);
@@ -158,8 +184,8 @@ module dm_tile_fetch_rec
       end else if (rs_bad) begin
         rs_take_slot = !rperr_valid_q || rperr_ready_i;
       end else begin
-        rs_take_slot = rreq_free;
-        rs_read = rreq_free;
+        rs_take_slot = rreq_free && (free_count_q != '0);
+        rs_read = rs_take_slot;
       end
     end
   end
@@ -170,7 +196,7 @@ module dm_tile_fetch_rec
   always_comb begin
     rs_meta = '0;
     rs_meta.kind = item_i.kind;
-    rs_meta.ctx = item_i.ctx;
+    rs_meta.tile = item_i.tile;
     rs_meta.homog = rs_homog;
     rs_meta.second = rs_second_q;
     rs_meta.job = rs_tile.job_slot;
@@ -202,11 +228,11 @@ module dm_tile_fetch_rec
   always_ff @(posedge clk_i) begin
     if (rs_read) begin
       rreq_q.line <= rs_pass.ring_base[ADDR_W-1:LINE_SHIFT] + LINE_ADDR_W'(rs_line);
-      rreq_q.tag  <= 8'(TAG_REC_BASE) + 8'(alloc_ptr_q);
+      rreq_q.tag  <= 8'(TAG_REC_BASE) + 8'(take_tag);
       rreq_job_q  <= rs_tile.job_slot;
     end
     if (rs_take_slot && rs_bad) begin
-      rperr_q.ctx  <= item_i.ctx;
+      rperr_q.tile <= item_i.tile;
       rperr_q.addr <= rs_pass.ring_base + ADDR_W'(rs_offset);
     end
   end
@@ -224,24 +250,33 @@ module dm_tile_fetch_rec
   logic                        rsp_rec;
   logic                        rsp_state;
   slot_t                       rsp_slot;
+  // Only some fields are used here
+  /* verilator lint_off UNUSEDSIGNAL */
   rec_meta_t                   rsp_meta;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                        rsp_error;
   logic      [RING_LINE_W-1:0] side_wr_data;
   logic      [RING_LINE_W-1:0] side_wr_mask;
   slot_t                       side_wr_addr;
   line_idx_t                   rsp_line;
 
-  assign rsp_rec   = rsp_valid_i && (rsp_i.tag < 8'(TAG_REC_BASE + REC_SLOTS));
+  assign rsp_rec = rsp_valid_i && (rsp_i.tag < 8'(TAG_REC_BASE + REC_TAGS));
   assign rsp_state = rsp_valid_i && (rsp_i.tag >= TagStateBase);
-  assign rsp_slot  = slot_t'(rsp_i.tag - 8'(TAG_REC_BASE));
-  assign rsp_line  = line_idx_t'(rsp_i.tag - TagStateBase);
-  assign rsp_meta  = meta_q[rsp_slot];
+  assign release_tag = rec_tag_t'(rsp_i.tag - 8'(TAG_REC_BASE));
+  assign rsp_slot = tag_slot_q[release_tag];
+  assign tag_release = rsp_rec && (rsp_i.last ? beat0_q[rsp_slot] : beat1_q[rsp_slot]);
+  assign take_tag = free_tag_q[free_head_q];
+  assign rsp_line = line_idx_t'(rsp_i.tag - TagStateBase);
+  assign rsp_meta = meta_q[rsp_slot];
   assign rsp_error = (rsp_i.resp != AXI_OKAY) && (rsp_i.resp != AXI_EXOKAY);
 
   // State line of a record, kept per record in its first slot
   always_comb begin
+    // Only the state line of each record is used here
+    /* verilator lint_off UNUSEDSIGNAL */
     screen_record_t screen;
     homog_record_t homog;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [1:0] position;
     position = {rsp_meta.second, rsp_i.last};
     screen = screen_record_t'({rsp_i.data, rsp_i.data});
@@ -276,7 +311,10 @@ module dm_tile_fetch_rec
   logic       [STATE_LINES-1:0] line_job_q;
   logic       [STATE_LINES-1:0] line_beat0_q;
   logic       [STATE_LINES-1:0] line_beat1_q;
-  logic       [     StateW-1:0] line_data_q    [STATE_LINES];
+  // Upper part of a state record line is reserved
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [     LINE_W-1:0] state_rd_data;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic       [       GenW-1:0] gen_q;
   logic                         new_job_q;
 
@@ -293,7 +331,10 @@ module dm_tile_fetch_rec
   slot_t                            s0_next;
   logic                             s1_valid_q;
   slot_t                            s1_slot_q;
+  // Only some fields are used here
+  /* verilator lint_off UNUSEDSIGNAL */
   rec_meta_t                        s1_meta_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                             s1_rec_err_q;
   logic                             s1_first_q;
   ring_line_t                       s1_sl_q;
@@ -303,8 +344,14 @@ module dm_tile_fetch_rec
   logic                             s1_lookup;
   logic                             s1_bad;
   logic           [RING_OFFSET_W:0] s1_offset;
+  // Only some fields are used here
+  /* verilator lint_off UNUSEDSIGNAL */
   pass_state_t                      s1_pass;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Only some fields are used here
+  /* verilator lint_off UNUSEDSIGNAL */
   tile_t                            s1_tile;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic           [STATE_LINES-1:0] s1_hit_vec;
   logic                             s1_hit;
   line_idx_t                        s1_hit_line;
@@ -357,7 +404,7 @@ module dm_tile_fetch_rec
   );
 
   assign s1_sl = s1_first_q ? side_rd_data : s1_sl_q;
-  assign s1_tile = ctx_tile_i[s1_meta_q.ctx];
+  assign s1_tile = tile_info_i[s1_meta_q.tile];
   assign s1_pass = job_table_i[s1_tile.job_slot].pass;
   assign s1_offset = {1'b0, s1_sl, LINE_SHIFT'(0)};
   assign s1_lookup = s1_valid_q && (s1_meta_q.kind == ITEM_PRIM) && !s1_rec_err_q;
@@ -471,7 +518,7 @@ module dm_tile_fetch_rec
       sreq_job_q  <= s1_tile.job_slot;
     end
     if (s1_bad && s1_done) begin
-      sperr_q.ctx  <= s1_meta_q.ctx;
+      sperr_q.tile <= s1_meta_q.tile;
       sperr_q.addr <= s1_pass.ring_base + ADDR_W'(s1_offset);
     end
   end
@@ -491,9 +538,13 @@ module dm_tile_fetch_rec
   logic                   o0_fire;
   logic                   o0_credit;
   logic                   o0_state_ready;
+  logic                   o0_report_wait;
   logic                   o0_second_q;
   logic                   o1_valid_q;
+  // Only some fields are used here
+  /* verilator lint_off UNUSEDSIGNAL */
   rec_meta_t              o1_meta_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                   o1_second_q;
   logic                   o1_err_q;
   logic                   o1_ref_q;
@@ -514,7 +565,12 @@ module dm_tile_fetch_rec
   assign o0_line = ann_line_q[out_ptr_q];
   assign o0_state_ready = (o0_meta.kind != ITEM_PRIM) || o0_second_q || !ann_ref_q[out_ptr_q] ||
       !line_pending_q[o0_line];
-  assign o0_ready_item = (ann_count_q != '0) && o0_state_ready;
+  // A tile end waits until the tile's pointer error report has left, so that the report never
+  // names a tile that has gone
+  assign o0_report_wait = (o0_meta.kind == ITEM_END) &&
+      ((rperr_valid_q && (rperr_q.tile == o0_meta.tile)) ||
+       (sperr_valid_q && (sperr_q.tile == o0_meta.tile)));
+  assign o0_ready_item = (ann_count_q != '0) && o0_state_ready && !o0_report_wait;
   assign fifo_pop = prim_valid_o && prim_ready_i;
   assign o1_push = o1_valid_q && fifo_in_valid;
   assign o0_credit = (2'(fifo_count) + 2'(o1_push) - 2'(fifo_pop)) <= 2'd1;
@@ -540,7 +596,7 @@ module dm_tile_fetch_rec
 
   always_comb begin
     fifo_in = '0;
-    fifo_in.tile = ctx_tile_i[o1_meta_q.ctx];
+    fifo_in.tile = tile_info_i[o1_meta_q.tile];
     fifo_in_valid = 1'b0;
     unique case (o1_meta_q.kind)
       ITEM_BEGIN: begin
@@ -551,7 +607,7 @@ module dm_tile_fetch_rec
         fifo_in.kind = BK_PRIM;
         fifo_in.rec_kind = o1_meta_q.homog ? REC_HOMOGENEOUS : REC_SCREEN;
         fifo_in.record = o1_meta_q.homog ? {rec_rd_data, hold_q} : {{LINE_W{1'b0}}, rec_rd_data};
-        fifo_in.state = be_state_t'(line_data_q[o1_line_q]);
+        fifo_in.state = be_state_t'(state_rd_data[StateW-1:0]);
         fifo_in_valid = o1_last_part && !dead_q && !o1_err_q &&
             !(o1_ref_q && line_err_q[o1_line_q]);
       end
@@ -582,7 +638,7 @@ module dm_tile_fetch_rec
       .count_o    (fifo_count)
   );
 
-  assign ctx_free_o = o1_valid_q && ((o1_meta_q.kind == ITEM_END) ||
+  assign tile_free_o = o1_valid_q && ((o1_meta_q.kind == ITEM_END) ||
       (o1_meta_q.kind == ITEM_MARKER));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -741,18 +797,55 @@ module dm_tile_fetch_rec
     end
   end
 
+  // Tag free list, full after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_head_q  <= '0;
+      free_tail_q  <= '0;
+      free_count_q <= TagCountW'(REC_TAGS);
+      for (int unsigned t = 0; t < REC_TAGS; t++) begin
+        free_tag_q[t] <= rec_tag_t'(t);
+      end
+    end else begin
+      if (rs_read) begin
+        free_head_q <= tag_inc(free_head_q);
+      end
+      if (tag_release) begin
+        free_tag_q[free_tail_q] <= release_tag;
+        free_tail_q <= tag_inc(free_tail_q);
+      end
+      free_count_q <= free_count_q + TagCountW'(tag_release) - TagCountW'(rs_read);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rs_read) begin
+      tag_slot_q[take_tag] <= alloc_ptr_q;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (rs_take_slot) begin
       meta_q[alloc_ptr_q] <= rs_meta;
     end
-    if (rsp_state) begin
-      if (rsp_i.last) begin
-        line_data_q[rsp_line][StateW-1:AXI_DATA_W] <= rsp_i.data[StateW-AXI_DATA_W-1:0];
-      end else begin
-        line_data_q[rsp_line][AXI_DATA_W-1:0] <= rsp_i.data;
-      end
-    end
   end
+
+  // State record lines of the cache
+  dm_ram_1r1w #(
+      .DEPTH(STATE_LINES),
+      .WIDTH(LINE_W),
+      .LANE (AXI_DATA_W)
+  ) u_state_ram (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .wr_en_i     (rsp_state),
+      .wr_addr_i   (rsp_line),
+      .wr_lane_en_i({rsp_i.last, !rsp_i.last}),
+      .wr_data_i   ({rsp_i.data, rsp_i.data}),
+      .rd_en_i     (o0_fire),
+      .rd_addr_i   (o0_second_q ? o1_line_q : o0_line),
+      .rd_data_o   (state_rd_data)
+  );
 
   assign busy_o = (alloc_count_q != '0) || sreq_valid_q || rreq_valid_q;
 
@@ -767,6 +860,7 @@ module dm_tile_fetch_rec
   `DM_ASSERT_STABLE_HS(a_prim_stable, prim_valid_o, prim_ready_i, prim_o)
   `DM_ASSERT_NEVER(a_state_unexpected, rsp_state && !line_pending_q[rsp_line])
   `DM_ASSERT_NEVER(a_rec_unexpected, rsp_rec && noread_q[rsp_slot])
+  `DM_ASSERT(a_free_bound, free_count_q <= TagCountW'(REC_TAGS))
   `DM_ASSERT_IMPL(a_homog_pair, o0_fire && o0_second_q, o0_meta.second)
 
 endmodule

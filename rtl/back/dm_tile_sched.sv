@@ -42,8 +42,8 @@ module dm_tile_sched
     output logic busy_o
 );
 
-  localparam int unsigned HdrSlots = 28;
-  localparam int unsigned HdrSlotW = 5;
+  localparam int unsigned HdrSlots = 16;
+  localparam int unsigned HdrSlotW = $clog2(HdrSlots);
   localparam int unsigned HdrCountW = $clog2(HdrSlots + 1);
   localparam int unsigned BinNumW = 14;
   localparam int unsigned HdrLineW = BinNumW - 3;
@@ -68,6 +68,8 @@ module dm_tile_sched
     logic [TARGET_IDX_W:0] targets;
   } job_info_t;
 
+  // Only the pass fields that decide the walk are read
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic job_info_t job_info(job_t job);
     job_info_t info;
     info = '0;
@@ -103,6 +105,7 @@ module dm_tile_sched
     end
     return info;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------------------------
   // Job table and job order
@@ -340,8 +343,14 @@ module dm_tile_sched
   // ---------------------------------------------------------------------------------------------
 
   logic                          walk_job;
+  // Only some fields are used here
+  /* verilator lint_off UNUSEDSIGNAL */
   job_info_t                     walk_info;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Only some fields are used here
+  /* verilator lint_off UNUSEDSIGNAL */
   job_t                          walk_table;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        [    BinNumW-1:0] bin_q;
   logic        [BIN_COORD_W-1:0] walk_bx;
   logic        [BIN_COORD_W-1:0] walk_by;
@@ -429,8 +438,14 @@ module dm_tile_sched
   logic                             b_emit;
   logic                             b_emit_desc;
   logic                             b_is_last_tile;
+  // Only some fields are used here
+  /* verilator lint_off UNUSEDSIGNAL */
   job_t                             b_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Only some fields are used here
+  /* verilator lint_off UNUSEDSIGNAL */
   job_info_t                        b_info;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                             b_touched_wr;
   logic        [TilesPerBinMax-1:0] b_touched_new;
   logic                             buffer_next_q;

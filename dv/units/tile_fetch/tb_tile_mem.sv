@@ -1,0 +1,96 @@
+// Read-only memory model behind one client port: latency, random ready, out-of-order beats, errors
+
+module tb_tile_mem
+  import dm_tbr_pkg::*;
+  import tb_tile_pkg::*;
+#(
+    parameter int unsigned LATENCY = 150,
+    parameter int unsigned JITTER  = 24
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic        req_valid_i,
+    output logic        req_ready_o,
+    input  mem_rd_req_t req_i,
+
+    output logic        rsp_valid_o,
+    output mem_rd_rsp_t rsp_o
+);
+
+  typedef struct {
+    line_addr_t line;
+    logic [7:0] tag;
+    longint due;
+    int beats;
+  } pending_t;
+
+  int unsigned ready_pct = 70;
+  longint cycle = 0;
+  pending_t pending[$];
+  logic [255:0] in_flight;
+  int unsigned reads = 0;
+  int unsigned errors = 0;
+
+  // Outstanding reads whose line lies in [lo, hi)
+  function automatic int outstanding_in(line_addr_t lo, line_addr_t hi);
+    int n;
+    n = 0;
+    foreach (pending[i]) if (pending[i].line >= lo && pending[i].line < hi) n++;
+    return n;
+  endfunction
+
+  function automatic int outstanding();
+    return pending.size();
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_ready_o <= 1'b0;
+      rsp_valid_o <= 1'b0;
+      pending.delete();
+      in_flight <= '0;
+    end else begin
+      cycle <= cycle + 1;
+      req_ready_o <= ($urandom_range(99) < ready_pct);
+      if (req_valid_i && req_ready_o) begin
+        automatic pending_t p;
+        if (in_flight[req_i.tag]) begin
+          $error("tb_tile_mem: tag %0d reused while in flight", req_i.tag);
+          errors++;
+        end
+        in_flight[req_i.tag] <= 1'b1;
+        p.line  = req_i.line;
+        p.tag   = req_i.tag;
+        p.due   = cycle + LATENCY + $urandom_range(JITTER);
+        p.beats = 0;
+        pending.push_back(p);
+        reads++;
+      end
+      // One beat per clock from any read that is due, beats of different reads interleaved
+      rsp_valid_o <= 1'b0;
+      begin
+        automatic int due_idx[$];
+        foreach (pending[i]) if (pending[i].due <= cycle) due_idx.push_back(i);
+        if (due_idx.size() != 0) begin
+          automatic int i;
+          automatic logic [LINE_W-1:0] data;
+          i = due_idx[$urandom_range(due_idx.size()-1)];
+          data = mem_read(pending[i].line);
+          rsp_valid_o <= 1'b1;
+          rsp_o.tag <= pending[i].tag;
+          rsp_o.last <= (pending[i].beats == 1);
+          rsp_o.data <= (pending[i].beats == 1) ? data[511:256] : data[255:0];
+          rsp_o.resp <= mem_errors.exists(pending[i].line) ? mem_errors[pending[i].line] : AXI_OKAY;
+          if (pending[i].beats == 1) begin
+            in_flight[pending[i].tag] <= 1'b0;
+            pending.delete(i);
+          end else begin
+            pending[i].beats = 1;
+          end
+        end
+      end
+    end
+  end
+
+endmodule
