@@ -344,6 +344,7 @@ module tb_cmd;
   int passes_checked;
   int states_checked;
   int cfg_errors_checked;
+  bit [15:0] cfg_codes_seen;
   int cmd_errors_checked;
   int drops_seen;
   int started_seen;
@@ -386,6 +387,7 @@ module tb_cmd;
             fail($sformatf("configuration error %0d, expected %0d", cfg_error, expected));
         end
         cfg_errors_checked++;
+        cfg_codes_seen[cfg_error] = 1'b1;
       end
       if (cmd_error_valid) begin
         if (model.cmd_errors.size() == 0)
@@ -549,6 +551,10 @@ module tb_cmd;
         emit_packet(OP_PASS_END, 0, payload, 0);
       end
       5: emit_packet(OP_PASS_END, 3, payload, 0);
+      7: begin
+        if (generator_in_pass) emit_packet(OP_PASS_END, 0, payload, 0);
+        emit_packet(OP_DRAW_STATE, DRAW_STATE_DWORDS, payload, $bits(draw_state_t));
+      end
       default: begin
         for (int k = 0; k < 4000 && !model.halted; k++) random_packet();
       end
@@ -602,7 +608,7 @@ module tb_cmd;
     end
 
     // Every command error
-    for (int kind = 0; kind <= 6; kind++) error_case(kind);
+    for (int kind = 0; kind <= 7; kind++) error_case(kind);
 
     // Reset in traffic, then a fresh stream
     do_reset(2);
@@ -658,7 +664,9 @@ module tb_cmd;
       run_until_drained("rate", 20000, 0);
     end
 
-    if (tokens_checked < 1000 || drops_seen == 0 || cfg_errors_checked == 0 || cmd_errors_checked < 7)
+    if (cfg_codes_seen[5:1] != 5'b11111)
+      fail($sformatf("configuration error codes seen: %b", cfg_codes_seen[5:1]));
+    if (tokens_checked < 1000 || drops_seen == 0 || cfg_errors_checked == 0 || cmd_errors_checked < 8)
       fail($sformatf(
            "too little coverage: %0d tokens, %0d drops, %0d config errors, %0d command errors",
            tokens_checked,
