@@ -1,0 +1,819 @@
+// Directed checks of the reference model against hand-computed values
+#include <cmath>
+#include <cstdio>
+#include <cstring>
+#include <map>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "dm_fp32.h"
+#include "dm_model.h"
+#include "dm_shader.h"
+#include "dm_stages.h"
+
+using namespace dm;
+
+static int failures = 0;
+static int checks = 0;
+
+#define CHECK(cond, ...)                                \
+  do {                                                  \
+    checks++;                                           \
+    if (!(cond)) {                                      \
+      failures++;                                       \
+      std::printf("FAIL %s:%d: ", __FILE__, __LINE__);  \
+      std::printf(__VA_ARGS__);                         \
+      std::printf("\n");                                \
+    }                                                   \
+  } while (0)
+
+// Scene helpers
+
+static PassState basic_pass(uint32_t width, uint32_t height) {
+  PassState p;
+  p.width = width;
+  p.height = height;
+  p.tile_size = TILE_32X32;
+  p.tile_order = ORDER_ROW_MAJOR;
+  const uint64_t bins = uint64_t((width + 31) / 32) * ((height + 31) / 32);
+  p.ring_base = 0x40000000;
+  p.ring_size = uint32_t(((bins + 7) / 8 * 64 + 192 + 64 * bins + 4095) / 64 * 64) + 65536;
+  p.target[0].enable = true;
+  p.target[0].format = FMT_RGBA8;
+  p.target[0].load_op = LOAD_CLEAR;
+  p.target[0].store_op = STORE_RESOLVE;
+  p.target[0].base = 0x10000000;
+  p.target[0].pitch = (width * 4 + 63) / 64 * 64;
+  p.target[0].clear_color = 0x11223344;
+  return p;
+}
+
+static DrawState basic_state(uint32_t width, uint32_t height, uint16_t draw_id) {
+  DrawState s;
+  s.fe = viewport_state(width, height);
+  s.be.draw_id = draw_id;
+  s.be.blend[0].write_mask = 0xF;
+  return s;
+}
+
+// Vertex at pixel position (x, y) of a width x height viewport, y down
+static Vertex at_pixel(uint32_t index, double x, double y, uint32_t width, uint32_t height,
+                       float z = 0.5f, float w = 1.0f) {
+  Vertex v;
+  v.index = index;
+  v.x = float((x - width / 2.0) / (width / 2.0)) * w;
+  v.y = float((height / 2.0 - y) / (height / 2.0)) * w;
+  v.z = z;
+  v.w = w;
+  return v;
+}
+
+static uint8_t unorm8(uint16_t half) {
+  const float c = fp::half_to_float(half);
+  const double clamped = std::isnan(c) ? 0.0 : std::min(std::max(double(c), 0.0), 1.0);
+  return uint8_t(std::floor(clamped * 255.0 + 0.5));
+}
+
+static uint32_t rgba8_of(uint64_t color) {
+  uint32_t out = 0;
+  for (unsigned c = 0; c < 4; c++) out |= uint32_t(unorm8(uint16_t(color >> (16 * c)))) << (8 * c);
+  return out;
+}
+
+static unsigned popcount16(uint16_t x) { return unsigned(__builtin_popcount(x)); }
+
+// Samples covered per (pixel, sample) over every triangle of the run
+static std::map<uint64_t, unsigned> coverage_counts(const RunResult& r) {
+  std::map<uint64_t, unsigned> counts;
+  for (const TriangleResult& t : r.triangles) {
+    for (const BlockCoverage& b : t.raster) {
+      for (unsigned q = 0; q < 16; q++) {
+        for (unsigned bit = 0; bit < 16; bit++) {
+          if (((b.quad[q] >> bit) & 1) == 0) continue;
+          const uint64_t px = 8u * b.block_x + 2 * (q % 4) + ((bit / 4) & 1);
+          const uint64_t py = 8u * b.block_y + 2 * (q / 4) + ((bit / 4) >> 1);
+          counts[(py << 32) | (px << 4) | (bit % 4)]++;
+        }
+      }
+    }
+  }
+  return counts;
+}
+
+static std::set<std::pair<int, int>> covered_pixels(const TriangleResult& t) {
+  std::set<std::pair<int, int>> pixels;
+  for (const BlockCoverage& b : t.raster) {
+    for (unsigned q = 0; q < 16; q++) {
+      for (unsigned p = 0; p < 4; p++) {
+        if ((b.quad[q] >> (4 * p)) & 0xF) {
+          pixels.insert({8 * b.block_x + 2 * int(q % 4) + int(p & 1),
+                         8 * b.block_y + 2 * int(q / 4) + int(p >> 1)});
+        }
+      }
+    }
+  }
+  return pixels;
+}
+
+// FP32 rules of the arithmetic section
+
+static void test_fp32() {
+  // (2 - 2^-23) * 2^-127 rounds up to the smallest normal, 1.5 * 2^-127 flushes to +0
+  const uint32_t two_minus = 0x3FFFFFFFu;
+  const uint32_t tiny = fp::from_float(std::ldexp(1.0f, -127));  // subnormal operand reads as 0
+  // 2^-127 as an operand is subnormal and reads as zero, so the products are built from normals
+  CHECK(fp::mul(two_minus, 0x3F000000u /* 0.5 */) == 0x3F7FFFFFu, "(2 - 2^-23) * 0.5");
+  CHECK(fp::mul(0x3FFFFFFFu, 0x00000000u | (1u << 23) /* 2^-126 */) == 0x00FFFFFFu,
+        "(2 - 2^-23) * 2^-126 is normal");
+  // (2 - 2^-23) * 2^-127 = (2 - 2^-23) * 2^-63 * 2^-64
+  CHECK(fp::mul(fp::mul(two_minus, fp::from_float(std::ldexp(1.0f, -63))),
+                fp::from_float(std::ldexp(1.0f, -64))) == 0x00800000u,
+        "(2 - 2^-23) * 2^-127 gives 0x00800000, got 0x%08x",
+        fp::mul(fp::mul(two_minus, fp::from_float(std::ldexp(1.0f, -63))),
+                fp::from_float(std::ldexp(1.0f, -64))));
+  CHECK(fp::mul(fp::from_float(1.5f * std::ldexp(1.0f, -63)), fp::from_float(std::ldexp(1.0f, -64))) ==
+            0,
+        "1.5 * 2^-127 gives +0");
+  CHECK(fp::mul(tiny, 0x3F800000u) == 0, "subnormal input reads as zero");
+  CHECK(fp::add(0x80000000u, 0x80000000u) == 0x80000000u, "(-0) + (-0)");
+  CHECK(fp::add(0x3F800000u, 0xBF800000u) == 0, "exact cancellation gives +0");
+  CHECK(fp::mul(0, 0x7F800000u) == fp::kQuietNan, "0 * Inf");
+  CHECK(fp::add(0x7F800000u, 0xFF800000u) == fp::kQuietNan, "Inf - Inf");
+  CHECK(fp::add(0xFFC12345u, 0x3F800000u) == fp::kQuietNan, "NaN is canonical");
+  CHECK(fp::recip(fp::from_float(std::ldexp(1.0f, 127))) == 0, "1/2^127 = +0");
+  CHECK(fp::recip(0x80000000u) == 0xFF800000u, "1/-0");
+  CHECK(fp::recip(0x00000001u) == 0x7F800000u, "1/subnormal");
+  CHECK(fp::recip(0x3F800000u) == 0x3F800000u, "1/1");
+  CHECK(fp::recip(0x40400000u) == 0x3EAAAAABu, "1/3 = 0x%08x", fp::recip(0x40400000u));
+  CHECK(fp::recip(fp::from_float(std::ldexp(1.0f, 126))) == 0x00800000u, "1/2^126");
+
+  // Reciprocal against a double division, which is also correctly rounded after one rounding
+  uint64_t state = 12345;
+  int mismatches = 0;
+  for (int k = 0; k < 200000; k++) {
+    state = state * 6364136223846793005ull + 1442695040888963407ull;
+    const uint32_t a = uint32_t(state >> 32) & 0x7FFFFFFFu;
+    if (!fp::is_normal(a)) continue;
+    const float expected = float(1.0 / double(fp::to_float(a)));
+    uint32_t bits = fp::from_float(expected);
+    if (fp::is_subnormal(bits)) bits = 0;
+    if (fp::recip(a) != bits) mismatches++;
+  }
+  CHECK(mismatches == 0, "reciprocal differs from the double reference %d times", mismatches);
+
+  // Integer conversion rounds once (double rounding would give 2^60)
+  const __int128 value = (static_cast<__int128>(1) << 60) + (int64_t(1) << 36) + 1;
+  CHECK(fp::from_int(value) == 0x5D800001u, "from_int RNE: 0x%08x", fp::from_int(value));
+  CHECK(fp::from_int(-3) == 0xC0400000u, "from_int(-3)");
+
+  // FP16
+  CHECK(fp::float_to_half(0.75f) == 0x3A00, "half 0.75");
+  CHECK(fp::float_to_half(65520.0f) == 0x7C00, "half overflow rounds to Inf");
+  CHECK(fp::float_to_half(std::ldexp(1.0f, -25)) == 0x0000, "2^-25 ties to even zero");
+  CHECK(fp::float_to_half(std::ldexp(1.5f, -25)) == 0x0001, "1.5 * 2^-25 rounds up");
+  CHECK(fp::half_to_float(0x0001) == std::ldexp(1.0f, -24), "smallest half subnormal");
+}
+
+// Packing against the field table of the command section
+
+static void test_packing() {
+  PassState p;
+  p.width = 0x1ABC;
+  p.height = 0x0DEF;
+  p.ring_size = 0x80000040;
+  p.target[1].ms_base = 0xFFFFFFFFC0ull;
+  const auto words = p.pack();
+  const BitString bits(words.data(), words.size());
+  CHECK(bits.get(12, 13) == 0x1ABC, "width at bit 12");
+  CHECK(bits.get(25, 13) == 0x0DEF, "height at bit 25");
+  CHECK(bits.get(78, 32) == 0x80000040, "ring_size at bit 78");
+  CHECK(bits.get(250 + 176 + 136, 40) == 0xFFFFFFFFC0ull, "target 1 ms_base");
+  CHECK(bits.get(954, 10) == 0, "bits above the struct are zero");
+  const PassState back = PassState::unpack(words.data());
+  CHECK(back.pack() == words, "pass round trip");
+
+  DrawState s;
+  s.be.draw_id = 0xBEEF;
+  s.be.blend[3].enable = true;
+  s.be.blend_constant = 0x0123456789ABCDEFull;
+  s.be.stencil_back.func = 5;
+  const auto state_words = s.pack();
+  const BitString sb(state_words.data(), state_words.size());
+  CHECK(sb.get(142, 16) == 0xBEEF, "draw_id at 157:142");
+  CHECK(sb.get(243 + 90 + 29, 1) == 1, "blend[3].enable");
+  CHECK(sb.get(363, 64) == 0x0123456789ABCDEFull, "blend_constant at 426:363");
+  CHECK(sb.get(204 + 36, 3) == 5, "stencil_back.func");
+  CHECK(DrawState::unpack(state_words.data()).be == s.be, "draw state round trip");
+
+  ScreenRecord r;
+  r.vx[1] = -5;
+  r.vy[2] = 0x7FFFFF;
+  r.state_line = 0x3FFFFFF;
+  r.kind = REC_SCREEN;
+  r.front_facing = true;
+  const auto line = r.pack();
+  CHECK(line[3] == 0xFB && line[4] == 0xFF && line[5] == 0xFF, "vx[1] = -5 in bits 47:24");
+  CHECK(ScreenRecord::unpack(line.data()) == r, "record round trip");
+  CHECK(((line[460 / 8] >> (460 % 8)) & 1) == 1, "front_facing at bit 460");
+}
+
+// A full-screen quad of two triangles in one 32x32 tile: every pixel exactly once, the diagonal
+// to the triangle whose diagonal edge has a > 0
+
+static void test_full_screen_quad() {
+  const uint32_t size = 32;
+  Scene scene;
+  SceneBuilder b(scene);
+  const PassState pass = basic_pass(size, size);
+  b.pass_begin(pass);
+  b.draw_state(basic_state(size, size, 7));
+  const Vertex v0 = at_pixel(0, 0, 0, size, size);
+  const Vertex v1 = at_pixel(1, 32, 0, size, size);
+  const Vertex v2 = at_pixel(2, 32, 32, size, size);
+  const Vertex v3 = at_pixel(3, 0, 32, size, size);
+  b.draw(TOPO_TRI_LIST, {v0, v1, v2, v0, v2, v3});
+  b.pass_end();
+
+  Memory mem;
+  Model model(mem);
+  const RunResult r = model.run(scene);
+  CHECK(r.cmd_error == CMD_ERR_NONE && r.cfg_error == CFG_ERR_NONE, "no errors");
+  CHECK(r.triangles.size() == 2, "two triangles set up");
+  CHECK(r.counters[CNT_TRI_IN] == 2 && r.counters[CNT_TRI_BINNED] == 2, "triangle counters");
+  CHECK(r.counters[CNT_BIN_HITS] == 2 && r.counters[CNT_TILES] == 1, "one bin, one tile");
+  CHECK(r.counters[CNT_PASSES] == 1 && r.counters[CNT_PARTIAL] == 0, "pass counters");
+  if (r.triangles.size() != 2) return;
+
+  const auto upper = covered_pixels(r.triangles[0]);
+  const auto lower = covered_pixels(r.triangles[1]);
+  CHECK(upper.size() == 528, "first triangle covers px >= py: %zu", upper.size());
+  CHECK(lower.size() == 496, "second triangle covers px < py: %zu", lower.size());
+  bool split_ok = true;
+  for (const auto& [x, y] : upper) split_ok &= x >= y;
+  for (const auto& [x, y] : lower) split_ok &= x < y;
+  CHECK(split_ok, "diagonal split");
+
+  // Blending disabled: each pixel holds its triangle's converted colour
+  int wrong = 0;
+  for (uint32_t y = 0; y < size; y++) {
+    for (uint32_t x = 0; x < size; x++) {
+      const uint32_t idx_upper[3] = {0, 1, 2};
+      const uint32_t idx_lower[3] = {0, 2, 3};
+      const uint64_t color = shade_color(7, x >= y ? idx_upper : idx_lower, x, y, 0);
+      const uint32_t seen = mem.read32(pass.target[0].base + y * pass.target[0].pitch + 4 * x);
+      if (seen != rgba8_of(color)) wrong++;
+    }
+  }
+  CHECK(wrong == 0, "%d pixels differ from the converted shader colour", wrong);
+
+  // Groups: every 8x8 block fully covered by the pair has each quad in one triangle or split
+  CHECK(r.counters[CNT_GROUPS] == r.counters_max[CNT_GROUPS], "group count is exact");
+
+  // The ring decodes to the model's own lists
+  JobLists decoded;
+  std::string error;
+  CHECK(decode_lists(mem, pass, &decoded, &error), "decode: %s", error.c_str());
+  std::string diff;
+  CHECK(r.passes.size() == 1 && r.passes[0].jobs.size() == 1, "one job");
+  if (r.passes.size() == 1 && r.passes[0].jobs.size() == 1) {
+    CHECK(compare_lists(r.passes[0].jobs[0], decoded, &diff), "lists: %s", diff.c_str());
+    const BinList& bin = r.passes[0].jobs[0].bins[0];
+    CHECK(bin.entries.size() == 2 && bin.entries[0].triangle == 0 && bin.entries[1].triangle == 1,
+          "bin lists both triangles in order");
+    // Allocation: headers (one line), state record at 64, records at 128 and 192, chunk at 192?
+    CHECK(bin.header.head_chunk == 192, "chunk after state and first record: 0x%x",
+          bin.header.head_chunk);
+    CHECK(bin.entries.size() == 2 && bin.entries[0].record_line == 2 &&
+              bin.entries[1].record_line == 4,
+          "record lines 2 and 4");
+  }
+}
+
+// The top-left rule on a triangle whose edges run through pixel centres
+
+static void test_top_left() {
+  const uint32_t size = 32;
+  Scene scene;
+  SceneBuilder b(scene);
+  PassState pass = basic_pass(size, size);
+  b.pass_begin(pass);
+  b.draw_state(basic_state(size, size, 1));
+  const Vertex a = at_pixel(0, 0.5, 0.5, size, size);
+  const Vertex c = at_pixel(1, 4.5, 0.5, size, size);
+  const Vertex d = at_pixel(2, 0.5, 4.5, size, size);
+  const Vertex e = at_pixel(3, 4.5, 4.5, size, size);
+  b.draw(TOPO_TRI_LIST, {a, c, d, d, c, e, a, d, c});
+  b.pass_end();
+  Memory mem;
+  Model model(mem);
+  const RunResult r = model.run(scene);
+  CHECK(r.triangles.size() == 3, "three triangles");
+  if (r.triangles.size() != 3) return;
+
+  // Top and left edges are in, the diagonal is a right edge: px + py < 4
+  const auto first = covered_pixels(r.triangles[0]);
+  std::set<std::pair<int, int>> expected;
+  for (int y = 0; y < 4; y++) {
+    for (int x = 0; x < 4; x++) {
+      if (x + y < 4) expected.insert({x, y});
+    }
+  }
+  CHECK(first == expected, "top-left triangle covers 10 pixels, got %zu", first.size());
+
+  // The other half takes the diagonal (its top-left edge) but not x = 4.5 or y = 4.5
+  const auto second = covered_pixels(r.triangles[1]);
+  std::set<std::pair<int, int>> expected_second;
+  for (int y = 0; y < 4; y++) {
+    for (int x = 0; x < 4; x++) {
+      if (x + y >= 4) expected_second.insert({x, y});
+    }
+  }
+  CHECK(second == expected_second, "bottom-right triangle covers 6 pixels, got %zu",
+        second.size());
+
+  // Reversed winding covers the same pixels
+  const auto reversed = covered_pixels(r.triangles[2]);
+  CHECK(reversed == expected, "reversed winding covers the same pixels");
+}
+
+// Shared edges: a jittered grid mesh over the render area covers every sample exactly once
+
+static void test_shared_edges(bool msaa4, uint8_t tile_size, uint8_t order) {
+  const uint32_t width = 100;
+  const uint32_t height = 70;
+  Scene scene;
+  SceneBuilder b(scene);
+  PassState pass = basic_pass(width, height);
+  pass.msaa4 = msaa4;
+  pass.tile_size = tile_size;
+  pass.tile_order = order;
+  pass.target[0].ms_base = 0x20000000;
+  pass.target[0].store_op = msaa4 ? STORE_BOTH : STORE_RESOLVE;
+  b.pass_begin(pass);
+  b.draw_state(basic_state(width, height, 3));
+
+  // Grid of 9 x 7 vertices, interior ones jittered in 1/256-pixel steps
+  const int nx = 9;
+  const int ny = 7;
+  std::vector<Vertex> grid;
+  uint64_t seed = 99;
+  for (int j = 0; j < ny; j++) {
+    for (int i = 0; i < nx; i++) {
+      double x = double(width) * i / (nx - 1);
+      double y = double(height) * j / (ny - 1);
+      if (i > 0 && i < nx - 1 && j > 0 && j < ny - 1) {
+        seed = seed * 6364136223846793005ull + 1;
+        x += double(int(seed >> 40) % 1000) / 256.0;
+        y += double(int(seed >> 20) % 1000) / 256.0;
+      }
+      grid.push_back(at_pixel(uint32_t(j * nx + i), x, y, width, height));
+    }
+  }
+  // Mesh corners outside the area by a pixel so that the border samples are inside it
+  for (Vertex& v : grid) {
+    v.x *= 1.02f;
+    v.y *= 1.02f;
+  }
+  std::vector<Vertex> list;
+  for (int j = 0; j + 1 < ny; j++) {
+    for (int i = 0; i + 1 < nx; i++) {
+      const Vertex& p00 = grid[j * nx + i];
+      const Vertex& p10 = grid[j * nx + i + 1];
+      const Vertex& p01 = grid[(j + 1) * nx + i];
+      const Vertex& p11 = grid[(j + 1) * nx + i + 1];
+      // Alternate the diagonal and the winding
+      if ((i + j) % 2) {
+        list.insert(list.end(), {p00, p10, p11, p00, p11, p01});
+      } else {
+        list.insert(list.end(), {p10, p00, p01, p10, p01, p11});
+      }
+    }
+  }
+  b.draw(TOPO_TRI_LIST, list);
+  b.pass_end();
+
+  Memory mem;
+  Model model(mem);
+  const RunResult r = model.run(scene);
+  const auto counts = coverage_counts(r);
+  const uint64_t samples = uint64_t(width) * height * (msaa4 ? 4 : 1);
+  unsigned twice = 0;
+  for (const auto& [key, n] : counts) twice += n != 1;
+  CHECK(counts.size() == samples && twice == 0,
+        "mesh (msaa4 %d, tile %d, order %d): %zu of %llu samples covered, %u more than once",
+        msaa4, tile_size, order, counts.size(), static_cast<unsigned long long>(samples), twice);
+  CHECK(r.counters[CNT_TRI_IN] == 96, "96 triangles");
+}
+
+// A known blend: the RGBA8 example of the blend section, and FP16 and RGB10A2 cases
+
+static void test_blend() {
+  BlendTarget blend;
+  blend.enable = true;
+  blend.src_rgb = BF_SRC_ALPHA;
+  blend.dst_rgb = BF_ONE_MINUS_SRC_ALPHA;
+  blend.src_alpha = BF_ONE;
+  blend.dst_alpha = BF_ZERO;
+  blend.write_mask = 0xF;
+  // Source R = 200/255 and A = 128/255 as FP16 quantize back to 200 and 128
+  const uint64_t source = uint64_t(fp::float_to_half(200.0f / 255.0f)) |
+                          (uint64_t(fp::float_to_half(128.0f / 255.0f)) << 48);
+  const uint64_t stored = 100;
+  const uint64_t out = blend_color(FMT_RGBA8, blend, 0, source, stored);
+  CHECK((out & 0xFF) == 150, "RGBA8 example: R = %llu", static_cast<unsigned long long>(out & 0xFF));
+  CHECK(((out >> 24) & 0xFF) == 128, "alpha takes the source");
+
+  // Write mask keeps G, B and A
+  blend.write_mask = 0x1;
+  const uint64_t masked = blend_color(FMT_RGBA8, blend, 0, source, 0xAABBCC64);
+  CHECK(masked == 0xAABBCC96, "write mask R only: 0x%08llx", static_cast<unsigned long long>(masked));
+
+  // FP16: 0.5 * 1 + 0.25 * 1 = 0.75
+  BlendTarget add;
+  add.enable = true;
+  add.src_rgb = add.dst_rgb = add.src_alpha = add.dst_alpha = BF_ONE;
+  add.write_mask = 0xF;
+  const uint64_t half_out = blend_color(FMT_RGBA16F, add, 0, 0x3800, 0x3400);
+  CHECK((half_out & 0xFFFF) == 0x3A00, "FP16 add: 0x%04llx",
+        static_cast<unsigned long long>(half_out & 0xFFFF));
+  // Inf - Inf is NaN, stored as 0x7E00
+  BlendTarget sub = add;
+  sub.eq_rgb = BEQ_SUBTRACT;
+  const uint64_t nan_out = blend_color(FMT_RGBA16F, sub, 0, 0x7C00, 0x7C00);
+  CHECK((nan_out & 0xFFFF) == 0x7E00, "FP16 NaN result");
+
+  // RGB10A2: D alpha 2 of 3 is 682 of 1023; R = S * Da + D * 0 with S = 1023 gives 682
+  BlendTarget dst_alpha;
+  dst_alpha.enable = true;
+  dst_alpha.src_rgb = BF_DST_ALPHA;
+  dst_alpha.dst_rgb = BF_ZERO;
+  dst_alpha.src_alpha = BF_ONE;
+  dst_alpha.dst_alpha = BF_ZERO;
+  dst_alpha.write_mask = 0xF;
+  const uint64_t ten = blend_color(FMT_RGB10A2, dst_alpha, 0, 0x3C00, uint64_t(2) << 30);
+  CHECK((ten & 0x3FF) == 682, "RGB10A2 D alpha: %llu", static_cast<unsigned long long>(ten & 0x3FF));
+
+  // Resolve: floor((U0 + U1 + U2 + U3 + 2) / 4)
+  const uint64_t samples[4] = {1, 2, 2, 2};
+  CHECK((resolve_color(FMT_RGBA8, samples) & 0xFF) == 2, "resolve rounds 7/4 to 2");
+  CHECK(resolve_clear(FMT_RGBA16F, 0x7E017E017E017E01ull) == 0x7E007E007E007E00ull,
+        "a NaN clear resolves to 0x7E00");
+
+  // End to end: blending into the clear colour with a constant factor
+  const uint32_t size = 32;
+  Scene scene;
+  SceneBuilder b(scene);
+  PassState pass = basic_pass(size, size);
+  pass.target[0].clear_color = 0x80402010;
+  b.pass_begin(pass);
+  DrawState state = basic_state(size, size, 9);
+  state.be.blend[0].enable = true;
+  state.be.blend[0].src_rgb = BF_ZERO;
+  state.be.blend[0].dst_rgb = BF_CONSTANT_COLOR;
+  state.be.blend[0].src_alpha = BF_ZERO;
+  state.be.blend[0].dst_alpha = BF_ONE;
+  state.be.blend_constant = 0x3800;  // R factor 0.5 -> 128 of 255, G, B factor 0
+  b.draw_state(state);
+  b.draw(TOPO_TRI_LIST, {at_pixel(0, 0, 0, size, size), at_pixel(1, 64, 0, size, size),
+                         at_pixel(2, 0, 64, size, size)});
+  b.pass_end();
+  Memory mem;
+  Model model(mem);
+  model.run(scene);
+  // R = floor((2 * 0x10 * 128 + 255) / 510) = 8, G = B = 0, A kept
+  const uint32_t pixel = mem.read32(pass.target[0].base + 5 * pass.target[0].pitch + 4 * 5);
+  CHECK(pixel == 0x80000008u, "constant blend of the clear colour: 0x%08x", pixel);
+}
+
+// Depth: the D24 example of the pixel section and a constant-depth triangle
+
+static void test_depth() {
+  ScreenRecord record;
+  record.z_ref = fp::from_float(0.5f);
+  record.dzdx = fp::from_float(std::ldexp(1.0f, -12));
+  record.dzdy = 0;
+  const DepthPlane plane = depth_plane(record);
+  uint32_t d24 = 0;
+  CHECK(sample_depth(plane, 256 * 3 + 128, 128, &d24) && d24 == 12058623, "D24 example: %u", d24);
+  CHECK(sample_depth(plane, 0, 0, &d24) && d24 == 8388608, "D24 of 0.5: %u", d24);
+  record.z_ref = fp::from_float(1.0f);
+  record.dzdx = 0;
+  CHECK(sample_depth(depth_plane(record), 0, 0, &d24) && d24 == 0xFFFFFF, "Z = 1 gives 0xFFFFFF");
+  record.z_ref = fp::from_float(1.0000001f);
+  CHECK(!sample_depth(depth_plane(record), 0, 0, &d24), "Z above one without clamp is removed");
+  record.clamp = true;
+  CHECK(sample_depth(depth_plane(record), 0, 0, &d24) && d24 == 0xFFFFFF, "clamped to one");
+  record.dzdx = fp::kQuietNan;
+  CHECK(!sample_depth(depth_plane(record), 0, 0, &d24), "NaN plane removes the sample");
+
+  // Constant z = 0.25, w = 1 stored through the depth surface
+  const uint32_t size = 32;
+  Scene scene;
+  SceneBuilder b(scene);
+  PassState pass = basic_pass(size, size);
+  pass.depth.enable = true;
+  pass.depth.load_op = LOAD_CLEAR;
+  pass.depth.store_op = DEPTH_STORE_STORE;
+  pass.depth.clear_depth = 0xFFFFFF;
+  pass.depth.clear_stencil = 0x5A;
+  pass.depth.base = 0x30000000;
+  pass.depth.pitch = 128;
+  b.pass_begin(pass);
+  DrawState state = basic_state(size, size, 2);
+  state.be.depth_test = true;
+  state.be.depth_write = true;
+  state.be.depth_func = CMP_LESS;
+  b.draw_state(state);
+  b.draw(TOPO_TRI_LIST, {at_pixel(0, 0, 0, size, size, 0.25f), at_pixel(1, 16, 0, size, size, 0.25f),
+                         at_pixel(2, 0, 16, size, size, 0.25f)});
+  b.pass_end();
+  Memory mem;
+  Model model(mem);
+  model.run(scene);
+  // floor(0.25 * (2^24 - 1) + 1/2) = 4194304
+  CHECK(mem.read32(pass.depth.base + 2 * 128 + 4 * 2) == 0x5A400000u, "stored depth 0x%08x",
+        mem.read32(pass.depth.base + 2 * 128 + 4 * 2));
+  CHECK(mem.read32(pass.depth.base + 20 * 128 + 4 * 20) == 0x5AFFFFFFu, "clear depth elsewhere");
+}
+
+// A 10-pixel triangle on the far plane of a 3840x2160 area passes LEQUAL against a cleared 1.0
+
+static void test_far_plane() {
+  const uint32_t width = 3840;
+  const uint32_t height = 2160;
+  Scene scene;
+  SceneBuilder b(scene);
+  PassState pass = basic_pass(width, height);
+  pass.target[0].load_op = LOAD_LOAD;
+  pass.depth.enable = true;
+  pass.depth.load_op = LOAD_CLEAR;
+  pass.depth.store_op = DEPTH_STORE_STORE;
+  pass.depth.clear_depth = 0xFFFFFF;
+  pass.depth.base = 0x60000000;
+  pass.depth.pitch = width * 4;
+  b.pass_begin(pass);
+  DrawState state = basic_state(width, height, 4);
+  state.be.depth_test = true;
+  state.be.depth_write = true;
+  state.be.depth_func = CMP_LEQUAL;
+  b.draw_state(state);
+  b.draw(TOPO_TRI_LIST, {at_pixel(0, 3800, 2100, width, height, 1.0f, 1.0f),
+                         at_pixel(1, 3810, 2100, width, height, 1.0f, 1.0f),
+                         at_pixel(2, 3800, 2104, width, height, 1.0f, 1.0f)});
+  b.pass_end();
+  CHECK(scene.ring_fits(), "ring fits");
+  Memory mem;
+  Model model(mem);
+  const RunResult r = model.run(scene);
+  CHECK(r.cfg_error == CFG_ERR_NONE, "3840x2160 is accepted");
+  CHECK(r.triangles.size() == 1 && r.triangles[0].geometry.clamp, "one triangle with clamp");
+  unsigned blended = 0;
+  unsigned rastered = 0;
+  for (const TriangleResult& t : r.triangles) {
+    for (const BlockCoverage& blk : t.raster) {
+      for (uint16_t q : blk.quad) rastered += popcount16(q);
+    }
+    for (const BlockCoverage& blk : t.blended) {
+      for (uint16_t q : blk.quad) blended += popcount16(q);
+    }
+  }
+  CHECK(rastered > 10 && blended == rastered, "far-plane samples all pass: %u of %u", blended,
+        rastered);
+  CHECK(mem.read32(pass.depth.base + 2101ull * pass.depth.pitch + 4 * 3801) == 0x00FFFFFFu,
+        "depth stays 1.0");
+  const uint32_t idx[3] = {0, 1, 2};
+  CHECK(mem.read32(pass.target[0].base + 2101ull * pass.target[0].pitch + 4 * 3801) ==
+            rgba8_of(shade_color(4, idx, 3801, 2101, 0)),
+        "far-plane pixel is drawn");
+}
+
+// Command and configuration errors
+
+static void test_errors() {
+  {
+    Scene scene;
+    SceneBuilder b(scene);
+    b.nop(2);
+    b.raw({0x07000000});
+    Memory mem;
+    Model model(mem);
+    const RunResult r = model.run(scene);
+    CHECK(r.cmd_error == CMD_ERR_OPCODE && r.cmd_error_offset == 12 && r.cmd_rptr == 12,
+          "unknown opcode at offset 12");
+    CHECK(r.irq_status == (1u << IRQ_CMD_ERROR), "command error interrupt");
+  }
+  {
+    Scene scene;
+    SceneBuilder b(scene);
+    b.raw({packet_header(OP_DRAW, 4), 0, 0, 0, 0});
+    Memory mem;
+    Model model(mem);
+    const RunResult r = model.run(scene);
+    CHECK(r.cmd_error == CMD_ERR_LENGTH && r.cmd_error_offset == 0, "malformed length");
+  }
+  {
+    Scene scene;
+    SceneBuilder b(scene);
+    b.pass_end();
+    Memory mem;
+    Model model(mem);
+    CHECK(model.run(scene).cmd_error == CMD_ERR_SEQUENCE, "PASS_END outside a pass");
+  }
+  {
+    // 2912x2880 needs 46 x 45 bin pairs
+    Scene scene;
+    SceneBuilder b(scene);
+    PassState pass = basic_pass(2912, 2880);
+    b.pass_begin(pass);
+    b.draw_state(basic_state(2912, 2880, 1));
+    b.draw(TOPO_TRI_LIST, {at_pixel(0, 0, 0, 2912, 2880), at_pixel(1, 100, 0, 2912, 2880),
+                           at_pixel(2, 0, 100, 2912, 2880)});
+    b.pass_end();
+    Memory mem;
+    Model model(mem);
+    const RunResult r = model.run(scene);
+    CHECK(r.cfg_error == CFG_ERR_BIN_BANKS, "2912x2880 rejected: %u", r.cfg_error);
+    CHECK(r.vertices_consumed == 3 && r.counters[CNT_TRI_IN] == 0, "dropped draw takes its vertices");
+    CHECK(r.counters[CNT_PASSES] == 0 && r.irq_status == (1u << IRQ_CONFIG_ERROR), "no pass");
+  }
+  {
+    // The ring limit of the 1920x1080 example: 147072 bytes
+    PassState pass = basic_pass(1920, 1080);
+    pass.ring_size = 147072;
+    Scene scene;
+    SceneBuilder b(scene);
+    b.pass_begin(pass);
+    b.pass_end();
+    pass.ring_size = 147072 - 64;
+    b.pass_begin(pass);
+    b.pass_end();
+    Memory mem;
+    Model model(mem);
+    const RunResult r = model.run(scene);
+    CHECK(r.passes.size() == 2 && r.passes[0].valid && r.passes[1].cfg_error == CFG_ERR_RING,
+          "ring limit 147072");
+  }
+  {
+    // NaN vertex, frustum, zero area and cull
+    const uint32_t size = 32;
+    Scene scene;
+    SceneBuilder b(scene);
+    b.pass_begin(basic_pass(size, size));
+    DrawState state = basic_state(size, size, 1);
+    state.fe.cull_mode = CULL_BACK;
+    b.draw_state(state);
+    Vertex nan_vertex = at_pixel(9, 4, 4, size, size);
+    nan_vertex.z = std::nanf("");
+    const Vertex p0 = at_pixel(0, 0, 0, size, size);
+    const Vertex p1 = at_pixel(1, 16, 0, size, size);
+    const Vertex p2 = at_pixel(2, 0, 16, size, size);
+    Vertex far0 = p0, far1 = p1, far2 = p2;
+    far0.x = far1.x = far2.x = 3.0f;
+    b.draw(TOPO_TRI_LIST, {p0, p1, nan_vertex, far0, far1, far2, p0, p1, p1, p0, p2, p1});
+    b.pass_end();
+    Memory mem;
+    Model model(mem);
+    const RunResult r = model.run(scene);
+    CHECK(r.counters[CNT_TRI_IN] == 4 && r.counters[CNT_TRI_NAN] == 1 &&
+              r.counters[CNT_TRI_FRUSTUM] == 1 && r.counters[CNT_TRI_ZERO_AREA] == 1 &&
+              r.counters[CNT_TRI_CULLED] == 1,
+          "rejection counters %u %u %u %u %u", r.counters[CNT_TRI_IN], r.counters[CNT_TRI_NAN],
+          r.counters[CNT_TRI_FRUSTUM], r.counters[CNT_TRI_ZERO_AREA], r.counters[CNT_TRI_CULLED]);
+  }
+}
+
+// Strips, fans and restart
+
+static void test_assembly() {
+  DrawCmd strip;
+  strip.topology = TOPO_TRI_STRIP;
+  strip.restart_enable = true;
+  strip.restart_index = 99;
+  std::vector<Vertex> v(8);
+  const uint32_t idx[8] = {0, 1, 2, 3, 99, 4, 5, 6};
+  for (int k = 0; k < 8; k++) v[k].index = idx[k];
+  const auto tris = assemble(strip, v);
+  CHECK(tris.size() == 3, "strip with restart builds 3 triangles");
+  if (tris.size() == 3) {
+    CHECK(tris[0] == (std::array<size_t, 3>{0, 1, 2}) && tris[1] == (std::array<size_t, 3>{2, 1, 3}) &&
+              tris[2] == (std::array<size_t, 3>{5, 6, 7}),
+          "strip order and parity restart");
+  }
+  DrawCmd fan;
+  fan.topology = TOPO_TRI_FAN;
+  const auto fans = assemble(fan, std::vector<Vertex>(5));
+  CHECK(fans.size() == 3 && fans[2] == (std::array<size_t, 3>{0, 3, 4}), "fan");
+  DrawCmd list;
+  list.restart_enable = true;
+  list.restart_index = 99;
+  const auto lists = assemble(list, v);
+  CHECK(lists.size() == 2 && lists[0] == (std::array<size_t, 3>{0, 1, 2}) &&
+            lists[1] == (std::array<size_t, 3>{5, 6, 7}),
+        "restart drops the unfinished list triangle");
+}
+
+// Partial renders: a small ring gives the same image as a large one, and each bin lists each
+// triangle exactly once across the jobs
+
+static Scene overlap_scene(uint32_t ring_size, uint32_t* triangles) {
+  const uint32_t width = 96;
+  const uint32_t height = 64;
+  Scene scene;
+  SceneBuilder b(scene);
+  PassState pass = basic_pass(width, height);
+  pass.ring_size = ring_size;
+  pass.depth.enable = true;
+  pass.depth.load_op = LOAD_CLEAR;
+  pass.depth.clear_depth = 0xFFFFFF;
+  pass.depth.base = 0x30000000;
+  pass.depth.pitch = 512;
+  b.pass_begin(pass);
+  uint64_t seed = 7;
+  *triangles = 0;
+  for (int draw = 0; draw < 6; draw++) {
+    DrawState state = basic_state(width, height, uint16_t(100 + draw));
+    state.be.depth_test = true;
+    state.be.depth_write = draw % 2 == 0;
+    state.be.depth_func = CMP_LEQUAL;
+    state.be.may_discard = draw == 3;
+    state.be.blend[0].enable = true;
+    state.be.blend[0].src_rgb = BF_SRC_ALPHA;
+    state.be.blend[0].dst_rgb = BF_ONE_MINUS_SRC_ALPHA;
+    state.be.blend[0].src_alpha = BF_ONE;
+    state.be.blend[0].dst_alpha = BF_ONE_MINUS_SRC_ALPHA;
+    b.draw_state(state);
+    std::vector<Vertex> list;
+    for (int t = 0; t < 12; t++) {
+      for (int k = 0; k < 3; k++) {
+        seed = seed * 6364136223846793005ull + 1442695040888963407ull;
+        const double x = double((seed >> 33) % (width * 256 + 2000)) / 256.0 - 4;
+        const double y = double((seed >> 13) % (height * 256 + 2000)) / 256.0 - 4;
+        const float z = float((seed >> 50) % 1000) / 1000.0f;
+        list.push_back(at_pixel(uint32_t(list.size()), x, y, width, height, z));
+      }
+      (*triangles)++;
+    }
+    b.draw(TOPO_TRI_LIST, list);
+  }
+  b.pass_end();
+  return scene;
+}
+
+static void test_partial() {
+  uint32_t triangles = 0;
+  const Scene large = overlap_scene(1 << 20, &triangles);
+  // 3 x 2 bins: headers 64, and the minimum 192 + 6 x 64
+  const Scene small = overlap_scene(64 + 192 + 6 * 64 + 128, &triangles);
+  Memory mem_large;
+  Memory mem_small;
+  Model model_large(mem_large);
+  Model model_small(mem_small);
+  const RunResult a = model_large.run(large);
+  const RunResult c = model_small.run(small);
+  CHECK(a.cfg_error == CFG_ERR_NONE && c.cfg_error == CFG_ERR_NONE, "both rings accepted");
+  CHECK(a.counters[CNT_PARTIAL] == 0 && c.counters[CNT_PARTIAL] > 3, "partial renders: %u",
+        c.counters[CNT_PARTIAL]);
+
+  std::string diff;
+  for (const SurfaceRange& range : large.surfaces) {
+    CHECK(mem_large.equal_range(mem_small, range.addr, range.bytes, &diff),
+          "%s differs with partial renders: %s", range.name.c_str(), diff.c_str());
+  }
+
+  // Across the jobs every bin lists each triangle once, in submission order
+  std::map<std::pair<uint32_t, uint32_t>, std::vector<int32_t>> per_bin_small;
+  std::map<std::pair<uint32_t, uint32_t>, std::vector<int32_t>> per_bin_large;
+  for (const JobLists& job : c.passes.at(0).jobs) {
+    for (const BinList& bin : job.bins) {
+      for (const ListEntry& e : bin.entries) per_bin_small[{bin.bx, bin.by}].push_back(e.triangle);
+    }
+  }
+  for (const BinList& bin : a.passes.at(0).jobs.at(0).bins) {
+    for (const ListEntry& e : bin.entries) per_bin_large[{bin.bx, bin.by}].push_back(e.triangle);
+  }
+  CHECK(per_bin_small == per_bin_large, "bins list the same triangles across partial jobs");
+  CHECK(c.passes.at(0).jobs.back().last_of_pass && !c.passes.at(0).jobs.front().last_of_pass,
+        "job flags");
+  CHECK(a.counters[CNT_GROUPS] <= a.counters_max[CNT_GROUPS], "group bounds");
+  CHECK(c.irq_status & (1u << IRQ_PASS_DONE), "pass done");
+}
+
+int main() {
+  test_fp32();
+  test_packing();
+  test_assembly();
+  test_full_screen_quad();
+  test_top_left();
+  test_shared_edges(false, TILE_32X32, ORDER_ROW_MAJOR);
+  test_shared_edges(true, TILE_16X16, ORDER_MORTON);
+  test_shared_edges(true, TILE_32X16, ORDER_SERPENTINE);
+  test_blend();
+  test_depth();
+  test_far_plane();
+  test_errors();
+  test_partial();
+  std::printf("model_selftest: %d checks, %d failed: %s\n", checks, failures,
+              failures ? "FAIL" : "PASS");
+  return failures ? 1 : 0;
+}
