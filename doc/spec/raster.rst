@@ -149,8 +149,8 @@ clock later. Tags are handed out in an order that the testbench must not rely on
 taken and then given back through ``tag_free`` (a group that lost all coverage) returns with its
 reservation, without being issued.
 
-A group is in flight from its issue until the last beat of its retire is handed over. Its tag
-and its slots are free again from the next clock.
+A group is in flight from its issue until the last beat of its retire is handed over. From the
+next clock its slots count as free again and its tag is back in the free list.
 
 ============== ===================================================================================
 Output         Meaning
