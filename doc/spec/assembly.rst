@@ -31,11 +31,9 @@ one ``CNT_TRI_IN``.
 Vertex transform
 ^^^^^^^^^^^^^^^^
 
-Each vertex (x, y, z, w) is mapped to the render area with the draw's viewport. Every step below
-is one FP32 operation as defined in the floating-point section (round to nearest even, inputs
-and results that are denormal read as zero of the same sign), done in this order.
-
-.. code-block:: none
+Each vertex (x, y, z, w) is mapped to the render area with the draw's viewport. Every step
+below is one FP32 operation as defined in the FP32 arithmetic section (round to nearest even,
+subnormal inputs and results replaced by zero of the same sign), done in this order::
 
    rw = recip(w)
    xs = (x * rw) * vp_x_scale + vp_x_offset

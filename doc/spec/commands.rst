@@ -100,28 +100,28 @@ ms_base                    175:136   ms_base                    139:100
 ``be_state_t`` in bits 426:136. The front-end state is used by primitive assembly. The back-end
 state goes with the draw's triangles into a state record.
 
-========================== ========= =========================================
-Field                      Bits      Notes
-========================== ========= =========================================
+========================== =============== =========================================
+Field                      Bits            Notes
+========================== =============== =========================================
 fe.reserved                4:0
-fe.front_face              5         ``front_face_e``
-fe.cull_mode               7:6       ``cull_mode_e``
-fe.vp_x_scale              39:8      FP32
-fe.vp_x_offset             71:40     FP32
-fe.vp_y_scale              103:72    FP32
-fe.vp_y_offset             135:104   FP32
+fe.front_face              5               ``front_face_e``
+fe.cull_mode               7:6             ``cull_mode_e``
+fe.vp_x_scale              39:8            FP32
+fe.vp_x_offset             71:40           FP32
+fe.vp_y_scale              103:72          FP32
+fe.vp_y_offset             135:104         FP32
 be.reserved                141:136
 be.draw_id                 157:142
 be.may_discard             158
 be.depth_test              159
 be.depth_write             160
-be.depth_func              163:161   ``compare_e``
+be.depth_func              163:161         ``compare_e``
 be.stencil_enable          164
-be.stencil_front           203:165   ``stencil_face_t``
-be.stencil_back            242:204   ``stencil_face_t``
+be.stencil_front           203:165         ``stencil_face_t``
+be.stencil_back            242:204         ``stencil_face_t``
 be.blend[i]                272+30i:243+30i ``blend_target_t``
-be.blend_constant          426:363   Four FP16 values, R in the low bits
-========================== ========= =========================================
+be.blend_constant          426:363         Four FP16 values, R in the low bits
+========================== =============== =========================================
 
 ``stencil_face_t`` from its bit 0: reserved (3 bits), write_mask (8), read_mask (8), ref_value
 (8), zpass_op (3), zfail_op (3), fail_op (3), func (3). ``blend_target_t`` from its bit 0:

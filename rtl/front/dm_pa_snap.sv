@@ -27,7 +27,6 @@ module dm_pa_snap
   // Largest exponent that can still be inside the band
   localparam int unsigned ExpBandMax = ExpUnit - 2;
   localparam int unsigned ShiftMax = SigW + 2;
-  localparam int unsigned MagW = COORD_W;
 
   // Stage 1: align
   logic [ExpW-1:0] exponent;
@@ -68,16 +67,23 @@ module dm_pa_snap
     end
   end
 
-  // Stage 2: round, sign and range
-  logic [MagW:0] magnitude;
+  // Stage 2: round, sign and range. The range test compares before the rounding increment and
+  // the negation folds into the same adder, so the stage holds one carry chain.
+  localparam logic [SigW-1:0] LimitNegative = SigW'(-GUARD_BAND_MIN);
+  localparam logic [SigW-1:0] LimitPositive = SigW'(GUARD_BAND_MAX);
+
   logic round_up;
+  logic [SigW-1:0] limit;
   logic in_band;
+  logic [COORD_W-1:0] operand;
+  logic carry;
 
   assign round_up = s1_round_q && (s1_sticky_q || s1_int_q[0]);
-  assign magnitude = (MagW + 1)'(s1_int_q) + (MagW + 1)'(round_up);
+  assign limit = s1_sign_q ? LimitNegative : LimitPositive;
   assign in_band = s1_zero_q
-                || (!s1_out_q && (s1_sign_q ? (magnitude <= (MagW + 1)'(-GUARD_BAND_MIN))
-                                           : (magnitude <= (MagW + 1)'(GUARD_BAND_MAX))));
+                || (!s1_out_q && ((s1_int_q < limit) || ((s1_int_q == limit) && !round_up)));
+  assign operand = s1_sign_q ? ~COORD_W'(s1_int_q) : COORD_W'(s1_int_q);
+  assign carry = s1_sign_q ? !round_up : round_up;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -88,7 +94,7 @@ module dm_pa_snap
       if (s1_zero_q || !in_band) begin
         coord_o <= '0;
       end else begin
-        coord_o <= s1_sign_q ? -COORD_W'(magnitude) : COORD_W'(magnitude);
+        coord_o <= operand + COORD_W'(carry);
       end
     end
   end
