@@ -536,7 +536,7 @@ module tb_pa;
     rst_n = 1;
 
     // Random passes
-    for (int p = 0; p < 60; p++) random_pass($urandom_range(1, 12));
+    for (int p = 0; p < 300; p++) random_pass($urandom_range(1, 12));
     drain("random", 300000);
 
     // Reset in traffic, then a fresh stream
@@ -544,7 +544,7 @@ module tb_pa;
     repeat ($urandom_range(200, 800)) @(negedge clk);
     if (!busy) fail("nothing in flight at the reset");
     do_reset();
-    for (int p = 0; p < 30; p++) random_pass($urandom_range(1, 12));
+    for (int p = 0; p < 100; p++) random_pass($urandom_range(1, 12));
     drain("after reset", 300000);
 
     // Rates
