@@ -19,7 +19,7 @@ SCRIPTS   := dv/scripts
 UNITS := cmd pa setup binner list_writer tile_sched tile_fetch raster depth \
          interp scoreboard tile_buffer blend resolve mem_switch regs
 
-.PHONY: all lint lint-waivers lint-common lint-tbr test elab mutants coverage formal clean help
+.PHONY: all lint lint-skipped lint-waivers lint-common lint-tbr test elab mutants coverage formal clean help
 
 all: lint test elab
 
@@ -46,14 +46,16 @@ VERILATOR_LINT := $(VERILATOR) --lint-only --quiet -Wall $(WAIVER_FILE)
 SLANG_LINT     := $(SLANG) -q -Werror
 MACRO_ARGS     := $(addprefix -f ,$(SIM_MACROS))
 
-lint: $(addprefix lint-,$(LINT_BUILDS)) lint-waivers
+lint: lint-skipped $(addprefix lint-,$(LINT_BUILDS)) lint-waivers
+	@echo "lint: $(words $(LINT_BUILDS)) file lists clean"
+
+lint-skipped:
 	@$(if $(strip $(LINT_BUILDS)),true,echo "lint: no file list in $(FILELISTS)/"; false)
 	@for unit in $(UNITS); do \
 	  if [ ! -f $(FILELISTS)/dm_$$unit.f ]; then \
 	    echo "lint: skipped dm_$$unit (no $(FILELISTS)/dm_$$unit.f)"; fi; \
 	done
 	@$(if $(filter tbr,$(LINT_BUILDS)),,echo "lint: skipped dm_tbr (rtl/dm_tbr.sv is not written yet)")
-	@echo "lint: $(words $(LINT_BUILDS)) file lists clean"
 
 lint-waivers:
 	@$(if $(WAIVER_FILE),$(PYTHON) $(SCRIPTS)/filelist.py check-waivers $(WAIVER_FILE),true)
