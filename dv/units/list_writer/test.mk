@@ -1,0 +1,14 @@
+# List writer against its reference model; the seed picks the scenario (see the testbench)
+
+UNIT_TESTS += list_writer
+
+list_writer_TOP   := tb_list_writer
+list_writer_FILES := -f rtl/filelists/dm_list_writer.f -f rtl/filelists/dm_sim_macros.f \
+                     dv/units/list_writer/tb_list_writer.sv
+list_writer_CPP   := dv/units/list_writer/lw_model.cpp dv/units/list_writer/lw_dpi.cpp
+list_writer_ARGS  := +passes=12
+list_writer_SEEDS := 1 2 3 4 5 6 7 8 9 10
+# The testbench keeps its counters in blocking assignments inside its clocked process and
+# initialises them where they are declared; the shared package has parameters this unit
+# does not use
+list_writer_VFLAGS := -Wno-BLKSEQ -Wno-PROCASSINIT -Wno-UNUSEDPARAM
