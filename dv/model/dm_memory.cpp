@@ -19,10 +19,19 @@ uint8_t Memory::fill(uint64_t addr) const {
   return uint8_t(hash >> (8 * (addr & 7)));
 }
 
+const uint8_t* Memory::find_page(uint64_t page) const {
+  if (page == cached_page_) return cached_bytes_;
+  const auto it = pages_.find(page);
+  if (it == pages_.end()) return nullptr;
+  cached_page_ = page;
+  cached_bytes_ = const_cast<uint8_t*>(it->second.data());
+  return cached_bytes_;
+}
+
 uint8_t Memory::read8(uint64_t addr) const {
-  const auto it = pages_.find(addr >> kPageShift);
-  if (it == pages_.end()) return fill(addr);
-  return it->second[addr & (kPageBytes - 1)];
+  const uint8_t* bytes = find_page(addr >> kPageShift);
+  if (!bytes) return fill(addr);
+  return bytes[addr & (kPageBytes - 1)];
 }
 
 uint32_t Memory::read32(uint64_t addr) const {
@@ -49,7 +58,15 @@ std::vector<uint8_t>& Memory::page_for_write(uint64_t page) {
 }
 
 void Memory::write8(uint64_t addr, uint8_t value) {
-  page_for_write(addr >> kPageShift)[addr & (kPageBytes - 1)] = value;
+  const uint64_t page = addr >> kPageShift;
+  if (page == cached_page_) {
+    cached_bytes_[addr & (kPageBytes - 1)] = value;
+    return;
+  }
+  std::vector<uint8_t>& bytes = page_for_write(page);
+  cached_page_ = page;
+  cached_bytes_ = bytes.data();
+  bytes[addr & (kPageBytes - 1)] = value;
 }
 
 void Memory::write32(uint64_t addr, uint32_t value) {

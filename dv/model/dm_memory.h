@@ -15,6 +15,14 @@ class Memory {
  public:
   Memory() = default;
   explicit Memory(uint64_t seed) : seed_(seed) {}
+  Memory(const Memory& other) : seed_(other.seed_), pages_(other.pages_) {}
+  Memory& operator=(const Memory& other) {
+    seed_ = other.seed_;
+    pages_ = other.pages_;
+    cached_page_ = ~uint64_t(0);
+    cached_bytes_ = nullptr;
+    return *this;
+  }
 
   uint64_t seed() const { return seed_; }
   uint8_t fill(uint64_t addr) const;
@@ -42,9 +50,14 @@ class Memory {
   static constexpr uint64_t kPageBytes = uint64_t(1) << kPageShift;
 
   std::vector<uint8_t>& page_for_write(uint64_t page);
+  const uint8_t* find_page(uint64_t page) const;
 
   uint64_t seed_ = 0;
   std::unordered_map<uint64_t, std::vector<uint8_t>> pages_;
+
+  // Last page looked up; map nodes keep their address, so the pointer stays valid
+  mutable uint64_t cached_page_ = ~uint64_t(0);
+  mutable uint8_t* cached_bytes_ = nullptr;
 };
 
 }  // namespace dm

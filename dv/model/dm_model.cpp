@@ -305,7 +305,9 @@ bool RunResult::expected_register(uint32_t offset, uint32_t* value) const {
     case 0x000: *value = 0x444D5442; return true;
     case 0x004: *value = 0x00010000; return true;
     case 0x00C:
+      // A pass left open by a halt keeps the list writer's lines open
       if (waiting_for_packet) return false;
+      if (!passes.empty() && passes.back().valid && !passes.back().ended) return false;
       *value = halted ? 0x3 : 0x1;
       return true;
     case 0x020: *value = cmd_rptr; return true;

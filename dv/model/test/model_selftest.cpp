@@ -507,6 +507,33 @@ static void test_depth() {
   record.dzdx = fp::kQuietNan;
   CHECK(!sample_depth(depth_plane(record), 0, 0, &d24), "NaN plane removes the sample");
 
+  // The group port shows the same example as FP32
+  TriangleGeometry g;
+  g.z_ref = fp::from_float(0.5f);
+  g.dzdx = fp::from_float(std::ldexp(1.0f, -12));
+  CHECK(group_depth(g, 3, 0) == fp::from_float(0.71875f), "group depth 0x%08x", group_depth(g, 3, 0));
+  g.clamp = true;
+  g.dzdx = fp::from_float(1.0f);
+  CHECK(group_depth(g, 3, 0) == fp::kOne, "group depth clamps to one");
+
+  // Barycentrics with equal scales are the edge ratios
+  ScreenRecord tri;
+  tri.vx[0] = 0;
+  tri.vy[0] = 0;
+  tri.vx[1] = 2560;
+  tri.vy[1] = 0;
+  tri.vx[2] = 0;
+  tri.vy[2] = 2560;
+  tri.det_positive = true;
+  for (uint32_t& scale : tri.bary_scale) scale = fp::kOne;
+  double b1 = 0;
+  double b2 = 0;
+  const double bound = bary_reference(geometry_from_record(tri), 1, 2, &b1, &b2);
+  CHECK(bound == std::ldexp(1.0, -14) && std::fabs(b1 - 384.0 / 2560.0) < 1e-12 &&
+            std::fabs(b2 - 640.0 / 2560.0) < 1e-12,
+        "barycentrics of pixel (1, 2): %g %g", b1, b2);
+  CHECK(bary_reference(geometry_from_record(tri), 20, 2, &b1, &b2) < 0, "no bound outside");
+
   // Constant z = 0.25, w = 1 stored through the depth surface
   const uint32_t size = 32;
   Scene scene;
