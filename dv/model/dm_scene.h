@@ -26,6 +26,7 @@ struct SurfaceRange {
 };
 
 // A line whose AXI responses carry an error. The harness injects it, the model predicts it.
+// A faulty read still returns the memory's bytes, and a faulty write is still carried out.
 struct MemoryFault {
   uint64_t line_addr = 0;  // 64-byte aligned
   uint8_t resp = AXI_SLVERR;

@@ -406,6 +406,66 @@ static void test_shared_edges(bool msaa4, uint8_t tile_size, uint8_t order) {
   CHECK(r.counters[CNT_TRI_IN] == 96, "96 triangles");
 }
 
+// Random triangles: the rasterized samples are exactly those inside the triangle and the area,
+// so the bins that list a triangle hold every sample it covers
+
+static void test_random_coverage(bool msaa4, uint8_t tile_size) {
+  const uint32_t width = 150;
+  const uint32_t height = 90;
+  Scene scene;
+  SceneBuilder b(scene);
+  PassState pass = basic_pass(width, height);
+  pass.msaa4 = msaa4;
+  pass.tile_size = tile_size;
+  pass.target[0].ms_base = 0x20000000;
+  b.pass_begin(pass);
+  b.draw_state(basic_state(width, height, 5));
+  std::vector<Vertex> list;
+  uint64_t seed = 4242 + tile_size;
+  for (int t = 0; t < 60; t++) {
+    for (int k = 0; k < 3; k++) {
+      seed = seed * 6364136223846793005ull + 1442695040888963407ull;
+      // Mostly small triangles, some reaching past the area
+      const double x = double((seed >> 33) % ((width + 40) * 256)) / 256.0 - 20;
+      const double y = double((seed >> 13) % ((height + 40) * 256)) / 256.0 - 20;
+      list.push_back(at_pixel(uint32_t(list.size()), x, y, width, height));
+    }
+  }
+  b.draw(TOPO_TRI_LIST, list);
+  b.pass_end();
+  Memory mem;
+  Model model(mem);
+  const RunResult r = model.run(scene);
+
+  int wrong = 0;
+  for (const TriangleResult& t : r.triangles) {
+    std::set<uint64_t> expected;
+    for (int64_t py = 0; py < height; py++) {
+      for (int64_t px = 0; px < width; px++) {
+        for (unsigned s = 0; s < (msaa4 ? 4u : 1u); s++) {
+          const int64_t sx = 256 * px + 128 + (msaa4 ? kSampleOffsetX[s] : 0);
+          const int64_t sy = 256 * py + 128 + (msaa4 ? kSampleOffsetY[s] : 0);
+          if (t.geometry.inside(sx, sy)) expected.insert(uint64_t(py) << 32 | uint64_t(px) << 4 | s);
+        }
+      }
+    }
+    std::set<uint64_t> seen;
+    for (const BlockCoverage& blk : t.raster) {
+      for (unsigned q = 0; q < 16; q++) {
+        for (unsigned bit = 0; bit < 16; bit++) {
+          if (((blk.quad[q] >> bit) & 1) == 0) continue;
+          const uint64_t px = 8u * blk.block_x + 2 * (q % 4) + ((bit / 4) & 1);
+          const uint64_t py = 8u * blk.block_y + 2 * (q / 4) + ((bit / 4) >> 1);
+          seen.insert(py << 32 | px << 4 | (bit % 4));
+        }
+      }
+    }
+    if (seen != expected) wrong++;
+  }
+  CHECK(wrong == 0 && r.triangles.size() > 30, "%d of %zu triangles rasterize differently", wrong,
+        r.triangles.size());
+}
+
 // A known blend: the RGBA8 example of the blend section, and FP16 and RGB10A2 cases
 
 static void test_blend() {
@@ -826,6 +886,62 @@ static void test_partial() {
   CHECK(c.irq_status & (1u << IRQ_PASS_DONE), "pass done");
 }
 
+// Allocation order and a partial render on a ring sized by hand
+
+static void test_allocation() {
+  {
+    // The example of the allocation order: state at A, record at A + 64, chunks after them
+    Scene scene;
+    SceneBuilder b(scene);
+    const PassState pass = basic_pass(64, 32);
+    b.pass_begin(pass);
+    b.draw_state(basic_state(64, 32, 1));
+    b.draw(TOPO_TRI_LIST, {at_pixel(0, 10, 4, 64, 32), at_pixel(1, 50, 4, 64, 32),
+                           at_pixel(2, 10, 20, 64, 32)});
+    b.pass_end();
+    Memory mem;
+    Model model(mem);
+    const RunResult r = model.run(scene);
+    const JobLists& job = r.passes.at(0).jobs.at(0);
+    CHECK(job.bins.size() == 2 && job.bins[0].header.head_chunk == 192 &&
+              job.bins[1].header.head_chunk == 256 && job.bins[0].entries.at(0).record_line == 2 &&
+              job.bins[0].entries.at(0).record.state_line == 1,
+          "state at 64, record at 128, chunks at 192 and 256");
+  }
+  {
+    // 64x32 area, minimum ring 384: three records fit after the first state and chunk
+    Scene scene;
+    SceneBuilder b(scene);
+    PassState pass = basic_pass(64, 32);
+    pass.ring_size = 384;
+    b.pass_begin(pass);
+    b.draw_state(basic_state(64, 32, 1));
+    std::vector<Vertex> list;
+    for (uint32_t t = 0; t < 6; t++) {
+      list.push_back(at_pixel(3 * t, 2 + t, 2, 64, 32));
+      list.push_back(at_pixel(3 * t + 1, 20 + t, 2, 64, 32));
+      list.push_back(at_pixel(3 * t + 2, 2 + t, 20, 64, 32));
+    }
+    b.draw(TOPO_TRI_LIST, list);
+    b.pass_end();
+    Memory mem;
+    Model model(mem);
+    const RunResult r = model.run(scene);
+    CHECK(r.cfg_error == CFG_ERR_NONE && r.counters[CNT_PARTIAL] == 1, "one partial render");
+    const auto& jobs = r.passes.at(0).jobs;
+    CHECK(jobs.size() == 2 && jobs[0].partial && jobs[1].last_of_pass && !jobs[1].first_of_pass,
+          "a partial job then the last job");
+    if (jobs.size() == 2) {
+      for (unsigned j = 0; j < 2; j++) {
+        const auto& entries = jobs[j].bins[0].entries;
+        CHECK(entries.size() == 3 && entries[0].record_line == 2 && entries[1].record_line == 4 &&
+                  entries[2].record_line == 5 && entries[0].triangle == int32_t(3 * j),
+              "job %u lists records 2, 4 and 5", j);
+      }
+    }
+  }
+}
+
 int main() {
   test_fp32();
   test_packing();
@@ -835,11 +951,15 @@ int main() {
   test_shared_edges(false, TILE_32X32, ORDER_ROW_MAJOR);
   test_shared_edges(true, TILE_16X16, ORDER_MORTON);
   test_shared_edges(true, TILE_32X16, ORDER_SERPENTINE);
+  test_random_coverage(false, TILE_32X32);
+  test_random_coverage(true, TILE_32X16);
+  test_random_coverage(true, TILE_16X16);
   test_blend();
   test_depth();
   test_far_plane();
   test_errors();
   test_partial();
+  test_allocation();
   std::printf("model_selftest: %d checks, %d failed: %s\n", checks, failures,
               failures ? "FAIL" : "PASS");
   return failures ? 1 : 0;
