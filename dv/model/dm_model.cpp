@@ -45,7 +45,7 @@ static uint8_t validate_pass(const PassState& p) {
   return CFG_ERR_NONE;
 }
 
-static uint8_t packet_length_ok(uint8_t opcode, uint32_t length) {
+static bool packet_length_ok(uint8_t opcode, uint32_t length) {
   switch (opcode) {
     case OP_NOP: return true;
     case OP_PASS_BEGIN: return length == kPassDwords;
@@ -263,6 +263,7 @@ void Run::finish() {
   back_.export_coverage(result_.triangles);
   if (!result_.axi_errors.empty()) result_.irq_status |= 1u << IRQ_AXI_ERROR;
   if (!result_.passes.empty() && !result_.passes.back().ended && result_.passes.back().valid) {
+    result_.passes.back().partial_renders = writer_.partial_renders() - partials_at_begin_;
     result_.notes.push_back("the last pass has no PASS_END, so only its partial renders ran");
   }
 }
