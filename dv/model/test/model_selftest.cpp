@@ -614,14 +614,38 @@ static void test_depth() {
   b.draw_state(state);
   b.draw(TOPO_TRI_LIST, {at_pixel(0, 0, 0, size, size, 0.25f), at_pixel(1, 16, 0, size, size, 0.25f),
                          at_pixel(2, 0, 16, size, size, 0.25f)});
+  // A farther triangle over the same pixels fails the depth test and runs zfail_op on the
+  // back face, a nearer one passes and runs zpass_op
+  DrawState stencil = state;
+  stencil.be.depth_write = false;
+  stencil.be.stencil_enable = true;
+  for (StencilFace* face : {&stencil.be.stencil_front, &stencil.be.stencil_back}) {
+    face->func = CMP_EQUAL;
+    face->ref_value = 0x33;
+    face->read_mask = 0x00;
+    face->write_mask = 0x0F;
+    face->zfail_op = SOP_INCR_SAT;
+    face->zpass_op = SOP_REPLACE;
+    face->fail_op = SOP_ZERO;
+  }
+  b.draw_state(stencil);
+  b.draw(TOPO_TRI_LIST, {at_pixel(3, 0, 8, size, size, 0.5f), at_pixel(4, 8, 0, size, size, 0.5f),
+                         at_pixel(5, 0, 0, size, size, 0.5f)});
+  b.draw(TOPO_TRI_LIST, {at_pixel(6, 0, 12, size, size, 0.125f), at_pixel(7, 12, 12, size, size, 0.125f),
+                         at_pixel(8, 12, 8, size, size, 0.125f)});
   b.pass_end();
   Memory mem;
   Model model(mem);
   model.run(scene);
   // floor(0.25 * (2^24 - 1) + 1/2) = 4194304
-  CHECK(mem.read32(pass.depth.base + 2 * 128 + 4 * 2) == 0x5A400000u, "stored depth 0x%08x",
-        mem.read32(pass.depth.base + 2 * 128 + 4 * 2));
+  CHECK(mem.read32(pass.depth.base + 2 * 128 + 4 * 9) == 0x5A400000u, "stored depth 0x%08x",
+        mem.read32(pass.depth.base + 2 * 128 + 4 * 9));
   CHECK(mem.read32(pass.depth.base + 20 * 128 + 4 * 20) == 0x5AFFFFFFu, "clear depth elsewhere");
+  // zfail: (0x5A & 0xF0) | (0x5B & 0x0F); zpass: (0x5A & 0xF0) | (0x33 & 0x0F), depth unchanged
+  CHECK(mem.read32(pass.depth.base + 1 * 128 + 4 * 1) == 0x5B400000u, "zfail increments: 0x%08x",
+        mem.read32(pass.depth.base + 1 * 128 + 4 * 1));
+  CHECK(mem.read32(pass.depth.base + 10 * 128 + 4 * 10) == 0x53FFFFFFu, "zpass replaces: 0x%08x",
+        mem.read32(pass.depth.base + 10 * 128 + 4 * 10));
 }
 
 // A 10-pixel triangle on the far plane of a 3840x2160 area passes LEQUAL against a cleared 1.0
