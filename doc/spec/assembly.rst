@@ -50,11 +50,62 @@ all of the following hold:
 * GUARD_BAND_MIN <= X <= GUARD_BAND_MAX and GUARD_BAND_MIN <= Y <= GUARD_BAND_MAX, that is
   -2097152 to 2097151 (-8192 to just under 8192 pixels).
 
+Every vertex also gets its homogeneous screen coordinates, again one FP32 operation per step in
+this order::
+
+   xh = (x * vp_x_scale) + (w * vp_x_offset)
+   yh = (y * vp_y_scale) + (w * vp_y_offset)
+
+For w > 0 these are xs and ys multiplied by w, without the division.
+
+Vertex triples
+^^^^^^^^^^^^^^
+
+Every vertex of a triangle is an integer triple (X, Y, W) of ``HCOORD_W`` = 42-bit signed
+values in ``pa_vertex_t`` (``x``, ``y``, ``w``), with an 8-bit ``scale_exp``. A sample position
+(sx, sy) in 1/256 pixel is the homogeneous point (sx, sy, 1), so up to rounding a vertex triple
+is a positive multiple of (256 xh, 256 yh, w), the vertex's clip position in these units.
+
+A snapped vertex has the triple (X, Y, 1) from above, ``snapped`` = 1 and ``scale_exp`` = 0.
+This holds on both paths.
+
+Any other vertex keeps its homogeneous coordinates. Let w' be w with a denormal read as zero of
+the same sign, and let M be the largest of the exact magnitudes of 256 xh, 256 yh and w'. When
+M = 0 the triple is (0, 0, 0) and k = 0. Otherwise
+
+   k = min(39 - floor(log2(M)), 159)
+
+and the triple is
+
+   X = RNE(256 xh 2^k),  Y = RNE(256 yh 2^k),  W = RNE(w' 2^k)
+
+where RNE rounds the exact value to the nearest integer and a value halfway between two integers
+to the even one. The scaled values are exact binary fractions, so the rounding is the only
+approximation. The largest component then lies in [2^39, 2^40) and is exact, except for a vertex
+with M < 2^-120, whose k is held at 159. ``scale_exp`` is k + 96 (k is never below -96, because
+M < 2^136), and ``snapped`` = 0. Because the triple keeps at least 40 bits, the edge through a
+vertex far outside the screen stays within a small fraction of a pixel of its FP32 position. A
+triple rounded to 24 bits would not: a vertex at x = 10000 pixels with w = 1.1 would move to
+x = 11000.
+
+Examples, with the identity viewport offset 0 and scale 1 (so xh = x, yh = y):
+
+=================================== ============================== =====
+Clip (x, y, w)                      Triple (X, Y, W)               k
+=================================== ============================== =====
+(1, 0, 0)                           (2^39, 0, 0)                   31
+(-3, 1, -0.5)                       (-3 x 2^38, 2^38, -2^29)       30
+(1.5, 2, 2^-31)                     (3 x 2^37, 2^39, 0)            30
+=================================== ============================== =====
+
+In the last example W = 2^-1 rounds to the even integer 0, so the vertex is a point at infinity.
+
 Triangle rules
 ^^^^^^^^^^^^^^
 
-The rules are applied in this order, and the first that applies decides the triangle's fate and
-the one counter that counts it.
+A triangle takes the screen path when all three vertices are snapped, and the homogeneous path
+otherwise. The rules below are applied in this order, and the first that applies decides the
+triangle's fate and the one counter that counts it.
 
 ===== ===================================================================== =====================
 Order Case                                                                  Outcome and counter
@@ -63,44 +114,45 @@ Order Case                                                                  Outc
       infinite                                                               ``CNT_TRI_NAN``
 2     All three vertices are beyond one clip plane                          Rejected,
                                                                              ``CNT_TRI_FRUSTUM``
-3     Any vertex is not snapped                                             Rejected,
-                                                                             ``CNT_TRI_HOMOG``
-4     det = 0                                                               Rejected,
+3     Homogeneous path, and xh or yh of a vertex that is not snapped is     Rejected,
+      NaN or infinite                                                        ``CNT_TRI_NAN``
+4     Homogeneous path, and no vertex has w > 0 (FP32 compare, denormals    Rejected,
+      read as zero): the triangle lies behind the eye                       ``CNT_TRI_FRUSTUM``
+5     det = 0                                                               Rejected,
                                                                              ``CNT_TRI_ZERO_AREA``
-5     The cull mode rejects the facing                                      Rejected,
+6     The cull mode rejects the facing                                      Rejected,
                                                                              ``CNT_TRI_CULLED``
-6     Otherwise                                                             Goes to setup
+7     Homogeneous path otherwise                                            Goes to setup,
+                                                                             ``CNT_TRI_HOMOG``
+8     Otherwise (screen path)                                               Goes to setup
 ===== ===================================================================== =====================
 
 A vertex is beyond a plane when one of these FP32 compares on its clip-space values holds:
 x > w, x < -w, y > w, y < -w, z < 0 or z > w. Denormals read as zero and +0 equals -0 in the
 compares.
 
-The determinant is exact on the snapped integers,
-det = (X1 - X0)(Y2 - Y0) - (X2 - X0)(Y1 - Y0), and is positive for a triangle that runs clockwise
-on screen (x to the right, y down). A triangle is front facing when (det > 0) equals
-(front_face = ``FRONT_CW``). ``CULL_BACK`` rejects triangles that are not front facing,
-``CULL_FRONT`` rejects front-facing ones, and ``CULL_NONE`` and the value 3 reject none.
+The determinant det is the exact determinant of the 3x3 integer matrix whose columns are the
+three vertex triples (rows X, Y and W)::
 
-A triangle that goes on to setup carries its three vertices in assembly order, each as the
-integer triple (X, Y, 1) with its clip-space z, its clip-space w and its index, together with
-``det > 0`` and the facing.
+   det = X0 (Y1 W2 - Y2 W1) + X1 (Y2 W0 - Y0 W2) + X2 (Y0 W1 - Y1 W0)
 
-Homogeneous path
-^^^^^^^^^^^^^^^^
+Its magnitude is below 2^123. On the screen path, where every W is one, it is
 
-A triangle with a vertex that is not snapped belongs to the homogeneous path, which is not built
-yet. Such a triangle is counted in ``CNT_TRI_HOMOG`` and rejected, so triangles that cross the
-guard band or reach behind the eye are currently not drawn. This is the current limit of the
-block.
+   det = (X1 - X0)(Y2 - Y0) - (X2 - X0)(Y1 - Y0)
 
-The path is intended to work as follows. Every vertex of such a triangle becomes a 42-bit integer
-triple (X, Y, W) from its FP32 homogeneous screen coordinates, scaled by one power of two per
-vertex so that the largest of its three components has 24 significant bits, and rounded to
-integers. The triples keep at least 16 more bits than the largest component, so W stays precise
-when it is small against X and Y. Edge coefficients are the exact cross products of the triples,
-and they are reduced to the rasterizer's width only after the cross products, with all three
-coefficients of an edge shifted by one amount and truncated toward zero.
+and it is positive for a triangle that runs clockwise on screen (x to the right, y down). On
+the homogeneous path the sign has the same meaning for the part of the triangle in front of the
+eye, since every triple is a positive multiple of the vertex's clip position. A triple of all
+zeros makes det zero, so such a triangle is rejected as zero area. A triangle is front facing
+when (det > 0) equals (front_face = ``FRONT_CW``). ``CULL_BACK`` rejects triangles that are not
+front facing, ``CULL_FRONT`` rejects front-facing ones, and ``CULL_NONE`` and the value 3 reject
+none.
+
+A triangle that goes on to setup carries its three vertices in assembly order, each as its
+triple with ``scale_exp``, ``snapped``, its clip-space z, its clip-space w and its index,
+together with ``homogeneous`` (1 on the homogeneous path), ``det > 0`` and the facing. A
+triangle is never split. The part of a homogeneous-path triangle behind the eye or beyond the
+near and far planes is removed later, by the inside test and the per-sample depth range.
 
 Dropped draws
 ^^^^^^^^^^^^^

@@ -1,8 +1,9 @@
 Rasterizer
 ~~~~~~~~~~
 
-The rasterizer takes the fetcher's primitive stream one tile at a time. For each screen-path
-primitive it rebuilds the three edges from the record's vertices, walks the 8x8-pixel blocks of
+The rasterizer takes the fetcher's primitive stream one tile at a time. For each primitive it
+rebuilds the three edges from the record's vertices (screen path) or takes them from the record
+(homogeneous path), walks the 8x8-pixel blocks of
 the tile that the primitive's box touches, tests every sample of every quad exactly, and hands
 the depth unit one group of up to four covered quads per clock. The groups of a tile are
 followed by one marker group that tells the scoreboard that the tile has been fully issued.
@@ -20,15 +21,17 @@ ready. It counts the ``tile_loaded`` pulses of each buffer and takes one for eac
 ``BK_TILE_BEGIN`` of that buffer, so a pulse may come before or after the tile start. Tokens of
 earlier tiles are not held up by this wait.
 
-A ``BK_PRIM`` with a screen record is rasterized against the current tile. A ``BK_PRIM`` with
-``read_error`` set or with a homogeneous record produces nothing (the fetcher never sends
-either). ``BK_TILE_END`` produces the tile's marker group.
+A ``BK_PRIM`` with a screen or a homogeneous record is rasterized against the current tile, and
+both kinds go at the same rate. A ``BK_PRIM`` with ``read_error`` set produces nothing (the
+fetcher never sends one). ``BK_TILE_END`` produces the tile's marker group.
 
 Coverage
 ~~~~~~~~
 
 The edges, tie bits, sample positions and the inside test are those of the triangle setup
-section, computed again from ``vx``, ``vy`` and ``det_positive`` of the record. A sample counts
+section. For a screen record the edges are computed again from ``vx``, ``vy`` and
+``det_positive`` of the record. For a homogeneous record they are the record's ``edges``
+(reduced and normalized), used as they are. A sample counts
 only when its pixel lies inside both the tile and the render area [0, width) x [0, height), with
 width and height from the tile descriptor. In a single-sample pass only the pixel centre is
 tested. In a 4x pass the four sample positions are tested and the centre is not.
@@ -42,7 +45,9 @@ Traversal and group order
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The primitive's pixel box is the box of the triangle setup section (with m = 96 in a 4x pass
-and 0 otherwise), clamped to the tile and to the render area. The rasterizer visits the blocks
+and 0 otherwise) for a screen record, and the record's ``bbox`` for a homogeneous record,
+clamped to the tile and to the render area. An empty ``bbox`` (x0 > x1 or y0 > y1) gives an
+empty box. The rasterizer visits the blocks
 of the tile that meet the clamped box in row-major order (left to right, then top to bottom).
 A primitive whose clamped box is empty produces nothing. A block with no covered quad produces
 no group.
@@ -77,10 +82,11 @@ quad[i].valid     Slot i holds a quad
 quad[i].qx, qy    Quad position inside the block, 0 to 3 each (pixel x = 8 * block_x + 2 * qx)
 quad[i].coverage  Coverage bits as above; zero when the slot is empty
 edge_at_block[i]  E_i at the centre of the block's first pixel, (2048 * block_x + 128,
-                  2048 * block_y + 128), exact, after normalization
-edge_a, edge_b    a_i and b_i after normalization
-plane             ``z_ref``, ``dzdx``, ``dzdy`` and ``clamp`` from the record, ``x_ref`` =
-                  vx[0] and ``y_ref`` = vy[0]
+                  2048 * block_y + 128), exact, after normalization (and reduction)
+edge_a, edge_b    a_i and b_i after normalization (and reduction)
+plane             Screen record: ``z_ref``, ``dzdx``, ``dzdy`` and ``clamp`` from the record,
+                  ``x_ref`` = vx[0] and ``y_ref`` = vy[0]. Homogeneous record: the record's
+                  ``plane`` as it is
 bary_scale        From the record
 index             From the record
 front_facing      From the record
@@ -106,7 +112,8 @@ order and every other field passes unchanged.
 
 For a pixel centre (sx, sy), with E_i its exact edge value from the line above:
 
-#. e_i = E_i converted to FP32 with round to nearest even, for i = 0, 1, 2.
+#. e_i = E_i converted to FP32 with round to nearest even, for i = 0, 1, 2. On the homogeneous
+   path E_i is the value of the reduced edge, which stays below 2^57 in magnitude.
 #. W_i = e_i * bary_scale_i.
 #. s = (W_0 + W_1) + W_2, two additions in this order.
 #. r = recip(s).
@@ -115,7 +122,8 @@ For a pixel centre (sx, sy), with E_i its exact edge value from the line above:
 Each step is one FP32 operation of the FP32 arithmetic section. b1 and b2 are not bit exact
 against a model. For every pixel whose centre is inside the triangle (every E_i >= 0) and every
 W_i a normal number, they are within 2^-14 of W_i / (W_0 + W_1 + W_2) evaluated in double
-precision from the same integers E_i and the same bary_scale values. Elsewhere the steps are the
+precision from the same integers E_i and the same bary_scale values. The bound holds on both
+paths. Elsewhere the steps are the
 same and no bound is given, so helper pixels far outside a triangle can get large values,
 infinities or NaN.
 

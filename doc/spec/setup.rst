@@ -1,15 +1,16 @@
 Triangle setup and binning
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Setup turns each screen-path triangle from primitive assembly into integer edge equations, a
-pixel bounding box and the 64-byte parameter record. The binner then tests every 32x32 bin
+Setup turns each triangle from primitive assembly into integer edge equations, a pixel bounding
+box and a parameter record (64 bytes on the screen path, 128 bytes on the homogeneous path). The binner then tests every 32x32 bin
 inside the box against the edges and hands the list writer the bins that may hold a covered
 sample. Everything here is exact integer arithmetic except the depth plane and the barycentric
 scales, which follow a fixed sequence of FP32 operations so that a model reproduces them bit for
 bit.
 
 A triangle arrives as three vertices in submission order (vertex 0, 1 and 2 are ``v[0]``,
-``v[1]`` and ``v[2]`` of ``pa_tri_t``). On the screen path each vertex has integer coordinates
+``v[1]`` and ``v[2]`` of ``pa_tri_t``). The sections below up to the homogeneous path describe
+the screen path (``homogeneous`` = 0). On the screen path each vertex has integer coordinates
 X and Y in 1/256 pixel relative to the render-area origin, inside the guard band, so both lie in
 [-2^21, 2^21 - 1]. Setup reads the low 24 bits of the ``x`` and ``y`` triples as signed values.
 Assembly has already computed the determinant
@@ -123,6 +124,117 @@ reserved          Zero
 The record occupies ``record[511:0]`` of ``setup_tri_t`` and of the binner's beats, and
 ``record[1023:512]`` is zero.
 
+Homogeneous path
+^^^^^^^^^^^^^^^^
+
+A homogeneous-path triangle (``homogeneous`` = 1) has the 42-bit vertex triples
+V_i = (X_i, Y_i, W_i) and ``scale_exp`` of the primitive assembly section. A snapped vertex has
+W_i = 1, and any other vertex has k_i = ``scale_exp`` - 96. Assembly has dropped the triangles
+with det = 0, where det is the exact determinant of the three triples, and set
+``det_positive`` and ``front_facing`` from it. Setup takes at most one homogeneous triangle every
+8 clocks and keeps token order across both paths.
+
+Edge i lies opposite vertex i, with j = (i + 1) mod 3 and k = (i + 2) mod 3 as on the screen
+path. Its exact coefficients are the cross product V_j x V_k:
+
+   a_i = Y_j W_k - Y_k W_j,  b_i = X_k W_j - X_j W_k,  c_i = X_j Y_k - X_k Y_j
+
+each below 2^81 in magnitude. The edge value at a sample, E_i(sx, sy) = a_i sx + b_i sy + c_i,
+is the determinant of the matrix with columns (sx, sy, 1), V_j and V_k, and
+det = X_i a_i + Y_i b_i + W_i c_i for any i. For two snapped vertices these are exactly the
+screen-path coefficients.
+
+All three edges are negated (a, b and c together) when det < 0. Each edge is then reduced on
+its own: with s_i the smallest integer s >= 0 such that abs(a_i) < 2^(31 + s), abs(b_i) < 2^(31 + s)
+and abs(c_i) < 2^(55 + s), the reduced coefficients are a_i, b_i and c_i divided by 2^s_i and
+truncated toward zero (so -5 reduced by one bit is -2). The reduced a_i and b_i fit 32 bits and
+c_i fits 56 bits. An edge between two snapped vertices has s_i = 0. An edge shared by two
+triangles has exactly negated coefficients in the two, and keeps them after the reduction, so
+its tie bit is set in exactly one triangle on either path. The tie bit is computed from the
+reduced a_i and b_i with the screen-path rule, and the inside test is the screen path's, on the
+reduced coefficients. That test selects exactly the part of the triangle in front of the eye.
+
+The box of a homogeneous triangle is the whole render area, x0 = y0 = 0, x1 = width - 1 and
+y1 = height - 1, or the empty encoding when the area is zero.
+
+Perspective weights
+^^^^^^^^^^^^^^^^^^^
+
+The perspective-correct weight of vertex i at a sample is proportional to c_i E_i, where c_i is
+the factor that turned the vertex's clip position into its triple: c_i = 2^k_i for a vertex that
+is not snapped and 1/w_i for a snapped one. With the reduced edge value E'_i, which is about
+E_i / 2^s_i, the weight is E'_i times 2^(k_i + s_i), or r_i 2^s_i for a snapped vertex, where
+r_i = recip(w_i) as on the screen path. These are brought into FP32 range by one common power
+of two per triangle:
+
+#. t_i = k_i + s_i for a vertex that is not snapped, and t_i = e_i - 127 + s_i for a snapped
+   vertex, where e_i is the 8-bit exponent field of r_i.
+#. g = max(t_0, t_1, t_2).
+#. For a vertex that is not snapped, ``bary_scale[i]`` = 2^(t_i - g) as FP32, or +0 when
+   t_i - g < -126.
+#. For a snapped vertex, ``bary_scale[i]`` is r_i with its exponent field replaced by
+   e_i + s_i - g, or +0 when that is below 1 or r_i is zero.
+
+The largest scale therefore lies in [1, 2). The interpolator normalizes the weights, so the
+common factor 2^-g has no effect on the barycentrics.
+
+Homogeneous depth plane
+^^^^^^^^^^^^^^^^^^^^^^^
+
+Depth z/w is affine in screen position on the homogeneous path too:
+
+   z/w (sx, sy) = sum over i of c_i z_i E_i(sx, sy) / det
+
+with the exact edge values before normalization and reduction and the signed det. Setup writes
+c_i z_i as zeta_i 2^kappa_i: zeta_i = d_i = z_i * r_i and kappa_i = 0 for a snapped vertex, and
+zeta_i = z_i and kappa_i = k_i for a vertex that is not snapped. The plane is anchored at the
+first snapped vertex (lowest i) when there is one, and at the centre of the render area,
+x_ref = 128 width and y_ref = 128 height, when there is none.
+
+Every step below is one FP32 operation as on the screen path. cvt(n) converts an exact integer
+(below 2^127 in magnitude) to FP32 with round to nearest even, zero giving +0. ldexp(v, n) is v
+times 2^n exactly, except that a result of 2^128 or more in magnitude gives an infinity of v's
+sign, a result below 2^-126 in magnitude gives a zero of v's sign, and a zero, infinite or NaN v
+is returned unchanged.
+
+#. rdet = recip(cvt(det)).
+#. fa_i = cvt(a_i) and fb_i = cvt(b_i), with the exact a_i, b_i before normalization.
+#. ga_i = fa_i * rdet and gb_i = fb_i * rdet.
+#. ha_i = ldexp(ga_i, kappa_i) and hb_i = ldexp(gb_i, kappa_i).
+#. ta_i = zeta_i * ha_i and tb_i = zeta_i * hb_i.
+#. dzdx = (ta_0 + ta_1) + ta_2 and dzdy = (tb_0 + tb_1) + tb_2, two additions each in this
+   order.
+#. With a snapped anchor vertex j, x_ref = X_j, y_ref = Y_j and z_ref = d_j. Without one,
+   fe_i = cvt(a_i x_ref + b_i y_ref + c_i) from the exact values before normalization,
+   ge_i = fe_i * rdet, he_i = ldexp(ge_i, kappa_i), te_i = zeta_i * he_i and
+   z_ref = (te_0 + te_1) + te_2.
+
+The clamp bit is that of the screen path (every vertex has 0 <= z_i <= w_i). With a vertex
+behind the eye it is clear, and the depth unit's range test on each sample stands in for near
+and far clipping.
+
+Homogeneous record
+^^^^^^^^^^^^^^^^^^
+
+Setup fills ``homog_record_t`` as follows and places it in all 1024 bits of ``record``. The list
+writer fills ``state_line``.
+
+================= ===============================================================
+Field             Value
+================= ===============================================================
+edges[i]          Reduced, normalized a_i, b_i, c_i and tie_i (as ``edges`` of the
+                  setup output)
+bbox              The render area, or the empty encoding
+plane             z_ref, dzdx, dzdy, x_ref, y_ref and clamp from above
+bary_scale[i]     Scales from the perspective weights above
+index[i]          Vertex index of vertex i
+state_line        Zero (written by the list writer)
+det_positive      From assembly
+front_facing      From assembly
+kind              REC_HOMOGENEOUS
+reserved          Zero
+================= ===============================================================
+
 Setup output
 ^^^^^^^^^^^^
 
@@ -135,16 +247,15 @@ Field             Value for a triangle
 ================= ===============================================================
 kind              FE_TRI
 area              The render area in use (last ``FE_PASS_BEGIN``)
-rec_kind          REC_SCREEN
+rec_kind          REC_SCREEN (REC_HOMOGENEOUS on the homogeneous path)
 record            Parameter record
 edges[i]          a_i, b_i (sign-extended to 32 bits), c_i (56 bits), tie_i, after
-                  normalization
+                  normalization (and reduction on the homogeneous path)
 bbox              Clamped box, or the empty encoding
 ================= ===============================================================
 
-The homogeneous path (triangles with a vertex outside the guard band or with w <= 0, the
-42-bit triples with their scale exponent, and ``homog_record_t``) is reserved and not built.
-Assembly rejects these triangles, so ``pa_tri_t.homogeneous`` is always zero at setup.
+A triangle with ``homogeneous`` = 1 leaves with ``rec_kind`` = REC_HOMOGENEOUS, the
+homogeneous record in all 1024 bits of ``record``, and its reduced edges and box (see below).
 
 Bin test and walk order
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -199,7 +310,9 @@ tri_binned_o     One in the cycle that the first beat of a triangle with at leas
 Rates
 ^^^^^
 
-Setup takes one triangle per clock without back-pressure, and its rate target is one triangle
-every two clocks. The binner spends one clock per 2x2 step, and one clock on a triangle with an
+Setup takes one screen-path triangle per clock without back-pressure, and its rate target is
+one triangle every two clocks. A homogeneous triangle holds setup's input for 8 clocks. The binner spends one clock per 2x2 step, and one clock on a triangle with an
 empty box, so a triangle whose box covers up to four bins takes at most two clocks and a large
-triangle lists up to four bins per clock.
+triangle lists up to four bins per clock. A homogeneous triangle walks the whole render area,
+one clock per 2x2 step, so it takes ceil(Bx/2) x ceil(By/2) clocks whatever its coverage. The bin
+test is the same on both paths, on the reduced coefficients.
