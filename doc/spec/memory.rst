@@ -63,8 +63,8 @@ The port of a line is the exclusive OR of six bits of its byte address::
     port = a[6] ^ a[12] ^ a[18] ^ a[24] ^ a[30] ^ a[36]
 
 Lines 2n and 2n+1 therefore always go to different ports, so a sequential stream alternates
-between the two, and a line always uses the same port. For example the lines at 0x1000, 0x1040,
-0x1080 and 0x10C0 go to ports 0, 1, 0 and 1, and the line at 0x2000 goes to port 1.
+between the two, and a line always uses the same port. For example the lines at 0x0, 0x40, 0x80
+and 0xC0 go to ports 0, 1, 0 and 1, while those at 0x1000 and 0x1040 go to ports 1 and 0.
 
 Weighted schedule
 ^^^^^^^^^^^^^^^^^
@@ -86,35 +86,45 @@ starts and runs two request-grant-accept iterations, the second one cycle after 
    whose owner requests it. When no client with a non-zero share requests the port, it grants
    the lowest-numbered requesting client instead.
 3. Accept. A client that receives grants from both ports accepts the one its accept pointer
-   names and otherwise the only one it has. Its accept pointer then names the other port.
+   names and otherwise the only one it has.
 4. Second iteration. One cycle later the ports and clients left unmatched by the first
-   iteration repeat steps 2 and 3 on the same requests and with the same pointers.
+   iteration repeat steps 2 and 3 with the same pointers. A client takes part only for a port
+   whose VOQ held at least two untaken lines when the first iteration looked at it, so the
+   second iteration never takes the last line that the next match's first iteration may want.
 
 Only a grant accepted in the first iteration moves pointers. The port's grant pointer moves to
 the slot after the granted one, and the client's accept pointer to the other port. A grant made
-to a zero-share client never moves a grant pointer. In the first iteration a port also holds
-back when the first requesting slot belongs to a client whose only untaken line may still go to
-the previous match's second iteration. It then grants nobody in that iteration rather than
-passing over that client. Every pointer resets to zero.
+to a zero-share client never moves a grant pointer, so a zero-share client is served only in
+iterations where no client with a share requests that port. Every pointer resets to zero.
 
 A port has room for reads while its AR queue holds at most three transactions and at most 61
 reads are in flight on it. It has room for writes while its AW and W queues hold at most three
-lines each and at most 61 writes are in flight on it. A matched line reaches
-the AXI port's valid at the earliest four cycles after its request handshake. Each port starts at
-most one read and one write per cycle.
+lines each and at most 61 writes are in flight on it. A line's AR or AW is valid on its port at
+the earliest four cycles after the request handshake. Each port starts at most one read and one
+write per cycle.
 
 Bandwidth and bounded wait
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-When every client keeps both of its VOQs full and the ports are the bottleneck, each port gives
-client c close to s_c / S of its matches in each direction, where S is the sum of the shares of
-that direction's clients. A client takes at most one match per cycle, so a client whose share
-asks for more than one line per cycle gets one.
+When every client keeps both of its VOQs full and the ports are the bottleneck, client c gets
+close to s_c / S of the matches of its direction, where S is the sum of the shares of that
+direction's clients. The testbench measures each fraction within 0.05 of s_c / S. The
+fractions of the larger shares come out slightly low, because a grant that its client refuses
+for the other port goes to another client in the second iteration. A client takes at most one
+match per cycle, so a client whose share asks for more than one line per cycle gets one.
 
-For a client with a non-zero share, the wait is bounded. Count the cycles in which the client
-has a line for port p that no match has taken while port p has room for that direction. At most
-40 such cycles pass before a match takes one of the client's lines for port p. A client with
-share zero has no bound.
+For a client with a non-zero share the wait is bounded. Count the cycles in which the client
+has a line for port p that no match has taken while port p has room for that direction, and in
+which no match takes such a line. With share s and N clients of that direction holding a
+non-zero share, at most 2 * (16 - s) + N such cycles pass before a match takes one of the
+client's lines for port p. This is 33 cycles at most for reads and 32 for writes. The bound
+holds while the shares are unchanged, and a client with share zero has none.
+
+The bound follows from the pointer rules. The grant pointer never passes a requesting client's
+slot, and every accepted first-iteration grant moves it at least one slot closer. A client that
+refuses a port's grant has its accept pointer on that port until it next accepts one of that
+port's grants, which moves the grant pointer. So each of the at most 16 - s moves is paid for by
+at most one refusal, and each client can refuse once more.
 
 Responses
 ^^^^^^^^^
@@ -134,11 +144,12 @@ Errors
 ^^^^^^
 
 Every read beat or write response with ``SLVERR`` or ``DECERR`` is an error. The switch reports
-at most one error per cycle, four cycles after its AXI handshake, as ``axi_error_t``: the client,
+at most one error per cycle, three cycles after its AXI handshake, as ``axi_error_t``: the client,
 the response and the byte address of that client's request with that tag. When several arrive in
 one cycle, the first of R on port 0, B on port 0, R on port 1 and B on port 1 is reported and the
-others are not. The response still goes to its client like any other. The register file keeps
-the first report, as described with ``AXI_ERROR``.
+others are not. Both beats of a read are reported when both carry an error. The response
+still goes to its client like any other. The register file keeps the first report, as
+described with ``AXI_ERROR``.
 
 Ordering through memory
 ^^^^^^^^^^^^^^^^^^^^^^^

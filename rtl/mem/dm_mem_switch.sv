@@ -83,7 +83,6 @@ module dm_mem_switch
   localparam int unsigned RCountW = $clog2(RBeats + 1);
   localparam int unsigned BCountW = $clog2(InflightMax + 1);
   localparam int unsigned AwOpenW = 4;
-  localparam int unsigned WaitBound = 40;
 
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [2:0] Size32 = 3'd5;
@@ -217,9 +216,8 @@ module dm_mem_switch
   end
 
   dm_ms_sched #(
-      .CLIENTS   (RdClients),
-      .COUNT_W   (VoqCountW),
-      .WAIT_BOUND(WaitBound)
+      .CLIENTS(RdClients),
+      .COUNT_W(VoqCountW)
   ) u_rd_sched (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -283,9 +281,8 @@ module dm_mem_switch
   end
 
   dm_ms_sched #(
-      .CLIENTS   (WrClients),
-      .COUNT_W   (VoqCountW),
-      .WAIT_BOUND(WaitBound)
+      .CLIENTS(WrClients),
+      .COUNT_W(VoqCountW)
   ) u_wr_sched (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

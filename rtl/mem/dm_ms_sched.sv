@@ -3,20 +3,20 @@
 // A new match starts every cycle. Stage A runs the first request-grant-accept iteration and
 // moves the pointers, stage B runs the second iteration a cycle later on the clients and ports
 // that A left unmatched, and stage C hands the match to the datapath, which pops the VOQs and
-// fills the port queues. Lines claimed by the matches in B and C are not offered to A again, and
-// a port holds back rather than skip a client whose last line B may still take.
+// fills the port queues. Lines claimed by the matches in B and C are not offered to A again. B
+// only takes a line from a VOQ that still holds another one, so the first iteration always finds
+// a line behind every request that B might take.
 
 `include "dm_assert.svh"
 
 module dm_ms_sched
   import dm_tbr_pkg::*;
 #(
-    parameter int unsigned CLIENTS = 3,
-    parameter int unsigned COUNT_W = 3,
-    parameter int unsigned WAIT_BOUND = 40,
+    parameter  int unsigned CLIENTS = 3,
+    parameter  int unsigned COUNT_W = 3,
     localparam int unsigned ClientW = (CLIENTS > 1) ? $clog2(CLIENTS) : 1,
-    localparam int unsigned SlotW = $clog2(SCHEDULE_SLOTS),
-    localparam int unsigned Ports = AXI_PORTS
+    localparam int unsigned SlotW   = $clog2(SCHEDULE_SLOTS),
+    localparam int unsigned Ports   = AXI_PORTS
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -106,7 +106,7 @@ module dm_ms_sched
     end
   end
 
-  // Stage B requests, also the lines B may still take
+  // Stage B requests, also the lines B may still take from A
   logic [CLIENTS-1:0][Ports-1:0] req2;
   clients_t b_client_free;
   ports_t b_port_free;
@@ -125,19 +125,20 @@ module dm_ms_sched
   end
 
   // Stage A requests
-  logic [CLIENTS-1:0][Ports-1:0] raw;
   logic [CLIENTS-1:0][Ports-1:0] req1;
-  logic [CLIENTS-1:0][Ports-1:0] masked;
+  logic [CLIENTS-1:0][Ports-1:0] second;
+  logic [CLIENTS-1:0][Ports-1:0] untaken;
 
   always_comb begin
     for (int unsigned c = 0; c < CLIENTS; c++) begin
       for (int unsigned p = 0; p < Ports; p++) begin
         logic [COUNT_W:0] taken;
+        logic [COUNT_W:0] level;
         taken = (COUNT_W + 1)'(c_match_q[c][p]) + (COUNT_W + 1)'(b_m1_q[c][p]);
-        raw[c][p] = room_i[p] && ((COUNT_W + 1)'(count_i[c][p]) > taken);
-        req1[c][p] = room_i[p] &&
-            ((COUNT_W + 1)'(count_i[c][p]) > taken + (COUNT_W + 1)'(req2[c][p]));
-        masked[c][p] = raw[c][p] && !req1[c][p];
+        level = (COUNT_W + 1)'(count_i[c][p]);
+        untaken[c][p] = room_i[p] && (level > taken);
+        req1[c][p] = room_i[p] && (level > taken + (COUNT_W + 1)'(req2[c][p]));
+        second[c][p] = room_i[p] && (level > taken + (COUNT_W + 1)'(req2[c][p]) + 1'b1);
       end
     end
   end
@@ -152,32 +153,21 @@ module dm_ms_sched
       slots_t   slot_req;
       slots_t   first;
       clients_t winner;
-      clients_t raw_col;
       clients_t req_col;
-      clients_t masked_col;
       clients_t fallback;
       for (int unsigned c = 0; c < CLIENTS; c++) begin
-        raw_col[c] = raw[c][p];
         req_col[c] = req1[c][p];
-        masked_col[c] = masked[c][p];
       end
       for (int unsigned k = 0; k < SCHEDULE_SLOTS; k++) begin
-        slot_req[k] = |(owner_i[k] & raw_col);
+        slot_req[k] = |(owner_i[k] & req_col);
       end
       first = first_from(slot_req, gptr_q[p]);
       winner = slot_owner(first, owner_i);
       fallback = req_col & (~req_col + clients_t'(1));
       grant1_slot[p] = slot_index(first);
-      if (slot_req != '0) begin
-        slot_grant1[p] = ((winner & masked_col) == '0);
-        for (int unsigned c = 0; c < CLIENTS; c++) begin
-          grant1[c][p] = winner[c] && slot_grant1[p];
-        end
-      end else begin
-        slot_grant1[p] = 1'b0;
-        for (int unsigned c = 0; c < CLIENTS; c++) begin
-          grant1[c][p] = fallback[c];
-        end
+      slot_grant1[p] = (slot_req != '0);
+      for (int unsigned c = 0; c < CLIENTS; c++) begin
+        grant1[c][p] = slot_grant1[p] ? winner[c] : fallback[c];
       end
     end
   end
@@ -227,7 +217,7 @@ module dm_ms_sched
       b_gptr_q <= '0;
       b_aptr_q <= '{default: ports_t'(1)};
     end else begin
-      b_req_q  <= req1;
+      b_req_q  <= second;
       b_m1_q   <= m1;
       b_gptr_q <= gptr_q;
       b_aptr_q <= aptr_q;
@@ -298,7 +288,7 @@ module dm_ms_sched
   always_comb begin
     for (int unsigned c = 0; c < CLIENTS; c++) begin
       for (int unsigned p = 0; p < Ports; p++) begin
-        wait_open_o[c][p] = raw[c][p] && has_slot[c];
+        wait_open_o[c][p] = untaken[c][p] && has_slot[c];
         claim_o[c][p] = m1[c][p] || m2[c][p];
       end
     end
@@ -314,6 +304,8 @@ module dm_ms_sched
     for (genvar p = 0; p < Ports; p++) begin : gen_port_check
       `DM_ASSERT_IMPL(a_xfer_has_line, c_match_q[c][p], count_i[c][p] != '0)
       `DM_ASSERT_IMPL(a_m1_requested, m1[c][p], req1[c][p])
+      `DM_ASSERT(a_line_behind_request, untaken[c][p] == req1[c][p])
+      `DM_ASSERT(a_taken_bound, count_i[c][p] >= COUNT_W'(c_match_q[c][p]) + COUNT_W'(b_m1_q[c][p]))
       `DM_ASSERT_IMPL(a_m2_requested, m2[c][p], req2[c][p])
     end
   end
@@ -331,9 +323,26 @@ module dm_ms_sched
 
 `ifndef SYNTHESIS
   // Bounded wait: a client with a slot and an untaken line for a port with room is matched to
-  // that port within WAIT_BOUND such cycles
-  localparam int unsigned WaitW = $clog2(WAIT_BOUND + 2);
+  // that port within 2 * (16 - share) + N such cycles, N being the clients with a slot
+  localparam int unsigned WaitW = $clog2(2 * SCHEDULE_SLOTS + CLIENTS + 2);
   logic [CLIENTS-1:0][Ports-1:0][WaitW-1:0] wait_q;
+  logic [CLIENTS-1:0][WaitW-1:0] wait_bound;
+
+  always_comb begin
+    logic [WaitW-1:0] holders;
+    holders = '0;
+    for (int unsigned c = 0; c < CLIENTS; c++) begin
+      holders = holders + WaitW'(has_slot[c]);
+    end
+    for (int unsigned c = 0; c < CLIENTS; c++) begin
+      logic [WaitW-1:0] share;
+      share = '0;
+      for (int unsigned k = 0; k < SCHEDULE_SLOTS; k++) begin
+        share = share + WaitW'(owner_i[k][c]);
+      end
+      wait_bound[c] = WaitW'(2 * SCHEDULE_SLOTS) - 2 * share + holders;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -344,12 +353,10 @@ module dm_ms_sched
           if (claim_o[c][p] || !has_slot[c]) begin
             wait_q[c][p] <= '0;
           end else if (wait_open_o[c][p]) begin
-            if (wait_q[c][p] <= WaitW'(WAIT_BOUND)) begin
+            if (wait_q[c][p] <= wait_bound[c]) begin
               wait_q[c][p] <= wait_q[c][p] + WaitW'(1);
             end
-          end else if (!room_i[p]) begin
-            wait_q[c][p] <= wait_q[c][p];
-          end else begin
+          end else if (room_i[p]) begin
             wait_q[c][p] <= '0;
           end
         end
@@ -359,7 +366,7 @@ module dm_ms_sched
 
   for (genvar c = 0; c < CLIENTS; c++) begin : gen_wait_check
     for (genvar p = 0; p < Ports; p++) begin : gen_port
-      `DM_ASSERT(a_bounded_wait, wait_q[c][p] <= WaitW'(WAIT_BOUND))
+      `DM_ASSERT(a_bounded_wait, wait_q[c][p] <= wait_bound[c])
     end
   end
 `endif

@@ -1,0 +1,832 @@
+// Memory switch testbench: five random clients, two random AXI slaves, a reference of every
+// transaction and response, error reports, bandwidth shares, bounded wait and reset in traffic
+
+module tb_mem_switch;
+
+  import dm_tbr_pkg::*;
+
+  localparam int unsigned Clients = NUM_CLIENTS;
+  localparam int unsigned Ports = AXI_PORTS;
+  localparam int unsigned Tags = 1 << MEM_TAG_W;
+  localparam longint ErrorDelay = 3;
+  localparam int Watchdog = 400_000;
+  localparam real ShareTolerance = 0.05;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  // ---------------------------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------------------------
+
+  reg_cfg_t cfg;
+  logic [Clients-1:0] req_valid;
+  logic [Clients-1:0] req_ready;
+  logic [Clients-1:0][LINE_ADDR_W-1:0] req_line;
+  logic [Clients-1:0][MEM_TAG_W-1:0] req_tag;
+  logic [Clients-1:0][LINE_W-1:0] req_data;
+  logic [Clients-1:0][LINE_BYTES-1:0] req_strb;
+  logic [Clients-1:0] rsp_valid;
+  mem_rd_rsp_t [Clients-1:0] rd_rsp;
+  mem_wr_rsp_t [Clients-1:0] wr_rsp;
+
+  logic [Ports-1:0] aw_valid;
+  logic [Ports-1:0] aw_ready;
+  axi_ax_t [Ports-1:0] aw;
+  logic [Ports-1:0] w_valid;
+  logic [Ports-1:0] w_ready;
+  axi_w_t [Ports-1:0] w;
+  logic [Ports-1:0] b_valid;
+  logic [Ports-1:0] b_ready;
+  axi_b_t [Ports-1:0] b;
+  logic [Ports-1:0] ar_valid;
+  logic [Ports-1:0] ar_ready;
+  axi_ax_t [Ports-1:0] ar;
+  logic [Ports-1:0] r_valid;
+  logic [Ports-1:0] r_ready;
+  axi_r_t [Ports-1:0] r;
+  logic axi_error_valid;
+  axi_error_t axi_error;
+  logic busy;
+
+  function automatic mem_rd_req_t rd_req_of(client_e c);
+    mem_rd_req_t q;
+    q.line = req_line[c];
+    q.tag  = req_tag[c];
+    return q;
+  endfunction
+
+  function automatic mem_wr_req_t wr_req_of(client_e c);
+    mem_wr_req_t q;
+    q.line = req_line[c];
+    q.tag  = req_tag[c];
+    q.data = req_data[c];
+    q.strb = req_strb[c];
+    return q;
+  endfunction
+
+  dm_mem_switch u_dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .cfg_i               (cfg),
+      .cmd_rd_req_valid_i  (req_valid[CLIENT_CMD]),
+      .cmd_rd_req_ready_o  (req_ready[CLIENT_CMD]),
+      .cmd_rd_req_i        (rd_req_of(CLIENT_CMD)),
+      .cmd_rd_rsp_valid_o  (rsp_valid[CLIENT_CMD]),
+      .cmd_rd_rsp_o        (rd_rsp[CLIENT_CMD]),
+      .list_wr_req_valid_i (req_valid[CLIENT_LIST]),
+      .list_wr_req_ready_o (req_ready[CLIENT_LIST]),
+      .list_wr_req_i       (wr_req_of(CLIENT_LIST)),
+      .list_wr_rsp_valid_o (rsp_valid[CLIENT_LIST]),
+      .list_wr_rsp_o       (wr_rsp[CLIENT_LIST]),
+      .fetch_rd_req_valid_i(req_valid[CLIENT_FETCH]),
+      .fetch_rd_req_ready_o(req_ready[CLIENT_FETCH]),
+      .fetch_rd_req_i      (rd_req_of(CLIENT_FETCH)),
+      .fetch_rd_rsp_valid_o(rsp_valid[CLIENT_FETCH]),
+      .fetch_rd_rsp_o      (rd_rsp[CLIENT_FETCH]),
+      .load_rd_req_valid_i (req_valid[CLIENT_LOAD]),
+      .load_rd_req_ready_o (req_ready[CLIENT_LOAD]),
+      .load_rd_req_i       (rd_req_of(CLIENT_LOAD)),
+      .load_rd_rsp_valid_o (rsp_valid[CLIENT_LOAD]),
+      .load_rd_rsp_o       (rd_rsp[CLIENT_LOAD]),
+      .store_wr_req_valid_i(req_valid[CLIENT_STORE]),
+      .store_wr_req_ready_o(req_ready[CLIENT_STORE]),
+      .store_wr_req_i      (wr_req_of(CLIENT_STORE)),
+      .store_wr_rsp_valid_o(rsp_valid[CLIENT_STORE]),
+      .store_wr_rsp_o      (wr_rsp[CLIENT_STORE]),
+      .aw_valid_o          (aw_valid),
+      .aw_ready_i          (aw_ready),
+      .aw_o                (aw),
+      .w_valid_o           (w_valid),
+      .w_ready_i           (w_ready),
+      .w_o                 (w),
+      .b_valid_i           (b_valid),
+      .b_ready_o           (b_ready),
+      .b_i                 (b),
+      .ar_valid_o          (ar_valid),
+      .ar_ready_i          (ar_ready),
+      .ar_o                (ar),
+      .r_valid_i           (r_valid),
+      .r_ready_o           (r_ready),
+      .r_i                 (r),
+      .axi_error_valid_o   (axi_error_valid),
+      .axi_error_o         (axi_error),
+      .busy_o              (busy)
+  );
+
+  // Write responses of the write clients are unused on the read outputs and vice versa
+  assign rd_rsp[CLIENT_LIST]  = '0;
+  assign rd_rsp[CLIENT_STORE] = '0;
+  assign wr_rsp[CLIENT_CMD]   = '0;
+  assign wr_rsp[CLIENT_FETCH] = '0;
+  assign wr_rsp[CLIENT_LOAD]  = '0;
+
+  // ---------------------------------------------------------------------------------------------
+  // Reference state
+  // ---------------------------------------------------------------------------------------------
+
+  typedef struct {
+    bit active;
+    bit issued;
+    int port;
+    logic [LINE_ADDR_W-1:0] line;
+    logic [LINE_W-1:0] data;
+    logic [LINE_BYTES-1:0] strb;
+    int sent;
+    int got;
+    logic [AXI_DATA_W-1:0] rdata[2];
+    axi_resp_e rresp[2];
+    bit b_sent;
+    axi_resp_e bresp;
+    longint accepted;
+  } request_t;
+
+  typedef struct {
+    int client;
+    int tag;
+    longint due;
+    int beats;
+  } pending_t;
+
+  typedef struct {
+    client_e client;
+    axi_resp_e resp;
+    logic [ADDR_W-1:0] addr;
+    longint due;
+  } error_t;
+
+  request_t req[Clients][Tags];
+  int free_tags[Clients][$];
+  int tag_limit[Clients];
+  pending_t rd_pending[Ports][$];
+  pending_t b_pending[Ports][$];
+  int aw_order[Ports][$];
+  int voq_order[Clients][Ports][$];
+  int w_beat[Ports];
+  error_t errors[$];
+
+  // Stimulus knobs
+  int issue_pct[Clients];
+  int ar_ready_pct;
+  int aw_ready_pct;
+  int w_ready_pct;
+  int r_valid_pct;
+  int b_valid_pct;
+  int latency_min;
+  int latency_max;
+  int error_pct;
+  int addr_mode[Clients];
+  logic [LINE_ADDR_W-1:0] stream_line[Clients];
+  bit stop_issue;
+
+  // Results
+  longint cycle;
+  longint live_cycle;
+  int failures;
+  int requests_done;
+  int reads_checked;
+  int writes_checked;
+  int beats_checked;
+  int errors_reported;
+  int first_error_checked;
+  int resets_done;
+  bit measure;
+  longint issued_count[Clients];
+  int rd_wait[3][Ports];
+  int wr_wait[2][Ports];
+  int max_rd_wait;
+  int max_wr_wait;
+  int max_rd_bound;
+  int max_wr_bound;
+  longint max_issue_delay;
+
+  localparam int read_client[3] = '{0, 2, 3};
+  localparam int write_client[2] = '{1, 4};
+
+  function automatic bit is_read(int c);
+    return (c == int'(CLIENT_CMD)) || (c == int'(CLIENT_FETCH)) || (c == int'(CLIENT_LOAD));
+  endfunction
+
+  // Port hash, as the specification gives it on the byte address
+  function automatic int port_of(logic [LINE_ADDR_W-1:0] line);
+    logic [ADDR_W-1:0] a;
+    a = {line, 6'd0};
+    return (a[6] ^ a[12] ^ a[18] ^ a[24] ^ a[30] ^ a[36]) ? 1 : 0;
+  endfunction
+
+  function automatic int rand_range(int lo, int hi);
+    return lo + int'($urandom_range(hi - lo));
+  endfunction
+
+  function automatic bit chance(int pct);
+    return ($urandom_range(99) < pct);
+  endfunction
+
+  function automatic logic [AXI_DATA_W-1:0] random_beat();
+    logic [AXI_DATA_W-1:0] v;
+    for (int i = 0; i < AXI_DATA_W / 32; i++) v[i*32+:32] = $urandom();
+    return v;
+  endfunction
+
+  function automatic axi_resp_e random_resp();
+    if (chance(error_pct)) return chance(50) ? AXI_SLVERR : AXI_DECERR;
+    return chance(2) ? AXI_EXOKAY : AXI_OKAY;
+  endfunction
+
+  task automatic fail(string msg);
+    failures++;
+    if (failures <= 20) $display("[%0d] ERROR: %s", cycle, msg);
+  endtask
+
+  task automatic clear_model();
+    for (int c = 0; c < Clients; c++) begin
+      free_tags[c].delete();
+      for (int t = 0; t < tag_limit[c]; t++) free_tags[c].push_back(t);
+      free_tags[c].shuffle();
+      for (int t = 0; t < Tags; t++) req[c][t].active = 1'b0;
+    end
+    for (int p = 0; p < Ports; p++) begin
+      rd_pending[p].delete();
+      b_pending[p].delete();
+      aw_order[p].delete();
+      w_beat[p] = 0;
+    end
+    errors.delete();
+    for (int c = 0; c < Clients; c++) for (int p = 0; p < Ports; p++) voq_order[c][p].delete();
+    for (int c = 0; c < 3; c++) for (int p = 0; p < Ports; p++) rd_wait[c][p] = 0;
+    for (int c = 0; c < 2; c++) for (int p = 0; p < Ports; p++) wr_wait[c][p] = 0;
+  endtask
+
+  function automatic int outstanding();
+    int n;
+    n = 0;
+    for (int c = 0; c < Clients; c++) n += tag_limit[c] - free_tags[c].size();
+    return n;
+  endfunction
+
+  function automatic logic [LINE_ADDR_W-1:0] next_line(int c);
+    logic [LINE_ADDR_W-1:0] line;
+    case (addr_mode[c])
+      0: line = LINE_ADDR_W'({$urandom(), $urandom()});
+      1: begin
+        line = stream_line[c];
+        stream_line[c] = stream_line[c] + 1'b1;
+      end
+      default: line = LINE_ADDR_W'($urandom_range(7)) << ($urandom_range(5) * 6);
+    endcase
+    return line;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Clocked model
+  // ---------------------------------------------------------------------------------------------
+
+  logic [Ports-1:0] ar_ready_d;
+  logic [Ports-1:0] aw_ready_d;
+  logic [Ports-1:0] w_ready_d;
+
+  always @(posedge clk) begin
+    bit err_found;
+    cycle++;
+
+    if (!rst_n) begin
+      live_cycle = 0;
+    end else begin
+      live_cycle++;
+
+      // No back-pressure on responses
+      for (int p = 0; p < Ports; p++) begin
+        if (live_cycle > 1 && (!r_ready[p] || !b_ready[p]))
+          fail($sformatf("port %0d: rready or bready low", p));
+      end
+
+      // Client request handshakes
+      for (int c = 0; c < Clients; c++) begin
+        if (req_valid[c] && req_ready[c]) begin
+          request_t e;
+          int t;
+          t = int'(req_tag[c]);
+          if (req[c][t].active) fail($sformatf("client %0d reused tag %0d", c, t));
+          e.issued = 1'b0;
+          e.sent = 0;
+          e.got = 0;
+          e.b_sent = 1'b0;
+          e.bresp = AXI_OKAY;
+          e.rresp[0] = AXI_OKAY;
+          e.rresp[1] = AXI_OKAY;
+          e.rdata[0] = '0;
+          e.rdata[1] = '0;
+          e.active = 1'b1;
+          e.line = req_line[c];
+          e.port = port_of(req_line[c]);
+          e.data = req_data[c];
+          e.strb = req_strb[c];
+          e.accepted = cycle;
+          req[c][t] = e;
+          voq_order[c][e.port].push_back(t);
+        end
+      end
+
+      // AR handshakes
+      for (int p = 0; p < Ports; p++) begin
+        if (ar_valid[p] && ar_ready[p]) begin
+          int c;
+          int t;
+          c = int'(ar[p].id[AXI_ID_W-1:MEM_TAG_W]);
+          t = int'(ar[p].id[MEM_TAG_W-1:0]);
+          if (c >= Clients || !is_read(c) || !req[c][t].active) begin
+            fail($sformatf("port %0d: AR with unknown ID %h", p, ar[p].id));
+          end else begin
+            if (req[c][t].issued) fail($sformatf("client %0d tag %0d read issued twice", c, t));
+            if (voq_order[c][p].size() == 0 || voq_order[c][p][0] != t) begin
+              fail($sformatf("client %0d tag %0d: AR out of request order on port %0d", c, t, p));
+            end else begin
+              void'(voq_order[c][p].pop_front());
+            end
+            if (req[c][t].port != p)
+              fail($sformatf("client %0d tag %0d read on port %0d", c, t, p));
+            if (ar[p].addr != {req[c][t].line, 6'd0}) fail($sformatf("AR address %h", ar[p].addr));
+            if (ar[p].len != 8'd1 || ar[p].size != 3'd5 || ar[p].burst != 2'b01)
+              fail("AR len, size or burst");
+            if (ar[p].cache != cfg.arcache || ar[p].prot != cfg.axprot) fail("AR cache or prot");
+            req[c][t].issued = 1'b1;
+            if (cycle - req[c][t].accepted > max_issue_delay)
+              max_issue_delay = cycle - req[c][t].accepted;
+            if (measure) issued_count[c]++;
+            for (int k = 0; k < 2; k++) begin
+              req[c][t].rdata[k] = random_beat();
+              req[c][t].rresp[k] = random_resp();
+            end
+            rd_pending[p].push_back('{c, t, cycle + longint'(rand_range(latency_min, latency_max)),
+                                    0});
+          end
+        end
+
+        // AW handshakes
+        if (aw_valid[p] && aw_ready[p]) begin
+          int c;
+          int t;
+          c = int'(aw[p].id[AXI_ID_W-1:MEM_TAG_W]);
+          t = int'(aw[p].id[MEM_TAG_W-1:0]);
+          if (c >= Clients || is_read(c) || !req[c][t].active) begin
+            fail($sformatf("port %0d: AW with unknown ID %h", p, aw[p].id));
+          end else begin
+            if (req[c][t].issued) fail($sformatf("client %0d tag %0d write issued twice", c, t));
+            if (voq_order[c][p].size() == 0 || voq_order[c][p][0] != t) begin
+              fail($sformatf("client %0d tag %0d: AW out of request order on port %0d", c, t, p));
+            end else begin
+              void'(voq_order[c][p].pop_front());
+            end
+            if (req[c][t].port != p)
+              fail($sformatf("client %0d tag %0d write on port %0d", c, t, p));
+            if (aw[p].addr != {req[c][t].line, 6'd0}) fail($sformatf("AW address %h", aw[p].addr));
+            if (aw[p].len != 8'd1 || aw[p].size != 3'd5 || aw[p].burst != 2'b01)
+              fail("AW len, size or burst");
+            if (aw[p].cache != cfg.awcache || aw[p].prot != cfg.axprot) fail("AW cache or prot");
+            req[c][t].issued = 1'b1;
+            if (cycle - req[c][t].accepted > max_issue_delay)
+              max_issue_delay = cycle - req[c][t].accepted;
+            if (measure) issued_count[c]++;
+            aw_order[p].push_back(c * Tags + t);
+          end
+        end
+
+        // W beats in AW order
+        if (w_valid[p] && w_ready[p]) begin
+          if (aw_order[p].size() == 0) begin
+            fail($sformatf("port %0d: W beat without an AW before it", p));
+          end else begin
+            int c;
+            int t;
+            int k;
+            c = aw_order[p][0] / Tags;
+            t = aw_order[p][0] % Tags;
+            k = w_beat[p];
+            if (w[p].data != req[c][t].data[k*AXI_DATA_W+:AXI_DATA_W])
+              fail($sformatf("port %0d: W data", p));
+            if (w[p].strb != req[c][t].strb[k*AXI_STRB_W+:AXI_STRB_W])
+              fail($sformatf("port %0d: W strobes", p));
+            if (w[p].last != (k == 1)) fail($sformatf("port %0d: W last", p));
+            if (k == 1) begin
+              void'(aw_order[p].pop_front());
+              w_beat[p] = 0;
+              req[c][t].bresp = random_resp();
+              b_pending[p].push_back('{c, t, cycle + longint'(rand_range(latency_min, latency_max)),
+                                     0});
+            end else begin
+              w_beat[p] = 1;
+            end
+          end
+        end
+      end
+
+      // R and B handshakes (ready is always high) and the expected error report
+      err_found = 1'b0;
+      for (int p = 0; p < Ports; p++) begin
+        if (r_valid[p]) begin
+          int c;
+          int t;
+          c = int'(r[p].id[AXI_ID_W-1:MEM_TAG_W]);
+          t = int'(r[p].id[MEM_TAG_W-1:0]);
+          req[c][t].sent++;
+          if (r[p].resp[1] && !err_found) begin
+            errors.push_back('{client_e'(c), r[p].resp, {req[c][t].line, 6'd0}, cycle + ErrorDelay
+                             });
+            err_found = 1'b1;
+          end
+        end
+        if (b_valid[p]) begin
+          int c;
+          int t;
+          c = int'(b[p].id[AXI_ID_W-1:MEM_TAG_W]);
+          t = int'(b[p].id[MEM_TAG_W-1:0]);
+          req[c][t].b_sent = 1'b1;
+          if (b[p].resp[1] && !err_found) begin
+            errors.push_back('{client_e'(c), b[p].resp, {req[c][t].line, 6'd0}, cycle + ErrorDelay
+                             });
+            err_found = 1'b1;
+          end
+        end
+      end
+
+      // Responses at the clients
+      for (int c = 0; c < Clients; c++) begin
+        if (rsp_valid[c]) begin
+          int t;
+          if (is_read(c)) begin
+            int k;
+            t = int'(rd_rsp[c].tag);
+            k = req[c][t].got;
+            if (!req[c][t].active || k >= req[c][t].sent) begin
+              fail($sformatf("client %0d: read beat for tag %0d not sent", c, t));
+            end else begin
+              if (rd_rsp[c].data != req[c][t].rdata[k])
+                fail($sformatf("client %0d tag %0d: beat %0d data", c, t, k));
+              if (rd_rsp[c].resp != req[c][t].rresp[k])
+                fail($sformatf("client %0d tag %0d: beat %0d resp", c, t, k));
+              if (rd_rsp[c].last != (k == 1))
+                fail($sformatf("client %0d tag %0d: beat %0d last", c, t, k));
+              req[c][t].got++;
+              beats_checked++;
+              if (k == 1) begin
+                req[c][t].active = 1'b0;
+                free_tags[c].push_back(t);
+                reads_checked++;
+                requests_done++;
+              end
+            end
+          end else begin
+            t = int'(wr_rsp[c].tag);
+            if (!req[c][t].active || !req[c][t].b_sent) begin
+              fail($sformatf("client %0d: write response for tag %0d not sent", c, t));
+            end else begin
+              if (wr_rsp[c].resp != req[c][t].bresp)
+                fail($sformatf("client %0d tag %0d: write resp", c, t));
+              req[c][t].active = 1'b0;
+              free_tags[c].push_back(t);
+              writes_checked++;
+              requests_done++;
+            end
+          end
+        end
+      end
+
+      // Error reports, one per cycle at a fixed delay
+      if (axi_error_valid) begin
+        if (errors.size() == 0 || errors[0].due != cycle) begin
+          fail("error report not expected in this cycle");
+        end else begin
+          if (axi_error.client != errors[0].client || axi_error.resp != errors[0].resp ||
+              axi_error.addr != errors[0].addr) begin
+            fail($sformatf(
+                 "error report %0d/%0d/%h, expected %0d/%0d/%h",
+                 axi_error.client,
+                 axi_error.resp,
+                 axi_error.addr,
+                 errors[0].client,
+                 errors[0].resp,
+                 errors[0].addr
+                 ));
+          end
+          if (first_error_checked == 0) begin
+            $display("first error: client %0d resp %0d address %h", axi_error.client,
+                     axi_error.resp, axi_error.addr);
+          end
+          first_error_checked++;
+          errors_reported++;
+          void'(errors.pop_front());
+        end
+      end
+      if (errors.size() != 0 && errors[0].due < cycle) begin
+        fail("error report missing");
+        void'(errors.pop_front());
+      end
+
+      // Busy while a request taken two cycles ago is not finished
+      begin
+        bit old_request;
+        old_request = 1'b0;
+        for (int c = 0; c < Clients; c++) begin
+          for (int t = 0; t < Tags; t++) begin
+            if (req[c][t].active && req[c][t].accepted <= cycle - 2) old_request = 1'b1;
+          end
+        end
+        if (old_request && !busy) fail("busy low with a request in flight");
+      end
+
+      // Bounded wait, counted as the specification states it: 2 * (16 - share) + clients with
+      // a share, for a client with a share and an untaken line for a port with room
+      begin
+        int rd_holders;
+        int wr_holders;
+        rd_holders = int'(cfg.share[CLIENT_CMD] != 0) + int'(cfg.share[CLIENT_FETCH] != 0) +
+            int'(cfg.share[CLIENT_LOAD] != 0);
+        wr_holders = int'(cfg.share[CLIENT_LIST] != 0) + int'(cfg.share[CLIENT_STORE] != 0);
+        for (int p = 0; p < Ports; p++) begin
+          for (int c = 0; c < 3; c++) begin
+            int bound;
+            bound = 2 * (16 - int'(cfg.share[read_client[c]])) + rd_holders;
+            if (u_dut.u_rd_sched.claim_o[c][p]) rd_wait[c][p] = 0;
+            else if (u_dut.u_rd_sched.wait_open_o[c][p]) rd_wait[c][p]++;
+            else if (u_dut.u_rd_sched.room_i[p]) rd_wait[c][p] = 0;
+            if (rd_wait[c][p] > max_rd_wait) begin
+              max_rd_wait  = rd_wait[c][p];
+              max_rd_bound = bound;
+            end
+            if (rd_wait[c][p] > bound) begin
+              fail($sformatf("read client %0d waits %0d on port %0d", c, rd_wait[c][p], p));
+            end
+          end
+          for (int c = 0; c < 2; c++) begin
+            int bound;
+            bound = 2 * (16 - int'(cfg.share[write_client[c]])) + wr_holders;
+            if (u_dut.u_wr_sched.claim_o[c][p]) wr_wait[c][p] = 0;
+            else if (u_dut.u_wr_sched.wait_open_o[c][p]) wr_wait[c][p]++;
+            else if (u_dut.u_wr_sched.room_i[p]) wr_wait[c][p] = 0;
+            if (wr_wait[c][p] > max_wr_wait) begin
+              max_wr_wait  = wr_wait[c][p];
+              max_wr_bound = bound;
+            end
+            if (wr_wait[c][p] > bound) begin
+              fail($sformatf("write client %0d waits %0d on port %0d", c, wr_wait[c][p], p));
+            end
+          end
+        end
+      end
+    end
+
+    // -------------------------------------------------------------------------------------------
+    // Next stimulus
+    // -------------------------------------------------------------------------------------------
+
+    for (int c = 0; c < Clients; c++) begin
+      if (!rst_n || (req_valid[c] && req_ready[c])) req_valid[c] <= 1'b0;
+      if (rst_n && (!req_valid[c] || req_ready[c]) && !stop_issue && free_tags[c].size() != 0 &&
+          chance(
+              issue_pct[c]
+          )) begin
+        int t;
+        t = free_tags[c].pop_front();
+        req_valid[c] <= 1'b1;
+        req_tag[c]   <= MEM_TAG_W'(t);
+        req_line[c]  <= next_line(c);
+        for (int i = 0; i < LINE_W / 32; i++) req_data[c][i*32+:32] <= $urandom();
+        req_strb[c] <= chance(50) ? '1 : {$urandom(), $urandom()};
+      end
+    end
+
+    for (int p = 0; p < Ports; p++) begin
+      ar_ready[p] <= rst_n && chance(ar_ready_pct);
+      aw_ready[p] <= rst_n && chance(aw_ready_pct);
+      w_ready[p]  <= rst_n && chance(w_ready_pct);
+
+      // One R beat of a random ready read, so reads interleave and finish out of order
+      r_valid[p]  <= 1'b0;
+      if (rst_n && chance(r_valid_pct)) begin
+        automatic int pick[$];
+        for (int i = 0; i < rd_pending[p].size(); i++)
+        if (rd_pending[p][i].due <= cycle) pick.push_back(i);
+        if (pick.size() != 0) begin
+          int i;
+          int c;
+          int t;
+          int k;
+          i = pick[$urandom_range(pick.size()-1)];
+          c = rd_pending[p][i].client;
+          t = rd_pending[p][i].tag;
+          k = rd_pending[p][i].beats;
+          r_valid[p] <= 1'b1;
+          r[p].id <= {CLIENT_W'(c), MEM_TAG_W'(t)};
+          r[p].data <= req[c][t].rdata[k];
+          r[p].resp <= req[c][t].rresp[k];
+          r[p].last <= (k == 1);
+          if (k == 1) rd_pending[p].delete(i);
+          else rd_pending[p][i].beats = 1;
+        end
+      end
+
+      b_valid[p] <= 1'b0;
+      if (rst_n && chance(b_valid_pct)) begin
+        automatic int pick[$];
+        for (int i = 0; i < b_pending[p].size(); i++)
+        if (b_pending[p][i].due <= cycle) pick.push_back(i);
+        if (pick.size() != 0) begin
+          int i;
+          int c;
+          int t;
+          i = pick[$urandom_range(pick.size()-1)];
+          c = b_pending[p][i].client;
+          t = b_pending[p][i].tag;
+          b_valid[p] <= 1'b1;
+          b[p].id <= {CLIENT_W'(c), MEM_TAG_W'(t)};
+          b[p].resp <= req[c][t].bresp;
+          b_pending[p].delete(i);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------------------------
+
+  task automatic set_shares(int s0, int s1, int s2, int s3, int s4);
+    cfg.share[0] = SHARE_W'(s0);
+    cfg.share[1] = SHARE_W'(s1);
+    cfg.share[2] = SHARE_W'(s2);
+    cfg.share[3] = SHARE_W'(s3);
+    cfg.share[4] = SHARE_W'(s4);
+  endtask
+
+  task automatic random_shares();
+    int left;
+    left = 16;
+    for (int c = 0; c < Clients; c++) begin
+      int s;
+      s = rand_range(1, left - (Clients - 1 - c) > 6 ? 6 : left - (Clients - 1 - c));
+      cfg.share[c] = SHARE_W'(s);
+      left -= s;
+    end
+  endtask
+
+  task automatic random_traffic();
+    for (int c = 0; c < Clients; c++) begin
+      issue_pct[c]   = rand_range(20, 100);
+      addr_mode[c]   = rand_range(0, 2);
+      stream_line[c] = LINE_ADDR_W'({$urandom(), $urandom()});
+    end
+    ar_ready_pct = 70;
+    aw_ready_pct = 70;
+    w_ready_pct  = 70;
+    r_valid_pct  = rand_range(60, 100);
+    b_valid_pct  = rand_range(60, 100);
+  endtask
+
+  // Phase changes happen at the falling edge, away from the model's sampling
+  task automatic run_cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic drain(string name);
+    longint start;
+    stop_issue = 1'b1;
+    start = cycle;
+    while ((outstanding() != 0 || errors.size() != 0) && cycle - start < 50_000) @(negedge clk);
+    if (outstanding() != 0) fail($sformatf("%s: %0d requests never finished", name, outstanding()));
+    run_cycles(8);
+    if (busy) fail($sformatf("%s: busy high after the drain", name));
+    stop_issue = 1'b0;
+  endtask
+
+  task automatic do_reset(int hold);
+    rst_n = 1'b0;
+    run_cycles(hold);
+    clear_model();
+    rst_n = 1'b1;
+    resets_done++;
+  endtask
+
+  initial begin
+    int  seed;
+    real total;
+    real rd_total;
+    real wr_total;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    cfg = '0;
+    set_shares(4, 3, 4, 2, 3);
+    cfg.arcache = 4'hF;
+    cfg.awcache = 4'h7;
+    cfg.axprot  = 3'd2;
+    for (int c = 0; c < Clients; c++) tag_limit[c] = 48;
+    tag_limit[CLIENT_FETCH] = 200;
+    tag_limit[CLIENT_STORE] = 120;
+    latency_min = 1;
+    latency_max = 200;
+    error_pct = 3;
+    req_valid = '0;
+    r_valid = '0;
+    b_valid = '0;
+    ar_ready = '0;
+    aw_ready = '0;
+    w_ready = '0;
+    clear_model();
+    random_traffic();
+
+    run_cycles(3);
+    rst_n = 1'b1;
+
+    // Random traffic with a reset in the middle, then a drain
+    for (int round = 0; round < 3; round++) begin
+      random_shares();
+      random_traffic();
+      cfg.arcache = 4'($urandom());
+      cfg.awcache = 4'($urandom());
+      cfg.axprot  = 3'($urandom());
+      run_cycles(6000);
+      if (round == 1) begin
+        do_reset(rand_range(1, 5));
+        run_cycles(4000);
+      end
+      drain($sformatf("round %0d", round));
+    end
+
+    // Zero shares: the zero-share clients are served once the others stop
+    set_shares(6, 0, 6, 0, 4);
+    random_traffic();
+    run_cycles(4000);
+    drain("zero shares");
+
+    // Bandwidth shares with every client saturated and the ports as the bottleneck
+    set_shares(5, 4, 3, 2, 2);
+    error_pct   = 0;
+    latency_min = 20;
+    latency_max = 100;
+    for (int c = 0; c < Clients; c++) begin
+      issue_pct[c] = 100;
+      addr_mode[c] = 0;
+    end
+    ar_ready_pct = 30;
+    aw_ready_pct = 25;
+    w_ready_pct  = 90;
+    r_valid_pct  = 100;
+    b_valid_pct  = 100;
+    run_cycles(2000);
+    for (int c = 0; c < Clients; c++) issued_count[c] = 0;
+    measure = 1'b1;
+    run_cycles(20000);
+    measure = 1'b0;
+    rd_total = real'(issued_count[CLIENT_CMD] + issued_count[CLIENT_FETCH] + issued_count[CLIENT_LOAD]);
+    wr_total = real'(issued_count[CLIENT_LIST] + issued_count[CLIENT_STORE]);
+    for (int c = 0; c < Clients; c++) begin
+      real got;
+      real want;
+      real share_sum;
+      share_sum = is_read(c) ? real'(cfg.share[0] + cfg.share[2] + cfg.share[3]) :
+          real'(cfg.share[1] + cfg.share[4]);
+      total = is_read(c) ? rd_total : wr_total;
+      got = real'(issued_count[c]) / total;
+      want = real'(cfg.share[c]) / share_sum;
+      $display("share: client %0d share %0d lines %0d fraction %.3f expected %.3f", c,
+               cfg.share[c], issued_count[c], got, want);
+      if (got < want - ShareTolerance || got > want + ShareTolerance) begin
+        fail($sformatf("client %0d bandwidth fraction %.3f, expected %.3f", c, got, want));
+      end
+    end
+    drain("shares");
+
+    // Reset in traffic once more, with errors
+    error_pct = 5;
+    random_traffic();
+    run_cycles(3000);
+    do_reset(2);
+    run_cycles(3000);
+    drain("final");
+
+    $display("requests %0d (reads %0d, writes %0d), read beats %0d, error reports %0d, resets %0d",
+             requests_done, reads_checked, writes_checked, beats_checked, errors_reported,
+             resets_done);
+    $display(
+        "longest wait: reads %0d (bound %0d), writes %0d (bound %0d); longest request to AXI handshake %0d cycles",
+        max_rd_wait, max_rd_bound, max_wr_wait, max_wr_bound, max_issue_delay);
+    if (requests_done < 10000 || errors_reported == 0 || first_error_checked == 0) begin
+      fail("too little traffic or no error seen");
+    end
+    if (failures == 0) begin
+      $display("tb_mem_switch: PASS");
+      $finish;
+    end else begin
+      $display("tb_mem_switch: FAIL (%0d errors)", failures);
+      $fatal(1);
+    end
+  end
+
+  initial begin
+    run_cycles(Watchdog);
+    $display("tb_mem_switch: FAIL (watchdog)");
+    $fatal(1);
+  end
+
+endmodule
