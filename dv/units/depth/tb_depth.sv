@@ -1,0 +1,698 @@
+// Depth unit testbench: rasterized groups, a tag pool and scoreboard model, a shader with random
+// delays and discards, and retired beats, checked against the C++ reference model
+
+module tb_depth;
+  import dm_tbr_pkg::*;
+
+  localparam int unsigned GroupsPerPhase = 1500;
+  localparam int unsigned Phases = 6;
+
+  import "DPI-C" function void depth_model_write(
+    int buffer,
+    int bank,
+    int addr,
+    input bit [TB_WORD_W-1:0] data
+  );
+  import "DPI-C" function void depth_model_read(
+    int buffer,
+    int bank,
+    int addr,
+    output bit [TB_WORD_W-1:0] data
+  );
+  import "DPI-C" function void depth_model_group(
+    int buffer,
+    int block,
+    int block_x,
+    int block_y,
+    int msaa4,
+    int quad_valid,
+    int qx,
+    int qy,
+    input bit [63:0] coverage,
+    int discard,
+    int z_ref,
+    int dzdx,
+    int dzdy,
+    int x_ref,
+    int y_ref,
+    int clamp,
+    int front_facing,
+    int depth_test,
+    int depth_write,
+    int depth_func,
+    int stencil_enable,
+    input int front[7],
+    input int back[7],
+    output bit [63:0] in_range,
+    output bit [63:0] survive
+  );
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // DUT ports
+  logic grp_valid;
+  logic grp_ready;
+  group_t grp;
+  logic tag_avail;
+  logic [TAG_W-1:0] tag_next;
+  logic [HOLD_SLOT_W:0] slots_free;
+  logic tag_take;
+  logic [TARGET_IDX_W:0] tag_take_targets;
+  logic tag_free_valid;
+  tag_free_t tag_free;
+  logic issue_valid;
+  group_t issue;
+  logic out_valid;
+  logic out_ready;
+  group_t out;
+  logic late_valid;
+  logic late_ready;
+  retire_t late;
+  logic blend_valid;
+  logic blend_ready;
+  retire_t blend;
+  logic [TB_BANKS-1:0] dp_rd_valid;
+  tb_rd_req_t [TB_BANKS-1:0] dp_rd;
+  logic [TB_BANKS-1:0][TB_WORD_W-1:0] dp_rd_data;
+  logic [TB_BANKS-1:0] dp_wr_valid;
+  tb_wr_req_t [TB_BANKS-1:0] dp_wr;
+  logic busy;
+
+  logic [TB_BANKS-1:0] rs_drd_valid;
+  logic [TB_BANKS-1:0] rs_drd_gnt;
+  tb_rd_req_t [TB_BANKS-1:0] rs_drd;
+  logic [TB_BANKS-1:0][TB_WORD_W-1:0] rs_drd_data;
+  logic [TB_BANKS-1:0] rs_dwr_valid;
+  logic [TB_BANKS-1:0] rs_dwr_gnt;
+  tb_wr_req_t [TB_BANKS-1:0] rs_dwr;
+  logic clear_valid;
+  logic clear_buffer;
+  logic [MAX_TARGETS:0] clear_mask;
+  tb_clear_t clear;
+  logic [TB_BANKS-1:0][TB_WORD_W-1:0] unused_color_data;
+  logic [TB_BANKS-1:0][TB_WORD_W-1:0] unused_color_rs_data;
+  logic [TB_BANKS-1:0] unused_color_gnt;
+  logic [TB_BANKS-1:0] unused_color_wgnt;
+
+  dm_depth dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .grp_valid_i       (grp_valid),
+      .grp_ready_o       (grp_ready),
+      .grp_i             (grp),
+      .tag_avail_i       (tag_avail),
+      .tag_i             (tag_next),
+      .slots_free_i      (slots_free),
+      .tag_take_o        (tag_take),
+      .tag_take_targets_o(tag_take_targets),
+      .tag_free_valid_o  (tag_free_valid),
+      .tag_free_o        (tag_free),
+      .issue_valid_o     (issue_valid),
+      .issue_o           (issue),
+      .out_valid_o       (out_valid),
+      .out_ready_i       (out_ready),
+      .out_o             (out),
+      .late_valid_i      (late_valid),
+      .late_ready_o      (late_ready),
+      .late_i            (late),
+      .blend_valid_o     (blend_valid),
+      .blend_ready_i     (blend_ready),
+      .blend_o           (blend),
+      .tb_rd_valid_o     (dp_rd_valid),
+      .tb_rd_o           (dp_rd),
+      .tb_rd_data_i      (dp_rd_data),
+      .tb_wr_valid_o     (dp_wr_valid),
+      .tb_wr_o           (dp_wr),
+      .busy_o            (busy)
+  );
+
+  dm_tile_buffer u_buffer (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .dp_rd_valid_i     (dp_rd_valid),
+      .dp_rd_i           (dp_rd),
+      .dp_rd_data_o      (dp_rd_data),
+      .dp_wr_valid_i     (dp_wr_valid),
+      .dp_wr_i           (dp_wr),
+      .bl_rd_valid_i     ('0),
+      .bl_rd_i           ('0),
+      .bl_rd_data_o      (unused_color_data),
+      .bl_wr_valid_i     ('0),
+      .bl_wr_i           ('0),
+      .rs_crd_valid_i    ('0),
+      .rs_crd_gnt_o      (unused_color_gnt),
+      .rs_crd_i          ('0),
+      .rs_crd_data_o     (unused_color_rs_data),
+      .rs_cwr_valid_i    ('0),
+      .rs_cwr_gnt_o      (unused_color_wgnt),
+      .rs_cwr_i          ('0),
+      .rs_drd_valid_i    (rs_drd_valid),
+      .rs_drd_gnt_o      (rs_drd_gnt),
+      .rs_drd_i          (rs_drd),
+      .rs_drd_data_o     (rs_drd_data),
+      .rs_dwr_valid_i    (rs_dwr_valid),
+      .rs_dwr_gnt_o      (rs_dwr_gnt),
+      .rs_dwr_i          (rs_dwr),
+      .clear_set_valid_i (clear_valid),
+      .clear_set_buffer_i(clear_buffer),
+      .clear_set_mask_i  (clear_mask),
+      .clear_set_i       (clear)
+  );
+
+  // Submitted items, indexed by draw id
+  typedef struct {
+    group_t group;
+    logic [PIXELS_PER_GROUP-1:0] discard;
+    logic [63:0] in_range;
+    logic [63:0] survive;
+  } item_t;
+
+  item_t items[int];
+  int submit_order[$];
+  int raster_queue[$];
+  int next_outcome;
+
+  // Tag pool and scoreboard model
+  int free_tags[$];
+  int slots_used;
+  int tag_limit;
+
+  typedef struct {
+    int id;
+    group_t group;
+    int ready_at;
+    bit shaded;
+  } flight_t;
+  flight_t flight[$];
+  retire_t beat_queue[$];
+
+  int unsigned errors;
+  int unsigned cycle;
+  int unsigned early_count;
+  int unsigned late_count;
+  int unsigned dropped_count;
+  int unsigned marker_count;
+  int unsigned beats_checked;
+  int unsigned pending_late_seen;
+  int unsigned next_id;
+  int unsigned ready_rate;
+  int unsigned gap_rate;
+  int unsigned phase_blocks;
+  bit phase_msaa4;
+
+  // A value in [lo, hi) truncated to FP32
+  function automatic logic [31:0] random_float(real lo, real hi);
+    real value;
+    logic [63:0] bits;
+    int exponent;
+    value = lo + (hi - lo) * ($urandom_range(0, 1000000) / 1000000.0);
+    bits = $realtobits(value);
+    exponent = int'(bits[62:52]) - 1023 + 127;
+    if (bits[62:0] == '0 || exponent < 1) return {bits[63], 31'd0};
+    return {bits[63], 8'(exponent), bits[51:29]};
+  endfunction
+
+  function automatic logic [31:0] random_slope();
+    int unsigned pick;
+    pick = $urandom_range(0, 99);
+    if (pick < 15) return 32'h0;
+    if (pick < 17) return 32'h7FC0_0001;  // NaN
+    if (pick < 19) return {1'($urandom), 31'h7F80_0000};  // infinity
+    if (pick < 21) return {1'($urandom), 8'($urandom_range(142, 250)), 23'($urandom)};  // huge
+    if (pick < 24) return {1'($urandom), 8'($urandom_range(0, 60)), 23'($urandom)};  // tiny
+    return random_float(-0.0002, 0.0002);
+  endfunction
+
+  function automatic stencil_face_t random_face();
+    stencil_face_t f;
+    f = '0;
+    f.func = compare_e'($urandom_range(0, 7));
+    f.fail_op = stencil_op_e'($urandom_range(0, 7));
+    f.zfail_op = stencil_op_e'($urandom_range(0, 7));
+    f.zpass_op = stencil_op_e'($urandom_range(0, 7));
+    f.ref_value = 8'($urandom_range(0, 3) == 0 ? $urandom : $urandom_range(0, 3));
+    f.read_mask = ($urandom_range(0, 1) == 0) ? 8'hFF : 8'($urandom);
+    f.write_mask = ($urandom_range(0, 1) == 0) ? 8'hFF : 8'($urandom);
+    return f;
+  endfunction
+
+  function automatic int face_field(stencil_face_t f, int i);
+    case (i)
+      0: return int'(f.func);
+      1: return int'(f.fail_op);
+      2: return int'(f.zfail_op);
+      3: return int'(f.zpass_op);
+      4: return int'(f.ref_value);
+      5: return int'(f.read_mask);
+      default: return int'(f.write_mask);
+    endcase
+  endfunction
+
+  // Build a group, run it through the model in submission order, and queue it
+  task automatic submit_group(bit marker);
+    item_t item;
+    group_t g;
+    int front[7];
+    int back[7];
+    logic [7:0] qx;
+    logic [7:0] qy;
+    logic [3:0] quad_valid;
+    logic [63:0] coverage;
+    g = '0;
+    for (int i = 0; i < $bits(group_t) / 32; i++) g[32*i+:32] = $urandom;
+    g.late = 1'b0;
+    g.tag = '0;
+    g.buffer = 1'($urandom);
+    g.tile_last = marker;
+    g.msaa4 = phase_msaa4;
+    g.block_in_tile = 4'($urandom_range(0, phase_blocks - 1));
+    g.block_x = 9'($urandom_range(0, 40));
+    g.block_y = 9'($urandom_range(0, 40));
+    g.targets = 3'($urandom_range(1, MAX_TARGETS));
+    g.state.draw_id = 16'(next_id);
+    g.state.may_discard = ($urandom_range(0, 99) < 25);
+    g.state.depth_test = ($urandom_range(0, 9) != 0);
+    g.state.depth_write = ($urandom_range(0, 9) < 7);
+    g.state.depth_func = compare_e'($urandom_range(0, 7));
+    g.state.stencil_enable = ($urandom_range(0, 9) < 4);
+    g.state.stencil_front = random_face();
+    g.state.stencil_back = random_face();
+    g.front_facing = 1'($urandom);
+    g.plane.z_ref = random_float(-0.2, 1.2);
+    g.plane.dzdx = random_slope();
+    g.plane.dzdy = random_slope();
+    if ($urandom_range(0, 49) == 0) g.plane.z_ref = random_slope();
+    g.plane.x_ref = 24'(2048 * g.block_x + $urandom_range(0, 4000) - 1000);
+    g.plane.y_ref = 24'(2048 * g.block_y + $urandom_range(0, 4000) - 1000);
+    g.plane.clamp = 1'($urandom);
+    for (int k = 0; k < QUADS_PER_GROUP; k++) begin
+      g.quad[k].valid = !marker && ($urandom_range(0, 3) != 0);
+      g.quad[k].qx = {1'($urandom), 1'(k)};
+      g.quad[k].qy = {1'($urandom), 1'(k >> 1)};
+      g.quad[k].coverage = g.quad[k].valid ? 16'($urandom) : '0;
+      if (!g.msaa4) g.quad[k].coverage &= 16'h1111;
+      qx[2*k+:2] = g.quad[k].qx;
+      qy[2*k+:2] = g.quad[k].qy;
+      quad_valid[k] = g.quad[k].valid;
+      coverage[16*k+:16] = g.quad[k].coverage;
+    end
+    if (!marker && quad_valid == '0) begin
+      g.quad[0].valid = 1'b1;
+      g.quad[0].coverage = g.msaa4 ? 16'hFFFF : 16'h1111;
+      quad_valid[0] = 1'b1;
+      coverage[15:0] = g.quad[0].coverage;
+    end
+    item.discard = g.state.may_discard ? 16'($urandom) : '0;
+    for (int i = 0; i < 7; i++) begin
+      front[i] = face_field(g.state.stencil_front, i);
+      back[i]  = face_field(g.state.stencil_back, i);
+    end
+    item.in_range = '0;
+    item.survive  = '0;
+    if (!marker) begin
+      depth_model_group(int'(g.buffer), int'(g.block_in_tile), int'(g.block_x), int'(g.block_y),
+                        int'(g.msaa4), int'(quad_valid), int'(qx), int'(qy), coverage,
+                        int'(item.discard), int'(g.plane.z_ref), int'(g.plane.dzdx),
+                        int'(g.plane.dzdy), int'(g.plane.x_ref), int'(g.plane.y_ref),
+                        int'(g.plane.clamp), int'(g.front_facing), int'(g.state.depth_test),
+                        int'(g.state.depth_write), int'(g.state.depth_func),
+                        int'(g.state.stencil_enable), front, back, item.in_range, item.survive);
+    end
+    item.group = g;
+    items[next_id] = item;
+    submit_order.push_back(next_id);
+    raster_queue.push_back(next_id);
+    next_id = (next_id + 1) % 65536;
+  endtask
+
+  function automatic logic [63:0] coverage_of(group_t g);
+    logic [63:0] c;
+    for (int k = 0; k < QUADS_PER_GROUP; k++) c[16*k+:16] = g.quad[k].coverage;
+    return c;
+  endfunction
+
+  function automatic bit share_location(group_t a, group_t b);
+    if (a.buffer != b.buffer || a.block_in_tile != b.block_in_tile) return 0;
+    for (int k = 0; k < QUADS_PER_GROUP; k++) begin
+      if (a.quad[k].valid && b.quad[k].valid && a.quad[k].qx[1] == b.quad[k].qx[1]
+          && a.quad[k].qy[1] == b.quad[k].qy[1]) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  task automatic fail(string message);
+    errors++;
+    if (errors < 20) $display("ERROR cycle %0d: %s", cycle, message);
+  endtask
+
+  // Handshakes seen at a rising edge
+  bit grp_taken;
+  bit late_taken;
+
+  task automatic sample_edge();
+    grp_taken  = grp_valid && grp_ready;
+    late_taken = late_valid && late_ready;
+    if (!rst_n) return;
+
+    if (grp_valid && grp_ready) begin
+      void'(raster_queue.pop_front());
+    end
+
+    if (tag_take) begin
+      if (free_tags.size() == 0) fail("tag taken from an empty pool");
+      else void'(free_tags.pop_front());
+      slots_used += int'(tag_take_targets);
+    end
+
+    if (tag_free_valid || issue_valid) begin
+      int id;
+      group_t g;
+      g = issue_valid ? issue : '0;
+      if (next_outcome >= submit_order.size()) begin
+        fail("outcome beyond the submitted groups");
+      end else begin
+        id = submit_order[next_outcome];
+        next_outcome++;
+        if (tag_free_valid) begin
+          dropped_count++;
+          free_tags.push_back(int'(tag_free.tag));
+          slots_used -= int'(tag_free.targets);
+          if (items[id].group.tile_last) fail("marker dropped");
+          // An early group drops when nothing survives, a late one when nothing is in range
+          if (items[id].group.state.may_discard ? items[id].in_range != '0
+                                                : items[id].survive != '0) begin
+            fail($sformatf("group %0d dropped with live samples", id));
+          end
+        end else if (g.tile_last) begin
+          marker_count++;
+          if (!items[id].group.tile_last) fail($sformatf("marker out of order at %0d", id));
+        end else begin
+          if (int'(g.state.draw_id) != id) begin
+            fail($sformatf("issued group %0d, expected %0d", g.state.draw_id, id));
+          end
+          if (coverage_of(g) == '0) fail($sformatf("group %0d issued without coverage", id));
+          if (g.late) late_count++;
+          else early_count++;
+          if (g.late && !g.state.may_discard) pending_late_seen++;
+          if (g.state.may_discard && !g.late) fail($sformatf("discard group %0d went early", id));
+          if (g.late && coverage_of(g) != items[id].in_range) begin
+            fail($sformatf(
+                 "late group %0d coverage %h, want %h", id, coverage_of(g), items[id].in_range));
+          end
+          if (!g.late && coverage_of(g) != items[id].survive) begin
+            fail($sformatf(
+                 "early group %0d coverage %h, want %h", id, coverage_of(g), items[id].survive));
+          end
+          begin
+            flight_t f;
+            f.id = id;
+            f.group = g;
+            f.ready_at = -1;
+            f.shaded = 0;
+            flight.push_back(f);
+          end
+        end
+      end
+    end
+
+    if (out_valid && out_ready) begin
+      bit found;
+      found = 0;
+      foreach (flight[i]) begin
+        if (!found && flight[i].id == int'(out.state.draw_id) && !flight[i].shaded) begin
+          flight[i].shaded = 1;
+          flight[i].ready_at = cycle + $urandom_range(0, 80);
+          found = 1;
+          if (out !== flight[i].group) fail("group port differs from the issue report");
+        end
+      end
+      if (!found) fail($sformatf("group %0d out without an issue", out.state.draw_id));
+    end
+
+    if (late_valid && late_ready) begin
+      retire_t b;
+      b = beat_queue.pop_front();
+      if (b.last) begin
+        free_tags.push_back(int'(b.group.tag));
+        slots_used -= int'(b.group.targets);
+      end
+    end
+
+    if (blend_valid && blend_ready) begin
+      int id;
+      id = int'(blend.group.state.draw_id);
+      beats_checked++;
+      if (blend.group.late) begin
+        if (coverage_of(blend.group) != items[id].survive) begin
+          fail($sformatf(
+               "late beat of %0d coverage %h, want %h",
+               id,
+               coverage_of(
+                   blend.group
+               ),
+               items[id].survive
+               ));
+        end
+      end else if (coverage_of(blend.group) != items[id].survive) begin
+        fail($sformatf(
+             "early beat of %0d coverage %h, want %h",
+             id,
+             coverage_of(
+                 blend.group
+             ),
+             items[id].survive
+             ));
+      end
+    end
+  endtask
+
+  // Scoreboard model: a shaded group retires once no older group in flight shares a quad
+  task automatic retire_some();
+    for (int i = 0; i < flight.size(); i++) begin
+      bit blocked;
+      if (!flight[i].shaded || flight[i].ready_at > int'(cycle)) continue;
+      if ($urandom_range(0, 3) == 0) continue;
+      blocked = 0;
+      for (int j = 0; j < i; j++) begin
+        if (share_location(flight[j].group, flight[i].group)) blocked = 1;
+      end
+      if (blocked) continue;
+      for (int t = 0; t < int'(flight[i].group.targets); t++) begin
+        retire_t b;
+        b = '0;
+        b.group = flight[i].group;
+        b.target = 2'(t);
+        b.first = (t == 0);
+        b.last = (t == int'(flight[i].group.targets) - 1);
+        b.discard = items[flight[i].id].discard;
+        for (int p = 0; p < PIXELS_PER_GROUP; p++) b.color[p] = {$urandom, $urandom};
+        beat_queue.push_back(b);
+      end
+      flight.delete(i);
+      return;
+    end
+  endtask
+
+  // New values driven at a falling edge
+  task automatic drive();
+    if (!grp_valid || grp_taken) begin
+      grp_valid = 1'b0;
+      if (raster_queue.size() > 0 && $urandom_range(0, 99) >= gap_rate) begin
+        grp_valid = 1'b1;
+        grp = items[raster_queue[0]].group;
+      end
+    end
+    if (!late_valid || late_taken) begin
+      late_valid = 1'b0;
+      if (beat_queue.size() > 0 && $urandom_range(0, 99) >= gap_rate) begin
+        late_valid = 1'b1;
+        late = beat_queue[0];
+      end
+    end
+    out_ready = ($urandom_range(0, 99) < ready_rate);
+    blend_ready = ($urandom_range(0, 99) < ready_rate);
+    tag_avail = (free_tags.size() > 0);
+    tag_next = (free_tags.size() > 0) ? TAG_W'(free_tags[0]) : '0;
+    slots_free = (HOLD_SLOT_W + 1)'(HOLD_SLOTS - slots_used);
+  endtask
+
+  task automatic reset_state();
+    free_tags.delete();
+    for (int t = 0; t < tag_limit; t++) free_tags.push_back(t);
+    slots_used = 0;
+    flight.delete();
+    beat_queue.delete();
+    raster_queue.delete();
+    submit_order.delete();
+    items.delete();
+    next_outcome = 0;
+    grp_valid = 1'b0;
+    late_valid = 1'b0;
+  endtask
+
+  // Depth words get known contents, some fast cleared
+  task automatic initialize();
+    for (int buffer = 0; buffer < NUM_TILE_BUFFERS; buffer++) begin
+      for (int addr = 0; addr < 64; addr++) begin
+        @(negedge clk);
+        for (int bank = 0; bank < TB_BANKS; bank++) begin
+          logic [TB_WORD_W-1:0] data;
+          for (int l = 0; l < TB_LANES; l++) begin
+            data[32*l+:32] = {8'($urandom_range(0, 3)), 24'($urandom_range(0, 24'hFFFFFF))};
+          end
+          rs_dwr_valid[bank] = 1'b1;
+          rs_dwr[bank].buffer = 1'(buffer);
+          rs_dwr[bank].addr = 8'(addr);
+          rs_dwr[bank].lane_en = '1;
+          rs_dwr[bank].data = data;
+          depth_model_write(buffer, bank, addr, data);
+        end
+      end
+    end
+    @(negedge clk);
+    rs_dwr_valid = '0;
+    if ($urandom_range(0, 1) == 0) begin
+      clear_valid = 1'b1;
+      clear_buffer = 1'($urandom);
+      clear_mask = 5'h10;
+      clear = '0;
+      clear.depth = 24'($urandom_range(0, 24'hFFFFFF));
+      clear.stencil = 8'($urandom_range(0, 2));
+      for (int bank = 0; bank < TB_BANKS; bank++) begin
+        for (int addr = 0; addr < 64; addr++) begin
+          depth_model_write(int'(clear_buffer), bank, addr, {TB_LANES{clear.stencil, clear.depth}});
+        end
+      end
+      @(negedge clk);
+      clear_valid = 1'b0;
+    end
+  endtask
+
+  task automatic check_contents();
+    for (int buffer = 0; buffer < NUM_TILE_BUFFERS; buffer++) begin
+      for (int addr = 0; addr < 64; addr++) begin
+        @(negedge clk);
+        for (int bank = 0; bank < TB_BANKS; bank++) begin
+          rs_drd_valid[bank]  = 1'b1;
+          rs_drd[bank].buffer = 1'(buffer);
+          rs_drd[bank].addr   = 8'(addr);
+        end
+        @(negedge clk);
+        rs_drd_valid = '0;
+        @(negedge clk);
+        for (int bank = 0; bank < TB_BANKS; bank++) begin
+          bit [TB_WORD_W-1:0] want;
+          depth_model_read(buffer, bank, addr, want);
+          if (rs_drd_data[bank] !== want) begin
+            fail($sformatf(
+                 "depth buffer %0d bank %0d word %0d\n  got  %h\n  want %h",
+                 buffer,
+                 bank,
+                 addr,
+                 rs_drd_data[bank],
+                 want
+                 ));
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic run_phase(int phase);
+    int limit;
+    bit reset_done;
+    phase_msaa4 = (phase % 2 == 1);
+    phase_blocks = (phase < 2) ? 1 : 4;
+    ready_rate = (phase == 4) ? 40 : 80;
+    gap_rate = (phase == 2) ? 0 : 30;
+    tag_limit = (phase == 4) ? 6 : NUM_TAGS;
+    reset_state();
+    initialize();
+    for (int i = 0; i < GroupsPerPhase; i++) submit_group($urandom_range(0, 29) == 0);
+    limit = cycle + 200000;
+    reset_done = 0;
+    while ((next_outcome < submit_order.size() || flight.size() > 0 || beat_queue.size() > 0
+            || busy) && int'(cycle) < limit) begin
+      @(posedge clk);
+      sample_edge();
+      cycle++;
+      retire_some();
+      @(negedge clk);
+      drive();
+      // Reset in mid-traffic, then start over from known contents
+      if (phase == 5 && !reset_done && next_outcome > GroupsPerPhase / 2) begin
+        rst_n = 1'b0;
+        reset_state();
+        repeat (3) @(negedge clk);
+        rst_n = 1'b1;
+        initialize();
+        for (int i = 0; i < GroupsPerPhase / 2; i++) submit_group($urandom_range(0, 29) == 0);
+        reset_done = 1;
+      end
+    end
+    if (int'(cycle) >= limit) fail($sformatf("phase %0d did not drain", phase));
+    repeat (10) @(negedge clk);
+    check_contents();
+  endtask
+
+  initial begin
+    int seed;
+    errors = 0;
+    cycle = 0;
+    early_count = 0;
+    late_count = 0;
+    dropped_count = 0;
+    marker_count = 0;
+    beats_checked = 0;
+    pending_late_seen = 0;
+    next_id = 0;
+    rst_n = 1'b0;
+    grp_valid = 1'b0;
+    grp = '0;
+    late_valid = 1'b0;
+    late = '0;
+    out_ready = 1'b0;
+    blend_ready = 1'b0;
+    tag_avail = 1'b0;
+    tag_next = '0;
+    slots_free = '0;
+    rs_drd_valid = '0;
+    rs_drd = '0;
+    rs_dwr_valid = '0;
+    rs_dwr = '0;
+    clear_valid = 1'b0;
+    clear_buffer = 1'b0;
+    clear_mask = '0;
+    clear = '0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    for (int phase = 0; phase < Phases; phase++) run_phase(phase);
+    if (early_count == 0 || late_count == 0 || dropped_count == 0 || marker_count == 0
+        || pending_late_seen == 0) begin
+      fail("a case was never reached");
+    end
+    $display(
+        "depth: %0d early, %0d late (%0d by pending count), %0d dropped, %0d markers, %0d beats",
+        early_count, late_count, pending_late_seen, dropped_count, marker_count, beats_checked);
+    if (errors == 0) $display("tb_depth PASS");
+    else $display("tb_depth FAIL (%0d errors)", errors);
+    $finish(errors != 0);
+  end
+
+  initial begin
+    #20000000;
+    $display("tb_depth FAIL (watchdog)");
+    $finish(1);
+  end
+
+endmodule
