@@ -1,0 +1,689 @@
+// Top-level tests of dm_tbr: +test=NAME picks one, +seed=S seeds it
+#include <cmath>
+#include <cstdio>
+#include <cstring>
+#include <functional>
+#include <map>
+#include <memory>
+#include <set>
+#include <string>
+
+#include "Vdm_tbr.h"
+#include "dm_shader.h"
+#include "tb_env.h"
+#include "tb_run.h"
+#include "tb_scenes.h"
+#include "verilated.h"
+
+using namespace tb;
+
+namespace {
+
+struct Context {
+  VerilatedContext* verilated = nullptr;
+  uint64_t seed = 1;
+  Random random;
+  EnvConfig config;
+};
+
+void print_stats(const SceneRun& run) {
+  const GroupStats& g = run.groups();
+  Errors::note("scene done in %llu cycles: %llu groups, %llu covered pixels, %llu triangles at "
+               "the group port, max barycentric error %.3g over %llu pixels",
+               (unsigned long long)(run.end_cycle - run.start_cycle), (unsigned long long)g.groups,
+               (unsigned long long)g.pixels, (unsigned long long)g.triangles, g.max_bary_error,
+               (unsigned long long)g.bary_pixels);
+}
+
+// One scene from reset to its checks
+void run_scene(Context& c, TestScene test, std::function<void(SceneRun&)> after = nullptr) {
+  Env env(c.verilated, c.config);
+  env.reset(8, true);
+  SceneRun run(env, test.scene, test.options);
+  run.run();
+  print_stats(run);
+  if (after) after(run);
+}
+
+void expect_counter(const SceneRun& run, unsigned counter, uint32_t at_least, const char* what) {
+  if (run.expected().counters[counter] < at_least) {
+    Errors::report("the scene does not reach its case: the model counts %u %s",
+                   run.expected().counters[counter], what);
+  }
+}
+
+// Command errors
+
+TestScene command_error_scene(Random& random, uint8_t code) {
+  TestScene t;
+  t.scene.name = "command_error";
+  t.scene.memory = dm::Memory(random.next() | 1);
+  dm::SceneBuilder b(t.scene);
+  const uint32_t w = 96, h = 64;
+  b.pass_begin(rgba8_pass(random, 0, w, h));
+  b.draw_state(plain_state(w, h, 1));
+  b.draw(dm::TOPO_TRI_LIST, random_triangles(random, w, h, 6, 60, 0));
+  b.pass_end();
+  b.nop(3);
+  switch (code) {
+    case dm::CMD_ERR_OPCODE:
+      b.raw({dm::packet_header(0x07, 0)});
+      break;
+    case dm::CMD_ERR_LENGTH:
+      b.raw({dm::packet_header(dm::OP_DRAW, 4), 0, 6, 0, 0});
+      break;
+    case dm::CMD_ERR_SEQUENCE:
+      b.raw({dm::packet_header(dm::OP_DRAW, 3), 0, 3, 0});
+      break;
+    default:
+      break;
+  }
+  // Never parsed
+  b.pass_begin(rgba8_pass(random, 1, w, h));
+  b.draw_state(plain_state(w, h, 2));
+  b.draw(dm::TOPO_TRI_LIST, random_triangles(random, w, h, 4, 60, 0));
+  b.pass_end();
+  return t;
+}
+
+void test_command_error(Context& c, uint8_t code) {
+  TestScene test = command_error_scene(c.random, code);
+  run_scene(c, test, [code](SceneRun& run) {
+    if (run.expected().cmd_error != code) {
+      Errors::report("the scene does not reach its case: the model records command error %u",
+                     run.expected().cmd_error);
+    }
+  });
+}
+
+// Invalid pass configurations, each on its own after a reset, and a 3840x2160 pass accepted
+
+void test_config_errors(Context& c) {
+  struct Case {
+    const char* name;
+    uint8_t code;
+    std::function<void(dm::PassState&)> edit;
+  };
+  const std::vector<Case> cases = {
+      {"width 0", dm::CFG_ERR_AREA, [](dm::PassState& p) { p.width = 0; }},
+      {"height 4097", dm::CFG_ERR_AREA, [](dm::PassState& p) { p.height = 4097; }},
+      {"2912x2880", dm::CFG_ERR_BIN_BANKS,
+       [](dm::PassState& p) {
+         p.width = 2912;
+         p.height = 2880;
+         p.target[0].pitch = 2912 * 4;
+         p.ring_size = 0x1000000;
+       }},
+      {"no target", dm::CFG_ERR_FORMAT, [](dm::PassState& p) { p.target[0].enable = false; }},
+      {"format 3", dm::CFG_ERR_FORMAT, [](dm::PassState& p) { p.target[0].format = 3; }},
+      {"tile order 3", dm::CFG_ERR_FORMAT, [](dm::PassState& p) { p.tile_order = 3; }},
+      {"pitch not a multiple of 64", dm::CFG_ERR_FORMAT,
+       [](dm::PassState& p) { p.target[0].pitch += 4; }},
+      {"depth store 2", dm::CFG_ERR_FORMAT,
+       [](dm::PassState& p) {
+         p.depth.enable = true;
+         p.depth.base = kDepthBase;
+         p.depth.pitch = p.target[0].pitch;
+         p.depth.store_op = 2;
+       }},
+      {"4x with three RGBA16F targets", dm::CFG_ERR_TILE_BYTES,
+       [](dm::PassState& p) {
+         p.msaa4 = true;
+         for (unsigned t = 0; t < 3; t++) {
+           p.target[t] = p.target[0];
+           p.target[t].format = dm::FMT_RGBA16F;
+           p.target[t].base = kTargetBase + 0x01000000ull * t;
+           p.target[t].ms_base = kTargetBase + 0x01000000ull * t + 0x00800000ull;
+           p.target[t].pitch = p.width * 8;
+         }
+       }},
+      {"ring below the minimum", dm::CFG_ERR_RING,
+       [](dm::PassState& p) { p.ring_size = min_ring_size(p.width, p.height) - 64; }},
+      {"ring base not a multiple of 64", dm::CFG_ERR_RING,
+       [](dm::PassState& p) { p.ring_base += 32; }},
+      {"3840x2160 accepted", dm::CFG_ERR_NONE,
+       [](dm::PassState& p) {
+         p.width = 3840;
+         p.height = 2160;
+         p.target[0].pitch = 3840 * 4;
+         p.target[0].load_op = dm::LOAD_LOAD;
+       }},
+  };
+
+  Env env(c.verilated, c.config);
+  for (const Case& k : cases) {
+    Errors::note("pass configuration: %s", k.name);
+    env.reset(8, true);
+    TestScene t;
+    t.scene.name = k.name;
+    t.scene.memory = dm::Memory(c.random.next() | 1);
+    dm::SceneBuilder b(t.scene);
+    dm::PassState pass = rgba8_pass(c.random, 0, 64, 48);
+    pass.width = 200;
+    pass.height = 120;
+    pass.target[0].pitch = 200 * 4;
+    k.edit(pass);
+    b.pass_begin(pass);
+    b.draw_state(plain_state(pass.width ? pass.width : 64, pass.height ? pass.height : 64, 1));
+    b.draw(dm::TOPO_TRI_LIST, random_triangles(c.random, 200, 120, 4, 80, 0));
+    b.draw(dm::TOPO_TRI_STRIP, random_triangles(c.random, 200, 120, 1, 80, 100));
+    b.pass_end();
+    // Nothing of the refused pass may reach its ring
+    t.scene.surfaces.push_back({"ring", pass.ring_base & ~uint64_t(63), 0x4000});
+    const uint32_t w = 80, h = 72;
+    b.pass_begin(rgba8_pass(c.random, 1, w, h));
+    b.draw_state(plain_state(w, h, 2));
+    b.draw(dm::TOPO_TRI_LIST, random_triangles(c.random, w, h, 5, 60, 0));
+    b.pass_end();
+    SceneRun run(env, t.scene, t.options);
+    run.run();
+    if (run.expected().cfg_error != k.code) {
+      Errors::report("case %s: the model gives configuration error %u, not %u", k.name,
+                     run.expected().cfg_error, k.code);
+    }
+  }
+}
+
+// Memory errors: a list record read and a command ring read
+
+void test_memory_errors(Context& c) {
+  Env env(c.verilated, c.config);
+
+  // SLVERR on the record line of a triangle listed in several bins
+  {
+    env.reset(8, true);
+    TestScene t = scene_mesh(c.random);
+    t.options.meshes.clear();
+    dm::Memory probe;
+    dm::Model model(probe);
+    const dm::RunResult clean = model.run(t.scene);
+    const dm::PassResult& pass = clean.passes.at(0);
+    uint32_t line = 0;
+    for (const dm::BinList& bin : pass.jobs.back().bins) {
+      if (bin.entries.size() > 3) {
+        line = bin.entries[2].record_line;
+        break;
+      }
+    }
+    dm::MemoryFault fault;
+    fault.line_addr = pass.state.ring_base + 64ull * line;
+    fault.resp = dm::AXI_SLVERR;
+    fault.on_read = true;
+    t.scene.faults.push_back(fault);
+    Errors::note("SLVERR on the list record line at 0x%llx", (unsigned long long)fault.line_addr);
+    // Blocks of the truncated lists lose samples, so the mesh is not closed any more
+    SceneRun run(env, t.scene, t.options);
+    run.run();
+    if (run.expected().axi_errors.empty()) {
+      Errors::report("the model sees no memory error in the record fault scene");
+    }
+  }
+
+  // DECERR on the second line of the command ring
+  {
+    env.reset(8, true);
+    TestScene t = scene_draws(c.random);
+    dm::MemoryFault fault;
+    fault.line_addr = t.scene.cmd_ring_base + 64;
+    fault.resp = dm::AXI_DECERR;
+    t.scene.faults.push_back(fault);
+    Errors::note("DECERR on the command ring line at 0x%llx", (unsigned long long)fault.line_addr);
+    SceneRun run(env, t.scene, t.options);
+    run.run();
+    if (run.expected().cmd_error != dm::CMD_ERR_READ) {
+      Errors::report("the model records command error %u for the ring fault",
+                     run.expected().cmd_error);
+    }
+  }
+}
+
+// Shaded beats with tags that are not in flight, before and after a frame
+
+void test_tag_error(Context& c) {
+  Env env(c.verilated, c.config);
+  env.reset(8, true);
+  TestScene t = scene_mesh(c.random);
+  SceneRun run(env, t.scene, t.options);
+  run.prepare();
+  env.shader.inject_return(5, 0);
+  env.run(20);
+  run.start();
+  run.run_to_idle();
+  env.shader.inject_return(77, 1);
+  env.run(20);
+  run.check();
+  const uint32_t tag_error = env.read_reg(reg::kTagError);
+  if ((tag_error & 0x7F) != 5 || (tag_error >> 16) != 2) {
+    Errors::report("TAG_ERROR reads 0x%08x, expected tag 5 and count 2", tag_error);
+  }
+  const uint32_t causes = env.read_reg(reg::kIrqStatus) | env.irq_seen;
+  if ((causes & (1u << dm::IRQ_TAG_ERROR)) == 0) Errors::report("IRQ_TAG_ERROR was not raised");
+}
+
+// Two groups at one pixel returned youngest first, the older one discarded there
+
+void test_discard_order(Context& c) {
+  c.config.shader.youngest_first = true;
+  Env env(c.verilated, c.config);
+  env.reset(8, true);
+  TestScene t = scene_discard_order(c.random);
+  SceneRun run(env, t.scene, t.options);
+  run.prepare();
+
+  struct Visit {
+    uint64_t sequence;
+    bool discarded;
+  };
+  std::map<uint32_t, std::vector<Visit>> visits;
+  std::map<uint64_t, uint64_t> rank;
+  uint64_t returns = 0;
+  auto inner = env.shader.on_group;
+  env.shader.on_group = [&](uint64_t cycle, uint64_t sequence, const GroupPins& g) {
+    inner(cycle, sequence, g);
+    if (!g.may_discard) return;
+    for (unsigned q = 0; q < 4; q++) {
+      if (((g.quad_valid >> q) & 1) == 0) continue;
+      for (unsigned p = 0; p < 4; p++) {
+        if (((g.coverage[q] >> (4 * p)) & 1) == 0) continue;
+        const uint32_t px = 8u * g.block_x + 2u * g.quad_x[q] + (p & 1);
+        const uint32_t py = 8u * g.block_y + 2u * g.quad_y[q] + (p >> 1);
+        visits[(py << 16) | px].push_back(
+            {sequence, dm::shade_discard(g.draw_id, g.index, px, py)});
+      }
+    }
+  };
+  env.shader.on_return = [&](uint64_t, uint64_t sequence) { rank[sequence] = returns++; };
+  run.start();
+  run.run_to_idle();
+  run.check();
+  print_stats(run);
+
+  uint64_t events = 0;
+  for (const auto& entry : visits) {
+    const auto& list = entry.second;
+    for (size_t a = 0; a < list.size(); a++) {
+      for (size_t b = a + 1; b < list.size(); b++) {
+        if (list[a].discarded && rank[list[b].sequence] < rank[list[a].sequence]) events++;
+      }
+    }
+  }
+  Errors::note("%llu pixel cases of an older discarded group returned after a younger one",
+               (unsigned long long)events);
+  if (events == 0) Errors::report("the scene never returned a younger group first over an older "
+                                  "discarded one");
+}
+
+// Reset in traffic
+
+// Drives an APB read of ID and the next vertex beat in the first cycle after rst_ni rises
+void accesses_after_reset(Env& env) {
+  const uint64_t released = env.cycle();
+  bool done = false;
+  uint64_t finished = 0;
+  uint32_t id = 0;
+  ApbTransfer read;
+  read.addr = reg::kId;
+  read.done = [&](uint32_t value, bool) {
+    id = value;
+    done = true;
+    finished = env.cycle();
+  };
+  env.apb.push(read);
+  env.apb.start_now(env.apb_in);
+  env.vertices.offer_now(env.vertex_in);
+  env.drive_inputs();
+  env.wait_until([&] { return done; }, 100, "the APB read after reset");
+  if (id != 0x444D5442u) Errors::report("ID read right after reset gives 0x%08x", id);
+  if (finished < released + 2) {
+    Errors::report("the APB read after reset completed %llu cycles after rst_ni rose",
+                   (unsigned long long)(finished - released));
+  }
+}
+
+void test_reset_together(Context& c) {
+  Env env(c.verilated, c.config);
+  env.reset(8, true);
+  for (unsigned round = 0; round < 2; round++) {
+    TestScene first = scene_random(c.random, 1);
+    auto interrupted = std::make_unique<SceneRun>(env, first.scene, first.options);
+    interrupted->prepare();
+    interrupted->start();
+    const uint64_t groups = 10 + c.random.below(200);
+    env.wait_until([&] { return env.shader.groups >= groups || env.axi.writes[4] > 20; }, 400000,
+                   "traffic before the reset");
+    env.run(c.random.below(300));
+    Errors::note("reset together with the AXI memory, vertex source and shader, %zu AXI "
+                 "transactions and %zu groups in flight",
+                 env.axi.in_flight(), env.shader.pending());
+    env.assert_reset(true);
+    interrupted.reset();
+    env.run(3 + c.random.below(5));
+
+    TestScene next = scene_random(c.random, 0);
+    next.scene.memory = env.memory;
+    SceneRun run(env, next.scene, next.options);
+    run.prepare();
+    env.release_reset();
+    accesses_after_reset(env);
+    run.start();
+    run.run_to_idle();
+    run.check();
+    print_stats(run);
+  }
+}
+
+void test_reset_quiesce(Context& c) {
+  Env env(c.verilated, c.config);
+  env.reset(8, true);
+  for (unsigned round = 0; round < 2; round++) {
+    // Pass A runs; pass B is queued behind CTRL.STOP and never parsed
+    TestScene first = scene_random(c.random, 1);
+    dm::Scene queued;
+    dm::SceneBuilder extra(queued);
+    const uint32_t w = 64, h = 64;
+    extra.pass_begin(rgba8_pass(c.random, 3, w, h));
+    extra.draw_state(plain_state(w, h, 900));
+    extra.draw(dm::TOPO_TRI_LIST, random_triangles(c.random, w, h, 3, 40, 0));
+    extra.pass_end();
+
+    auto stopped = std::make_unique<SceneRun>(env, first.scene, first.options);
+    stopped->prepare();
+    stopped->start();
+    const uint32_t end_of_a = first.scene.cmd_wptr();
+    const uint64_t groups = 5 + c.random.below(100);
+    env.wait_until([&] { return env.shader.groups >= groups || env.axi.writes[4] > 10; }, 400000,
+                   "traffic before the stop");
+    bool parsed = false;
+    while (!parsed && !env.watchdog_fired()) {
+      parsed = env.read_reg(reg::kCmdRptr) == end_of_a;
+      env.run(50);
+    }
+    env.write_reg(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlStop);
+    for (size_t k = 0; k < queued.commands.size(); k++) {
+      env.memory.write32(first.scene.cmd_ring_base + end_of_a + 4 * k, queued.commands[k]);
+    }
+    env.write_reg(reg::kCmdWptr, end_of_a + uint32_t(4 * queued.commands.size()));
+    Errors::note("stop requested with %zu AXI transactions and %zu groups in flight",
+                 env.axi.in_flight(), env.shader.pending());
+    bool idle = false;
+    const uint64_t limit = env.cycle() + 1000000;
+    while (!idle && !env.watchdog_fired() && env.cycle() < limit) {
+      idle = env.read_reg(reg::kStatus) & reg::kStatusIdle;
+      if (!idle) env.run(64);
+    }
+    if (!idle) Errors::report("STATUS.IDLE never rose after CTRL.STOP");
+    if (!env.axi.idle() || !env.shader.idle()) {
+      Errors::report("STATUS.IDLE reads one with %zu AXI transactions and %zu groups in flight",
+                     env.axi.in_flight(), env.shader.pending());
+    }
+    stopped->check();
+    stopped.reset();
+
+    Errors::note("reset of the block alone");
+    env.assert_reset(false);
+    env.run(3 + c.random.below(5));
+    TestScene next = scene_random(c.random, 0);
+    next.scene.memory = env.memory;
+    SceneRun run(env, next.scene, next.options);
+    run.prepare();
+    env.release_reset();
+    accesses_after_reset(env);
+    run.start();
+    run.run_to_idle();
+    run.check();
+    print_stats(run);
+  }
+}
+
+// Targets
+
+void test_perf(Context& c) {
+  bool missed = false;
+  double max_bary = 0.0;
+
+  // Front end: independent triangles on up to four bins, back end idle during binning
+  {
+    EnvConfig config = c.config;
+    config.vertex_gap = 0.0;
+    Env env(c.verilated, config);
+    env.reset(8, true);
+    TestScene t;
+    t.scene.name = "front end rate";
+    t.scene.memory = dm::Memory(c.random.next() | 1);
+    dm::SceneBuilder b(t.scene);
+    const uint32_t w = 512, h = 512;
+    const dm::PassState pass = rgba8_pass(c.random, 0, w, h);
+    b.pass_begin(pass);
+    b.draw_state(plain_state(w, h, 1));
+    std::vector<dm::Vertex> list;
+    const unsigned count = 3000;
+    for (unsigned k = 0; k < count; k++) {
+      // Inside a 60-pixel square at a random place, so on one to four bins
+      const double x0 = c.random.uniform() * (w - 64), y0 = c.random.uniform() * (h - 64);
+      for (unsigned v = 0; v < 3; v++) {
+        list.push_back(vertex_at(3 * k + v, x0 + c.random.uniform() * 60,
+                                 y0 + c.random.uniform() * 60, w, h));
+      }
+    }
+    b.draw(dm::TOPO_TRI_LIST, list);
+    b.pass_end();
+    const uint64_t header_end = pass.ring_base + (uint64_t(16 * 16) * 8 + 63) / 64 * 64;
+    uint64_t last_list_write = 0;
+    env.axi.on_address = [&](const AxiEvent& e) {
+      if (e.write && e.client == dm::CLIENT_LIST && e.addr >= header_end) last_list_write = e.cycle;
+    };
+    SceneRun run(env, t.scene, t.options);
+    run.run();
+    const uint32_t binned = run.expected().counters[dm::CNT_TRI_BINNED];
+    const double cycles = double(last_list_write - env.vertices.first_cycle + 1);
+    const double port = double(count) / double(env.vertices.last_cycle - env.vertices.first_cycle + 1);
+    const double rate = double(binned) / cycles;
+    Errors::note("perf: front end %.3f triangles per clock (%u binned triangles from the first "
+                 "vertex to the last list write, %.0f cycles), vertex port %.3f, target 0.5",
+                 rate, binned, cycles, port);
+    if (rate < 0.5) missed = true;
+    max_bary = std::max(max_bary, run.groups().max_bary_error);
+  }
+
+  // Raster: four opaque full-screen layers, and the gap between tiles
+  {
+    EnvConfig config = c.config;
+    config.shader.ready = 1.0;
+    Env env(c.verilated, config);
+    env.reset(8, true);
+    TestScene t;
+    t.scene.name = "raster rate";
+    t.scene.memory = dm::Memory(c.random.next() | 1);
+    dm::SceneBuilder b(t.scene);
+    const uint32_t w = 256, h = 256;
+    b.pass_begin(rgba8_pass(c.random, 0, w, h));
+    for (uint16_t layer = 0; layer < 4; layer++) {
+      b.draw_state(plain_state(w, h, uint16_t(layer + 1)));
+      const uint32_t base = 4 * layer;
+      const dm::Vertex v0 = vertex_at(base, 0, 0, w, h), v1 = vertex_at(base + 1, w, 0, w, h);
+      const dm::Vertex v2 = vertex_at(base + 2, 0, h, w, h), v3 = vertex_at(base + 3, w, h, w, h);
+      b.draw(dm::TOPO_TRI_LIST, {v0, v1, v2, v2, v1, v3});
+      t.options.meshes.push_back({uint16_t(layer + 1), w, h, 0, 0, w, h, 1});
+    }
+    b.pass_end();
+    SceneRun run(env, t.scene, t.options);
+    run.run();
+    const GroupStats& g = run.groups();
+    const double cycles = double(g.last_cycle - g.first_cycle + 1);
+    const double rate = double(g.pixels) / cycles;
+    Errors::note("perf: raster %.2f pixels per clock on large opaque triangles (%.1f%% of 16, "
+                 "target 90%%), %llu pixels in %.0f cycles",
+                 rate, 100.0 * rate / 16.0, (unsigned long long)g.pixels, cycles);
+    Errors::note("perf: gap between non-empty tiles at most %llu cycles, mean %.1f over %llu "
+                 "changes, %llu above 16 (target at most 16)",
+                 (unsigned long long)g.max_tile_gap,
+                 g.tile_changes ? double(g.gap_sum) / double(g.tile_changes) : 0.0,
+                 (unsigned long long)g.tile_changes, (unsigned long long)g.gaps_over_16);
+    if (rate < 0.9 * 16.0 || g.max_tile_gap > 16 || g.tile_changes == 0) missed = true;
+    max_bary = std::max(max_bary, g.max_bary_error);
+  }
+
+  // Raster: small triangles, one pixel centre each
+  {
+    EnvConfig config = c.config;
+    config.shader.ready = 1.0;
+    Env env(c.verilated, config);
+    env.reset(8, true);
+    TestScene t;
+    t.scene.name = "small triangle rate";
+    t.scene.memory = dm::Memory(c.random.next() | 1);
+    dm::SceneBuilder b(t.scene);
+    const uint32_t w = 128, h = 128;
+    b.pass_begin(rgba8_pass(c.random, 0, w, h));
+    b.draw_state(plain_state(w, h, 1));
+    std::vector<dm::Vertex> list;
+    const unsigned count = 2400;
+    for (unsigned k = 0; k < count; k++) {
+      const double x = c.random.below(w - 1), y = c.random.below(h - 1);
+      list.push_back(vertex_at(3 * k, x + 0.1, y + 0.1, w, h));
+      list.push_back(vertex_at(3 * k + 1, x + 1.4, y + 0.2, w, h));
+      list.push_back(vertex_at(3 * k + 2, x + 0.2, y + 1.4, w, h));
+    }
+    b.draw(dm::TOPO_TRI_LIST, list);
+    b.pass_end();
+    SceneRun run(env, t.scene, t.options);
+    run.run();
+    const GroupStats& g = run.groups();
+    const double cycles = double(g.last_cycle - g.first_cycle + 1);
+    const double rate = double(g.triangles) / cycles;
+    Errors::note("perf: raster %.3f small triangles per clock (%llu triangles in %.0f cycles), "
+                 "target 0.5",
+                 rate, (unsigned long long)g.triangles, cycles);
+    if (rate < 0.5) missed = true;
+    max_bary = std::max(max_bary, g.max_bary_error);
+  }
+
+  const double bound = std::ldexp(1.0, -14);
+  Errors::note("perf: barycentric error at most %.3g (2^%.2f), bound 2^-14", max_bary,
+               max_bary > 0 ? std::log2(max_bary) : -INFINITY);
+  if (max_bary > bound) missed = true;
+  if (missed) Errors::report("perf: a target is missed");
+}
+
+// Random runs
+
+void test_random(Context& c, unsigned size, unsigned scenes) {
+  Env env(c.verilated, c.config);
+  for (unsigned k = 0; k < scenes; k++) {
+    env.reset(8, true);
+    TestScene t = scene_random(c.random, size);
+    SceneRun run(env, t.scene, t.options);
+    run.run();
+    print_stats(run);
+    if (Errors::count()) break;
+  }
+}
+
+void backpressure(EnvConfig& config) {
+  config.axi.ready = 0.3;
+  config.axi.response = 0.3;
+  config.axi.latency = 200;
+  config.shader.ready = 0.3;
+  config.shader.mean_latency = 300;
+  config.vertex_gap = 0.7;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto verilated = std::make_unique<VerilatedContext>();
+  verilated->commandArgs(argc, argv);
+  verilated->fatalOnError(false);
+  verilated->errorLimit(100);
+
+  Context c;
+  c.verilated = verilated.get();
+  std::string name;
+  const char* test_arg = verilated->commandArgsPlusMatch("test=");
+  if (test_arg && std::strlen(test_arg) > 6) name = test_arg + 6;
+  const char* seed_arg = verilated->commandArgsPlusMatch("seed=");
+  if (seed_arg && std::strlen(seed_arg) > 6) c.seed = std::strtoull(seed_arg + 6, nullptr, 10);
+  c.random.seed(c.seed * 0x9E3779B97F4A7C15ull + 0x5EED);
+  c.config.seed = c.seed;
+
+  const std::map<std::string, std::function<void(Context&)>> tests = {
+      {"triangle", [](Context& c) { run_scene(c, scene_triangle(c.random)); }},
+      {"quad", [](Context& c) { run_scene(c, scene_quad(c.random)); }},
+      {"mesh", [](Context& c) { run_scene(c, scene_mesh(c.random)); }},
+      {"strips", [](Context& c) { run_scene(c, scene_strips(c.random)); }},
+      {"draws", [](Context& c) { run_scene(c, scene_draws(c.random)); }},
+      {"orders", [](Context& c) { run_scene(c, scene_orders(c.random)); }},
+      {"hd", [](Context& c) { run_scene(c, scene_hd(c.random)); }},
+      {"uhd", [](Context& c) { run_scene(c, scene_uhd(c.random)); }},
+      {"slivers", [](Context& c) { run_scene(c, scene_slivers(c.random)); }},
+      {"discard_order", test_discard_order},
+      {"w_zero",
+       [](Context& c) {
+         run_scene(c, scene_w_zero(c.random), [](SceneRun& run) {
+           expect_counter(run, dm::CNT_TRI_HOMOG, 1, "homogeneous-path triangles");
+         });
+       }},
+      {"behind_eye",
+       [](Context& c) {
+         run_scene(c, scene_behind_eye(c.random), [](SceneRun& run) {
+           expect_counter(run, dm::CNT_TRI_HOMOG, 1, "homogeneous-path triangles");
+         });
+       }},
+      {"err_opcode", [](Context& c) { test_command_error(c, dm::CMD_ERR_OPCODE); }},
+      {"err_length", [](Context& c) { test_command_error(c, dm::CMD_ERR_LENGTH); }},
+      {"err_sequence", [](Context& c) { test_command_error(c, dm::CMD_ERR_SEQUENCE); }},
+      {"err_config", test_config_errors},
+      {"err_nan",
+       [](Context& c) {
+         run_scene(c, scene_nan(c.random), [](SceneRun& run) {
+           expect_counter(run, dm::CNT_TRI_NAN, 4, "NaN or infinite triangles");
+         });
+       }},
+      {"err_memory", test_memory_errors},
+      {"err_tag", test_tag_error},
+      {"ring_exhausted",
+       [](Context& c) {
+         run_scene(c, scene_ring_exhausted(c.random, false), [](SceneRun& run) {
+           expect_counter(run, dm::CNT_PARTIAL, 2, "partial renders");
+         });
+       }},
+      {"ring_exhausted_msaa",
+       [](Context& c) {
+         run_scene(c, scene_ring_exhausted(c.random, true), [](SceneRun& run) {
+           expect_counter(run, dm::CNT_PARTIAL, 2, "partial renders");
+         });
+       }},
+      {"reset_together", test_reset_together},
+      {"reset_quiesce", test_reset_quiesce},
+      {"rand_init", [](Context& c) { test_random(c, 1, 1); }},
+      {"backpressure",
+       [](Context& c) {
+         backpressure(c.config);
+         test_random(c, 1, 2);
+       }},
+      {"perf", test_perf},
+      {"long_random", [](Context& c) { test_random(c, 2, 12); }},
+      {"long_backpressure",
+       [](Context& c) {
+         backpressure(c.config);
+         test_random(c, 2, 6);
+       }},
+  };
+
+  const auto test = tests.find(name);
+  if (test == tests.end()) {
+    std::printf("FAIL: unknown test '%s'; +test= takes one of:", name.c_str());
+    for (const auto& entry : tests) std::printf(" %s", entry.first.c_str());
+    std::printf("\n");
+    return 1;
+  }
+  std::printf("top_%s seed %llu\n", name.c_str(), (unsigned long long)c.seed);
+  test->second(c);
+  if (verilated->gotError()) Errors::report("the simulation reported an error");
+  if (Errors::count()) {
+    std::printf("top_%s: %u errors, FAIL\n", name.c_str(), Errors::count());
+    return 1;
+  }
+  std::printf("top_%s: PASS\n", name.c_str());
+  return 0;
+}

@@ -1,0 +1,515 @@
+// One scene through the block and its checks against the reference model
+#include "tb_run.h"
+
+#include <algorithm>
+#include <cmath>
+#include <cstring>
+#include <memory>
+
+#include "dm_packets.h"
+
+namespace tb {
+
+static unsigned popcount(uint32_t x) { return unsigned(__builtin_popcount(x)); }
+
+static float as_float(uint32_t bits) {
+  float f;
+  std::memcpy(&f, &bits, 4);
+  return f;
+}
+
+static unsigned enabled_targets(const dm::PassState& pass) {
+  unsigned n = 0;
+  for (const dm::TargetConfig& t : pass.target) n += t.enable ? 1 : 0;
+  return n;
+}
+
+static void tile_dims(uint8_t tile_size, unsigned* width, unsigned* height) {
+  *width = tile_size == dm::TILE_16X16 ? 16 : 32;
+  *height = tile_size == dm::TILE_32X32 ? 32 : 16;
+}
+
+std::unordered_map<uint16_t, dm::BeState> draw_states_of(const std::vector<uint32_t>& commands) {
+  std::unordered_map<uint16_t, dm::BeState> states;
+  size_t at = 0;
+  while (at < commands.size()) {
+    const uint8_t opcode = uint8_t(commands[at] >> 24);
+    const uint32_t length = commands[at] & 0xFFFF;
+    if (opcode == dm::OP_DRAW_STATE && length == dm::kDrawStateDwords &&
+        at + length < commands.size()) {
+      const dm::DrawState state = dm::DrawState::unpack(&commands[at + 1]);
+      states[state.be.draw_id] = state.be;
+    }
+    at += 1 + length;
+  }
+  return states;
+}
+
+void write_shares(Env& env, const uint32_t share[5]) {
+  uint32_t current[5] = {4, 3, 4, 2, 3};
+  for (unsigned n = 0; n < 5; n++) current[n] = env.read_reg(uint16_t(reg::kShare0 + 4 * n));
+  // Lower shares first, so the sum never passes 16 on the way
+  for (int pass = 0; pass < 2; pass++) {
+    for (unsigned n = 0; n < 5; n++) {
+      const bool lower = share[n] < current[n];
+      if ((pass == 0) == lower && share[n] != current[n]) {
+        env.write_reg(uint16_t(reg::kShare0 + 4 * n), share[n]);
+      }
+    }
+  }
+}
+
+SceneRun::SceneRun(Env& env, const dm::Scene& scene, const CheckOptions& options)
+    : env_(env), scene_(scene), options_(options) {}
+
+SceneRun::~SceneRun() {
+  env_.shader.on_group = nullptr;
+  env_.on_irq = nullptr;
+}
+
+void SceneRun::prepare() {
+  dm::Model model(model_memory_);
+  expected_ = model.run(scene_);
+  for (const std::string& note : expected_.notes) Errors::note("model: %s", note.c_str());
+
+  env_.memory = scene_.memory;
+  scene_.write_ring(env_.memory);
+  env_.axi.set_faults(scene_.faults);
+  env_.axi.config().arcache = scene_.axi_attr & 0xF;
+  env_.axi.config().awcache = (scene_.axi_attr >> 4) & 0xF;
+  env_.axi.config().prot = (scene_.axi_attr >> 8) & 0x7;
+  env_.vertices.load(scene_.vertices, draw_vertex_counts(scene_.commands));
+
+  triangle_of_.clear();
+  for (size_t k = 0; k < expected_.triangles.size(); k++) {
+    const dm::TriangleId& id = expected_.triangles[k].id;
+    const TriangleKey key{id.draw_id, id.index[0], id.index[1], id.index[2]};
+    auto it = triangle_of_.find(key);
+    if (it == triangle_of_.end()) {
+      triangle_of_[key] = int(k);
+    } else {
+      it->second = -2;
+    }
+  }
+  state_of_draw_ = draw_states_of(scene_.commands);
+  seen_coverage_.assign(expected_.triangles.size(), {});
+  triangle_seen_.assign(expected_.triangles.size(), false);
+  mesh_counts_.clear();
+  for (const MeshCheck& mesh : options_.meshes) {
+    mesh_counts_.emplace_back(size_t(mesh.width) * mesh.height * 4, 0);
+  }
+
+  partial_jobs_.clear();
+  for (size_t p = 0; p < expected_.passes.size(); p++) {
+    const dm::PassResult& pass = expected_.passes[p];
+    if (!pass.valid || !pass.state.partial_irq_en) continue;
+    for (size_t j = 0; j < pass.jobs.size(); j++) {
+      if (pass.jobs[j].partial) partial_jobs_.push_back({p, j});
+    }
+  }
+
+  env_.shader.on_group = [this](uint64_t cycle, uint64_t, const GroupPins& group) {
+    on_group(cycle, group);
+  };
+  env_.on_irq = [this](uint32_t causes) { on_irq(causes); };
+  prepared_ = true;
+}
+
+void SceneRun::start() {
+  write_shares(env_, scene_.share);
+  env_.write_reg(reg::kAxiAttr, scene_.axi_attr);
+  env_.write_reg(reg::kCmdRingBaseLo, uint32_t(scene_.cmd_ring_base) & ~63u);
+  env_.write_reg(reg::kCmdRingBaseHi, uint32_t(scene_.cmd_ring_base >> 32) & 0xFF);
+  env_.write_reg(reg::kCmdRingSize, scene_.cmd_ring_size);
+  env_.enable_irq_service(scene_.irq_enable);
+  env_.write_reg(reg::kCmdWptr, scene_.cmd_wptr());
+  env_.write_reg(reg::kCtrl, reg::kCtrlEnable);
+  start_cycle = env_.cycle();
+}
+
+bool SceneRun::run_to_idle() {
+  bool polling = false;
+  unsigned idle_polls = 0;
+  bool finished = false;
+  const uint64_t limit = env_.cycle() + options_.max_cycles;
+  while (!finished) {
+    env_.step();
+    if (env_.watchdog_fired()) {
+      end_cycle = env_.cycle();
+      return false;
+    }
+    if (env_.cycle() > limit) {
+      Errors::report("scene %s did not finish within %llu cycles", scene_.name.c_str(),
+                     (unsigned long long)options_.max_cycles);
+      end_cycle = env_.cycle();
+      return false;
+    }
+    if (polling || env_.cycle() % 128 != 0) continue;
+    if (env_.vertices.taken() < expected_.vertices_consumed) continue;
+    if (!env_.shader.idle() || !env_.axi.idle() || !env_.apb.idle()) {
+      idle_polls = 0;
+      continue;
+    }
+    polling = true;
+    auto status = std::make_shared<uint32_t>(0);
+    env_.post_read(reg::kStatus, [status](uint32_t value, bool) { *status = value; });
+    env_.post_read(reg::kCmdRptr, [&, status](uint32_t rptr, bool) {
+      polling = false;
+      const bool idle = (*status & reg::kStatusIdle) != 0;
+      const bool halted = (*status & reg::kStatusHalted) != 0;
+      if (idle && halted == expected_.halted && rptr == expected_.cmd_rptr) {
+        // Two polls in a row, so a one-cycle gap between units is not taken for the end
+        if (++idle_polls >= 2) finished = true;
+      } else {
+        idle_polls = 0;
+      }
+    });
+  }
+  // Let the last interrupt service finish
+  env_.wait_until([&] { return env_.apb.idle(); }, 1000, "the interrupt service");
+  end_cycle = env_.cycle();
+  return true;
+}
+
+bool SceneRun::run() {
+  if (!prepared_) prepare();
+  start();
+  const bool done = run_to_idle();
+  check();
+  return done;
+}
+
+void SceneRun::on_irq(uint32_t causes) {
+  if ((causes & (1u << dm::IRQ_PARTIAL)) == 0) return;
+  if (partial_cursor_ >= partial_jobs_.size()) {
+    Errors::report("IRQ_PARTIAL number %zu, the model has %zu partial renders with the interrupt",
+                   partial_cursor_ + 1, partial_jobs_.size());
+    partial_cursor_++;
+    return;
+  }
+  const auto job = partial_jobs_[partial_cursor_++];
+  if (options_.lists) check_lists_now(job.first, job.second, "at IRQ_PARTIAL");
+}
+
+void SceneRun::check_lists_now(size_t pass, size_t job, const char* when) {
+  const dm::PassResult& result = expected_.passes[pass];
+  dm::JobLists seen;
+  std::string problem;
+  if (!dm::decode_lists(env_.memory, result.state, &seen, &problem)) {
+    Errors::report("lists of pass %zu job %zu %s do not decode: %s", pass, job, when,
+                   problem.c_str());
+    return;
+  }
+  std::string diff;
+  if (!dm::compare_lists(result.jobs[job], seen, &diff)) {
+    Errors::report("lists of pass %zu job %zu %s differ from the model: %s", pass, job, when,
+                   diff.c_str());
+  }
+}
+
+void SceneRun::on_group(uint64_t cycle, const GroupPins& g) {
+  if (stats_.groups == 0) stats_.first_cycle = cycle;
+  stats_.groups++;
+  stats_.last_cycle = cycle;
+
+  auto group_error = [this](const std::string& text) {
+    if (++group_errors_ <= 20) Errors::report("group port: %s", text.c_str());
+  };
+
+  unsigned covered_pixels = 0;
+  for (unsigned q = 0; q < kGroupQuads; q++) {
+    if (((g.quad_valid >> q) & 1) == 0) continue;
+    for (unsigned p = 0; p < 4; p++) covered_pixels += ((g.coverage[q] >> (4 * p)) & 0xF) ? 1 : 0;
+  }
+  stats_.pixels += covered_pixels;
+
+  const TriangleKey key{g.draw_id, g.index[0], g.index[1], g.index[2]};
+  const auto found = triangle_of_.find(key);
+  if (found == triangle_of_.end()) {
+    group_error(strprintf("tag %u block (%u,%u) draw_id %u indices %u,%u,%u: no such triangle "
+                          "reaches setup in the model",
+                          g.tag, g.block_x, g.block_y, g.draw_id, g.index[0], g.index[1],
+                          g.index[2]));
+    return;
+  }
+  if (found->second < 0) return;
+  const int tri = found->second;
+  const dm::TriangleResult& result = expected_.triangles[size_t(tri)];
+  const dm::TriangleGeometry& geometry = result.geometry;
+  const dm::PassState& pass = expected_.passes[result.id.pass].state;
+  if (!triangle_seen_[size_t(tri)]) {
+    triangle_seen_[size_t(tri)] = true;
+    stats_.triangles++;
+  }
+  const std::string where = strprintf("tag %u block (%u,%u) triangle %d (draw_id %u, %u,%u,%u)",
+                                      g.tag, g.block_x, g.block_y, tri, g.draw_id, g.index[0],
+                                      g.index[1], g.index[2]);
+
+  // Fields from the record, the state and the pass
+  if (g.front_facing != geometry.front_facing) {
+    group_error(where + strprintf(": front_facing %u, expected %u", g.front_facing,
+                                  geometry.front_facing));
+  }
+  const auto state = state_of_draw_.find(g.draw_id);
+  if (state != state_of_draw_.end() && g.may_discard != state->second.may_discard) {
+    group_error(where + strprintf(": may_discard %u, the draw state has %u", g.may_discard,
+                                  state->second.may_discard));
+  }
+  if (g.targets != enabled_targets(pass)) {
+    group_error(where + strprintf(": targets %u, the pass enables %u", g.targets,
+                                  enabled_targets(pass)));
+  }
+  if (8u * g.block_x >= pass.width || 8u * g.block_y >= pass.height) {
+    group_error(where + ": block outside the render area");
+  }
+
+  // Tile changes and the gap between tiles
+  unsigned tile_w = 32, tile_h = 32;
+  tile_dims(pass.tile_size, &tile_w, &tile_h);
+  const uint64_t tile_key = (uint64_t(result.id.pass) << 40) | (uint64_t(g.buffer) << 32) |
+                            (uint64_t(8u * g.block_y / tile_h) << 16) | (8u * g.block_x / tile_w);
+  if (tile_key != last_tile_key_) {
+    if (last_tile_key_ != ~uint64_t(0)) {
+      const uint64_t gap = cycle - previous_group_cycle_ - 1;
+      stats_.tile_changes++;
+      stats_.gap_sum += gap;
+      stats_.max_tile_gap = std::max(stats_.max_tile_gap, gap);
+      if (gap > 16) stats_.gaps_over_16++;
+    }
+    last_tile_key_ = tile_key;
+  }
+  previous_group_cycle_ = cycle;
+
+  const uint32_t block_key = (uint32_t(g.block_y) << 16) | g.block_x;
+  auto& seen_block = seen_coverage_[size_t(tri)][block_key];
+  for (unsigned q = 0; q < kGroupQuads; q++) {
+    if (((g.quad_valid >> q) & 1) == 0) continue;
+    const unsigned qx = g.quad_x[q];
+    const unsigned qy = g.quad_y[q];
+    const unsigned quad = qy * 4 + qx;
+
+    // Submission order at each quad location
+    const uint64_t location = (uint64_t(g.block_y) << 32) | (uint64_t(g.block_x) << 8) | quad;
+    auto last = last_at_quad_.find(location);
+    if (last != last_at_quad_.end() && last->second >= tri) {
+      group_error(where + strprintf(": quad (%u,%u) comes after a group of triangle %d", qx, qy,
+                                    last->second));
+    }
+    last_at_quad_[location] = tri;
+
+    // Each sample once per triangle
+    if (seen_block[quad] & g.coverage[q]) {
+      group_error(where + strprintf(": quad (%u,%u) covers samples 0x%04x a second time", qx, qy,
+                                    seen_block[quad] & g.coverage[q]));
+    }
+    seen_block[quad] |= g.coverage[q];
+    if (!pass.msaa4 && (g.coverage[q] & 0xEEEE)) {
+      group_error(where + strprintf(": single-sample coverage 0x%04x uses sample bits 1 to 3",
+                                    g.coverage[q]));
+    }
+
+    for (unsigned p = 0; p < 4; p++) {
+      const uint32_t px = 8u * g.block_x + 2 * qx + (p & 1);
+      const uint32_t py = 8u * g.block_y + 2 * qy + (p >> 1);
+      const unsigned lane = 4 * q + p;
+
+      // Samples per draw for the closed meshes
+      for (size_t m = 0; m < options_.meshes.size(); m++) {
+        const MeshCheck& mesh = options_.meshes[m];
+        if (mesh.draw_id != g.draw_id || px >= mesh.width || py >= mesh.height) continue;
+        for (unsigned s = 0; s < 4; s++) {
+          if ((g.coverage[q] >> (4 * p + s)) & 1) {
+            uint8_t& count = mesh_counts_[m][(size_t(py) * mesh.width + px) * 4 + s];
+            if (count < 255) count++;
+          }
+        }
+      }
+
+      // Depth is exact for every pixel of a valid quad
+      const uint32_t depth = dm::group_depth(geometry, px, py);
+      if (depth != g.depth[lane]) {
+        group_error(where + strprintf(": pixel (%u,%u) depth 0x%08x, expected 0x%08x", px, py,
+                                      g.depth[lane], depth));
+      }
+
+      // Barycentrics within the bound where it applies
+      double b1 = 0.0;
+      double b2 = 0.0;
+      const double bound = dm::bary_reference(geometry, px, py, &b1, &b2);
+      if (bound < 0.0) continue;
+      stats_.bary_pixels++;
+      const double e1 = std::fabs(double(as_float(g.b1[lane])) - b1);
+      const double e2 = std::fabs(double(as_float(g.b2[lane])) - b2);
+      const double error = std::isnan(e1) || std::isnan(e2) ? INFINITY : std::max(e1, e2);
+      stats_.max_bary_error = std::max(stats_.max_bary_error, error);
+      if (!(error <= bound)) {
+        group_error(where + strprintf(": pixel (%u,%u) barycentrics (%.9g, %.9g), reference "
+                                      "(%.9g, %.9g), error %.3g above %.3g",
+                                      px, py, as_float(g.b1[lane]), as_float(g.b2[lane]), b1, b2,
+                                      error, bound));
+      }
+    }
+  }
+}
+
+void SceneRun::check_coverage() {
+  for (size_t tri = 0; tri < expected_.triangles.size(); tri++) {
+    const dm::TriangleResult& result = expected_.triangles[tri];
+    const TriangleKey key{result.id.draw_id, result.id.index[0], result.id.index[1],
+                          result.id.index[2]};
+    if (triangle_of_[key] < 0) continue;
+    const auto state = state_of_draw_.find(result.id.draw_id);
+    // Without depth and stencil tests the port shows the rasterizer's coverage unchanged
+    const bool exact = state != state_of_draw_.end() && !state->second.depth_test &&
+                       !state->second.stencil_enable && result.geometry.clamp;
+    const auto& seen = seen_coverage_[tri];
+    std::unordered_map<uint32_t, const dm::BlockCoverage*> model_blocks;
+    for (const dm::BlockCoverage& block : result.raster) {
+      model_blocks[(uint32_t(block.block_y) << 16) | block.block_x] = &block;
+    }
+    unsigned reported = 0;
+    for (const auto& entry : seen) {
+      const auto it = model_blocks.find(entry.first);
+      for (unsigned q = 0; q < 16; q++) {
+        const uint16_t model_bits = it == model_blocks.end() ? 0 : it->second->quad[q];
+        const uint16_t extra = entry.second[q] & ~model_bits;
+        if (extra && reported++ < 3) {
+          Errors::report("triangle %zu (draw_id %u): block (%u,%u) quad (%u,%u) covers samples "
+                         "0x%04x that the model does not cover",
+                         tri, result.id.draw_id, entry.first & 0xFFFF, entry.first >> 16, q % 4,
+                         q / 4, extra);
+        }
+      }
+    }
+    if (!exact) continue;
+    for (const dm::BlockCoverage& block : result.raster) {
+      const uint32_t block_key = (uint32_t(block.block_y) << 16) | block.block_x;
+      const auto it = seen.find(block_key);
+      for (unsigned q = 0; q < 16; q++) {
+        const uint16_t seen_bits = it == seen.end() ? 0 : it->second[q];
+        const uint16_t missing = block.quad[q] & ~seen_bits;
+        if (missing && reported++ < 3) {
+          Errors::report("triangle %zu (draw_id %u): block (%u,%u) quad (%u,%u) samples 0x%04x "
+                         "never reached the shader",
+                         tri, result.id.draw_id, block.block_x, block.block_y, q % 4, q / 4,
+                         missing);
+        }
+      }
+    }
+  }
+
+  for (size_t m = 0; m < options_.meshes.size(); m++) {
+    const MeshCheck& mesh = options_.meshes[m];
+    uint64_t twice = 0;
+    uint64_t missed = 0;
+    std::string first;
+    for (uint32_t py = 0; py < mesh.height; py++) {
+      for (uint32_t px = 0; px < mesh.width; px++) {
+        for (unsigned s = 0; s < mesh.samples; s++) {
+          const unsigned count = mesh_counts_[m][(size_t(py) * mesh.width + px) * 4 + s];
+          const bool inside = px >= mesh.x0 && px < mesh.x1 && py >= mesh.y0 && py < mesh.y1;
+          if (count > 1 || (inside && count == 0)) {
+            (count > 1 ? twice : missed)++;
+            if (first.empty()) {
+              first = strprintf("pixel (%u,%u) sample %u covered %u times", px, py, s, count);
+            }
+          }
+        }
+      }
+    }
+    if (twice || missed) {
+      Errors::report("mesh draw_id %u: %llu samples covered twice or more, %llu inside the mesh "
+                     "never covered; first %s",
+                     mesh.draw_id, (unsigned long long)twice, (unsigned long long)missed,
+                     first.c_str());
+    }
+  }
+}
+
+void SceneRun::check_registers() {
+  static const uint16_t offsets[] = {reg::kId,        reg::kVersion,        reg::kStatus,
+                                     reg::kCmdRptr,   reg::kCmdError,       reg::kCmdErrorOffset,
+                                     reg::kCfgError,  reg::kAxiError,       reg::kAxiErrorAddrLo,
+                                     reg::kAxiErrorAddrHi};
+  static const char* names[] = {"ID",        "VERSION",          "STATUS",
+                                "CMD_RPTR",  "CMD_ERROR",        "CMD_ERROR_OFFSET",
+                                "CFG_ERROR", "AXI_ERROR",        "AXI_ERROR_ADDR_LO",
+                                "AXI_ERROR_ADDR_HI"};
+  for (size_t k = 0; k < sizeof offsets / sizeof offsets[0]; k++) {
+    uint32_t value = 0;
+    if (!expected_.expected_register(offsets[k], &value)) continue;
+    const uint32_t seen = env_.read_reg(offsets[k]);
+    if (seen != value) {
+      Errors::report("register %s reads 0x%08x, the model expects 0x%08x", names[k], seen, value);
+    }
+  }
+  static const char* counter_names[] = {"TRI_IN",   "TRI_NAN",   "TRI_FRUSTUM", "TRI_CULLED",
+                                        "TRI_ZERO_AREA", "TRI_HOMOG", "TRI_BINNED", "BIN_HITS",
+                                        "PARTIAL",  "TILES",     "GROUPS",      "PASSES"};
+  for (unsigned n = 0; n < dm::kNumCounters; n++) {
+    const uint32_t seen = env_.read_reg(uint16_t(reg::kCounter0 + 4 * n));
+    if (seen < expected_.counters[n] || seen > expected_.counters_max[n]) {
+      Errors::report("counter CNT_%s reads %u, the model expects %u to %u", counter_names[n], seen,
+                     expected_.counters[n], expected_.counters_max[n]);
+    }
+  }
+  if (env_.shader.groups != env_.read_reg(uint16_t(reg::kCounter0 + 4 * dm::CNT_GROUPS))) {
+    Errors::report("CNT_GROUPS differs from the %llu groups the shader took",
+                   (unsigned long long)env_.shader.groups);
+  }
+
+  // Causes seen by the interrupt service plus those still pending, without IRQ_TAG_ERROR
+  const uint32_t pending = env_.read_reg(reg::kIrqStatus);
+  const uint32_t causes = (pending | env_.irq_seen) & ~(1u << dm::IRQ_TAG_ERROR);
+  if (causes != (expected_.irq_status & ~(1u << dm::IRQ_TAG_ERROR))) {
+    Errors::report("interrupt causes 0x%02x, the model expects 0x%02x", causes,
+                   expected_.irq_status & ~(1u << dm::IRQ_TAG_ERROR));
+  }
+  if (partial_cursor_ != partial_jobs_.size()) {
+    Errors::report("%zu IRQ_PARTIAL seen, the model has %zu partial renders with the interrupt",
+                   partial_cursor_, partial_jobs_.size());
+  }
+}
+
+void SceneRun::check_image() {
+  for (const dm::SurfaceRange& range : scene_.surfaces) {
+    std::string diff;
+    if (!model_memory_.equal_range(env_.memory, range.addr, range.bytes, &diff)) {
+      const size_t count = model_memory_.count_diff(env_.memory, range.addr, range.bytes);
+      Errors::report("surface %s (0x%010llx, %llu bytes): %zu bytes differ from the model, first "
+                     "%s",
+                     range.name.c_str(), (unsigned long long)range.addr,
+                     (unsigned long long)range.bytes, count, diff.c_str());
+    }
+  }
+}
+
+void SceneRun::check() {
+  if (env_.vertices.taken() != expected_.vertices_consumed) {
+    Errors::report("the block took %zu vertices, the model %zu", env_.vertices.taken(),
+                   expected_.vertices_consumed);
+  }
+  if (!env_.axi.idle()) {
+    Errors::report("%zu AXI transactions still in flight at the end", env_.axi.in_flight());
+  }
+  if (!env_.shader.idle()) {
+    Errors::report("%zu groups still with the shader at the end", env_.shader.pending());
+  }
+  if (options_.lists) {
+    for (size_t p = 0; p < expected_.passes.size(); p++) {
+      const dm::PassResult& pass = expected_.passes[p];
+      if (!pass.valid || pass.jobs.empty()) continue;
+      bool reused = false;
+      for (size_t later = p + 1; later < expected_.passes.size(); later++) {
+        const dm::PassResult& other = expected_.passes[later];
+        reused |= other.valid && other.state.ring_base == pass.state.ring_base;
+      }
+      if (!reused) check_lists_now(p, pass.jobs.size() - 1, "at the end");
+    }
+  }
+  if (options_.registers) check_registers();
+  if (options_.image) check_image();
+  if (options_.groups) check_coverage();
+}
+
+}  // namespace tb

@@ -1,0 +1,111 @@
+// One scene through the block: model run, register setup, run to idle and every check
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <map>
+#include <string>
+#include <tuple>
+#include <unordered_map>
+#include <vector>
+
+#include "dm_model.h"
+#include "dm_scene.h"
+#include "tb_env.h"
+
+namespace tb {
+
+// Draw whose triangles form a closed mesh: every sample of the rectangle [x0, x1) x [y0, y1)
+// is covered by exactly one of its triangles, and no sample by two
+struct MeshCheck {
+  uint16_t draw_id = 0;
+  uint32_t width = 0;  // render area
+  uint32_t height = 0;
+  uint32_t x0 = 0, y0 = 0, x1 = 0, y1 = 0;
+  unsigned samples = 1;
+};
+
+struct CheckOptions {
+  bool image = true;
+  bool lists = true;
+  bool groups = true;
+  bool registers = true;
+  std::vector<MeshCheck> meshes;
+  uint64_t max_cycles = 3000000;
+  bool wait_for_idle = true;
+};
+
+// Figures gathered at the group port
+struct GroupStats {
+  uint64_t groups = 0;
+  uint64_t pixels = 0;       // covered pixels
+  uint64_t first_cycle = 0;  // of the first and last group
+  uint64_t last_cycle = 0;
+  uint64_t triangles = 0;    // distinct triangles seen
+  double max_bary_error = 0.0;
+  uint64_t bary_pixels = 0;  // pixels inside the bound's conditions
+  uint64_t tile_changes = 0;
+  uint64_t max_tile_gap = 0;
+  uint64_t gap_sum = 0;
+  uint64_t gaps_over_16 = 0;
+};
+
+class SceneRun {
+ public:
+  SceneRun(Env& env, const dm::Scene& scene, const CheckOptions& options);
+  ~SceneRun();
+
+  // Runs the model and loads memory and vertices (call before the block starts)
+  void prepare();
+  // Registers and CTRL.ENABLE
+  void start();
+  // Runs until the block is idle with the command ring consumed; false on a time-out
+  bool run_to_idle();
+  // Every end check
+  void check();
+  // All three
+  bool run();
+
+  const dm::RunResult& expected() const { return expected_; }
+  const GroupStats& groups() const { return stats_; }
+  uint64_t start_cycle = 0;
+  uint64_t end_cycle = 0;
+
+ private:
+  using TriangleKey = std::tuple<uint16_t, uint32_t, uint32_t, uint32_t>;
+
+  void on_group(uint64_t cycle, const GroupPins& group);
+  void on_irq(uint32_t causes);
+  void check_lists_now(size_t pass, size_t job, const char* when);
+  void check_registers();
+  void check_image();
+  void check_coverage();
+
+  Env& env_;
+  dm::Scene scene_;
+  CheckOptions options_;
+  dm::Memory model_memory_;
+  dm::RunResult expected_;
+  bool prepared_ = false;
+
+  std::map<TriangleKey, int> triangle_of_;  // -2 when two triangles share the key
+  std::unordered_map<uint16_t, dm::BeState> state_of_draw_;
+  std::vector<std::unordered_map<uint32_t, std::array<uint16_t, 16>>> seen_coverage_;
+  std::vector<bool> triangle_seen_;
+  std::unordered_map<uint64_t, int> last_at_quad_;
+  std::vector<std::vector<uint8_t>> mesh_counts_;
+  std::vector<std::pair<size_t, size_t>> partial_jobs_;  // (pass, job) announced by IRQ_PARTIAL
+  size_t partial_cursor_ = 0;
+  uint64_t last_tile_key_ = ~uint64_t(0);
+  uint64_t previous_group_cycle_ = 0;
+  GroupStats stats_;
+  unsigned group_errors_ = 0;
+};
+
+// Packets of a command stream decoded back, for the harness's own bookkeeping
+std::unordered_map<uint16_t, dm::BeState> draw_states_of(const std::vector<uint32_t>& commands);
+
+// Writes the scene's register settings in an order that keeps the shares at 16 or below
+void write_shares(Env& env, const uint32_t share[5]);
+
+}  // namespace tb

@@ -1,0 +1,63 @@
+// Scenes for the top-level tests, built with the model's scene builder
+#pragma once
+
+#include <cstdint>
+#include <vector>
+
+#include "dm_scene.h"
+#include "tb_run.h"
+#include "tb_util.h"
+
+namespace tb {
+
+struct TestScene {
+  dm::Scene scene;
+  CheckOptions options;
+};
+
+// Address plan: pass n renders to kTargetBase + n * kTargetStride and lists into kRingBase +
+// n * kRingStride, so every pass keeps its own surfaces and ring
+constexpr uint64_t kTargetBase = 0x10000000ull;
+constexpr uint64_t kTargetStride = 0x04000000ull;
+constexpr uint64_t kDepthBase = 0x60000000ull;
+constexpr uint64_t kRingBase = 0x80000000ull;
+constexpr uint64_t kRingStride = 0x01000000ull;
+
+uint32_t min_ring_size(uint32_t width, uint32_t height);
+
+// Single-sample RGBA8 pass cleared to a random colour and stored resolved
+dm::PassState rgba8_pass(Random& random, unsigned n, uint32_t width, uint32_t height);
+// Opaque draw state with the viewport of the area, no culling, blending off
+dm::DrawState plain_state(uint32_t width, uint32_t height, uint16_t draw_id);
+// A random blend, write mask and depth setting for target 0
+void random_blend(Random& random, dm::DrawState& state, bool depth);
+// Vertex at pixel position (x, y), y down, with clip w; exact when the area is a power of two
+dm::Vertex vertex_at(uint32_t index, double x, double y, uint32_t width, uint32_t height,
+                     float z = 0.5f, float w = 1.0f);
+
+// Closed mesh over [0, width) x [0, height) from a jittered grid, as a triangle list
+std::vector<dm::Vertex> grid_mesh(Random& random, uint32_t width, uint32_t height,
+                                  unsigned cells_x, unsigned cells_y, uint32_t first_index,
+                                  float z = 0.5f);
+// Random triangles of sizes from a few pixels to max_size, as a triangle list
+std::vector<dm::Vertex> random_triangles(Random& random, uint32_t width, uint32_t height,
+                                         unsigned count, double max_size, uint32_t first_index);
+
+TestScene scene_triangle(Random& random);
+TestScene scene_quad(Random& random);
+TestScene scene_mesh(Random& random);
+TestScene scene_strips(Random& random);
+TestScene scene_draws(Random& random);
+TestScene scene_orders(Random& random);
+TestScene scene_hd(Random& random);
+TestScene scene_uhd(Random& random);
+TestScene scene_slivers(Random& random);
+TestScene scene_discard_order(Random& random);
+TestScene scene_w_zero(Random& random);
+TestScene scene_behind_eye(Random& random);
+TestScene scene_nan(Random& random);
+TestScene scene_ring_exhausted(Random& random, bool msaa4);
+// Random passes, draws, states and topologies; size 0 small to 2 large
+TestScene scene_random(Random& random, unsigned size);
+
+}  // namespace tb

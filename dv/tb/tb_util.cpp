@@ -1,0 +1,44 @@
+// Error reporting of the harness
+#include "tb_util.h"
+
+#include <cstdio>
+
+namespace tb {
+
+unsigned Errors::count_ = 0;
+unsigned Errors::limit_ = 40;
+uint64_t Errors::cycle_ = 0;
+
+void Errors::report(const char* format, ...) {
+  count_++;
+  if (count_ > limit_) return;
+  std::va_list args;
+  va_start(args, format);
+  std::printf("FAIL [cycle %llu] ", static_cast<unsigned long long>(cycle_));
+  std::vprintf(format, args);
+  std::printf("\n");
+  va_end(args);
+  if (count_ == limit_) std::printf("(further errors are counted but not printed)\n");
+  std::fflush(stdout);
+}
+
+void Errors::note(const char* format, ...) {
+  std::va_list args;
+  va_start(args, format);
+  std::printf("[cycle %llu] ", static_cast<unsigned long long>(cycle_));
+  std::vprintf(format, args);
+  std::printf("\n");
+  va_end(args);
+  std::fflush(stdout);
+}
+
+std::string strprintf(const char* format, ...) {
+  char buffer[1024];
+  std::va_list args;
+  va_start(args, format);
+  std::vsnprintf(buffer, sizeof buffer, format, args);
+  va_end(args);
+  return buffer;
+}
+
+}  // namespace tb
