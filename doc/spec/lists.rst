@@ -36,7 +36,9 @@ above ``ring_size``.
 Allocation order
 ^^^^^^^^^^^^^^^^
 
-Beats are taken in stream order. Within a beat that needs allocations, the order is:
+Beats are taken in stream order. The hits of one beat come from one 2x2-bin step of the binner,
+so no two of them share a bin parity (bx bit 0, by bit 0), and a primitive hits each bin at most
+once. Within a beat that needs allocations, the order is:
 
 #. the state record, when the primitive needs its records and the current state has no state
    record in this job;

@@ -425,7 +425,8 @@ module dm_lw_hits
       s4_wr_data[b].count = s4_dec_q[b].count;
       s4_wr_data[b].k     = s4_dec_q[b].k;
       s4_wr_data[b].room  = s4_dec_q[b].room;
-      s4_wr_data[b].slot  = pos + 1'b1;
+      // A new chunk starts at dword 0, so its next slot needs no adder
+      s4_wr_data[b].slot  = s4_dec_q[b].need ? {chunk_line[b], 4'd1} : slot + 1'b1;
 
       entry.reserved      = '0;
       entry.kind          = rec_kind;

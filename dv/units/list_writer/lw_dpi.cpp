@@ -233,9 +233,16 @@ struct Bench {
         break;
     }
 
+    // Every fourth pass piles many primitives on a few bins, so lists reach 1 KB chunks
+    bool dense = !perf && scenario != kErrors && (idx % 4) == 2;
+    if (dense) tri_count = 500 + int(rand(400));
+
     if (perf) {
       p.width = 1920;
       p.height = idx == 0 ? 256 : 1080;
+    } else if (dense) {
+      p.width = 1 + int(rand(96));
+      p.height = 1 + int(rand(96));
     } else if (large) {
       p.width = 600 + int(rand(1321));
       p.height = 400 + int(rand(681));

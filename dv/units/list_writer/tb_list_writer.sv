@@ -206,6 +206,8 @@ module tb_list_writer;
     void'($value$plusargs("reads_delay=%d", reads_delay));
     void'($value$plusargs("resets=%d", reset_count));
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    // The measured scenario is one strip pass and one scattered pass
+    if (scenario == 3) passes = 2;
     void'($urandom(seed));
     lw_init(seed, scenario, passes, $bits(be_state_t), lat_min, lat_max, lsb_of_screen_state_line(),
             lsb_of_homog_state_line());
