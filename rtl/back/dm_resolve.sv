@@ -1,0 +1,988 @@
+// Resolve: tile loads and fast clears before rendering, block-pair stores after it, and the
+// clear stores of empty tiles.
+//
+// Commands pass a prepare stage, which clears and loads the tile buffer and reports the tile
+// loaded, and then a store stage, which waits for the tile's last group and stores each pair of
+// blocks once both have drained. Both stages cut their work into 64-byte surface lines. A job's
+// loads and stores start only after every store of the earlier jobs has been acknowledged, and
+// a job is reported stored once its last command is done and its writes are acknowledged.
+
+`include "dm_assert.svh"
+
+module dm_resolve
+  import dm_tbr_pkg::*;
+  import dm_resolve_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Tile commands and job state
+    input  logic                                                      tcmd_valid_i,
+    output logic                                                      tcmd_ready_o,
+    input  tile_cmd_t                                                 tcmd_i,
+    input  job_t      [                 1:0]                          job_table_i,
+    input  logic      [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_busy_i,
+    input  logic      [NUM_TILE_BUFFERS-1:0]                          tile_issued_i,
+    output logic      [NUM_TILE_BUFFERS-1:0]                          tile_issued_clear_o,
+
+    // Tile buffer side ports
+    output logic       [TB_BANKS-1:0]                crd_valid_o,
+    input  logic       [TB_BANKS-1:0]                crd_gnt_i,
+    output tb_rd_req_t [TB_BANKS-1:0]                crd_o,
+    input  logic       [TB_BANKS-1:0][TB_WORD_W-1:0] crd_data_i,
+    output logic       [TB_BANKS-1:0]                cwr_valid_o,
+    input  logic       [TB_BANKS-1:0]                cwr_gnt_i,
+    output tb_wr_req_t [TB_BANKS-1:0]                cwr_o,
+    output logic       [TB_BANKS-1:0]                drd_valid_o,
+    input  logic       [TB_BANKS-1:0]                drd_gnt_i,
+    output tb_rd_req_t [TB_BANKS-1:0]                drd_o,
+    input  logic       [TB_BANKS-1:0][TB_WORD_W-1:0] drd_data_i,
+    output logic       [TB_BANKS-1:0]                dwr_valid_o,
+    input  logic       [TB_BANKS-1:0]                dwr_gnt_i,
+    output tb_wr_req_t [TB_BANKS-1:0]                dwr_o,
+
+    // Fast clear
+    output logic                      clear_set_valid_o,
+    output logic                      clear_set_buffer_o,
+    output logic      [MAX_TARGETS:0] clear_set_mask_o,
+    output tb_clear_t                 clear_set_o,
+
+    // Memory client 3 (loads) and 4 (stores)
+    output logic        rd_req_valid_o,
+    input  logic        rd_req_ready_i,
+    output mem_rd_req_t rd_req_o,
+    input  logic        rd_rsp_valid_i,
+    input  mem_rd_rsp_t rd_rsp_i,
+    output logic        wr_req_valid_o,
+    input  logic        wr_req_ready_i,
+    output mem_wr_req_t wr_req_o,
+    input  logic        wr_rsp_valid_i,
+    input  mem_wr_rsp_t wr_rsp_i,
+
+    // Tile and job events
+    output logic [NUM_TILE_BUFFERS-1:0] tile_loaded_o,
+    output logic [NUM_TILE_BUFFERS-1:0] buffer_free_o,
+    output logic                        job_stored_o,
+    output logic                        job_stored_slot_o,
+    output logic                        busy_o
+);
+
+  localparam int unsigned LoadTags = 32;
+  localparam int unsigned LoadTagW = $clog2(LoadTags);
+  localparam int unsigned WriteDepth = 4;
+  localparam int unsigned WriteCountW = $clog2(WriteDepth + 1);
+  localparam int unsigned MaxWrites = 128;
+  localparam int unsigned SeqW = 2;
+
+  // ---------------------------------------------------------------------------------------------
+  // Attachment selection
+  // ---------------------------------------------------------------------------------------------
+
+  // The helpers below take whole commands, passes and line descriptors and read a few fields
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  function automatic logic loads_target(tile_cmd_t cmd, pass_state_t pass, int unsigned t);
+    return pass.target[t].enable && (cmd.touched || pass.target[t].load_op == LOAD_LOAD);
+  endfunction
+
+  function automatic logic loads_depth(tile_cmd_t cmd, pass_state_t pass);
+    return pass.depth.enable && (cmd.touched || pass.depth.load_op == LOAD_LOAD);
+  endfunction
+
+  function automatic logic [SLOTS-1:0] load_slots(tile_cmd_t cmd, pass_state_t pass);
+    logic [SLOTS-1:0] slots;
+    slots = '0;
+    for (int unsigned t = 0; t < MAX_TARGETS; t++) slots[2*t] = loads_target(cmd, pass, t);
+    slots[DEPTH_SLOT] = loads_depth(cmd, pass);
+    return slots;
+  endfunction
+
+  // Surfaces that the store operations name in the last render
+  function automatic logic [SLOTS-1:0] stored_slots(pass_state_t pass, logic partial);
+    logic [SLOTS-1:0] slots;
+    slots = '0;
+    for (int unsigned t = 0; t < MAX_TARGETS; t++) begin
+      if (pass.target[t].enable) begin
+        if (partial) begin
+          slots[2*t] = 1'b1;
+        end else if (!pass.msaa4) begin
+          slots[2*t] = (pass.target[t].store_op != STORE_NONE);
+        end else begin
+          slots[2*t] = (pass.target[t].store_op == STORE_SAMPLES)
+              || (pass.target[t].store_op == STORE_BOTH);
+          slots[2*t+1] = (pass.target[t].store_op == STORE_RESOLVE)
+              || (pass.target[t].store_op == STORE_BOTH);
+        end
+      end
+    end
+    slots[DEPTH_SLOT] = pass.depth.enable && (partial || pass.depth.store_op == DEPTH_STORE_STORE);
+    return slots;
+  endfunction
+
+  // An empty untouched tile of the last render stores the clear value of each cleared attachment
+  function automatic logic [SLOTS-1:0] empty_slots(tile_cmd_t cmd, pass_state_t pass,
+                                                   logic partial);
+    logic [SLOTS-1:0] slots;
+    slots = stored_slots(pass, partial);
+    if (partial || cmd.touched) return '0;
+    for (int unsigned t = 0; t < MAX_TARGETS; t++) begin
+      if (pass.target[t].load_op != LOAD_CLEAR) begin
+        slots[2*t]   = 1'b0;
+        slots[2*t+1] = 1'b0;
+      end
+    end
+    if (pass.depth.load_op != LOAD_CLEAR) slots[DEPTH_SLOT] = 1'b0;
+    return slots;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------------------------
+  // Command queue and prepare stage
+  // ---------------------------------------------------------------------------------------------
+
+  logic cmd_valid;
+  logic cmd_pop;
+  tile_cmd_t cmd;
+
+  // Fill levels are not needed, and responses carry nothing the resolve unit acts on: errors
+  // are recorded by the memory switch and store acknowledgements are only counted
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] cmd_count;
+  logic [LoadTagW:0] done_count;
+  logic [1:0] store_count;
+  logic [WriteCountW-1:0] write_count;
+  logic unused_responses;
+  assign unused_responses = ^{rd_rsp_i.resp, wr_rsp_i, cmd_count, done_count, store_count,
+                              write_count};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  dm_fifo #(
+      .T    (tile_cmd_t),
+      .DEPTH(2)
+  ) u_cmd_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (tcmd_valid_i),
+      .in_ready_o (tcmd_ready_o),
+      .in_data_i  (tcmd_i),
+      .out_valid_o(cmd_valid),
+      .out_ready_i(cmd_pop),
+      .out_data_o (cmd),
+      .count_o    (cmd_count)
+  );
+
+  typedef enum logic [2:0] {
+    PREP_IDLE,
+    PREP_ORDER,
+    PREP_LOAD,
+    PREP_DRAIN,
+    PREP_HAND
+  } prep_e;
+
+  prep_e prep_q;
+  logic [SeqW-1:0] load_seq_q;
+  logic [SeqW-1:0] stored_seq_q;
+  pass_state_t cmd_pass;
+  logic load_lines_busy;
+  logic load_idle;
+  logic load_start;
+  logic store_queue_ready;
+  logic store_queue_push;
+
+  assign cmd_pass = job_table_i[cmd.tile.job_slot].pass;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prep_q <= PREP_IDLE;
+      load_seq_q <= '0;
+      clear_set_valid_o <= 1'b0;
+      tile_loaded_o <= '0;
+    end else begin
+      clear_set_valid_o <= 1'b0;
+      tile_loaded_o <= '0;
+      unique case (prep_q)
+        PREP_IDLE: begin
+          if (cmd_valid) begin
+            if (cmd.kind == TCMD_RENDER) begin
+              clear_set_valid_o <= 1'b1;
+              prep_q <= PREP_ORDER;
+            end else begin
+              prep_q <= PREP_HAND;
+            end
+          end
+        end
+        PREP_ORDER: begin
+          if (load_slots(cmd, cmd_pass) == '0) prep_q <= PREP_HAND;
+          else if (load_seq_q == stored_seq_q) prep_q <= PREP_LOAD;
+        end
+        PREP_LOAD: prep_q <= PREP_DRAIN;
+        PREP_DRAIN: begin
+          if (!load_lines_busy && load_idle) prep_q <= PREP_HAND;
+        end
+        PREP_HAND: begin
+          if (store_queue_ready) begin
+            if (cmd.kind == TCMD_RENDER) tile_loaded_o[cmd.tile.buffer] <= 1'b1;
+            if (cmd.tile.last_of_job) load_seq_q <= load_seq_q + 1'b1;
+            prep_q <= PREP_IDLE;
+          end
+        end
+        default:   prep_q <= PREP_IDLE;
+      endcase
+    end
+  end
+
+  assign load_start = (prep_q == PREP_LOAD);
+  assign store_queue_push = (prep_q == PREP_HAND) && store_queue_ready;
+  assign cmd_pop = store_queue_push;
+
+  // Clear values and the attachments that start cleared
+  always_ff @(posedge clk_i) begin
+    if (prep_q == PREP_IDLE && cmd_valid && cmd.kind == TCMD_RENDER) begin
+      clear_set_buffer_o <= cmd.tile.buffer;
+      for (int unsigned t = 0; t < MAX_TARGETS; t++) begin
+        clear_set_mask_o[t]   <= cmd_pass.target[t].enable && !loads_target(cmd, cmd_pass, t);
+        clear_set_o.color[t]  <= cmd_pass.target[t].clear_color;
+        clear_set_o.format[t] <= cmd_pass.target[t].format;
+      end
+      clear_set_mask_o[MAX_TARGETS] <= !loads_depth(cmd, cmd_pass);
+      clear_set_o.depth <= cmd_pass.depth.clear_depth;
+      clear_set_o.stencil <= cmd_pass.depth.clear_stencil;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Loads: lines are read with tags, land in a line RAM and are scattered into the buffer
+  // ---------------------------------------------------------------------------------------------
+
+  logic  load_line_valid;
+  logic  load_line_ready;
+  line_t load_line;
+
+  dm_resolve_lines u_load_lines (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (load_start),
+      .kind_i      (LINE_LOAD),
+      .slots_i     (load_slots(cmd, cmd_pass)),
+      .x_i         (PIX_W'(32'(cmd.tile.tx) * tile_width(cmd.tile.tile_size))),
+      .y_i         (PIX_W'(32'(cmd.tile.ty) * tile_height(cmd.tile.tile_size))),
+      .width_i     (PIX_W'(tile_width(cmd.tile.tile_size))),
+      .height_i    (PIX_W'(tile_height(cmd.tile.tile_size))),
+      .tile_i      (cmd.tile),
+      .pass_i      (cmd_pass),
+      .line_valid_o(load_line_valid),
+      .line_ready_i(load_line_ready),
+      .line_o      (load_line),
+      .busy_o      (load_lines_busy)
+  );
+
+  logic [LoadTags-1:0] tag_busy_q;
+  logic [LoadTags-1:0] tag_half_q;
+  line_t tag_line_q[LoadTags];
+  logic [LoadTagW-1:0] free_tag;
+  logic tag_free_any;
+  logic tag_alloc;
+  logic tag_release;
+  logic [LoadTagW-1:0] release_tag;
+
+  always_comb begin
+    free_tag = '0;
+    tag_free_any = 1'b0;
+    for (int signed i = LoadTags - 1; i >= 0; i--) begin
+      if (!tag_busy_q[i]) begin
+        free_tag = LoadTagW'(i);
+        tag_free_any = 1'b1;
+      end
+    end
+  end
+
+  assign load_line_ready = tag_free_any && (!rd_req_valid_o || rd_req_ready_i);
+  assign tag_alloc = load_line_valid && load_line_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_req_valid_o <= 1'b0;
+      tag_busy_q <= '0;
+      tag_half_q <= '0;
+    end else begin
+      if (tag_alloc) rd_req_valid_o <= 1'b1;
+      else if (rd_req_ready_i) rd_req_valid_o <= 1'b0;
+      if (tag_alloc) tag_busy_q[free_tag] <= 1'b1;
+      if (tag_release) tag_busy_q[release_tag] <= 1'b0;
+      if (rd_rsp_valid_i) tag_half_q[LoadTagW'(rd_rsp_i.tag)] <= !rd_rsp_i.last;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tag_alloc) begin
+      rd_req_o.line <= load_line.line;
+      rd_req_o.tag <= MEM_TAG_W'(free_tag);
+      tag_line_q[free_tag] <= load_line;
+    end
+  end
+
+  // Response beats land in the line RAM; a line is complete with its last beat
+  logic [LoadTagW-1:0] rsp_tag;
+  logic done_valid;
+  logic done_ready;
+  logic [LoadTagW-1:0] done_tag;
+
+  assign rsp_tag = LoadTagW'(rd_rsp_i.tag);
+
+  logic scatter_read;
+  logic [LoadTagW-1:0] scatter_tag;
+  logic [LINE_W-1:0] line_ram_data;
+
+  dm_ram_1r1w #(
+      .DEPTH(LoadTags),
+      .WIDTH(LINE_W),
+      .LANE (AXI_DATA_W)
+  ) u_line_ram (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .wr_en_i     (rd_rsp_valid_i),
+      .wr_addr_i   (rsp_tag),
+      .wr_lane_en_i({rd_rsp_i.last, !rd_rsp_i.last}),
+      .wr_data_i   ({rd_rsp_i.data, rd_rsp_i.data}),
+      .rd_en_i     (scatter_read),
+      .rd_addr_i   (scatter_tag),
+      .rd_data_o   (line_ram_data)
+  );
+
+  logic done_in_ready;
+  dm_fifo #(
+      .T    (logic [LoadTagW-1:0]),
+      .DEPTH(LoadTags)
+  ) u_done_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (rd_rsp_valid_i && rd_rsp_i.last),
+      .in_ready_o (done_in_ready),
+      .in_data_i  (rsp_tag),
+      .out_valid_o(done_valid),
+      .out_ready_i(done_ready),
+      .out_data_o (done_tag),
+      .count_o    (done_count)
+  );
+
+  // Scatter: one step writes the lanes of up to two quads of one layer
+  typedef enum logic [1:0] {
+    SCAT_IDLE,
+    SCAT_READ,
+    SCAT_WRITE
+  } scatter_e;
+
+  scatter_e scatter_q;
+  logic [LoadTagW-1:0] scatter_tag_q;
+  line_t scatter_line;
+  logic [LINE_W-1:0] scatter_data_q;
+  logic [3:0] scatter_step_q;
+  logic [TB_BANKS-1:0] scatter_done_q;
+  logic [3:0] scatter_steps;
+  logic [TB_BANKS-1:0] scatter_banks;
+  tb_wr_req_t [TB_BANKS-1:0] scatter_wr;
+  logic [TB_BANKS-1:0] scatter_gnt;
+  logic scatter_step_done;
+
+  assign scatter_line = tag_line_q[scatter_tag_q];
+  assign done_ready   = (scatter_q == SCAT_IDLE);
+  assign scatter_read = done_valid && done_ready;
+  assign scatter_tag  = done_tag;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned line_steps(line_t line);
+    int unsigned pixels;
+    int unsigned quads;
+    int unsigned layers;
+    pixels = LINE_BYTES / bytes_per_pixel(line.surface, line.half);
+    quads  = (pixels < 2) ? 1 : pixels / 2;
+    if ((32'(line.x) % 2) != 0 && pixels == 2) quads = 2;
+    layers = ((line.surface == SURF_SAMPLES || line.surface == SURF_RESOLVE) && line.half) ? 2 : 1;
+    return ((quads + 1) / 2) * layers;
+  endfunction
+
+  function automatic logic step_owns(line_t line, source_t src, int unsigned step);
+    int unsigned layers;
+    int unsigned pair;
+    int unsigned first;
+    int unsigned offset;
+    layers = ((line.surface == SURF_SAMPLES || line.surface == SURF_RESOLVE) && line.half) ? 2 : 1;
+    pair   = step / layers;
+    first  = 32'(line.x) / 2;
+    offset = 32'(src.quad_x) - first;
+    return (offset / 2 == pair) && (32'(src.layer_step) == step % layers);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign scatter_steps = 4'(line_steps(scatter_line));
+
+  always_comb begin
+    scatter_banks = '0;
+    scatter_wr = '0;
+    for (int unsigned k = 0; k < TB_BANKS; k++) begin
+      scatter_wr[k].buffer = scatter_line.buffer;
+    end
+    for (int unsigned l = 0; l < LINE_LANES; l++) begin
+      int unsigned pixel;
+      int unsigned sample;
+      int unsigned upper;
+      source_t src;
+      lane_pixel(scatter_line.surface, scatter_line.half, l, pixel, sample, upper);
+      src = locate(scatter_line, 32'(scatter_line.x) + pixel, sample, upper);
+      if (step_owns(scatter_line, src, 32'(scatter_step_q))) begin
+        scatter_banks[src.bank] = 1'b1;
+        scatter_wr[src.bank].addr = src.addr;
+        scatter_wr[src.bank].lane_en[src.lane] = 1'b1;
+        scatter_wr[src.bank].data[TB_LANE_W*src.lane+:TB_LANE_W] =
+            scatter_data_q[TB_LANE_W*l+:TB_LANE_W];
+      end
+    end
+  end
+
+  logic scatter_depth;
+  assign scatter_depth = (scatter_line.surface == SURF_DEPTH)
+      || (scatter_line.surface == SURF_DEPTH_SAMPLES);
+
+  for (genvar k = 0; k < TB_BANKS; k++) begin : gen_scatter_port
+    assign cwr_valid_o[k] = (scatter_q == SCAT_WRITE) && !scatter_depth && scatter_banks[k]
+        && !scatter_done_q[k];
+    assign dwr_valid_o[k] = (scatter_q == SCAT_WRITE) && scatter_depth && scatter_banks[k]
+        && !scatter_done_q[k];
+    assign cwr_o[k] = scatter_wr[k];
+    assign dwr_o[k] = scatter_wr[k];
+    assign scatter_gnt[k] = scatter_depth ? dwr_gnt_i[k] : cwr_gnt_i[k];
+  end
+
+  assign scatter_step_done = ((scatter_done_q | (scatter_gnt & (cwr_valid_o | dwr_valid_o)))
+                              & scatter_banks) == scatter_banks;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scatter_q <= SCAT_IDLE;
+      scatter_step_q <= '0;
+      scatter_done_q <= '0;
+    end else begin
+      unique case (scatter_q)
+        SCAT_IDLE: begin
+          if (scatter_read) scatter_q <= SCAT_READ;
+          scatter_step_q <= '0;
+          scatter_done_q <= '0;
+        end
+        SCAT_READ: scatter_q <= SCAT_WRITE;
+        SCAT_WRITE: begin
+          if (scatter_step_done) begin
+            scatter_done_q <= '0;
+            if (scatter_step_q + 1'b1 >= scatter_steps) scatter_q <= SCAT_IDLE;
+            else scatter_step_q <= scatter_step_q + 1'b1;
+          end else begin
+            scatter_done_q <= scatter_done_q | (scatter_gnt & (cwr_valid_o | dwr_valid_o));
+          end
+        end
+        default:   scatter_q <= SCAT_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (scatter_read) scatter_tag_q <= done_tag;
+    if (scatter_q == SCAT_READ) scatter_data_q <= line_ram_data;
+  end
+
+  assign tag_release = (scatter_q == SCAT_WRITE) && scatter_step_done
+      && (scatter_step_q + 1'b1 >= scatter_steps);
+  assign release_tag = scatter_tag_q;
+  assign load_idle = (tag_busy_q == '0) && (scatter_q == SCAT_IDLE) && !rd_req_valid_o;
+
+  // ---------------------------------------------------------------------------------------------
+  // Store stage
+  // ---------------------------------------------------------------------------------------------
+
+  logic store_valid;
+  logic store_pop;
+  tile_cmd_t store_cmd;
+
+  dm_fifo #(
+      .T    (tile_cmd_t),
+      .DEPTH(2)
+  ) u_store_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (store_queue_push),
+      .in_ready_o (store_queue_ready),
+      .in_data_i  (cmd),
+      .out_valid_o(store_valid),
+      .out_ready_i(store_pop),
+      .out_data_o (store_cmd),
+      .count_o    (store_count)
+  );
+
+  typedef enum logic [2:0] {
+    STORE_IDLE,
+    STORE_ISSUED,
+    STORE_PAIR,
+    STORE_PAIR_RUN,
+    STORE_DRAIN,
+    STORE_EMPTY,
+    STORE_JOB
+  } store_e;
+
+  store_e store_q;
+  logic [2:0] pair_q;
+  pass_state_t store_pass;
+  logic store_partial;
+  logic [2:0] pairs;
+  logic [BLOCK_IN_TILE_W-1:0] pair_block;
+  logic pair_free;
+  logic store_lines_busy;
+  logic store_start;
+  line_kind_e store_kind;
+  logic [SLOTS-1:0] store_slots;
+  logic [PIX_W-1:0] store_x;
+  logic [PIX_W-1:0] store_y;
+  logic [PIX_W-1:0] store_w;
+  logic [PIX_W-1:0] store_h;
+  logic reader_idle;
+  logic [7:0] writes_q;
+  logic write_fifo_empty;
+
+  assign store_pass = job_table_i[store_cmd.tile.job_slot].pass;
+  assign store_partial = job_table_i[store_cmd.tile.job_slot].partial;
+  assign pairs = 3'((tile_width(
+      store_cmd.tile.tile_size
+  ) / 16) * (tile_height(
+      store_cmd.tile.tile_size
+  ) / 8) - 1);
+  assign pair_block = {pair_q, 1'b0};
+  assign pair_free = !block_busy_i[store_cmd.tile.buffer][pair_block]
+      && !block_busy_i[store_cmd.tile.buffer][pair_block+1];
+
+  always_comb begin
+    logic [PIX_W-1:0] tile_x;
+    logic [PIX_W-1:0] tile_y;
+    int unsigned blocks_wide;
+    tile_x = PIX_W'(32'(store_cmd.tile.tx) * tile_width(store_cmd.tile.tile_size));
+    tile_y = PIX_W'(32'(store_cmd.tile.ty) * tile_height(store_cmd.tile.tile_size));
+    blocks_wide = tile_width(store_cmd.tile.tile_size) / 8;
+    if (store_q == STORE_EMPTY || store_q == STORE_IDLE) begin
+      store_kind = LINE_CLEAR;
+      store_slots = empty_slots(store_cmd, store_pass, store_partial);
+      store_x = tile_x;
+      store_y = tile_y;
+      store_w = PIX_W'(tile_width(store_cmd.tile.tile_size));
+      store_h = PIX_W'(tile_height(store_cmd.tile.tile_size));
+    end else begin
+      store_kind = LINE_STORE;
+      store_slots = stored_slots(store_pass, store_partial);
+      store_x = tile_x + PIX_W'(8 * (32'(pair_block) % blocks_wide));
+      store_y = tile_y + PIX_W'(8 * (32'(pair_block) / blocks_wide));
+      store_w = PIX_W'(16);
+      store_h = PIX_W'(8);
+    end
+  end
+
+  assign store_start = (store_q == STORE_PAIR && pair_free)
+      || (store_q == STORE_IDLE && store_valid && store_cmd.kind == TCMD_EMPTY);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_q <= STORE_IDLE;
+      pair_q <= '0;
+      stored_seq_q <= '0;
+      tile_issued_clear_o <= '0;
+      buffer_free_o <= '0;
+      job_stored_o <= 1'b0;
+      job_stored_slot_o <= 1'b0;
+    end else begin
+      tile_issued_clear_o <= '0;
+      buffer_free_o <= '0;
+      job_stored_o <= 1'b0;
+      unique case (store_q)
+        STORE_IDLE: begin
+          pair_q <= '0;
+          if (store_valid) begin
+            store_q <= (store_cmd.kind == TCMD_RENDER) ? STORE_ISSUED : STORE_EMPTY;
+          end
+        end
+        STORE_ISSUED: begin
+          if (tile_issued_i[store_cmd.tile.buffer]) store_q <= STORE_PAIR;
+        end
+        STORE_PAIR: begin
+          if (pair_free) store_q <= STORE_PAIR_RUN;
+        end
+        STORE_PAIR_RUN: begin
+          if (!store_lines_busy) begin
+            if (pair_q == pairs) begin
+              store_q <= STORE_DRAIN;
+            end else begin
+              pair_q  <= pair_q + 1'b1;
+              store_q <= STORE_PAIR;
+            end
+          end
+        end
+        STORE_DRAIN: begin
+          if (reader_idle) begin
+            tile_issued_clear_o[store_cmd.tile.buffer] <= 1'b1;
+            buffer_free_o[store_cmd.tile.buffer] <= 1'b1;
+            store_q <= STORE_JOB;
+          end
+        end
+        STORE_EMPTY: begin
+          if (!store_lines_busy && reader_idle) store_q <= STORE_JOB;
+        end
+        STORE_JOB: begin
+          if (!store_cmd.tile.last_of_job) begin
+            store_q <= STORE_IDLE;
+          end else if (write_fifo_empty && writes_q == '0) begin
+            job_stored_o <= 1'b1;
+            job_stored_slot_o <= store_cmd.tile.job_slot;
+            stored_seq_q <= stored_seq_q + 1'b1;
+            store_q <= STORE_IDLE;
+          end
+        end
+        default: store_q <= STORE_IDLE;
+      endcase
+    end
+  end
+
+  assign store_pop = (store_q == STORE_JOB)
+      && (!store_cmd.tile.last_of_job || (write_fifo_empty && writes_q == '0));
+
+  logic  store_line_valid;
+  logic  store_line_ready;
+  line_t store_line;
+
+  dm_resolve_lines u_store_lines (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (store_start),
+      .kind_i      (store_kind),
+      .slots_i     (store_slots),
+      .x_i         (store_x),
+      .y_i         (store_y),
+      .width_i     (store_w),
+      .height_i    (store_h),
+      .tile_i      (store_cmd.tile),
+      .pass_i      (store_pass),
+      .line_valid_o(store_line_valid),
+      .line_ready_i(store_line_ready),
+      .line_o      (store_line),
+      .busy_o      (store_lines_busy)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Store lines: clear lines are built directly, stored lines are read from the buffer into one
+  // of two assembly slots
+  // ---------------------------------------------------------------------------------------------
+
+  localparam int unsigned Assembly = 2;
+
+  logic [WriteCountW-1:0] reserved_q;
+  logic write_push;
+  mem_wr_req_t write_in;
+  logic write_in_ready;
+  logic write_out_valid;
+  mem_wr_req_t write_out;
+
+  logic cur_valid_q;
+  line_t cur_line_q;
+  logic cur_slot_q;
+  logic [3:0] cur_step_q;
+  logic [TB_BANKS-1:0] cur_done_q;
+  logic [Assembly-1:0] asm_valid_q;
+  logic [Assembly-1:0] asm_issued_q;
+  line_t asm_line_q[Assembly];
+  logic [Assembly-1:0][LINE_W-1:0] asm_data_q;
+  logic [Assembly-1:0][5:0] asm_pending_q;
+
+  logic free_slot_any;
+  logic free_slot;
+  logic clear_line;
+  logic accept_line;
+
+  assign free_slot_any = !(&asm_valid_q);
+  assign free_slot = asm_valid_q[0] ? 1'b1 : 1'b0;
+  assign clear_line = store_line.kind == LINE_CLEAR;
+
+  // A completed slot has priority for the write FIFO
+  logic complete_any;
+  logic complete_slot;
+  always_comb begin
+    complete_any  = 1'b0;
+    complete_slot = 1'b0;
+    for (int signed z = Assembly - 1; z >= 0; z--) begin
+      if (asm_valid_q[z] && asm_issued_q[z] && asm_pending_q[z] == '0) begin
+        complete_any  = 1'b1;
+        complete_slot = 1'(z);
+      end
+    end
+  end
+
+  assign store_line_ready = (reserved_q < WriteCountW'(WriteDepth))
+      && (clear_line ? !complete_any : (!cur_valid_q && free_slot_any));
+  assign accept_line = store_line_valid && store_line_ready;
+
+  // Clear line data
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [LINE_W-1:0] clear_data(line_t line);
+    if (line.half) return {(LINE_W / COLOR_W) {line.clear}};
+    return {LINE_LANES{line.clear[TB_LANE_W-1:0]}};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    write_push = 1'b0;
+    write_in   = '0;
+    if (complete_any) begin
+      write_push = 1'b1;
+      write_in.line = asm_line_q[complete_slot].line;
+      write_in.data = asm_data_q[complete_slot];
+      write_in.strb = asm_line_q[complete_slot].strobe;
+    end else if (accept_line && clear_line) begin
+      write_push = 1'b1;
+      write_in.line = store_line.line;
+      write_in.data = clear_data(store_line);
+      write_in.strb = store_line.strobe;
+    end
+  end
+
+  // Reads of the current line's steps
+  logic cur_depth;
+  logic [TB_BANKS-1:0] cur_banks;
+  tb_rd_req_t [TB_BANKS-1:0] cur_rd;
+  logic [TB_BANKS-1:0] cur_gnt;
+  logic [TB_BANKS-1:0] cur_granted;
+  logic cur_step_done;
+  logic [3:0] cur_steps;
+
+  assign cur_depth = (cur_line_q.surface == SURF_DEPTH)
+      || (cur_line_q.surface == SURF_DEPTH_SAMPLES);
+  assign cur_steps = 4'(line_steps(cur_line_q));
+
+  always_comb begin
+    cur_banks = '0;
+    cur_rd = '0;
+    for (int unsigned k = 0; k < TB_BANKS; k++) cur_rd[k].buffer = cur_line_q.buffer;
+    for (int unsigned l = 0; l < LINE_LANES; l++) begin
+      int unsigned pixel;
+      int unsigned sample;
+      int unsigned upper;
+      source_t src;
+      lane_pixel(cur_line_q.surface, cur_line_q.half, l, pixel, sample, upper);
+      src = locate(cur_line_q, 32'(cur_line_q.x) + pixel, sample, upper);
+      if (step_owns(cur_line_q, src, 32'(cur_step_q))) begin
+        cur_banks[src.bank]   = 1'b1;
+        cur_rd[src.bank].addr = src.addr;
+      end
+    end
+  end
+
+  for (genvar k = 0; k < TB_BANKS; k++) begin : gen_read_port
+    assign crd_valid_o[k] = cur_valid_q && !cur_depth && cur_banks[k] && !cur_done_q[k];
+    assign drd_valid_o[k] = cur_valid_q && cur_depth && cur_banks[k] && !cur_done_q[k];
+    assign crd_o[k] = cur_rd[k];
+    assign drd_o[k] = cur_rd[k];
+    assign cur_gnt[k] = cur_depth ? drd_gnt_i[k] : crd_gnt_i[k];
+  end
+
+  assign cur_granted   = cur_gnt & (crd_valid_o | drd_valid_o);
+  assign cur_step_done = cur_valid_q && (((cur_done_q | cur_granted) & cur_banks) == cur_banks);
+
+  // Returns two cycles after the grant
+  typedef struct packed {
+    logic valid;
+    logic slot;
+    logic [3:0] step;
+  } return_t;
+
+  return_t [TB_RD_LATENCY-1:0][TB_BANKS-1:0] return_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      return_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < TB_BANKS; k++) begin
+        return_q[0][k].valid <= cur_granted[k];
+        return_q[0][k].slot  <= cur_slot_q;
+        return_q[0][k].step  <= cur_step_q;
+      end
+      for (int unsigned d = 1; d < TB_RD_LATENCY; d++) return_q[d] <= return_q[d-1];
+    end
+  end
+
+  // Box resolve of four normalized samples
+  function automatic logic [TB_LANE_W-1:0] resolve(logic [3:0][TB_LANE_W-1:0] samples, logic rgb10);
+    logic [TB_LANE_W-1:0] result;
+    logic [11:0] sum;
+    if (rgb10) begin
+      for (int unsigned c = 0; c < 3; c++) begin
+        sum = '0;
+        for (int unsigned s = 0; s < 4; s++) sum = sum + 12'(samples[s][10*c+:10]);
+        result[10*c+:10] = 10'((sum + 12'd2) >> 2);
+      end
+      sum = '0;
+      for (int unsigned s = 0; s < 4; s++) sum = sum + 12'(samples[s][31:30]);
+      result[31:30] = 2'((sum + 12'd2) >> 2);
+    end else begin
+      for (int unsigned c = 0; c < 4; c++) begin
+        sum = '0;
+        for (int unsigned s = 0; s < 4; s++) sum = sum + 12'(samples[s][8*c+:8]);
+        result[8*c+:8] = 8'((sum + 12'd2) >> 2);
+      end
+    end
+    return result;
+  endfunction
+
+  // Capture of returned words into the assembly slots
+  logic [Assembly-1:0][LINE_W-1:0] asm_data_next;
+  logic [Assembly-1:0][5:0] asm_returns;
+
+  always_comb begin
+    asm_data_next = asm_data_q;
+    asm_returns   = '0;
+    for (int unsigned k = 0; k < TB_BANKS; k++) begin
+      return_t ret;
+      line_t line;
+      logic [TB_WORD_W-1:0] word;
+      ret = return_q[TB_RD_LATENCY-1][k];
+      line = asm_line_q[ret.slot];
+      word = ((line.surface == SURF_DEPTH) || (line.surface == SURF_DEPTH_SAMPLES))
+          ? drd_data_i[k] : crd_data_i[k];
+      if (ret.valid) begin
+        asm_returns[ret.slot] = asm_returns[ret.slot] + 1'b1;
+      end
+      for (int unsigned l = 0; l < LINE_LANES; l++) begin
+        int unsigned pixel;
+        int unsigned sample;
+        int unsigned upper;
+        source_t src;
+        lane_pixel(line.surface, line.half, l, pixel, sample, upper);
+        src = locate(line, 32'(line.x) + pixel, sample, upper);
+        if (ret.valid && 32'(src.bank) == k && step_owns(line, src, 32'(ret.step))) begin
+          if (line.surface == SURF_RESOLVE) begin
+            asm_data_next[ret.slot][TB_LANE_W*l+:TB_LANE_W] = resolve(
+              word[TB_LANE_W*32'(src.lane)+:4*TB_LANE_W],
+              store_pass.target[line.target].format == FMT_RGB10A2
+            );
+          end else begin
+            asm_data_next[ret.slot][TB_LANE_W*l+:TB_LANE_W] = word[TB_LANE_W*src.lane+:TB_LANE_W];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q <= 1'b0;
+      cur_step_q <= '0;
+      cur_done_q <= '0;
+      asm_valid_q <= '0;
+      asm_issued_q <= '0;
+      asm_pending_q <= '0;
+      reserved_q <= '0;
+    end else begin
+      // Reservations cover every line between acceptance and the write FIFO's output
+      reserved_q <= reserved_q + WriteCountW'(accept_line)
+          - WriteCountW'(wr_req_valid_o && wr_req_ready_i);
+
+      for (int unsigned z = 0; z < Assembly; z++) begin
+        logic [5:0] pending;
+        pending = asm_pending_q[z] - asm_returns[z];
+        if (cur_valid_q && cur_slot_q == 1'(z)) pending = pending + 6'($countones(cur_granted));
+        asm_pending_q[z] <= pending;
+      end
+
+      if (complete_any) begin
+        asm_valid_q[complete_slot]  <= 1'b0;
+        asm_issued_q[complete_slot] <= 1'b0;
+      end
+
+      if (cur_valid_q) begin
+        if (cur_step_done) begin
+          cur_done_q <= '0;
+          if (cur_step_q + 1'b1 >= cur_steps) begin
+            cur_valid_q <= 1'b0;
+            asm_issued_q[cur_slot_q] <= 1'b1;
+          end else begin
+            cur_step_q <= cur_step_q + 1'b1;
+          end
+        end else begin
+          cur_done_q <= cur_done_q | cur_granted;
+        end
+      end else if (accept_line && !clear_line) begin
+        cur_valid_q <= 1'b1;
+        cur_step_q <= '0;
+        cur_done_q <= '0;
+        asm_valid_q[free_slot] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    asm_data_q <= asm_data_next;
+    if (!cur_valid_q && accept_line && !clear_line) begin
+      cur_line_q <= store_line;
+      cur_slot_q <= free_slot;
+      asm_line_q[free_slot] <= store_line;
+    end
+  end
+
+  assign reader_idle = !cur_valid_q && (asm_valid_q == '0) && !store_line_valid;
+
+  // Write queue and acknowledgements
+  dm_fifo #(
+      .T    (mem_wr_req_t),
+      .DEPTH(WriteDepth)
+  ) u_write_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (write_push),
+      .in_ready_o (write_in_ready),
+      .in_data_i  (write_in),
+      .out_valid_o(write_out_valid),
+      .out_ready_i(wr_req_ready_i && writes_q < 8'(MaxWrites)),
+      .out_data_o (write_out),
+      .count_o    (write_count)
+  );
+
+  logic [MEM_TAG_W-1:0] write_tag_q;
+
+  assign wr_req_valid_o = write_out_valid && (writes_q < 8'(MaxWrites));
+  always_comb begin
+    wr_req_o = write_out;
+    wr_req_o.tag = write_tag_q;
+  end
+  assign write_fifo_empty = !write_out_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      writes_q <= '0;
+      write_tag_q <= '0;
+    end else begin
+      writes_q <= writes_q + 8'(wr_req_valid_o && wr_req_ready_i) - 8'(wr_rsp_valid_i);
+      if (wr_req_valid_o && wr_req_ready_i) write_tag_q <= write_tag_q + 1'b1;
+    end
+  end
+
+  assign busy_o = cmd_valid || store_valid || (prep_q != PREP_IDLE) || (store_q != STORE_IDLE)
+      || !load_idle || !reader_idle || write_out_valid || (writes_q != '0);
+
+  // Checks
+  `DM_ASSERT_KNOWN(a_ctrl_known, {tcmd_valid_i, rd_rsp_valid_i, wr_rsp_valid_i})
+  `DM_ASSERT_STABLE_HS(a_rd_stable, rd_req_valid_o, rd_req_ready_i, rd_req_o)
+  `DM_ASSERT_STABLE_HS(a_wr_stable, wr_req_valid_o, wr_req_ready_i, wr_req_o)
+  `DM_ASSERT_NEVER(a_write_overflow, write_push && !write_in_ready)
+  `DM_ASSERT_NEVER(a_done_overflow, rd_rsp_valid_i && rd_rsp_i.last && !done_in_ready)
+  `DM_ASSERT_IMPL(a_rsp_tag_busy, rd_rsp_valid_i, tag_busy_q[rsp_tag])
+  `DM_ASSERT_IMPL(a_rsp_beat_order, rd_rsp_valid_i && rd_rsp_i.last, tag_half_q[rsp_tag])
+  `DM_ASSERT_NEVER(a_wr_rsp_unexpected, wr_rsp_valid_i && writes_q == '0)
+  `DM_ASSERT_NEVER(
+      a_half_resolve,
+      store_line_valid && store_line.surface == SURF_RESOLVE && store_line.kind == LINE_STORE && store_line.half)
+
+endmodule

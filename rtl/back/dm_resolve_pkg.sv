@@ -1,0 +1,150 @@
+// Resolve unit internals: surface kinds, line descriptors and the map from a surface line's
+// lanes to tile buffer words.
+package dm_resolve_pkg;
+  import dm_tbr_pkg::*;
+
+  // Attachment slots: 2t the target's own surface, 2t + 1 its resolve, 8 depth-stencil
+  localparam int unsigned SLOTS = 2 * MAX_TARGETS + 1;
+  localparam int unsigned SLOT_W = 4;
+  localparam int unsigned DEPTH_SLOT = 2 * MAX_TARGETS;
+  localparam int unsigned LINE_LANES = LINE_W / TB_LANE_W;
+
+  typedef enum logic [2:0] {
+    SURF_COLOR,
+    SURF_SAMPLES,
+    SURF_RESOLVE,
+    SURF_DEPTH,
+    SURF_DEPTH_SAMPLES
+  } surface_e;
+
+  typedef enum logic [1:0] {
+    LINE_STORE,
+    LINE_CLEAR,
+    LINE_LOAD
+  } line_kind_e;
+
+  // One 64-byte line of a surface inside a tile
+  typedef struct packed {
+    line_kind_e kind;
+    surface_e surface;
+    logic [TARGET_IDX_W-1:0] target;
+    logic half;
+    logic [TARGET_IDX_W+1:0] layer_base;
+    logic buffer;
+    tile_size_e tile_size;
+    logic [PIX_W-1:0] tile_x;
+    logic [PIX_W-1:0] tile_y;
+    logic [PIX_W-1:0] x;
+    logic [PIX_W-1:0] y;
+    logic [LINE_ADDR_W-1:0] line;
+    logic [LINE_BYTES-1:0] strobe;
+    logic [COLOR_W-1:0] clear;
+    logic last;
+  } line_t;
+
+  // Where one lane of a line lives in the tile buffer
+  typedef struct packed {
+    logic [1:0] bank;
+    logic [TB_COLOR_ADDR_W-1:0] addr;
+    logic [3:0] lane;
+    logic [PIX_W-2:0] quad_x;
+    logic layer_step;
+  } source_t;
+
+  function automatic int unsigned bytes_per_pixel(surface_e surface, logic half);
+    unique case (surface)
+      SURF_SAMPLES:       return half ? 32 : 16;
+      SURF_DEPTH:         return 4;
+      SURF_DEPTH_SAMPLES: return 16;
+      default:            return half ? 8 : 4;
+    endcase
+  endfunction
+
+  function automatic int unsigned tile_width(tile_size_e size);
+    return (size == TILE_16X16) ? 16 : 32;
+  endfunction
+
+  function automatic int unsigned tile_height(tile_size_e size);
+    return (size == TILE_32X32) ? 32 : 16;
+  endfunction
+
+  // Pixel, sample and half of a line lane
+  function automatic void lane_pixel(surface_e surface, logic half, int unsigned lane,
+                                     output int unsigned pixel, output int unsigned sample,
+                                     output int unsigned upper);
+    pixel  = lane;
+    sample = 0;
+    upper  = 0;
+    unique case (surface)
+      SURF_SAMPLES: begin
+        if (half) begin
+          pixel  = lane / 8;
+          sample = (lane % 8) / 2;
+          upper  = lane % 2;
+        end else begin
+          pixel  = lane / 4;
+          sample = lane % 4;
+        end
+      end
+      SURF_DEPTH_SAMPLES: begin
+        pixel  = lane / 4;
+        sample = lane % 4;
+      end
+      SURF_DEPTH: ;
+      default: begin
+        if (half) begin
+          pixel = lane / 2;
+          upper = lane % 2;
+        end
+      end
+    endcase
+  endfunction
+
+  // Tile buffer word and lane of sample `sample` (upper half `upper`) of a pixel; only the
+  // descriptor's position fields are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic source_t locate(line_t line, int unsigned x, int unsigned sample,
+                                     int unsigned upper);
+    source_t src;
+    int unsigned lx;
+    int unsigned ly;
+    int unsigned block;
+    int unsigned qx;
+    int unsigned qy;
+    int unsigned p;
+    int unsigned quad;
+    int unsigned layer;
+    lx = x - 32'(line.tile_x);
+    ly = 32'(line.y) - 32'(line.tile_y);
+    block = (ly / 8) * (tile_width(line.tile_size) / 8) + lx / 8;
+    qx = (lx % 8) / 2;
+    qy = (ly % 8) / 2;
+    p = (ly % 2) * 2 + lx % 2;
+    quad = block * 4 + (qy / 2) * 2 + qx / 2;
+    src.bank = 2'((qy % 2) * 2 + qx % 2);
+    src.quad_x = (PIX_W - 1)'(x / 2);
+    src.layer_step = 1'b0;
+    if (line.surface == SURF_DEPTH || line.surface == SURF_DEPTH_SAMPLES) begin
+      src.addr = TB_COLOR_ADDR_W'(quad);
+      src.lane = 4'(4 * p + sample);
+      return src;
+    end
+    if (line.surface == SURF_COLOR) begin
+      layer = 32'(line.target);
+      src.lane = 4'(4 * p + upper);
+    end else if (line.half) begin
+      layer = 32'(line.layer_base) + sample / 2;
+      src.layer_step = 1'(sample / 2);
+      src.lane = 4'(4 * p + 2 * (sample % 2) + upper);
+    end else begin
+      layer = 32'(line.layer_base);
+      src.lane = 4'(4 * p + sample);
+    end
+    src.addr = {
+      2'(layer), 1'(quad >> 5) | 1'(layer >> 2), 1'(quad >> 4) | 1'(layer >> 3), 4'(quad)
+    };
+    return src;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage

@@ -1,0 +1,5 @@
+-f rtl/filelists/dm_common.f
++incdir+rtl/common
+rtl/back/dm_resolve_pkg.sv
+rtl/back/dm_resolve_lines.sv
+rtl/back/dm_resolve.sv
