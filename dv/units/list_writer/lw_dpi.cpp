@@ -216,6 +216,12 @@ struct Bench {
         tri_count = 150 + int(rand(250));
         name = "partial";
         break;
+      case kReset:
+        // Half the passes render partially, so resets also land in partial renders
+        ring_mode = idx & 1;
+        tri_count = ring_mode ? 150 + int(rand(250)) : int(rand(large ? 400 : 120));
+        name = "reset";
+        break;
       case kPerf:
         perf = true;
         name = idx == 0 ? "strip" : "scattered";
@@ -693,6 +699,8 @@ void lw_reset() {
   g->tags_in_flight.clear();
   g->truth.clear();
   g->accepted_rings.clear();
+  // Traffic goes on after the reset
+  g->passes_planned += 2;
 }
 
 int lw_done() {

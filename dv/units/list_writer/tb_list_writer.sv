@@ -371,9 +371,9 @@ module tb_list_writer;
 
       // Reset in traffic
       if (resets_done < reset_count && next_reset == 0) begin
-        next_reset = cycle + SweepCycles + 3000 + longint'($urandom_range(20000));
+        next_reset = cycle + SweepCycles + 2000 + longint'($urandom_range(8000));
       end
-      if (next_reset != 0 && cycle == next_reset) begin
+      if (next_reset != 0 && cycle >= next_reset && busy && beat_valid) begin
         $display("reset in traffic at cycle %0d", cycle);
         rst_n <= 1'b0;
         reset_hold = 3;
@@ -385,11 +385,14 @@ module tb_list_writer;
       end
 
       // End
-      if (lw_done() != 0 && !busy && !job_valid && reads_due.size() == 0 &&
-          resets_done >= reset_count) begin
+      if (lw_done() != 0 && !busy && !job_valid && reads_due.size() == 0) begin
         int errors;
         finished = 1'b1;
         errors   = lw_final(partials, partial_irqs, ring_errors, resets_done) + tb_errors;
+        if (resets_done < reset_count) begin
+          $display("ERROR: %0d of %0d resets happened in traffic", resets_done, reset_count);
+          errors++;
+        end
         if (errors == 0) begin
           $display("list writer scenario %0d seed %0d: %0d cycles PASS", scenario, seed, cycle);
           $finish;

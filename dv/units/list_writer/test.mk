@@ -9,6 +9,6 @@ list_writer_CPP   := dv/units/list_writer/lw_model.cpp dv/units/list_writer/lw_d
 list_writer_ARGS  := +passes=12
 list_writer_SEEDS := 1 2 3 4 5 6 7 8 9 10
 # The testbench keeps its counters in blocking assignments inside its clocked process and
-# initialises them where they are declared. Unrolling stays short because the macro models' bit-by-bit power-up loops
-# otherwise turn into hundreds of megabytes of C++.
+# initialises them where they are declared. Unrolling stays short because the macro models'
+# bit-by-bit power-up loops otherwise turn into hundreds of megabytes of C++.
 list_writer_VFLAGS := -Wno-BLKSEQ -Wno-PROCASSINIT --unroll-count 16
