@@ -50,7 +50,6 @@ module dm_list_writer
   localparam int unsigned InfoDepth = 16;
   localparam int unsigned InfoReserve = 6;
   localparam int unsigned SweepWidth = LW_TABLE_ADDR_W;
-  localparam int unsigned BufCountWidth = LW_BUF_PTR_W + 1;
   localparam int unsigned JobsWidth = 4;
 
   typedef lw_comb_out_t [LW_BANKS-1:0] comb_group_t;
@@ -157,17 +156,12 @@ module dm_list_writer
   // Replay buffer
   // ---------------------------------------------------------------------------------------------
 
-  lw_beat_t buf_q[LW_BUF_DEPTH];
-  logic [BufCountWidth-1:0] head_q;
-  logic [BufCountWidth-1:0] issue_ptr_q;
-  logic [BufCountWidth-1:0] tail_q;
   logic buf_space;
   logic buf_push;
   lw_beat_t buf_in;
   logic rec_data_ready;
   logic rec_data_push;
 
-  assign buf_space = (BufCountWidth'(tail_q - head_q) < BufCountWidth'(LW_BUF_DEPTH));
 
   // Admission
   always_comb begin
@@ -240,12 +234,8 @@ module dm_list_writer
   // ---------------------------------------------------------------------------------------------
 
   logic credit_ok_q;
-  logic issue_fire;
-  lw_beat_t issue_beat;
-  lw_issue_t issue_d;
-  lw_issue_t issue_q;
-  logic issue_valid_q;
   lw_issue_t issue_out;
+  logic buf_empty;
 
   logic hits_complete;
   logic hits_pass_end;
@@ -254,93 +244,22 @@ module dm_list_writer
   logic hits_ring_error;
   logic hits_busy;
 
-  assign issue_beat = buf_q[issue_ptr_q[LW_BUF_PTR_W-1:0]];
-  assign issue_fire = (phase_q == PhRun) && (issue_ptr_q != tail_q) && credit_ok_q;
-
-  always_comb begin
-    logic [3:0] use_hit;
-    logic [1:0] parity[4];
-    logic [BIN_COORD_W-2:0] xh;
-    logic [BIN_COORD_W-2:0] yh;
-
-    issue_d          = '0;
-    issue_d.valid    = issue_fire;
-    issue_d.kind     = issue_beat.kind;
-    issue_d.first    = issue_beat.first;
-    issue_d.last     = issue_beat.last;
-    issue_d.rec_kind = issue_beat.rec_kind;
-
-    for (int unsigned i = 0; i < 4; i++) begin
-      use_hit[i] = issue_beat.hit[i].valid && (issue_beat.kind == FE_TRI) &&
-                   (LW_GRID_W'(issue_beat.hit[i].bx) < bins_x_q) &&
-                   (LW_GRID_W'(issue_beat.hit[i].by) < bins_y_q);
-      parity[i] = {issue_beat.hit[i].by[0], issue_beat.hit[i].bx[0]};
-    end
-
-    // Hits of one 2x2 step have distinct parities; the lowest index wins otherwise
-    for (int b = LW_BANKS - 1; b >= 0; b--) begin
-      for (int i = 3; i >= 0; i--) begin
-        xh = issue_beat.hit[i].bx[BIN_COORD_W-1:1];
-        yh = issue_beat.hit[i].by[BIN_COORD_W-1:1];
-        if (use_hit[i] && parity[i] == 2'(b)) begin
-          issue_d.bank[b].valid = 1'b1;
-          issue_d.bank[b].order = 2'(i);
-          issue_d.bank[b].addr = LW_TABLE_ADDR_W'(yh * half_x_q) + LW_TABLE_ADDR_W'(xh);
-          issue_d.bank[b].slot  = LW_SLOT_W'(xh) + LW_SLOT_W'({yh, 3'd0}) +
-                                  LW_SLOT_W'({yh, 2'd0}) + LW_SLOT_W'(yh);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issue_valid_q <= 1'b0;
-    end else begin
-      issue_valid_q <= issue_fire && !hits_fail;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    issue_q <= issue_d;
-  end
-
-  always_comb begin
-    issue_out       = issue_q;
-    issue_out.valid = issue_valid_q;
-  end
-
-  // Buffer pointers and contents
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_q      <= '0;
-      issue_ptr_q <= '0;
-      tail_q      <= '0;
-    end else begin
-      if (buf_push) begin
-        tail_q <= tail_q + 1'b1;
-      end
-      if (hits_fail) begin
-        issue_ptr_q <= head_q;
-      end else if (issue_fire) begin
-        issue_ptr_q <= issue_ptr_q + 1'b1;
-      end
-      if (hits_complete) begin
-        head_q <= head_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (buf_push) begin
-      buf_q[tail_q[LW_BUF_PTR_W-1:0]] <= buf_in;
-    end
-    if (hits_fail) begin
-      for (int unsigned i = 0; i < 4; i++) begin
-        buf_q[head_q[LW_BUF_PTR_W-1:0]].hit[i].valid <= hits_keep[i];
-      end
-    end
-  end
+  dm_lw_issue u_issue (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .push_i    (buf_push),
+      .beat_i    (buf_in),
+      .space_o   (buf_space),
+      .empty_o   (buf_empty),
+      .enable_i  ((phase_q == PhRun) && credit_ok_q),
+      .bins_x_i  (bins_x_q),
+      .bins_y_i  (bins_y_q),
+      .half_x_i  (half_x_q),
+      .complete_i(hits_complete),
+      .fail_i    (hits_fail),
+      .keep_i    (hits_keep),
+      .issue_o   (issue_out)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Hit pipeline
@@ -769,7 +688,7 @@ module dm_list_writer
     end
   end
 
-  assign busy_o = (phase_q != PhIdle) || in_pass_q || beat_v || pass_v || state_v ||
+  assign busy_o = (phase_q != PhIdle) || in_pass_q || !buf_empty || beat_v || pass_v || state_v ||
                   (job_count != '0) || !out_idle || !rec_data_empty || (|comb_open);
 
   // Checks
@@ -780,14 +699,10 @@ module dm_list_writer
   `DM_ASSERT_STABLE_HS(a_req_stable, wr_req_valid_o, wr_req_ready_i, wr_req_o)
   `DM_ASSERT(a_out_fifo_room, (comb_out_valid & ~out_fifo_ready) == '0)
   `DM_ASSERT_IMPL(a_rec_data_room, rec_data_push, rec_data_ready)
-  `DM_ASSERT_IMPL(a_buffer_bound, 1'b1,
-                  BufCountWidth'(tail_q - head_q) <= BufCountWidth'(LW_BUF_DEPTH))
-  `DM_ASSERT_IMPL(a_complete_head, hits_complete, head_q != tail_q)
   `DM_ASSERT_NEVER(a_reads_done_extra, job_reads_done_i && (jobs_out_q == '0) && !job_push)
   `DM_ASSERT_IMPL(a_fail_in_run, hits_fail, phase_q == PhRun)
   `DM_ASSERT_IMPL(a_pass_end_in_run, hits_pass_end, phase_q == PhRun)
   `DM_ASSERT_NEVER(a_sweep_ready, sweeping_q && (beat_ready_o || pass_ready_o || state_ready_o))
   `DM_COVER(c_partial_push, job_push && partial_q)
-  `DM_COVER(c_replay, hits_fail && (tail_q != head_q + 1'b1))
 
 endmodule
