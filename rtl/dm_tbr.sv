@@ -282,7 +282,10 @@ module dm_tbr
   logic early_valid;
   logic early_ready;
   group_t early_group;
+  // The group port shows part of the group; the rest only feeds the interpolator's pipeline
+  /* verilator lint_off UNUSEDSIGNAL */
   group_t out_group;
+  /* verilator lint_on UNUSEDSIGNAL */
   pixel_attr_t [PIXELS_PER_GROUP-1:0] out_attr;
   logic retire_valid;
   logic retire_ready;

@@ -8,7 +8,10 @@ module dm_rst_sync (
 
   localparam int unsigned Stages = 2;
 
+  // The last stage drives the block's asynchronous resets, which is the purpose of this module
+  /* verilator lint_off SYNCASYNCNET */
   logic [Stages-1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
