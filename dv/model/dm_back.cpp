@@ -162,7 +162,10 @@ void BackEnd::render_tile(const JobLists& job, size_t bin, const BinHeader& head
   }
   for (size_t j = 0; j < fetched.primitives.size(); j++) {
     const FetchedPrimitive& prim = fetched.primitives[j];
-    if (prim.record_line != entries[j].record_line || prim.record != entries[j].record ||
+    const bool same_record = prim.kind == entries[j].kind &&
+                             (prim.kind == REC_HOMOGENEOUS ? prim.homog == entries[j].homog
+                                                           : prim.record == entries[j].record);
+    if (prim.record_line != entries[j].record_line || !same_record ||
         prim.state != entries[j].state) {
       throw std::logic_error("model: list in memory differs from the list writer's own");
     }
@@ -303,16 +306,30 @@ void BackEnd::empty_tile(TileBuffer& tile, bool touched) {
 // Rasterization, tests and blend of one primitive in one tile
 
 void BackEnd::rasterize(TileBuffer& tile, const FetchedPrimitive& prim, int32_t triangle) {
-  if (prim.kind != REC_SCREEN) return;
-  const ScreenRecord& record = prim.record;
   const BeState& state = prim.state;
-  const TriangleGeometry geometry = geometry_from_record(record);
-  const DepthPlane plane = depth_plane(record);
   const unsigned samples = tile.samples;
 
-  const PixelBox box = intersect(pixel_box(record.vx, record.vy, pass_.msaa4), tile.x0, tile.y0,
-                                 tile.x_end - 1, tile.y_end - 1);
-  if (box.empty()) return;
+  // Edges, box and plane from either kind of record
+  TriangleGeometry geometry;
+  DepthPlane plane;
+  PixelBox full_box;
+  if (prim.kind == REC_HOMOGENEOUS) {
+    const HomogRecord& h = prim.homog;
+    geometry = geometry_from_homog(h);
+    plane = depth_plane(h.z_ref, h.dzdx, h.dzdy, h.x_ref, h.y_ref, h.clamp);
+    full_box.x0 = h.x0;
+    full_box.y0 = h.y0;
+    full_box.x1 = h.x1;
+    full_box.y1 = h.y1;
+  } else {
+    geometry = geometry_from_record(prim.record);
+    plane = depth_plane(prim.record);
+    full_box = pixel_box(prim.record.vx, prim.record.vy, pass_.msaa4);
+  }
+  const uint32_t* index = geometry.index;
+  const PixelBox box =
+      intersect(full_box, tile.x0, tile.y0, tile.x_end - 1, tile.y_end - 1);
+  if (full_box.empty() || box.empty()) return;
 
   auto sample_x = [&](int64_t px, unsigned s) {
     return 256 * px + 128 + (pass_.msaa4 ? kSampleOffsetX[s] : 0);
@@ -362,7 +379,7 @@ void BackEnd::rasterize(TileBuffer& tile, const FetchedPrimitive& prim, int32_t 
             const int64_t px = block_x0 + 2 * (q % 4) + (p & 1);
             const int64_t py = block_y0 + 2 * (q / 4) + (p >> 1);
             const bool discarded =
-                state.may_discard && shade_discard(state.draw_id, record.index, uint32_t(px),
+                state.may_discard && shade_discard(state.draw_id, index, uint32_t(px),
                                                    uint32_t(py));
             for (unsigned s = 0; s < samples; s++) {
               if (((coverage[q] >> (4 * p + s)) & 1) == 0) continue;
@@ -376,7 +393,7 @@ void BackEnd::rasterize(TileBuffer& tile, const FetchedPrimitive& prim, int32_t 
               const uint32_t stored_depth = stored & 0xFFFFFF;
               uint8_t stencil = uint8_t(stored >> 24);
               const StencilFace& face =
-                  record.front_facing ? state.stencil_front : state.stencil_back;
+                  geometry.front_facing ? state.stencil_front : state.stencil_back;
               bool stencil_pass = true;
               if (state.stencil_enable) {
                 stencil_pass = compare_passes(face.func, face.ref_value & face.read_mask,
@@ -401,7 +418,7 @@ void BackEnd::rasterize(TileBuffer& tile, const FetchedPrimitive& prim, int32_t 
               if (blended_block) blended_block->quad[q] |= uint16_t(1u << (4 * p + s));
               for (unsigned target = 0; target < targets_; target++) {
                 const uint64_t source =
-                    shade_color(state.draw_id, record.index, uint32_t(px), uint32_t(py), target);
+                    shade_color(state.draw_id, index, uint32_t(px), uint32_t(py), target);
                 uint64_t& color = tile.color[target][tile.at(px, py, s)];
                 color = blend_color(pass_.target[target].format, state.blend[target],
                                     state.blend_constant, source, color);

@@ -78,6 +78,15 @@ uint32_t recip(uint32_t a) {
   return sign | (uint32_t(exponent + 127) << 23) | uint32_t(significand & 0x7FFFFFu);
 }
 
+uint32_t ldexp(uint32_t v, int n) {
+  if (is_nan(v) || is_inf(v)) return v;
+  if (is_zero_or_subnormal(v)) return v & kSign;
+  const int exponent = int((v >> 23) & 0xFF) + n;
+  if (exponent >= 255) return (v & kSign) | 0x7F800000u;
+  if (exponent <= 0) return v & kSign;
+  return (v & ~0x7F800000u) | (uint32_t(exponent) << 23);
+}
+
 bool less(uint32_t a, uint32_t b) { return to_float(flush(a)) < to_float(flush(b)); }
 bool greater(uint32_t a, uint32_t b) { return to_float(flush(a)) > to_float(flush(b)); }
 

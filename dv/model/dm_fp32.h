@@ -29,6 +29,10 @@ inline uint32_t sub(uint32_t a, uint32_t b) { return add(a, b ^ kSign); }
 uint32_t mul(uint32_t a, uint32_t b);
 uint32_t recip(uint32_t a);
 
+// v * 2^n exactly; at or above 2^128 an infinity, below 2^-126 a zero, of v's sign. A zero,
+// infinite or NaN v is returned unchanged.
+uint32_t ldexp(uint32_t v, int n);
+
 // Compares with subnormals read as zero; +0 equals -0 and a NaN compares false
 bool less(uint32_t a, uint32_t b);
 bool greater(uint32_t a, uint32_t b);

@@ -49,6 +49,28 @@ static bool snap_coordinate(uint32_t value, int32_t* snapped) {
   return true;
 }
 
+static int log2_floor(uint32_t v) { return int((v >> 23) & 0xFF) - 127; }
+
+// RNE(v * 2^shift) for a finite v whose scaled magnitude is below 2^40
+static int64_t scaled_rne(uint32_t v, int shift) {
+  if (fp::is_zero_or_subnormal(v)) return 0;
+  const int64_t m = (v & 0x7FFFFFu) | 0x800000u;
+  const int e = int((v >> 23) & 0xFF) - 150 + shift;
+  int64_t magnitude;
+  if (e >= 0) {
+    magnitude = m << e;
+  } else if (-e >= 26) {
+    magnitude = 0;
+  } else {
+    const int right = -e;
+    magnitude = m >> right;
+    const int64_t rest = m & ((int64_t(1) << right) - 1);
+    const int64_t half = int64_t(1) << (right - 1);
+    if (rest > half || (rest == half && (magnitude & 1))) magnitude++;
+  }
+  return (v & fp::kSign) ? -magnitude : magnitude;
+}
+
 TransformedVertex transform_vertex(const Vertex& vertex, const FeState& fe) {
   TransformedVertex out;
   out.clip = vertex;
@@ -67,10 +89,32 @@ TransformedVertex transform_vertex(const Vertex& vertex, const FeState& fe) {
   int32_t sy = 0;
   const bool in_band = snap_coordinate(xs, &sx) && snap_coordinate(ys, &sy);
   out.snapped = out.finite && w_positive && in_band;
+
+  out.xh = fp::add(fp::mul(x, fe.vp_x_scale), fp::mul(w, fe.vp_x_offset));
+  out.yh = fp::add(fp::mul(y, fe.vp_y_scale), fp::mul(w, fe.vp_y_offset));
+
   if (out.snapped) {
     out.X = sx;
     out.Y = sy;
+    out.W = 1;
+    out.k = 0;
+    return out;
   }
+
+  // Homogeneous triple, scaled so that its largest component lies in [2^39, 2^40)
+  const uint32_t w_flushed = fp::flush(w);
+  out.X = out.Y = out.W = 0;
+  out.k = 0;
+  if (!fp::is_finite(out.xh) || !fp::is_finite(out.yh) || !fp::is_finite(w_flushed)) return out;
+  int largest = -1000;
+  if (!fp::is_zero_or_subnormal(out.xh)) largest = std::max(largest, log2_floor(out.xh) + 8);
+  if (!fp::is_zero_or_subnormal(out.yh)) largest = std::max(largest, log2_floor(out.yh) + 8);
+  if (!fp::is_zero_or_subnormal(w_flushed)) largest = std::max(largest, log2_floor(w_flushed));
+  if (largest == -1000) return out;
+  out.k = std::min(39 - largest, 159);
+  out.X = scaled_rne(out.xh, 8 + out.k);
+  out.Y = scaled_rne(out.yh, 8 + out.k);
+  out.W = scaled_rne(w_flushed, out.k);
   return out;
 }
 
@@ -108,13 +152,27 @@ AssembledTriangle classify_triangle(const TransformedVertex& v0, const Transform
       return tri;
     }
   }
-  if (!v0.snapped || !v1.snapped || !v2.snapped) {
-    tri.fate = TriangleFate::kHomogeneous;
-    return tri;
+  tri.homogeneous = !v0.snapped || !v1.snapped || !v2.snapped;
+  if (tri.homogeneous) {
+    for (const TransformedVertex* v : {&v0, &v1, &v2}) {
+      if (!v->snapped && (!fp::is_finite(v->xh) || !fp::is_finite(v->yh))) {
+        tri.fate = TriangleFate::kNan;
+        return tri;
+      }
+    }
+    const bool in_front = fp::greater(bits(v0.clip.w), 0) || fp::greater(bits(v1.clip.w), 0) ||
+                          fp::greater(bits(v2.clip.w), 0);
+    if (!in_front) {
+      tri.fate = TriangleFate::kFrustum;
+      return tri;
+    }
   }
 
-  const int64_t x0 = v0.X, y0 = v0.Y, x1 = v1.X, y1 = v1.Y, x2 = v2.X, y2 = v2.Y;
-  tri.det = (x1 - x0) * (y2 - y0) - (x2 - x0) * (y1 - y0);
+  // Exact determinant of the three triples (rows X, Y, W)
+  const __int128 X0 = v0.X, Y0 = v0.Y, W0 = v0.W;
+  const __int128 X1 = v1.X, Y1 = v1.Y, W1 = v1.W;
+  const __int128 X2 = v2.X, Y2 = v2.Y, W2 = v2.W;
+  tri.det = X0 * (Y1 * W2 - Y2 * W1) + X1 * (Y2 * W0 - Y0 * W2) + X2 * (Y0 * W1 - Y1 * W0);
   if (tri.det == 0) {
     tri.fate = TriangleFate::kZeroArea;
     return tri;
@@ -176,6 +234,8 @@ TriangleGeometry geometry_from_record(const ScreenRecord& record) {
   g.z_ref = record.z_ref;
   g.dzdx = record.dzdx;
   g.dzdy = record.dzdy;
+  g.x_ref = record.vx[0];
+  g.y_ref = record.vy[0];
   g.clamp = record.clamp;
   for (unsigned i = 0; i < 3; i++) {
     const unsigned j = (i + 1) % 3;
@@ -196,13 +256,164 @@ TriangleGeometry geometry_from_record(const ScreenRecord& record) {
   return g;
 }
 
+TriangleGeometry geometry_from_homog(const HomogRecord& record) {
+  TriangleGeometry g;
+  g.homogeneous = true;
+  for (unsigned i = 0; i < 3; i++) {
+    g.a[i] = record.edges[i].a;
+    g.b[i] = record.edges[i].b;
+    g.c[i] = record.edges[i].c;
+    g.tie[i] = record.edges[i].tie;
+    g.bary_scale[i] = record.bary_scale[i];
+    g.index[i] = record.index[i];
+  }
+  g.det_positive = record.det_positive;
+  g.front_facing = record.front_facing;
+  g.z_ref = record.z_ref;
+  g.dzdx = record.dzdx;
+  g.dzdy = record.dzdy;
+  g.x_ref = record.x_ref;
+  g.y_ref = record.y_ref;
+  g.clamp = record.clamp;
+  return g;
+}
+
+// IEEE compares without flushing
+static bool clamp_bit(const AssembledTriangle& tri) {
+  for (unsigned i = 0; i < 3; i++) {
+    const float z = tri.v[i].clip.z;
+    const float w = tri.v[i].clip.w;
+    if (!(0.0f <= z && z <= w)) return false;
+  }
+  return true;
+}
+
+static __int128 magnitude(__int128 v) { return v < 0 ? -v : v; }
+
+static SetupTriangle setup_homogeneous(const AssembledTriangle& tri, uint32_t width,
+                                       uint32_t height) {
+  SetupTriangle out;
+  out.record.kind = REC_HOMOGENEOUS;
+  HomogRecord& r = out.record.homog;
+  for (unsigned i = 0; i < 3; i++) r.index[i] = tri.v[i].clip.index;
+  r.det_positive = tri.det > 0;
+  r.front_facing = tri.front_facing;
+
+  // Exact edges as cross products of the triples, then normalized and reduced per edge
+  __int128 a[3], b[3], c[3];
+  int shift[3];
+  for (unsigned i = 0; i < 3; i++) {
+    const TransformedVertex& vj = tri.v[(i + 1) % 3];
+    const TransformedVertex& vk = tri.v[(i + 2) % 3];
+    a[i] = __int128(vj.Y) * vk.W - __int128(vk.Y) * vj.W;
+    b[i] = __int128(vk.X) * vj.W - __int128(vj.X) * vk.W;
+    c[i] = __int128(vj.X) * vk.Y - __int128(vk.X) * vj.Y;
+    const int sign = tri.det < 0 ? -1 : 1;
+    const __int128 na = sign * a[i];
+    const __int128 nb = sign * b[i];
+    const __int128 nc = sign * c[i];
+    int s = 0;
+    while (magnitude(na) >= (__int128(1) << (31 + s)) || magnitude(nb) >= (__int128(1) << (31 + s)) ||
+           magnitude(nc) >= (__int128(1) << (55 + s))) {
+      s++;
+    }
+    shift[i] = s;
+    // Division by a power of two truncates toward zero
+    const __int128 unit = __int128(1) << s;
+    HomogEdge& e = r.edges[i];
+    e.a = int64_t(na / unit);
+    e.b = int64_t(nb / unit);
+    e.c = int64_t(nc / unit);
+    e.tie = e.a > 0 || (e.a == 0 && e.b > 0);
+  }
+
+  // Perspective weights with one common power of two
+  uint32_t rw[3];
+  int t[3];
+  for (unsigned i = 0; i < 3; i++) {
+    const TransformedVertex& v = tri.v[i];
+    rw[i] = fp::recip(bits(v.clip.w));
+    t[i] = v.snapped ? int((rw[i] >> 23) & 0xFF) - 127 + shift[i] : v.k + shift[i];
+  }
+  const int g = std::max({t[0], t[1], t[2]});
+  for (unsigned i = 0; i < 3; i++) {
+    if (!tri.v[i].snapped) {
+      const int e = t[i] - g;
+      r.bary_scale[i] = e < -126 ? 0 : uint32_t(e + 127) << 23;
+    } else {
+      const int e = int((rw[i] >> 23) & 0xFF) + shift[i] - g;
+      r.bary_scale[i] = (rw[i] == 0 || e < 1) ? 0 : (rw[i] & ~0x7F800000u) | (uint32_t(e) << 23);
+    }
+  }
+
+  // Depth plane: c_i z_i = zeta_i 2^kappa_i
+  uint32_t zeta[3];
+  int kappa[3];
+  int anchor = -1;
+  for (unsigned i = 0; i < 3; i++) {
+    const TransformedVertex& v = tri.v[i];
+    if (v.snapped) {
+      zeta[i] = fp::mul(bits(v.clip.z), rw[i]);
+      kappa[i] = 0;
+      if (anchor < 0) anchor = int(i);
+    } else {
+      zeta[i] = bits(v.clip.z);
+      kappa[i] = v.k;
+    }
+  }
+  const uint32_t rdet = fp::recip(fp::from_int(tri.det));
+  uint32_t ta[3], tb[3];
+  for (unsigned i = 0; i < 3; i++) {
+    const uint32_t ha = fp::ldexp(fp::mul(fp::from_int(a[i]), rdet), kappa[i]);
+    const uint32_t hb = fp::ldexp(fp::mul(fp::from_int(b[i]), rdet), kappa[i]);
+    ta[i] = fp::mul(zeta[i], ha);
+    tb[i] = fp::mul(zeta[i], hb);
+  }
+  r.dzdx = fp::add(fp::add(ta[0], ta[1]), ta[2]);
+  r.dzdy = fp::add(fp::add(tb[0], tb[1]), tb[2]);
+  if (anchor >= 0) {
+    r.x_ref = int32_t(tri.v[anchor].X);
+    r.y_ref = int32_t(tri.v[anchor].Y);
+    r.z_ref = zeta[anchor];
+  } else {
+    r.x_ref = int32_t(128 * width);
+    r.y_ref = int32_t(128 * height);
+    uint32_t te[3];
+    for (unsigned i = 0; i < 3; i++) {
+      const __int128 edge_at_ref = a[i] * r.x_ref + b[i] * r.y_ref + c[i];
+      const uint32_t he = fp::ldexp(fp::mul(fp::from_int(edge_at_ref), rdet), kappa[i]);
+      te[i] = fp::mul(zeta[i], he);
+    }
+    r.z_ref = fp::add(fp::add(te[0], te[1]), te[2]);
+  }
+  r.clamp = clamp_bit(tri);
+
+  // The box is the whole render area
+  if (width == 0 || height == 0) {
+    out.box = PixelBox();
+  } else {
+    out.box.x0 = 0;
+    out.box.y0 = 0;
+    out.box.x1 = int64_t(width) - 1;
+    out.box.y1 = int64_t(height) - 1;
+  }
+  r.x0 = uint32_t(out.box.x0) & 0x1FFF;
+  r.y0 = uint32_t(out.box.y0) & 0x1FFF;
+  r.x1 = uint32_t(out.box.x1) & 0x1FFF;
+  r.y1 = uint32_t(out.box.y1) & 0x1FFF;
+  out.geometry = geometry_from_homog(r);
+  return out;
+}
+
 SetupTriangle setup_triangle(const AssembledTriangle& tri, uint32_t width, uint32_t height,
                              bool msaa4) {
+  if (tri.homogeneous) return setup_homogeneous(tri, width, height);
   SetupTriangle out;
-  ScreenRecord& r = out.record;
+  out.record.kind = REC_SCREEN;
+  ScreenRecord& r = out.record.screen;
   for (unsigned i = 0; i < 3; i++) {
-    r.vx[i] = tri.v[i].X;
-    r.vy[i] = tri.v[i].Y;
+    r.vx[i] = int32_t(tri.v[i].X);
+    r.vy[i] = int32_t(tri.v[i].Y);
     r.index[i] = tri.v[i].clip.index;
   }
   r.det_positive = tri.det > 0;
@@ -234,13 +445,7 @@ SetupTriangle setup_triangle(const AssembledTriangle& tri, uint32_t width, uint3
   r.dzdy = fp::mul(q2, rdet);
   for (unsigned i = 0; i < 3; i++) r.bary_scale[i] = rw[i];
 
-  // IEEE compares without flushing
-  r.clamp = true;
-  for (unsigned i = 0; i < 3; i++) {
-    const float z = tri.v[i].clip.z;
-    const float w = tri.v[i].clip.w;
-    if (!(0.0f <= z && z <= w)) r.clamp = false;
-  }
+  r.clamp = clamp_bit(tri);
 
   out.geometry = geometry_from_record(r);
   PixelBox box = intersect(pixel_box(r.vx, r.vy, msaa4), 0, 0, int64_t(width) - 1,

@@ -76,7 +76,7 @@ bool ListWriter::job_holds_other_records(int32_t triangle) const {
   return triangles_with_records_ == 1 && last_record_triangle_ != triangle;
 }
 
-void ListWriter::triangle(const ScreenRecord& record, const std::vector<BinBeat>& beats,
+void ListWriter::triangle(const PrimitiveRecord& record, const std::vector<BinBeat>& beats,
                           int32_t triangle) {
   records_in_job_ = false;
   for (const BinBeat& beat : beats) {
@@ -90,7 +90,7 @@ void ListWriter::triangle(const ScreenRecord& record, const std::vector<BinBeat>
   }
 }
 
-void ListWriter::beat(const std::vector<BinHit>& hits, const ScreenRecord& source,
+void ListWriter::beat(const std::vector<BinHit>& hits, const PrimitiveRecord& source,
                       int32_t triangle) {
   if (hits.empty() || dead_) return;
   constexpr size_t kNone = ~size_t(0);
@@ -116,11 +116,20 @@ void ListWriter::beat(const std::vector<BinHit>& hits, const ScreenRecord& sourc
         }
       }
       if (failed == kNone) {
-        if (allocate(64, &offset)) {
-          ScreenRecord record = source;
-          record.state_line = state_line_;
-          const auto line = record.pack();
-          write_bytes(offset, line.data(), 64);
+        const uint32_t bytes = source.kind == REC_HOMOGENEOUS ? 128 : 64;
+        if (allocate(bytes, &offset)) {
+          if (source.kind == REC_HOMOGENEOUS) {
+            HomogRecord record = source.homog;
+            record.state_line = state_line_;
+            const auto lines = record.pack();
+            write_bytes(offset, lines.data(), 64);
+            write_bytes(offset + 64, lines.data() + 64, 64);
+          } else {
+            ScreenRecord record = source.screen;
+            record.state_line = state_line_;
+            const auto line = record.pack();
+            write_bytes(offset, line.data(), 64);
+          }
           record_line_ = offset / 64;
           records_in_job_ = true;
           triangles_with_records_++;
@@ -153,16 +162,21 @@ void ListWriter::beat(const std::vector<BinHit>& hits, const ScreenRecord& sourc
         }
         ListEntryBits bits;
         bits.record_line = record_line_;
-        bits.kind = REC_SCREEN;
+        bits.kind = source.kind;
         write_dword(bin.chunk_offset + 4 * bin.chunk_used, bits.pack());
         bin.chunk_used++;
         bin.entry_count++;
 
         ListEntry entry;
         entry.record_line = record_line_;
-        entry.kind = REC_SCREEN;
-        entry.record = source;
-        entry.record.state_line = state_line_;
+        entry.kind = source.kind;
+        if (source.kind == REC_HOMOGENEOUS) {
+          entry.homog = source.homog;
+          entry.homog.state_line = state_line_;
+        } else {
+          entry.record = source.screen;
+          entry.record.state_line = state_line_;
+        }
         entry.state = current_state_;
         entry.triangle = triangle;
         bin.entries.push_back(entry);
@@ -281,17 +295,25 @@ FetchOutcome fetch_list(const Memory& mem, const PassState& pass, const BinHeade
     const uint64_t record_at = uint64_t(entry.record_line) * 64;
     if (!readable(record_at)) return out;
     if (entry.kind == REC_HOMOGENEOUS && !readable(record_at + 64)) return out;
-    uint8_t line[64];
-    mem.read(ring_address(pass, record_at), line, 64);
-    prim.record = ScreenRecord::unpack(line);
+    uint8_t lines[128];
+    mem.read(ring_address(pass, record_at), lines, 64);
+    uint32_t state_line;
+    if (entry.kind == REC_HOMOGENEOUS) {
+      mem.read(ring_address(pass, record_at + 64), lines + 64, 64);
+      prim.homog = HomogRecord::unpack(lines);
+      state_line = prim.homog.state_line;
+    } else {
+      prim.record = ScreenRecord::unpack(lines);
+      state_line = prim.record.state_line;
+    }
 
-    const uint64_t state_at = uint64_t(prim.record.state_line) * 64;
+    const uint64_t state_at = uint64_t(state_line) * 64;
     if (!readable(state_at)) return out;
-    uint8_t state_line[64];
-    mem.read(ring_address(pass, state_at), state_line, 64);
+    uint8_t state_bytes[64];
+    mem.read(ring_address(pass, state_at), state_bytes, 64);
     BitString bits(16);
     for (unsigned w = 0; w < 16; w++) {
-      std::memcpy(&bits.words()[w], state_line + 4 * w, 4);
+      std::memcpy(&bits.words()[w], state_bytes + 4 * w, 4);
     }
     prim.state = BeState::unpack_from(bits, 0);
     out.primitives.push_back(prim);
@@ -331,6 +353,7 @@ bool decode_lists(const Memory& mem, const PassState& pass, JobLists* out, std::
       entry.record_line = prim.record_line;
       entry.kind = prim.kind;
       entry.record = prim.record;
+      entry.homog = prim.homog;
       entry.state = prim.state;
       list.entries.push_back(entry);
     }
@@ -347,11 +370,18 @@ bool decode_lists(const Memory& mem, const PassState& pass, JobLists* out, std::
 }
 
 static std::string describe_entry(const ListEntry& e) {
+  const bool homog = e.kind == REC_HOMOGENEOUS;
+  const uint32_t* index = homog ? e.homog.index : e.record.index;
   std::ostringstream text;
   text << "record line " << e.record_line << " kind " << unsigned(e.kind) << " draw_id "
-       << e.state.draw_id << " indices " << e.record.index[0] << "," << e.record.index[1] << ","
-       << e.record.index[2] << " state line " << e.record.state_line;
+       << e.state.draw_id << " indices " << index[0] << "," << index[1] << "," << index[2]
+       << " state line " << (homog ? e.homog.state_line : e.record.state_line);
   return text.str();
+}
+
+static bool same_record(const ListEntry& x, const ListEntry& y) {
+  if (x.kind != y.kind) return false;
+  return x.kind == REC_HOMOGENEOUS ? x.homog == y.homog : x.record == y.record;
 }
 
 bool compare_lists(const JobLists& expected, const JobLists& seen, std::string* diff) {
@@ -379,13 +409,13 @@ bool compare_lists(const JobLists& expected, const JobLists& seen, std::string* 
       for (size_t j = 0; j < a.entries.size() && same; j++) {
         const ListEntry& x = a.entries[j];
         const ListEntry& y = b.entries[j];
-        if (x.record_line != y.record_line || x.kind != y.kind || x.record != y.record ||
-            x.state != y.state) {
+        if (x.record_line != y.record_line || !same_record(x, y) || x.state != y.state) {
           text << "entry " << j << " expected " << describe_entry(x) << ", seen "
                << describe_entry(y);
-          if (x.record_line == y.record_line && x.record.index[0] == y.record.index[0] &&
-              x.record != y.record) {
+          if (x.record_line == y.record_line && x.kind == y.kind && !same_record(x, y)) {
             text << " (record fields differ)";
+          } else if (x.state != y.state) {
+            text << " (state records differ)";
           }
           same = false;
         }

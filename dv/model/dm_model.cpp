@@ -215,11 +215,11 @@ void Run::draw(const uint32_t* payload) {
     switch (tri.fate) {
       case TriangleFate::kNan: count(CNT_TRI_NAN); continue;
       case TriangleFate::kFrustum: count(CNT_TRI_FRUSTUM); continue;
-      case TriangleFate::kHomogeneous: count(CNT_TRI_HOMOG); continue;
       case TriangleFate::kZeroArea: count(CNT_TRI_ZERO_AREA); continue;
       case TriangleFate::kCulled: count(CNT_TRI_CULLED); continue;
       case TriangleFate::kSetup: break;
     }
+    if (tri.homogeneous) count(CNT_TRI_HOMOG);
 
     const PassState& area = pass.state;
     const SetupTriangle setup = setup_triangle(tri, area.width, area.height, area.msaa4);
@@ -228,7 +228,7 @@ void Run::draw(const uint32_t* payload) {
     entry.id.draw = draw_number;
     entry.id.prim = n;
     entry.id.draw_id = state_.be.draw_id;
-    for (unsigned i = 0; i < 3; i++) entry.id.index[i] = setup.record.index[i];
+    for (unsigned i = 0; i < 3; i++) entry.id.index[i] = setup.geometry.index[i];
     entry.geometry = setup.geometry;
     result_.triangles.push_back(entry);
 
@@ -471,8 +471,8 @@ Wide group_fixed(uint32_t c) {
 
 uint32_t group_depth(const TriangleGeometry& g, uint32_t px, uint32_t py) {
   if (fp::is_nan(g.z_ref) || fp::is_nan(g.dzdx) || fp::is_nan(g.dzdy)) return fp::kQuietNan;
-  const int64_t dx = 256 * int64_t(px) + 128 - g.x[0];
-  const int64_t dy = 256 * int64_t(py) + 128 - g.y[0];
+  const int64_t dx = 256 * int64_t(px) + 128 - g.x_ref;
+  const int64_t dy = 256 * int64_t(py) + 128 - g.y_ref;
   Wide z = group_fixed(g.z_ref);
   z = wide_add(z, wide_mul(group_fixed(g.dzdx), uint64_t(dx < 0 ? -dx : dx), dx < 0));
   z = wide_add(z, wide_mul(group_fixed(g.dzdy), uint64_t(dy < 0 ? -dy : dy), dy < 0));

@@ -12,9 +12,11 @@
 
 namespace dm {
 
-// A screen-path triangle after setup. Coordinates are in 1/256 pixel, edges are normalized so
-// that the interior is positive, and FP32 values are bit patterns.
+// A triangle after setup. Coordinates are in 1/256 pixel, edges are normalized so that the
+// interior is positive (and reduced on the homogeneous path), and FP32 values are bit patterns.
+// x and y hold the snapped vertices of a screen-path triangle only.
 struct TriangleGeometry {
+  bool homogeneous = false;
   int32_t x[3] = {0, 0, 0};
   int32_t y[3] = {0, 0, 0};
   bool det_positive = false;
@@ -26,6 +28,8 @@ struct TriangleGeometry {
   uint32_t z_ref = 0;
   uint32_t dzdx = 0;
   uint32_t dzdy = 0;
+  int32_t x_ref = 0;
+  int32_t y_ref = 0;
   bool clamp = false;
   uint32_t bary_scale[3] = {0, 0, 0};
   uint32_t index[3] = {0, 0, 0};
@@ -36,6 +40,8 @@ struct TriangleGeometry {
 
 // Edges, tie bits and orientation from snapped vertices (the record's vx, vy, det_positive)
 TriangleGeometry geometry_from_record(const ScreenRecord& record);
+// The homogeneous record's own edges and plane
+TriangleGeometry geometry_from_homog(const HomogRecord& record);
 
 // Which triangle: pass number (every PASS_BEGIN counts), draw number within the pass, triangle
 // number within the draw (as built by assembly, rejected ones included), and the group fields
@@ -63,11 +69,12 @@ struct TriangleResult {
   std::vector<BlockCoverage> blended;
 };
 
-// One list entry with what it points to
+// One list entry with what it points to: record for REC_SCREEN, homog for REC_HOMOGENEOUS
 struct ListEntry {
   uint32_t record_line = 0;
   uint8_t kind = REC_SCREEN;
   ScreenRecord record;
+  HomogRecord homog;
   BeState state;
   int32_t triangle = -1;  // index into RunResult::triangles; -1 when decoded from memory
 };

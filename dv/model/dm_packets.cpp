@@ -306,4 +306,81 @@ ScreenRecord ScreenRecord::unpack(const uint8_t* line) {
 
 bool ScreenRecord::operator==(const ScreenRecord& other) const { return pack() == other.pack(); }
 
+// homog_record_t: edges[i] at 121i (tie 0, c 56:1, b 88:57, a 120:89), bbox at 363 (y1, x1, y0,
+// x0 from the low end, 13 bits each), plane at 415 (clamp 0, y_ref 24:1, x_ref 48:25,
+// dzdy 80:49, dzdx 112:81, z_ref 144:113), bary_scale[i] at 560 + 32i, index[i] at 656 + 32i,
+// state_line 777:752, det_positive 778, front_facing 779, kind 780, reserved 1023:781
+static int64_t sign_extend(uint64_t value, unsigned bits) {
+  return int64_t(value << (64 - bits)) >> (64 - bits);
+}
+
+std::array<uint8_t, 128> HomogRecord::pack() const {
+  BitString bits(32);
+  for (unsigned i = 0; i < 3; i++) {
+    const unsigned lsb = 121 * i;
+    bits.set(lsb, 1, edges[i].tie);
+    bits.set(lsb + 1, 56, uint64_t(edges[i].c));
+    bits.set(lsb + 57, 32, uint64_t(edges[i].b));
+    bits.set(lsb + 89, 32, uint64_t(edges[i].a));
+  }
+  bits.set(363, 13, y1);
+  bits.set(376, 13, x1);
+  bits.set(389, 13, y0);
+  bits.set(402, 13, x0);
+  bits.set(415, 1, clamp);
+  bits.set(416, 24, uint64_t(y_ref));
+  bits.set(440, 24, uint64_t(x_ref));
+  bits.set(464, 32, dzdy);
+  bits.set(496, 32, dzdx);
+  bits.set(528, 32, z_ref);
+  for (unsigned i = 0; i < 3; i++) {
+    bits.set(560 + 32 * i, 32, bary_scale[i]);
+    bits.set(656 + 32 * i, 32, index[i]);
+  }
+  bits.set(752, 26, state_line);
+  bits.set(778, 1, det_positive);
+  bits.set(779, 1, front_facing);
+  bits.set(780, 1, kind);
+  std::array<uint8_t, 128> out{};
+  for (unsigned k = 0; k < 128; k++) out[k] = uint8_t(bits.words()[k / 4] >> (8 * (k % 4)));
+  return out;
+}
+
+HomogRecord HomogRecord::unpack(const uint8_t* lines) {
+  BitString bits(32);
+  for (unsigned k = 0; k < 32; k++) {
+    bits.words()[k] = uint32_t(lines[4 * k]) | (uint32_t(lines[4 * k + 1]) << 8) |
+                      (uint32_t(lines[4 * k + 2]) << 16) | (uint32_t(lines[4 * k + 3]) << 24);
+  }
+  HomogRecord r;
+  for (unsigned i = 0; i < 3; i++) {
+    const unsigned lsb = 121 * i;
+    r.edges[i].tie = bits.get(lsb, 1);
+    r.edges[i].c = sign_extend(bits.get(lsb + 1, 56), 56);
+    r.edges[i].b = sign_extend(bits.get(lsb + 57, 32), 32);
+    r.edges[i].a = sign_extend(bits.get(lsb + 89, 32), 32);
+  }
+  r.y1 = uint32_t(bits.get(363, 13));
+  r.x1 = uint32_t(bits.get(376, 13));
+  r.y0 = uint32_t(bits.get(389, 13));
+  r.x0 = uint32_t(bits.get(402, 13));
+  r.clamp = bits.get(415, 1);
+  r.y_ref = int32_t(sign_extend(bits.get(416, 24), 24));
+  r.x_ref = int32_t(sign_extend(bits.get(440, 24), 24));
+  r.dzdy = uint32_t(bits.get(464, 32));
+  r.dzdx = uint32_t(bits.get(496, 32));
+  r.z_ref = uint32_t(bits.get(528, 32));
+  for (unsigned i = 0; i < 3; i++) {
+    r.bary_scale[i] = uint32_t(bits.get(560 + 32 * i, 32));
+    r.index[i] = uint32_t(bits.get(656 + 32 * i, 32));
+  }
+  r.state_line = uint32_t(bits.get(752, 26));
+  r.det_positive = bits.get(778, 1);
+  r.front_facing = bits.get(779, 1);
+  r.kind = uint8_t(bits.get(780, 1));
+  return r;
+}
+
+bool HomogRecord::operator==(const HomogRecord& other) const { return pack() == other.pack(); }
+
 }  // namespace dm

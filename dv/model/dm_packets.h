@@ -208,6 +208,39 @@ struct ScreenRecord {
   bool operator!=(const ScreenRecord& other) const { return !(*this == other); }
 };
 
+// homog_record_t, two 64-byte lines
+struct HomogEdge {
+  int64_t a = 0;  // 32-bit signed
+  int64_t b = 0;  // 32-bit signed
+  int64_t c = 0;  // 56-bit signed
+  bool tie = false;
+};
+
+struct HomogRecord {
+  HomogEdge edges[3];
+  uint32_t x0 = 1;  // bbox, 13 bits each
+  uint32_t y0 = 1;
+  uint32_t x1 = 0;
+  uint32_t y1 = 0;
+  uint32_t z_ref = 0;
+  uint32_t dzdx = 0;
+  uint32_t dzdy = 0;
+  int32_t x_ref = 0;  // 24-bit signed
+  int32_t y_ref = 0;
+  bool clamp = false;
+  uint32_t bary_scale[3] = {0, 0, 0};
+  uint32_t index[3] = {0, 0, 0};
+  uint32_t state_line = 0;
+  bool det_positive = false;
+  bool front_facing = false;
+  uint8_t kind = REC_HOMOGENEOUS;
+
+  std::array<uint8_t, 128> pack() const;
+  static HomogRecord unpack(const uint8_t* lines);
+  bool operator==(const HomogRecord& other) const;
+  bool operator!=(const HomogRecord& other) const { return !(*this == other); }
+};
+
 // list_entry_t and bin_header_t
 struct ListEntryBits {
   uint32_t record_line = 0;

@@ -42,15 +42,21 @@ static __int128 depth_fixed(uint32_t v, bool* nan) {
   return negative ? -magnitude : magnitude;
 }
 
-DepthPlane depth_plane(const ScreenRecord& record) {
+DepthPlane depth_plane(uint32_t z_ref, uint32_t dzdx, uint32_t dzdy, int64_t x_ref, int64_t y_ref,
+                       bool clamp) {
   DepthPlane plane;
-  plane.z_ref = depth_fixed(record.z_ref, &plane.nan);
-  plane.dzdx = depth_fixed(record.dzdx, &plane.nan);
-  plane.dzdy = depth_fixed(record.dzdy, &plane.nan);
-  plane.x_ref = record.vx[0];
-  plane.y_ref = record.vy[0];
-  plane.clamp = record.clamp;
+  plane.z_ref = depth_fixed(z_ref, &plane.nan);
+  plane.dzdx = depth_fixed(dzdx, &plane.nan);
+  plane.dzdy = depth_fixed(dzdy, &plane.nan);
+  plane.x_ref = x_ref;
+  plane.y_ref = y_ref;
+  plane.clamp = clamp;
   return plane;
+}
+
+DepthPlane depth_plane(const ScreenRecord& record) {
+  return depth_plane(record.z_ref, record.dzdx, record.dzdy, record.vx[0], record.vy[0],
+                     record.clamp);
 }
 
 bool sample_depth(const DepthPlane& plane, int64_t sx, int64_t sy, uint32_t* d24) {

@@ -37,23 +37,28 @@ struct PixelBox {
 PixelBox pixel_box(const int32_t vx[3], const int32_t vy[3], bool msaa4);
 PixelBox intersect(const PixelBox& box, int64_t x0, int64_t y0, int64_t x1, int64_t y1);
 
-// Primitive assembly
+// Primitive assembly: the screen-path snap and the homogeneous triple of one vertex
 struct TransformedVertex {
   Vertex clip;
   bool finite = false;
   bool snapped = false;
-  int32_t X = 0;
-  int32_t Y = 0;
+  uint32_t xh = 0;  // homogeneous screen coordinates, FP32
+  uint32_t yh = 0;
+  int64_t X = 0;  // triple: (X, Y, 1) when snapped
+  int64_t Y = 0;
+  int64_t W = 1;
+  int k = 0;  // scale_exp - 96
 };
 
 TransformedVertex transform_vertex(const Vertex& vertex, const FeState& fe);
 
-enum class TriangleFate { kNan, kFrustum, kHomogeneous, kZeroArea, kCulled, kSetup };
+enum class TriangleFate { kNan, kFrustum, kZeroArea, kCulled, kSetup };
 
 struct AssembledTriangle {
   TransformedVertex v[3];
   TriangleFate fate = TriangleFate::kSetup;
-  int64_t det = 0;
+  bool homogeneous = false;
+  __int128 det = 0;
   bool front_facing = false;
 };
 
@@ -64,9 +69,15 @@ AssembledTriangle classify_triangle(const TransformedVertex& v0, const Transform
 std::vector<std::array<size_t, 3>> assemble(const DrawCmd& draw, const std::vector<Vertex>& vertices);
 
 // Setup
+struct PrimitiveRecord {
+  uint8_t kind = REC_SCREEN;
+  ScreenRecord screen;
+  HomogRecord homog;
+};
+
 struct SetupTriangle {
   TriangleGeometry geometry;
-  ScreenRecord record;
+  PrimitiveRecord record;
   PixelBox box;  // clamped to the render area, empty encoding 1, 1, 0, 0
 };
 
@@ -105,7 +116,8 @@ class ListWriter {
   void begin_pass(const PassState& pass);
   void state_change(const BeState& state);
   // A triangle's beats; triangle is its index in RunResult::triangles
-  void triangle(const ScreenRecord& record, const std::vector<BinBeat>& beats, int32_t triangle);
+  void triangle(const PrimitiveRecord& record, const std::vector<BinBeat>& beats,
+                int32_t triangle);
   void end_pass();
   uint32_t partial_renders() const { return partial_renders_; }
   bool ring_error() const { return ring_error_; }
@@ -127,7 +139,7 @@ class ListWriter {
   void write_bytes(uint32_t offset, const uint8_t* bytes, size_t n);
   void write_dword(uint32_t offset, uint32_t value);
   bool job_holds_other_records(int32_t triangle) const;
-  void beat(const std::vector<BinHit>& hits, const ScreenRecord& record, int32_t triangle);
+  void beat(const std::vector<BinHit>& hits, const PrimitiveRecord& record, int32_t triangle);
 
   Memory& mem_;
   const Scene& scene_;
@@ -162,6 +174,7 @@ struct FetchedPrimitive {
   uint32_t record_line = 0;
   uint8_t kind = REC_SCREEN;
   ScreenRecord record;
+  HomogRecord homog;
   BeState state;
 };
 
@@ -188,6 +201,8 @@ struct DepthPlane {
   bool clamp = false;
 };
 
+DepthPlane depth_plane(uint32_t z_ref, uint32_t dzdx, uint32_t dzdy, int64_t x_ref, int64_t y_ref,
+                       bool clamp);
 DepthPlane depth_plane(const ScreenRecord& record);
 // D24 of a sample, or false when the depth range (or a NaN in the plane) removes the sample
 bool sample_depth(const DepthPlane& plane, int64_t sx, int64_t sy, uint32_t* d24);

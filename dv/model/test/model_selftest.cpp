@@ -910,6 +910,108 @@ static void test_partial() {
   CHECK(c.irq_status & (1u << IRQ_PASS_DONE), "pass done");
 }
 
+// Homogeneous path: the triple examples of the assembly section, and a cube around the eye whose
+// faces cover every sample of the screen exactly once although most of them cross the eye plane
+
+static void test_homogeneous_triples() {
+  FeState identity;
+  identity.vp_x_scale = identity.vp_y_scale = fp::kOne;
+  Vertex v;
+  v.x = 1.0f;
+  v.y = 0.0f;
+  v.w = 0.0f;
+  TransformedVertex t = transform_vertex(v, identity);
+  CHECK(!t.snapped && t.X == (int64_t(1) << 39) && t.Y == 0 && t.W == 0 && t.k == 31,
+        "triple of (1, 0, 0)");
+  v.x = -3.0f;
+  v.y = 1.0f;
+  v.w = -0.5f;
+  t = transform_vertex(v, identity);
+  CHECK(t.X == -3 * (int64_t(1) << 38) && t.Y == (int64_t(1) << 38) && t.W == -(int64_t(1) << 29) &&
+            t.k == 30,
+        "triple of (-3, 1, -0.5)");
+  v.x = 1.5f;
+  v.y = 2.0f;
+  v.w = std::ldexp(1.0f, -31);
+  t = transform_vertex(v, identity);
+  CHECK(t.X == 3 * (int64_t(1) << 37) && t.Y == (int64_t(1) << 39) && t.W == 0 && t.k == 30,
+        "triple of (1.5, 2, 2^-31)");
+}
+
+static void test_homogeneous_cube(bool msaa4) {
+  const uint32_t width = 100;
+  const uint32_t height = 70;
+  Scene scene;
+  SceneBuilder b(scene);
+  PassState pass = basic_pass(width, height);
+  pass.msaa4 = msaa4;
+  pass.target[0].ms_base = 0x20000000;
+  b.pass_begin(pass);
+  b.draw_state(basic_state(width, height, 8));
+
+  // Cube corners in view space, turned and moved a little so that no edge is degenerate
+  const double turn_y = 0.37;
+  const double turn_x = 0.21;
+  std::vector<Vertex> corners;
+  for (int n = 0; n < 8; n++) {
+    double x = (n & 1) ? 1.0 : -1.0;
+    double y = (n & 2) ? 1.0 : -1.0;
+    double z = (n & 4) ? 1.0 : -1.0;
+    const double x1 = x * std::cos(turn_y) + z * std::sin(turn_y);
+    const double z1 = -x * std::sin(turn_y) + z * std::cos(turn_y);
+    const double y2 = y * std::cos(turn_x) - z1 * std::sin(turn_x);
+    const double z2 = y * std::sin(turn_x) + z1 * std::cos(turn_x);
+    Vertex c;
+    c.index = uint32_t(n);
+    // A wide field of view puts every side face on the screen
+    c.x = float(0.3 * (x1 + 0.1));
+    c.y = float(0.3 * (y2 - 0.07));
+    c.w = float(-(z2 + 0.05));  // the eye looks down -z
+    c.z = 0.5f * c.w;
+    corners.push_back(c);
+  }
+  const int faces[6][4] = {{0, 1, 3, 2}, {4, 5, 7, 6}, {0, 1, 5, 4},
+                           {2, 3, 7, 6}, {0, 2, 6, 4}, {1, 3, 7, 5}};
+  std::vector<Vertex> list;
+  for (const auto& f : faces) {
+    list.insert(list.end(), {corners[f[0]], corners[f[1]], corners[f[2]]});
+    list.insert(list.end(), {corners[f[0]], corners[f[2]], corners[f[3]]});
+  }
+  b.draw(TOPO_TRI_LIST, list);
+  b.pass_end();
+
+  Memory mem;
+  Model model(mem);
+  const RunResult r = model.run(scene);
+  const auto counts = coverage_counts(r);
+  const uint64_t samples = uint64_t(width) * height * (msaa4 ? 4 : 1);
+  unsigned twice = 0;
+  for (const auto& [key, n] : counts) twice += n != 1;
+  CHECK(counts.size() == samples && twice == 0,
+        "cube (msaa4 %d): %zu of %llu samples covered, %u more than once; %u homogeneous, "
+        "%u rejected behind the eye",
+        msaa4, counts.size(), static_cast<unsigned long long>(samples), twice,
+        r.counters[CNT_TRI_HOMOG], r.counters[CNT_TRI_FRUSTUM]);
+  CHECK(r.counters[CNT_TRI_HOMOG] >= 6, "faces across the eye plane take the homogeneous path");
+
+  // Every covered sample is at depth 0.5 give or take rounding, so everything is blended
+  unsigned blended = 0;
+  for (const TriangleResult& t : r.triangles) {
+    for (const BlockCoverage& blk : t.blended) {
+      for (uint16_t q : blk.quad) blended += popcount16(q);
+    }
+  }
+  CHECK(blended == samples, "blended %u of %llu samples", blended,
+        static_cast<unsigned long long>(samples));
+
+  // Homogeneous records decode from the ring like screen ones
+  JobLists decoded;
+  std::string error;
+  std::string diff;
+  CHECK(decode_lists(mem, pass, &decoded, &error), "decode: %s", error.c_str());
+  CHECK(compare_lists(r.passes.at(0).jobs.at(0), decoded, &diff), "lists: %s", diff.c_str());
+}
+
 // Allocation order and a partial render on a ring sized by hand
 
 static void test_allocation() {
@@ -984,6 +1086,9 @@ int main() {
   test_errors();
   test_partial();
   test_allocation();
+  test_homogeneous_triples();
+  test_homogeneous_cube(false);
+  test_homogeneous_cube(true);
   std::printf("model_selftest: %d checks, %d failed: %s\n", checks, failures,
               failures ? "FAIL" : "PASS");
   return failures ? 1 : 0;
