@@ -134,7 +134,23 @@ module dm_lw_issue
     end
   end
 
+  // Hits of one beat come from one 2x2 step
+  logic parity_clash;
+  always_comb begin
+    parity_clash = 1'b0;
+    for (int unsigned i = 0; i < 4; i++) begin
+      for (int unsigned j = i + 1; j < 4; j++) begin
+        if (beat_i.hit[i].valid && beat_i.hit[j].valid &&
+            (beat_i.hit[i].bx[0] == beat_i.hit[j].bx[0]) &&
+            (beat_i.hit[i].by[0] == beat_i.hit[j].by[0])) begin
+          parity_clash = 1'b1;
+        end
+      end
+    end
+  end
+
   // Checks
+  `DM_ASSERT_NEVER(a_hit_parity, push_i && (beat_i.kind == FE_TRI) && parity_clash)
   `DM_ASSERT(a_buffer_bound, BufCountWidth'(tail_q - head_q) <= BufCountWidth'(LW_BUF_DEPTH))
   `DM_ASSERT_IMPL(a_push_room, push_i, space_o)
   `DM_ASSERT_IMPL(a_complete_head, complete_i, head_q != tail_q)
