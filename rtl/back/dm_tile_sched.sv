@@ -52,7 +52,9 @@ module dm_tile_sched
   localparam int unsigned TouchedWordW = 9;
   localparam int unsigned TilesPerBinMax = 4;
   localparam int unsigned TouchedW = TilesPerBinMax * 16;
-  localparam int unsigned OutDepth = 4;
+  localparam int unsigned DescDepth = 4;
+  // Commands queue deep enough that renders waiting for a buffer do not hold back the walk
+  localparam int unsigned CmdDepth = 16;
 
   typedef logic [HdrSlotW-1:0] hdr_slot_t;
 
@@ -631,19 +633,19 @@ module dm_tile_sched
 
   // Fill level of the descriptor FIFO is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [$clog2(OutDepth+1)-1:0] desc_count;
+  logic      [$clog2(DescDepth+1)-1:0] desc_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [$clog2(OutDepth+1)-1:0] cmd_count;
-  logic                               cmd_valid;
-  logic                               cmd_ready;
-  tile_cmd_t                          cmd_head;
-  logic      [  NUM_TILE_BUFFERS-1:0] buffer_free_q;
-  logic                               cmd_go;
-  logic                               started_q;
+  logic      [ $clog2(CmdDepth+1)-1:0] cmd_count;
+  logic                                cmd_valid;
+  logic                                cmd_ready;
+  tile_cmd_t                           cmd_head;
+  logic      [   NUM_TILE_BUFFERS-1:0] buffer_free_q;
+  logic                                cmd_go;
+  logic                                started_q;
 
   dm_fifo #(
       .T    (tile_t),
-      .DEPTH(OutDepth)
+      .DEPTH(DescDepth)
   ) u_desc_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -659,7 +661,7 @@ module dm_tile_sched
 
   dm_fifo #(
       .T    (tile_cmd_t),
-      .DEPTH(OutDepth)
+      .DEPTH(CmdDepth)
   ) u_cmd_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
