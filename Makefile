@@ -91,7 +91,7 @@ lint_one = echo "lint: $(1) ($(2))"; status=0; \
 # NAME_SEEDS, NAME_MAIN, NAME_VFLAGS and NAME_TIMEOUT (see dv/units/README).
 
 UNIT_TESTS :=
-TEST_FRAGMENTS := $(sort $(wildcard dv/units/*/test.mk)) $(wildcard dv/tb/test.mk)
+TEST_FRAGMENTS := $(sort $(wildcard dv/units/*/test.mk)) $(wildcard dv/model/test.mk dv/tb/test.mk)
 include $(TEST_FRAGMENTS)
 
 TESTS        ?= $(UNIT_TESTS)
@@ -129,7 +129,11 @@ define test_rules
 build-test-$(1):
 	@rm -f $(TEST_DIR)/$(1)/build.status $(TEST_DIR)/$(1)/seed_*
 	@mkdir -p $(TEST_DIR)/$(1)/obj
-	+@if [ -z "$(strip $($(1)_TOP))" ] || [ -z "$(strip $($(1)_FILES))" ]; then \
+	+@if [ -z "$(strip $($(1)_TOP)$($(1)_FILES))" ] && [ -n "$(strip $($(1)_CPP))" ]; then \
+	  if $(CXX) -std=c++17 -O2 -I. $(addprefix -I,$(sort $(patsubst %/,%,$(dir $($(1)_CPP))))) \
+	      -o $(TEST_DIR)/$(1)/obj/$(1) $($(1)_CPP) > $(TEST_DIR)/$(1)/build.log 2>&1; then \
+	    status=ok; else status=failed; fi; \
+	elif [ -z "$(strip $($(1)_TOP))" ] || [ -z "$(strip $($(1)_FILES))" ]; then \
 	  echo "$(1)_TOP and $(1)_FILES must both be set" > $(TEST_DIR)/$(1)/build.log; \
 	  status=failed; \
 	elif { $(VERILATOR) $(if $(filter yes,$($(1)_MAIN)),--cc,--main) --exe \
