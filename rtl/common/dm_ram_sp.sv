@@ -113,8 +113,9 @@ module dm_ram_sp #(
 `ifndef SYNTHESIS
     initial begin
       for (int unsigned i = 0; i < DEPTH; i++) begin
-        for (int unsigned b = 0; b < WIDTH; b++) begin
-          mem_q[i][b] = 1'($urandom);
+        // One draw per 32 bits keeps the unrolled start-up code small
+        for (int unsigned b = 0; b < WIDTH; b += 32) begin
+          mem_q[i] = (mem_q[i] << 32) | WIDTH'($urandom);
         end
       end
     end

@@ -21,8 +21,9 @@ module dm_model_regfile #(
   // Power-up contents are random
   initial begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
-      for (int unsigned b = 0; b < WIDTH; b++) begin
-        mem[i][b] = 1'($urandom);
+      // One draw per 32 bits keeps the unrolled start-up code small
+      for (int unsigned b = 0; b < WIDTH; b += 32) begin
+        mem[i] = (mem[i] << 32) | WIDTH'($urandom);
       end
     end
   end
