@@ -70,11 +70,13 @@ module dm_ram_1r1w #(
 
 `ifndef SYNTHESIS
     initial begin
+      logic [WIDTH-1:0] fill;
       for (int unsigned i = 0; i < DEPTH; i++) begin
         // One draw per 32 bits keeps the unrolled start-up code small
         for (int unsigned b = 0; b < WIDTH; b += 32) begin
-          mem_q[i] = (mem_q[i] << 32) | WIDTH'($urandom);
+          fill = WIDTH'({fill, 32'($urandom)});
         end
+        mem_q[i] = fill;
       end
     end
 `endif

@@ -20,11 +20,13 @@ module dm_model_regfile #(
 
   // Power-up contents are random
   initial begin
+    logic [WIDTH-1:0] fill;
     for (int unsigned i = 0; i < DEPTH; i++) begin
       // One draw per 32 bits keeps the unrolled start-up code small
       for (int unsigned b = 0; b < WIDTH; b += 32) begin
-        mem[i] = (mem[i] << 32) | WIDTH'($urandom);
+        fill = WIDTH'({fill, 32'($urandom)});
       end
+      mem[i] = fill;
     end
   end
 
