@@ -552,14 +552,7 @@ module tb_tile_fetch;
   real lines_per_prim;
   int  reset_jobs;
 
-  initial begin
-    job_spec_t spec;
-    int seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
-    job_table = '0;
-    do_reset();
-
+  task automatic functional();
     // Random lists with header traffic and backpressure
     hdr_enable = 1;
     for (int j = 0; j < 10; j++) begin
@@ -578,7 +571,10 @@ module tb_tile_fetch;
     for (int j = 0; j < 3; j++) start_job(random_spec(1));
     wait_idle();
     check_reports();
+  endtask
 
+  task automatic throughput();
+    job_spec_t spec;
     // Throughput on 40-triangle tiles
     hdr_enable = 0;
     ready_pct = 100;
@@ -636,6 +632,17 @@ module tb_tile_fetch;
              rate_cold);
     if (rate_40 < 0.5) fail("below 1 primitive per 2 clocks on 40-triangle tiles");
     if (rate_300 < 0.5) fail("below 1 primitive per 2 clocks on the 300-triangle tile");
+  endtask
+
+  // +throughput runs only the throughput measurement, which is its own test
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    job_table = '0;
+    do_reset();
+    if ($test$plusargs("throughput")) throughput();
+    else functional();
     if (u_mem.errors != 0) fail("memory model errors");
 
     if (errors == 0) $display("tile fetch test PASS");
