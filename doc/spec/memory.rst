@@ -11,15 +11,15 @@ the address of the failing request.
 Clients
 ^^^^^^^
 
-====== ============== ======= ===================================
+====== ============== ======= ========================================
 Client ``client_e``    Kind    Unit
-====== ============== ======= ===================================
+====== ============== ======= ========================================
 0      CLIENT_CMD     read    Command processor (command ring)
 1      CLIENT_LIST    write   List writer (records, chunks, headers)
 2      CLIENT_FETCH   read    Tile fetcher (headers, chunks, records)
 3      CLIENT_LOAD    read    Resolve, tile loads
 4      CLIENT_STORE   write   Resolve, tile stores
-====== ============== ======= ===================================
+====== ============== ======= ========================================
 
 A read client sends ``mem_rd_req_t`` (line address and tag) and receives one ``mem_rd_rsp_t``
 per data beat. A write client sends ``mem_wr_req_t`` (line address, tag, 512 data bits and 64
@@ -129,13 +129,15 @@ at most one refusal, and each client can refuse once more.
 Responses
 ^^^^^^^^^
 
-The ``rready`` and ``bready`` outputs are high in every cycle out of reset. Each port keeps its
-read beats and write responses in arrival order and hands each one to the client in bits 10:8 of
-its ID, with the tag from bits 7:0. Read beats keep their data, ``resp`` and ``last``. A beat
-reaches its client at the earliest two cycles after its AXI handshake. When both ports hold a
-response for one client in the same cycle, one of them waits, so the order of a client's
-responses from different ports is free, while those from one port stay in arrival order. Read
-beats of different transactions may interleave as the AXI slave interleaves them.
+The ``rready`` and ``bready`` outputs rise at the first clock edge after reset and stay high.
+Each port keeps its read beats and write responses in arrival order and hands each one to the
+client in bits 10:8 of its ID, with the tag from bits 7:0. Read beats keep their data, ``resp``
+and ``last``. A beat reaches its client at the earliest two cycles after its AXI handshake. When
+both ports hold a response for one client in the same cycle, one of them waits, so the order of
+a client's responses from different ports is free, while those from one port stay in arrival
+order. Read beats of different transactions may interleave as the AXI slave interleaves them. A
+read beat whose ID names no read client, or a write response whose ID names no write client, is
+taken and dropped.
 
 A port has at most 64 reads and 64 writes in flight. A read counts from its match until its
 second beat has been handed to the client, and a write until its response has.

@@ -15,13 +15,14 @@ module dm_ms_sched
     parameter  int unsigned CLIENTS = 3,
     parameter  int unsigned COUNT_W = 3,
     localparam int unsigned ClientW = (CLIENTS > 1) ? $clog2(CLIENTS) : 1,
-    localparam int unsigned SlotW   = $clog2(SCHEDULE_SLOTS),
+    parameter  int unsigned SLOTS   = SCHEDULE_SLOTS,
+    localparam int unsigned SlotW   = $clog2(SLOTS),
     localparam int unsigned Ports   = AXI_PORTS
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [SCHEDULE_SLOTS-1:0][CLIENTS-1:0] owner_i,
+    input logic [SLOTS-1:0][CLIENTS-1:0] owner_i,
     input logic [CLIENTS-1:0][Ports-1:0][COUNT_W-1:0] count_i,
     input logic [Ports-1:0] room_i,
 
@@ -35,12 +36,12 @@ module dm_ms_sched
     output logic busy_o
 );
 
-  typedef logic [SCHEDULE_SLOTS-1:0] slots_t;
+  typedef logic [SLOTS-1:0] slots_t;
   typedef logic [CLIENTS-1:0] clients_t;
   typedef logic [Ports-1:0] ports_t;
 
   `DM_STATIC_ASSERT(gen_ports_check, Ports == 2)
-  `DM_STATIC_ASSERT(gen_slots_check, SCHEDULE_SLOTS == 16)
+  `DM_STATIC_ASSERT(gen_slots_check, SLOTS >= 2 && (1 << SlotW) == SLOTS)
 
   // First set bit at or after the pointer, in cyclic order
   function automatic slots_t first_from(slots_t req, logic [SlotW-1:0] ptr);
@@ -57,7 +58,7 @@ module dm_ms_sched
   function automatic logic [SlotW-1:0] slot_index(slots_t onehot);
     logic [SlotW-1:0] index;
     index = '0;
-    for (int unsigned k = 0; k < SCHEDULE_SLOTS; k++) begin
+    for (int unsigned k = 0; k < SLOTS; k++) begin
       if (onehot[k]) begin
         index = index | SlotW'(k);
       end
@@ -76,11 +77,10 @@ module dm_ms_sched
     return index;
   endfunction
 
-  function automatic clients_t slot_owner(slots_t onehot,
-                                          logic [SCHEDULE_SLOTS-1:0][CLIENTS-1:0] owner);
+  function automatic clients_t slot_owner(slots_t onehot, logic [SLOTS-1:0][CLIENTS-1:0] owner);
     clients_t result;
     result = '0;
-    for (int unsigned k = 0; k < SCHEDULE_SLOTS; k++) begin
+    for (int unsigned k = 0; k < SLOTS; k++) begin
       if (onehot[k]) begin
         result = result | owner[k];
       end
@@ -101,7 +101,7 @@ module dm_ms_sched
   clients_t has_slot;
   always_comb begin
     has_slot = '0;
-    for (int unsigned k = 0; k < SCHEDULE_SLOTS; k++) begin
+    for (int unsigned k = 0; k < SLOTS; k++) begin
       has_slot = has_slot | owner_i[k];
     end
   end
@@ -158,7 +158,7 @@ module dm_ms_sched
       for (int unsigned c = 0; c < CLIENTS; c++) begin
         req_col[c] = req1[c][p];
       end
-      for (int unsigned k = 0; k < SCHEDULE_SLOTS; k++) begin
+      for (int unsigned k = 0; k < SLOTS; k++) begin
         slot_req[k] = |(owner_i[k] & req_col);
       end
       first = first_from(slot_req, gptr_q[p]);
@@ -237,7 +237,7 @@ module dm_ms_sched
       for (int unsigned c = 0; c < CLIENTS; c++) begin
         req_col[c] = req2[c][p];
       end
-      for (int unsigned k = 0; k < SCHEDULE_SLOTS; k++) begin
+      for (int unsigned k = 0; k < SLOTS; k++) begin
         slot_req[k] = |(owner_i[k] & req_col);
       end
       first = first_from(slot_req, b_gptr_q[p]);
@@ -324,7 +324,7 @@ module dm_ms_sched
 `ifndef SYNTHESIS
   // Bounded wait: a client with a slot and an untaken line for a port with room is matched to
   // that port within 2 * (16 - share) + N such cycles, N being the clients with a slot
-  localparam int unsigned WaitW = $clog2(2 * SCHEDULE_SLOTS + CLIENTS + 2);
+  localparam int unsigned WaitW = $clog2(2 * SLOTS + CLIENTS + 2);
   logic [CLIENTS-1:0][Ports-1:0][WaitW-1:0] wait_q;
   logic [CLIENTS-1:0][WaitW-1:0] wait_bound;
 
@@ -337,10 +337,10 @@ module dm_ms_sched
     for (int unsigned c = 0; c < CLIENTS; c++) begin
       logic [WaitW-1:0] share;
       share = '0;
-      for (int unsigned k = 0; k < SCHEDULE_SLOTS; k++) begin
+      for (int unsigned k = 0; k < SLOTS; k++) begin
         share = share + WaitW'(owner_i[k][c]);
       end
-      wait_bound[c] = WaitW'(2 * SCHEDULE_SLOTS) - 2 * share + holders;
+      wait_bound[c] = WaitW'(2 * SLOTS) - 2 * share + holders;
     end
   end
 

@@ -1,0 +1,128 @@
+// Bounded-wait proof harness of the switch matcher, with free VOQ pushes, port room and slot table
+
+module fv_ms_sched
+  import dm_tbr_pkg::*;
+#(
+    parameter int unsigned CLIENTS = 3,
+    parameter int unsigned DEPTH   = 4,
+    parameter int unsigned SLOTS   = SCHEDULE_SLOTS
+) (
+    input logic clk_i,
+    input logic [CLIENTS-1:0][AXI_PORTS-1:0] push_i,
+    input logic [AXI_PORTS-1:0] room_i,
+    input logic [SLOTS-1:0][CLIENTS-1:0] owner_i
+);
+
+  localparam int unsigned CountW = $clog2(DEPTH + 1);
+  localparam int unsigned WaitW = 7;
+  localparam int unsigned ClientW = (CLIENTS > 1) ? $clog2(CLIENTS) : 1;
+
+  logic init_q = 1'b1;
+  logic rst_n;
+  logic [SLOTS-1:0][CLIENTS-1:0] owner_q;
+  logic [CLIENTS-1:0][AXI_PORTS-1:0][CountW-1:0] count_q;
+  logic [CLIENTS-1:0][AXI_PORTS-1:0][WaitW-1:0] wait_q;
+  logic [AXI_PORTS-1:0] xfer;
+  logic [AXI_PORTS-1:0][ClientW-1:0] xfer_client;
+  logic [CLIENTS-1:0][AXI_PORTS-1:0] wait_open;
+  logic [CLIENTS-1:0][AXI_PORTS-1:0] claim;
+  logic busy;
+
+  assign rst_n = !init_q;
+
+  dm_ms_sched #(
+      .CLIENTS(CLIENTS),
+      .COUNT_W(CountW),
+      .SLOTS  (SLOTS)
+  ) dut (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .owner_i      (owner_i),
+      .count_i      (count_q),
+      .room_i       (room_i),
+      .xfer_valid_o (xfer),
+      .xfer_client_o(xfer_client),
+      .wait_open_o  (wait_open),
+      .claim_o      (claim),
+      .busy_o       (busy)
+  );
+
+  // Reset in the first cycle, then a fixed slot table with one owner at most per slot
+  always_ff @(posedge clk_i) begin
+    init_q  <= 1'b0;
+    owner_q <= owner_i;
+    if (!init_q) begin
+      assume (owner_i == owner_q);
+    end
+    for (int unsigned k = 0; k < SLOTS; k++) begin
+      assume ((owner_i[k] & (owner_i[k] - 1'b1)) == '0);
+    end
+  end
+
+  // VOQ fill levels
+  always_ff @(posedge clk_i) begin
+    for (int unsigned c = 0; c < CLIENTS; c++) begin
+      for (int unsigned p = 0; p < AXI_PORTS; p++) begin
+        logic pop;
+        logic push;
+        pop  = xfer[p] && (xfer_client[p] == ClientW'(c));
+        push = push_i[c][p] && (count_q[c][p] < CountW'(DEPTH));
+        if (init_q) begin
+          count_q[c][p] <= '0;
+        end else begin
+          count_q[c][p] <= count_q[c][p] + CountW'(push) - CountW'(pop);
+        end
+        if (!init_q && pop) begin
+          assert (count_q[c][p] != '0);
+        end
+      end
+    end
+  end
+
+  // Bound of each client: 2 * (16 - share) + clients with a share
+  logic [CLIENTS-1:0][WaitW-1:0] bound;
+  always_comb begin
+    int unsigned holders;
+    holders = 0;
+    for (int unsigned c = 0; c < CLIENTS; c++) begin
+      int unsigned slots;
+      slots = 0;
+      for (int unsigned k = 0; k < SLOTS; k++) slots += owner_q[k][c];
+      if (slots != 0) holders++;
+    end
+    for (int unsigned c = 0; c < CLIENTS; c++) begin
+      int unsigned slots;
+      slots = 0;
+      for (int unsigned k = 0; k < SLOTS; k++) slots += owner_q[k][c];
+      bound[c] = WaitW'(2 * (SLOTS - slots) + holders);
+    end
+  end
+
+  // Wait counters, as in the matcher's own check
+  always_ff @(posedge clk_i) begin
+    for (int unsigned c = 0; c < CLIENTS; c++) begin
+      for (int unsigned p = 0; p < AXI_PORTS; p++) begin
+        if (init_q || claim[c][p]) begin
+          wait_q[c][p] <= '0;
+        end else if (wait_open[c][p]) begin
+          if (wait_q[c][p] <= bound[c]) begin
+            wait_q[c][p] <= wait_q[c][p] + WaitW'(1);
+          end
+        end else if (room_i[p]) begin
+          wait_q[c][p] <= '0;
+        end
+        if (!init_q) begin
+          assert (wait_q[c][p] <= bound[c]);
+        end
+      end
+    end
+  end
+
+  // One port per client and one client per port in every transfer
+  always_ff @(posedge clk_i) begin
+    if (!init_q && (xfer == '1)) begin
+      assert (xfer_client[0] != xfer_client[1]);
+    end
+  end
+
+endmodule

@@ -1,0 +1,27 @@
+# Bounded wait of the switch matcher. Run from the repository root, one task at a time:
+#   sby -f -d build/formal/ms_sched_reads dv/formal/mem_switch/ms_sched.sby reads
+[tasks]
+reads
+writes
+reads_small
+writes_small
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+reads: read_slang -DSYNTHESIS -I rtl/common dm_tbr_pkg.sv dm_ms_sched.sv fv_ms_sched.sv --top fv_ms_sched -G CLIENTS=3
+writes: read_slang -DSYNTHESIS -I rtl/common dm_tbr_pkg.sv dm_ms_sched.sv fv_ms_sched.sv --top fv_ms_sched -G CLIENTS=2
+reads_small: read_slang -DSYNTHESIS -I rtl/common dm_tbr_pkg.sv dm_ms_sched.sv fv_ms_sched.sv --top fv_ms_sched -G CLIENTS=3 -G SLOTS=4
+writes_small: read_slang -DSYNTHESIS -I rtl/common dm_tbr_pkg.sv dm_ms_sched.sv fv_ms_sched.sv --top fv_ms_sched -G CLIENTS=2 -G SLOTS=4
+prep -top fv_ms_sched
+async2sync
+
+[files]
+rtl/common/dm_tbr_pkg.sv
+rtl/common/dm_assert.svh
+rtl/mem/dm_ms_sched.sv
+dv/formal/mem_switch/fv_ms_sched.sv
