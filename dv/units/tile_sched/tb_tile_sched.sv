@@ -189,6 +189,7 @@ module tb_tile_sched;
     logic depth_store;
     int unsigned fill_pct;
     int unsigned max_count;
+    logic header_error;
   } pass_spec_t;
 
   function automatic pass_state_t make_pass(pass_spec_t spec, logic [ADDR_W-1:0] base);
@@ -242,6 +243,12 @@ module tb_tile_sched;
     j.partial = partial;
     j.last_of_pass = last;
 
+    // Regions come round again after a reset, so drop their old read errors
+    foreach (mem_errors[l]) begin
+      if (l >= base[ADDR_W-1:LINE_SHIFT] && l < base[ADDR_W-1:LINE_SHIFT] + RegionBytes / 64)
+        mem_errors.delete(l);
+    end
+
     // Lists
     rb = new(base, j.pass.ring_size, bin_list.size());
     counts = new[bin_list.size()];
@@ -264,6 +271,14 @@ module tb_tile_sched;
       end
     end
     rb.write_out();
+
+    // A header line that fails to read holds eight empty bins
+    if (spec.header_error) begin
+      int unsigned line;
+      line = $urandom_range((bin_list.size() - 1) / 8);
+      mem_errors[base[ADDR_W-1:LINE_SHIFT]+line_addr_t'(line)] = AXI_SLVERR;
+      for (int unsigned b = 8 * line; b < 8 * line + 8 && b < bin_list.size(); b++) counts[b] = 0;
+    end
 
     // Pass rules
     clear_store = 0;
@@ -317,7 +332,7 @@ module tb_tile_sched;
         c.kind = nonempty ? TCMD_RENDER : TCMD_EMPTY;
         c.touched = touched;
         c.tile.entry_count = counts[b];
-        c.tile.head_chunk = rb.header(b).head_chunk;
+        c.tile.head_chunk = (counts[b] != 0) ? rb.header(b).head_chunk : 0;
         c.tile.bx = BIN_COORD_W'(bin_list[b].bx);
         c.tile.by = BIN_COORD_W'(bin_list[b].by);
         c.tile.tx = TILE_COORD_W'(tx);
@@ -739,6 +754,7 @@ module tb_tile_sched;
     spec.depth_store = $urandom_range(1);
     spec.fill_pct = $urandom_range(0, 60);
     spec.max_count = $urandom_range(1, 50);
+    spec.header_error = ($urandom_range(5) == 0);
     return spec;
   endfunction
 
@@ -767,6 +783,7 @@ module tb_tile_sched;
     spec.depth_store = 0;
     spec.fill_pct = 0;
     spec.max_count = 20;
+    spec.header_error = 0;
     bins_a = '{0, 1, 5, 9, 20, 34};
     bins_b = '{1, 2, 9, 21, 34};
     bins_c = '{2, 3, 5, 22, 34};
@@ -828,6 +845,7 @@ module tb_tile_sched;
     spec.msaa4 = 0;
     spec.fill_pct = 8;
     spec.max_count = 40;
+    spec.header_error = 0;
     for (int run = 0; run < 2; run++) begin
       store_min = (run == 0) ? 1 : 10;
       store_max = (run == 0) ? 1 : 20;
