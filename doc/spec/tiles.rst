@@ -111,15 +111,19 @@ Non-empty tiles take the two tile buffers in turn, starting with buffer 0 after 
 jobs and passes. A TCMD_RENDER is sent only once its buffer has been freed by a
 ``buffer_free`` pulse since its previous use, and commands leave in tile order, so a TCMD_EMPTY
 waits behind a TCMD_RENDER that waits for its buffer. The fetcher gets each non-empty tile's
-descriptor as soon as the tile is found, ahead of the buffer, so that lists are read up to
-eight tiles ahead of the rasterizer. ``tile_started_o`` pulses once per TCMD_RENDER sent.
+descriptor as soon as the tile is found, ahead of the buffer. Up to sixteen commands wait in
+order for their buffers, so the walk goes on meanwhile, and the fetcher follows the list chains
+of eight tiles at once and holds sixteen tiles in all. ``tile_started_o`` pulses one clock after
+each TCMD_RENDER is sent.
 
 Jobs
 ~~~~
 
 The scheduler holds up to two jobs in ``job_table_o``, in slot ``job_id[0]``. A job is taken
 when its slot is free and frees it at the ``job_stored`` pulse for that slot. ``pass_done_o``
-pulses with the ``job_stored`` pulse of a job that has ``last_of_pass`` set.
+pulses one clock after the ``job_stored`` pulse of a job that has ``last_of_pass`` set. The
+``error`` flag of a job does not change how it is rendered, and the fetcher's pointer checks keep
+every read inside the ring.
 
 Header reads go out through the fetcher, which forwards them on client 2 with tags of their own
 (below). Header lines are read ahead of the tile walk, up to 16 lines in flight, so that runs of
@@ -177,8 +181,16 @@ A tile reports at most one pointer error. When its first failing primitive fails
 outside the ring, the tile reports exactly one, which may name that pointer or another bad pointer
 further on in the same list, because the fetcher reads ahead of the point where the list ends.
 
-A header line outside the ring is not read, and a header line whose read fails, reads as eight
+A header line outside the ring is not read, and a header line whose read fails reads as eight
 empty bins. Neither is reported by the fetcher.
+
+Reset
+~~~~~
+
+A reset abandons every job, command, descriptor and read in flight, and the buffer turn starts
+again at buffer 0. The touched bits need no clearing, because a pass's first job rewrites all of
+its own. Responses to reads issued before the reset must not arrive afterwards, as stated for
+the block.
 
 Reads done
 ~~~~~~~~~~
