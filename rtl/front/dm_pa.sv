@@ -14,7 +14,8 @@ module dm_pa
 #(
     parameter int unsigned RECIP_LATENCY = 11,
     parameter int unsigned MUL_LATENCY   = 5,
-    parameter int unsigned ADD_LATENCY   = 6
+    parameter int unsigned ADD_LATENCY   = 6,
+    parameter bit          HOMOG_EN      = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -267,7 +268,9 @@ module dm_pa
   // Rejection and orientation
   logic classify_busy;
 
-  dm_pa_classify u_classify (
+  dm_pa_classify #(
+      .HOMOG_EN(HOMOG_EN)
+  ) u_classify (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (asm_valid),

@@ -1,16 +1,19 @@
-// Triangle rejection and orientation: NaN and frustum tests, the screen-path check, the exact
-// determinant of the snapped vertices, zero area and culling.
+// Triangle rejection and orientation: NaN and frustum tests, the path choice, the exact
+// determinant of the three vertex triples, zero area and culling.
 //
-// The two 24-bit products of the determinant are built from 16x16 partial products over three
-// stages and compared in halves in the last one, so no stage holds more than one adder. All
-// stages move on one enable taken from the output skid buffer.
+// Every triangle's determinant comes from the homogeneous cross-product unit. A snapped vertex
+// enters it as (X, Y, 1), so on the screen path the result is the familiar 2D determinant. All
+// stages move on one enable taken from the output skid buffer. Until HOMOG_EN is set, a
+// triangle that needs the homogeneous path is counted and dropped after the frustum test.
 
 `include "dm_assert.svh"
 
 module dm_pa_classify
   import dm_tbr_pkg::*;
   import dm_pa_pkg::*;
-(
+#(
+    parameter bit HOMOG_EN = 1'b0
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -26,29 +29,9 @@ module dm_pa_classify
     output logic     busy_o
 );
 
-  localparam int unsigned DiffW = COORD_W;
-  localparam int unsigned LowW = 16;
-  localparam int unsigned HighW = DiffW - LowW;
-  localparam int unsigned ProdW = 2 * DiffW;
-  localparam int unsigned HalfW = ProdW / 2;
-
-  typedef struct packed {
-    logic signed [DiffW-1:0] a;
-    logic signed [DiffW-1:0] b;
-  } factor_t;
-
-  typedef struct packed {
-    logic [2*LowW-1:0] low_low;
-    logic signed [LowW+HighW:0] low_high;
-    logic signed [LowW+HighW:0] high_low;
-    logic signed [2*HighW-1:0] high_high;
-  } partial_t;
-
-  typedef struct packed {
-    logic [2*LowW-1:0] low_low;
-    logic signed [LowW+HighW+1:0] middle;
-    logic signed [2*HighW-1:0] high_high;
-  } summed_t;
+  localparam int unsigned DetW = 128;
+  localparam int unsigned EdgeW = 84;
+  localparam int unsigned DetLatency = 11;
 
   typedef struct packed {
     logic token;
@@ -59,6 +42,8 @@ module dm_pa_classify
     logic nan;
     logic frustum;
     logic homogeneous;
+    logic homog_nan;
+    logic behind;
     pa_vertex_t [2:0] v;
   } carry_t;
 
@@ -70,42 +55,24 @@ module dm_pa_classify
   logic s0_valid_q;
   asm_tri_t s0_q;
 
-  // Stage 1: flags and differences
+  // Stage 1: flags and triples
   logic s1_valid_q;
   carry_t s1_q;
-  factor_t [1:0] s1_factor_q;
 
-  // Stage 2: partial products
-  logic s2_valid_q;
-  carry_t s2_q;
-  partial_t [1:0] s2_partial_q;
+  // Decision stage
+  logic decide_valid;
+  carry_t decide_q;
 
-  // Stage 3: middle terms
-  logic s3_valid_q;
-  carry_t s3_q;
-  summed_t [1:0] s3_summed_q;
-
-  // Stage 4: products
-  logic s4_valid_q;
-  carry_t s4_q;
-  logic signed [1:0][ProdW-1:0] s4_product_q;
-
-  assign en = !s4_valid_q || out_ready;
+  assign en = !decide_valid || out_ready;
   assign in_ready_o = en;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s0_valid_q <= 1'b0;
       s1_valid_q <= 1'b0;
-      s2_valid_q <= 1'b0;
-      s3_valid_q <= 1'b0;
-      s4_valid_q <= 1'b0;
     end else if (en) begin
       s0_valid_q <= in_valid_i;
       s1_valid_q <= s0_valid_q;
-      s2_valid_q <= s1_valid_q;
-      s3_valid_q <= s2_valid_q;
-      s4_valid_q <= s3_valid_q;
     end
   end
 
@@ -131,126 +98,141 @@ module dm_pa_classify
     s1_d.nan = s0_q.v[0].nonfinite || s0_q.v[1].nonfinite || s0_q.v[2].nonfinite;
     s1_d.frustum = |all_outside;
     s1_d.homogeneous = !(s0_q.v[0].snapped && s0_q.v[1].snapped && s0_q.v[2].snapped);
+    s1_d.behind = !(s0_q.v[0].w_positive || s0_q.v[1].w_positive || s0_q.v[2].w_positive);
     for (int unsigned i = 0; i < 3; i++) begin
-      s1_d.v[i].x = HCOORD_W'(s0_q.v[i].x);
-      s1_d.v[i].y = HCOORD_W'(s0_q.v[i].y);
-      s1_d.v[i].w = HCOORD_W'(1);
-      s1_d.v[i].scale_exp = '0;
-      s1_d.v[i].snapped = 1'b1;
-      s1_d.v[i].clip_z = s0_q.v[i].z;
-      s1_d.v[i].clip_w = s0_q.v[i].w;
-      s1_d.v[i].index = s0_q.v[i].index;
+      if (!s0_q.v[i].snapped && !s0_q.v[i].homog_finite) begin
+        s1_d.homog_nan = 1'b1;
+      end
+      if (s0_q.v[i].snapped) begin
+        s1_d.v[i].x = HCOORD_W'(s0_q.v[i].x);
+        s1_d.v[i].y = HCOORD_W'(s0_q.v[i].y);
+        s1_d.v[i].w = HCOORD_W'(1);
+        s1_d.v[i].scale_exp = '0;
+      end else begin
+        s1_d.v[i].x = s0_q.v[i].triple[0];
+        s1_d.v[i].y = s0_q.v[i].triple[1];
+        s1_d.v[i].w = s0_q.v[i].triple[2];
+        s1_d.v[i].scale_exp = s0_q.v[i].scale_exp;
+      end
+      s1_d.v[i].snapped = s0_q.v[i].snapped;
+      s1_d.v[i].clip_z  = s0_q.v[i].z;
+      s1_d.v[i].clip_w  = s0_q.v[i].w;
+      s1_d.v[i].index   = s0_q.v[i].index;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (en) begin
       s1_q <= s1_d;
-      // det = (X1 - X0)(Y2 - Y0) - (X2 - X0)(Y1 - Y0)
-      s1_factor_q[0].a <= s0_q.v[1].x - s0_q.v[0].x;
-      s1_factor_q[0].b <= s0_q.v[2].y - s0_q.v[0].y;
-      s1_factor_q[1].a <= s0_q.v[2].x - s0_q.v[0].x;
-      s1_factor_q[1].b <= s0_q.v[1].y - s0_q.v[0].y;
     end
   end
 
-  // Stage 2: a = a_high * 2^16 + a_low with a_low unsigned
-  for (genvar p = 0; p < 2; p++) begin : gen_partial
-    logic [LowW-1:0] a_low;
-    logic [LowW-1:0] b_low;
-    logic signed [HighW-1:0] a_high;
-    logic signed [HighW-1:0] b_high;
+  // Determinant of the triples
+  logic [2:0][2:0][HCOORD_W-1:0] triple;
+  logic [DetW-1:0] det;
+  // Only the determinant is needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2:0][EdgeW-1:0] edge_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-    assign a_low  = s1_factor_q[p].a[LowW-1:0];
-    assign b_low  = s1_factor_q[p].b[LowW-1:0];
-    assign a_high = s1_factor_q[p].a[DiffW-1:LowW];
-    assign b_high = s1_factor_q[p].b[DiffW-1:LowW];
-
-    always_ff @(posedge clk_i) begin
-      if (en) begin
-        s2_partial_q[p].low_low   <= a_low * b_low;
-        s2_partial_q[p].low_high  <= $signed({1'b0, a_low}) * b_high;
-        s2_partial_q[p].high_low  <= a_high * $signed({1'b0, b_low});
-        s2_partial_q[p].high_high <= a_high * b_high;
-      end
-    end
-
-    // Stage 3
-    always_ff @(posedge clk_i) begin
-      if (en) begin
-        s3_summed_q[p].low_low <= s2_partial_q[p].low_low;
-        s3_summed_q[p].middle <= (LowW + HighW + 2)'(s2_partial_q[p].low_high)
-                               + (LowW + HighW + 2)'(s2_partial_q[p].high_low);
-        s3_summed_q[p].high_high <= s2_partial_q[p].high_high;
-      end
-    end
-
-    // Stage 4: the high-high and low-low terms do not overlap, so only the middle is added
-    logic signed [ProdW-1:0] outer;
-    logic signed [ProdW-LowW-1:0] upper;
-
-    assign outer = {s3_summed_q[p].high_high, s3_summed_q[p].low_low};
-    assign upper = outer[ProdW-1:LowW] + (ProdW - LowW)'(s3_summed_q[p].middle);
-
-    always_ff @(posedge clk_i) begin
-      if (en) begin
-        s4_product_q[p] <= {upper, outer[LowW-1:0]};
-      end
-    end
+  for (genvar i = 0; i < 3; i++) begin : gen_triple
+    assign triple[i] = {s1_q.v[i].w, s1_q.v[i].y, s1_q.v[i].x};
   end
 
-  always_ff @(posedge clk_i) begin
-    if (en) begin
-      s2_q <= s1_q;
-      s3_q <= s2_q;
-      s4_q <= s3_q;
-    end
-  end
+  dm_setup_cross u_cross (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (en),
+      .vertex_i_i(triple[0]),
+      .vertex_j_i(triple[1]),
+      .vertex_k_i(triple[2]),
+      .a_o       (edge_unused[0]),
+      .b_o       (edge_unused[1]),
+      .c_o       (edge_unused[2]),
+      .det_o     (det)
+  );
 
-  // Stage 5: compare the products in halves and decide
-  logic signed [HalfW-1:0] left_high;
-  logic signed [HalfW-1:0] right_high;
-  logic [HalfW-1:0] left_low;
-  logic [HalfW-1:0] right_low;
+  dm_pa_delay #(
+      .T    (logic),
+      .DEPTH(DetLatency),
+      .RESET(1'b1)
+  ) u_valid_delay (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (en),
+      .data_i(s1_valid_q),
+      .data_o(decide_valid)
+  );
+
+  dm_pa_delay #(
+      .T    (carry_t),
+      .DEPTH(DetLatency)
+  ) u_carry_delay (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (en),
+      .data_i(s1_q),
+      .data_o(decide_q)
+  );
+
+  // Decision
   logic det_positive;
   logic det_zero;
   logic front_facing;
   logic culled;
+  logic early_nan;
+  logic early_frustum;
+  logic homog_drop;
+  logic oriented;
   logic emit;
 
-  assign left_high = s4_product_q[0][ProdW-1:HalfW];
-  assign right_high = s4_product_q[1][ProdW-1:HalfW];
-  assign left_low = s4_product_q[0][HalfW-1:0];
-  assign right_low = s4_product_q[1][HalfW-1:0];
-  assign det_positive = (left_high > right_high) || ((left_high == right_high) && (left_low > right_low));
-  assign det_zero = (left_high == right_high) && (left_low == right_low);
-  assign front_facing = det_positive == (s4_q.front_face == FRONT_CW);
-  assign culled = ((s4_q.cull_mode == CULL_BACK) && !front_facing)
-               || ((s4_q.cull_mode == CULL_FRONT) && front_facing);
-  assign emit = s4_q.token
-             || (!s4_q.nan && !s4_q.frustum && !s4_q.homogeneous && !det_zero && !culled);
+  assign det_zero = (det == '0);
+  assign det_positive = !det[DetW-1] && !det_zero;
+  assign front_facing = det_positive == (decide_q.front_face == FRONT_CW);
+  assign culled = ((decide_q.cull_mode == CULL_BACK) && !front_facing)
+               || ((decide_q.cull_mode == CULL_FRONT) && front_facing);
+
+  // Rules up to the determinant, in order; homogeneous rules only once the path is enabled
+  always_comb begin
+    early_nan = decide_q.nan;
+    early_frustum = !decide_q.nan && decide_q.frustum;
+    homog_drop = 1'b0;
+    if (!decide_q.nan && !decide_q.frustum && decide_q.homogeneous) begin
+      if (!HOMOG_EN) begin
+        homog_drop = 1'b1;
+      end else if (decide_q.homog_nan) begin
+        early_nan = 1'b1;
+      end else if (decide_q.behind) begin
+        early_frustum = 1'b1;
+      end
+    end
+  end
+
+  assign oriented = !early_nan && !early_frustum && !homog_drop;
+  assign emit = decide_q.token || (oriented && !det_zero && !culled);
 
   pa_tri_t out_d;
 
   always_comb begin
     out_d = '0;
-    out_d.kind = s4_q.kind;
-    out_d.area = s4_q.area;
-    if (!s4_q.token) begin
-      out_d.v = s4_q.v;
+    out_d.kind = decide_q.kind;
+    out_d.area = decide_q.area;
+    if (!decide_q.token) begin
+      out_d.v = decide_q.v;
+      out_d.homogeneous = decide_q.homogeneous;
       out_d.det_positive = det_positive;
       out_d.front_facing = front_facing;
     end
   end
 
-  assign push = s4_valid_q && en && emit;
+  assign push = decide_valid && en && emit;
 
   dm_skid #(
       .T(pa_tri_t)
   ) u_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (s4_valid_q && emit),
+      .in_valid_i (decide_valid && emit),
       .in_ready_o (out_ready),
       .in_data_i  (out_d),
       .out_valid_o(out_valid_o),
@@ -262,27 +244,40 @@ module dm_pa_classify
   pa_stat_t stat_q;
   logic counted;
 
-  assign counted = s4_valid_q && en && !s4_q.token;
+  assign counted = decide_valid && en && !decide_q.token;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stat_q <= '0;
     end else begin
       stat_q.tri_in <= counted;
-      stat_q.nan <= counted && s4_q.nan;
-      stat_q.frustum <= counted && !s4_q.nan && s4_q.frustum;
-      stat_q.homogeneous <= counted && !s4_q.nan && !s4_q.frustum && s4_q.homogeneous;
-      stat_q.zero_area <= counted && !s4_q.nan && !s4_q.frustum && !s4_q.homogeneous && det_zero;
-      stat_q.culled <= counted && !s4_q.nan && !s4_q.frustum && !s4_q.homogeneous && !det_zero
-                    && culled;
+      stat_q.nan <= counted && early_nan;
+      stat_q.frustum <= counted && early_frustum;
+      stat_q.homogeneous <= counted && (homog_drop
+                         || (oriented && decide_q.homogeneous && !det_zero && !culled));
+      stat_q.zero_area <= counted && oriented && det_zero;
+      stat_q.culled <= counted && oriented && !det_zero && culled;
     end
   end
 
   assign stat_o = stat_q;
-  assign busy_o = s0_valid_q || s1_valid_q || s2_valid_q || s3_valid_q || s4_valid_q || out_valid_o;
+
+  // Tokens in flight between the input and the skid buffer
+  logic [4:0] in_flight_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_flight_q <= '0;
+    end else if (en) begin
+      in_flight_q <= in_flight_q + 5'(in_valid_i) - 5'(decide_valid);
+    end
+  end
+
+  assign busy_o = (in_flight_q != '0) || out_valid_o;
 
   // Checks
   `DM_ASSERT_IMPL(a_push_taken, push, out_ready)
+  `DM_ASSERT(a_in_flight_bound, in_flight_q <= 5'(DetLatency + 2))
   `DM_ASSERT_NEVER(
       a_two_categories, $countones
       ({stat_q.nan, stat_q.frustum, stat_q.homogeneous, stat_q.zero_area, stat_q.culled}) > 1)
@@ -290,5 +285,6 @@ module dm_pa_classify
       a_category_counted,
       |{stat_q.nan, stat_q.frustum, stat_q.homogeneous, stat_q.zero_area, stat_q.culled},
       stat_q.tri_in)
+  `DM_COVER(c_homogeneous_out, push && decide_q.homogeneous)
 
 endmodule

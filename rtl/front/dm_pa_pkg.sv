@@ -35,12 +35,16 @@ package dm_pa_pkg;
     logic [FP32_W-1:0] y_offset;
   } viewport_t;
 
-  // Transformed and classified vertex
+  // Transformed and classified vertex, with its homogeneous triple as [0] X, [1] Y, [2] W
   typedef struct packed {
     logic valid;
     logic restart;
     logic nonfinite;
     logic snapped;
+    logic w_positive;
+    logic homog_finite;
+    logic [2:0][HCOORD_W-1:0] triple;
+    logic [HSCALE_W-1:0] scale_exp;
     logic [CLIP_PLANES-1:0] outside;
     logic signed [COORD_W-1:0] x;
     logic signed [COORD_W-1:0] y;

@@ -32,7 +32,10 @@ module dm_pa_xform
   localparam int unsigned ScaleStage = RECIP_LATENCY;
   localparam int unsigned ViewStage = ScaleStage + MUL_LATENCY;
   localparam int unsigned ClipStage = 2;
+  localparam int unsigned HomogStage = MUL_LATENCY + ADD_LATENCY;
+  localparam int unsigned TripleStage = HomogStage + 5;
 
+  `DM_STATIC_ASSERT(gen_triple_stage_check, TripleStage <= OUT_STAGE)
   `DM_STATIC_ASSERT(gen_clip_stage_check, ClipStage <= OUT_STAGE)
 
   // Beat valid along the pipe
@@ -308,6 +311,129 @@ module dm_pa_xform
         .in_band_o(y_in_band)
     );
 
+    // Homogeneous coordinates xh = x * x_scale + w * x_offset, likewise yh
+    logic [FP32_W-1:0] x_term;
+    logic [FP32_W-1:0] y_term;
+    logic [FP32_W-1:0] x_shift;
+    logic [FP32_W-1:0] y_shift;
+    logic [3:0] term_valid;
+
+    dm_fp32_mul u_x_term (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .en_i    (en_i),
+        .valid_i (valid_i),
+        .a_i     (lane_i[l].x),
+        .b_i     (viewport_i.x_scale),
+        .valid_o (term_valid[0]),
+        .result_o(x_term)
+    );
+
+    dm_fp32_mul u_x_shift (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .en_i    (en_i),
+        .valid_i (valid_i),
+        .a_i     (lane_i[l].w),
+        .b_i     (viewport_i.x_offset),
+        .valid_o (term_valid[1]),
+        .result_o(x_shift)
+    );
+
+    dm_fp32_mul u_y_term (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .en_i    (en_i),
+        .valid_i (valid_i),
+        .a_i     (lane_i[l].y),
+        .b_i     (viewport_i.y_scale),
+        .valid_o (term_valid[2]),
+        .result_o(y_term)
+    );
+
+    dm_fp32_mul u_y_shift (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .en_i    (en_i),
+        .valid_i (valid_i),
+        .a_i     (lane_i[l].w),
+        .b_i     (viewport_i.y_offset),
+        .valid_o (term_valid[3]),
+        .result_o(y_shift)
+    );
+
+    logic [FP32_W-1:0] xh;
+    logic [FP32_W-1:0] yh;
+    logic xh_valid;
+    logic yh_valid;
+
+    dm_fp32_add u_xh (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .en_i    (en_i),
+        .valid_i (term_valid[0]),
+        .a_i     (x_term),
+        .b_i     (x_shift),
+        .valid_o (xh_valid),
+        .result_o(xh)
+    );
+
+    dm_fp32_add u_yh (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .en_i    (en_i),
+        .valid_i (term_valid[2]),
+        .a_i     (y_term),
+        .b_i     (y_shift),
+        .valid_o (yh_valid),
+        .result_o(yh)
+    );
+
+    logic [FP32_W-1:0] w_homog;
+
+    dm_pa_delay #(
+        .T    (logic [FP32_W-1:0]),
+        .DEPTH(HomogStage)
+    ) u_w_delay (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (en_i),
+        .data_i(lane_i[l].w),
+        .data_o(w_homog)
+    );
+
+    typedef struct packed {
+      logic [2:0][HCOORD_W-1:0] triple;
+      logic [HSCALE_W-1:0] scale_exp;
+      logic finite;
+    } homog_t;
+
+    homog_t homog;
+    homog_t homog_out;
+
+    dm_pa_triple u_triple (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .en_i       (en_i),
+        .xh_i       (xh),
+        .yh_i       (yh),
+        .w_i        (w_homog),
+        .triple_o   (homog.triple),
+        .scale_exp_o(homog.scale_exp),
+        .finite_o   (homog.finite)
+    );
+
+    dm_pa_delay #(
+        .T    (homog_t),
+        .DEPTH(OUT_STAGE - TripleStage)
+    ) u_homog_delay (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (en_i),
+        .data_i(homog),
+        .data_o(homog_out)
+    );
+
     // Clip compares on order keys, denormals read as zero
     function automatic logic signed [FP32_W:0] order_key(input logic [FP32_W-1:0] value);
       logic [FP32_W:0] magnitude;
@@ -387,6 +513,10 @@ module dm_pa_xform
     assign beat_o.lane[l].snapped = !clip_out.nonfinite && clip_out.w_positive
                                  && x_in_band && y_in_band;
     assign beat_o.lane[l].outside = clip_out.outside;
+    assign beat_o.lane[l].w_positive = clip_out.w_positive;
+    assign beat_o.lane[l].homog_finite = homog_out.finite;
+    assign beat_o.lane[l].triple = homog_out.triple;
+    assign beat_o.lane[l].scale_exp = homog_out.scale_exp;
     assign beat_o.lane[l].x = x_fixed;
     assign beat_o.lane[l].y = y_fixed;
     assign beat_o.lane[l].z = carry_out[l].z;
@@ -398,6 +528,8 @@ module dm_pa_xform
     `DM_ASSERT(a_mul_aligned, !en_i || ((xr_valid == valid_view) && (yr_valid == valid_view)))
     `DM_ASSERT(a_view_aligned, !en_i || ((xv_valid == valid_offset) && (yv_valid == valid_offset)))
     `DM_ASSERT(a_add_aligned, !en_i || ((xs_valid == valid_snap) && (ys_valid == valid_snap)))
+    `DM_ASSERT(a_terms_aligned, !en_i || (term_valid == '0) || (term_valid == '1))
+    `DM_ASSERT(a_homog_aligned, !en_i || (xh_valid == yh_valid))
   end
 
   assign beat_o.meta = meta_out;

@@ -3,6 +3,7 @@
 #include <cmath>
 #include <cstdint>
 #include <cstring>
+#include <algorithm>
 #include <deque>
 
 namespace {
@@ -20,17 +21,25 @@ constexpr int64_t kBandMax = (int64_t{8192} << 8) - 1;
 struct Vertex {
   bool nonfinite;
   bool snapped;
+  bool w_positive;
+  bool homog_finite;
   int outside;
   int64_t x;
   int64_t y;
   uint32_t z;
   uint32_t w;
   uint32_t index;
+  // Homogeneous triple and its scale exponent (k + 96)
+  int64_t hx;
+  int64_t hy;
+  int64_t hw;
+  int scale_exp;
 };
 
 struct Output {
   int kind;
   uint32_t area;
+  int homogeneous;
   int det_positive;
   int front_facing;
   Vertex v[3];
@@ -87,6 +96,7 @@ struct Stats {
   int64_t tri_in, nan, frustum, homogeneous, zero_area, culled;
 };
 
+bool homog_enabled = false;
 std::deque<Output> expected;
 Output current{};
 Draw draw;
@@ -139,7 +149,47 @@ Vertex transform(uint32_t index, uint32_t xb, uint32_t yb, uint32_t zb, uint32_t
   if (z < 0.0f) outside |= 16;
   if (z > w) outside |= 32;
   v.outside = outside;
+
+  // Homogeneous coordinates and the integer triple
+  v.w_positive = w > 0.0f;
+  float xh = fp_add(fp_mul(x, to_float(draw.viewport[0])), fp_mul(w, to_float(draw.viewport[1])));
+  float yh = fp_add(fp_mul(y, to_float(draw.viewport[2])), fp_mul(w, to_float(draw.viewport[3])));
+  v.homog_finite = std::isfinite(xh) && std::isfinite(yh);
+  double comp[3] = {256.0 * static_cast<double>(xh), 256.0 * static_cast<double>(yh),
+                    static_cast<double>(w)};
+  int largest = 0;
+  bool any = false;
+  for (double c : comp) {
+    if (c == 0.0 || !std::isfinite(c)) continue;
+    int e = std::ilogb(c);
+    if (!any || e > largest) largest = e;
+    any = true;
+  }
+  int k = any ? std::min(39 - largest, 159) : 0;
+  int64_t triple[3] = {0, 0, 0};
+  if (v.homog_finite) {
+    for (int c = 0; c < 3; c++) triple[c] = static_cast<int64_t>(std::nearbyint(std::ldexp(comp[c], k)));
+  }
+  v.hx = triple[0];
+  v.hy = triple[1];
+  v.hw = triple[2];
+  v.scale_exp = (k + 96) & 0xff;
   return v;
+}
+
+typedef __int128 i128;
+
+// Triple of a vertex as assembly passes it on
+void triple_of(const Vertex& v, i128 t[3]) {
+  if (v.snapped) {
+    t[0] = v.x;
+    t[1] = v.y;
+    t[2] = 1;
+  } else {
+    t[0] = v.hx;
+    t[1] = v.hy;
+    t[2] = v.hw;
+  }
 }
 
 void classify(const Vertex& v0, const Vertex& v1, const Vertex& v2) {
@@ -153,11 +203,28 @@ void classify(const Vertex& v0, const Vertex& v1, const Vertex& v2) {
     stats.frustum++;
     return;
   }
-  if (!(v0.snapped && v1.snapped && v2.snapped)) {
+  bool homogeneous = !(v0.snapped && v1.snapped && v2.snapped);
+  if (homogeneous && !homog_enabled) {
     stats.homogeneous++;
     return;
   }
-  int64_t det = (v1.x - v0.x) * (v2.y - v0.y) - (v2.x - v0.x) * (v1.y - v0.y);
+  if (homogeneous) {
+    for (int i = 0; i < 3; i++) {
+      if (!v[i]->snapped && !v[i]->homog_finite) {
+        stats.nan++;
+        return;
+      }
+    }
+    if (!v0.w_positive && !v1.w_positive && !v2.w_positive) {
+      stats.frustum++;
+      return;
+    }
+  }
+  i128 t[3][3];
+  for (int i = 0; i < 3; i++) triple_of(*v[i], t[i]);
+  i128 det = t[0][0] * (t[1][1] * t[2][2] - t[2][1] * t[1][2]) +
+             t[1][0] * (t[2][1] * t[0][2] - t[0][1] * t[2][2]) +
+             t[2][0] * (t[0][1] * t[1][2] - t[1][1] * t[0][2]);
   if (det == 0) {
     stats.zero_area++;
     return;
@@ -168,9 +235,11 @@ void classify(const Vertex& v0, const Vertex& v1, const Vertex& v2) {
     stats.culled++;
     return;
   }
+  if (homogeneous) stats.homogeneous++;
   Output out{};
   out.kind = kKindTri;
   out.area = draw.area;
+  out.homogeneous = homogeneous;
   out.det_positive = det_positive;
   out.front_facing = front;
   for (int i = 0; i < 3; i++) out.v[i] = *v[i];
@@ -212,6 +281,8 @@ void assemble(const Vertex& vertex, bool restart) {
 }  // namespace
 
 extern "C" {
+
+void pa_model_homog(int enable) { homog_enabled = enable != 0; }
 
 void pa_model_reset() {
   expected.clear();
@@ -271,21 +342,33 @@ int pa_model_pop() {
 }
 
 // Fields of the popped output: 0 kind, 1 area, 2 det_positive, 3 front_facing, then per vertex
-// i at 4 + 5i: x, y, z, w, index
+// i at 4 + 5i: X, Y, clip z, clip w, index; 19 homogeneous; per vertex i at 20 + 3i: W,
+// scale_exp, snapped
 long long pa_model_field(int which) {
   switch (which) {
     case 0: return current.kind;
     case 1: return current.area;
     case 2: return current.det_positive;
     case 3: return current.front_facing;
+    case 19: return current.homogeneous;
     default: break;
+  }
+  if (which >= 20) {
+    int i = (which - 20) / 3;
+    if (i > 2) return 0;
+    const Vertex& v = current.v[i];
+    switch ((which - 20) % 3) {
+      case 0: return v.snapped ? 1 : v.hw;
+      case 1: return v.snapped ? 0 : v.scale_exp;
+      default: return v.snapped;
+    }
   }
   int i = (which - 4) / 5;
   if (i < 0 || i > 2) return 0;
   const Vertex& v = current.v[i];
   switch ((which - 4) % 5) {
-    case 0: return v.x;
-    case 1: return v.y;
+    case 0: return v.snapped ? v.x : v.hx;
+    case 1: return v.snapped ? v.y : v.hy;
     case 2: return v.z;
     case 3: return v.w;
     default: return v.index;

@@ -1,10 +1,15 @@
 // Primitive assembly test: random draws of every topology and cull mode with NaN, Inf, w <= 0,
 // guard-band edges and restarts against the C++ model, with backpressure, valid gaps, dropped
-// draws, reset in traffic and the triangle rate on lists and strips
+// draws, reset in traffic and the triangle rate on lists and strips. With HOMOG_EN the
+// homogeneous path is on and directed triangles cover w = 0, w < 0, the guard band and
+// triangles behind the eye.
 
-module tb_pa;
+module tb_pa #(
+    parameter bit HOMOG_EN = 1'b0
+);
   import dm_tbr_pkg::*;
 
+  import "DPI-C" function void pa_model_homog(int enable);
   import "DPI-C" function void pa_model_reset();
   import "DPI-C" function void pa_model_cmd(
     int kind,
@@ -56,7 +61,9 @@ module tb_pa;
   pa_stat_t stat;
   logic busy;
 
-  dm_pa u_dut (
+  dm_pa #(
+      .HOMOG_EN(HOMOG_EN)
+  ) u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .cmd_valid_i     (cmd_valid),
@@ -248,6 +255,92 @@ module tb_pa;
     push_vertices(vertices, 1);
   endfunction
 
+  function automatic vertex_t clip_vertex(int index, real x, real y, real z, real w);
+    vertex_t v;
+    v.index = 32'(index);
+    v.x = f32(x);
+    v.y = f32(y);
+    v.z = f32(z);
+    v.w = f32(w);
+    return v;
+  endfunction
+
+  // Directed homogeneous triangles, each in both windings, as one list draw
+  function automatic void homogeneous_pass();
+    pa_cmd_t c;
+    vertex_t corners [$];
+    vertex_t vertices[$];
+    area.width = 1920;
+    area.height = 1080;
+    area.tile_size = TILE_32X32;
+    area.msaa4 = 0;
+    fe = '0;
+    fe.vp_x_scale = f32(960.0);
+    fe.vp_x_offset = f32(960.0);
+    fe.vp_y_scale = f32(-540.0);
+    fe.vp_y_offset = f32(540.0);
+    fe.cull_mode = CULL_NONE;
+    viewport_kind = 0;
+    push_cmd(token(FE_PASS_BEGIN));
+    push_cmd(token(FE_STATE));
+    // Screen-spanning, one vertex behind the eye
+    corners.push_back(clip_vertex(1, -0.5, -0.5, 0.5, 1.0));
+    corners.push_back(clip_vertex(2, 0.5, -0.5, 0.5, 1.0));
+    corners.push_back(clip_vertex(3, 0.2, 3.0, -2.0, -1.5));
+    // A vertex at w = 0 exactly, and at w = -0
+    corners.push_back(clip_vertex(4, -0.3, 0.2, 0.3, 1.0));
+    corners.push_back(clip_vertex(5, 0.4, 0.1, 0.6, 2.0));
+    corners.push_back(clip_vertex(6, 1.0, 0.5, 0.0, 0.0));
+    corners.push_back(clip_vertex(7, -0.3, 0.2, 0.3, 1.0));
+    corners.push_back(clip_vertex(8, 0.4, 0.1, 0.6, 2.0));
+    corners.push_back(clip_vertex(9, -1.0, 0.5, 0.0, 0.0));
+    corners[$].w = 32'h8000_0000;
+    // Outside the guard band, in front of the eye
+    corners.push_back(clip_vertex(10, 0.1, 0.1, 0.5, 1.0));
+    corners.push_back(clip_vertex(11, 20.0, 0.2, 0.5, 1.0));
+    corners.push_back(clip_vertex(12, 0.0, -30.0, 0.5, 1.0));
+    // Every vertex at or behind the eye, with no common clip plane
+    corners.push_back(clip_vertex(13, -2.0, -2.0, -2.0, -1.0));
+    corners.push_back(clip_vertex(14, 2.0, 2.0, 0.5, -1.0));
+    corners.push_back(clip_vertex(15, 0.0, 0.0, 0.0, 0.0));
+    // The zero triple: x = y = w = 0 with a zero viewport offset gives (0, 0, 0)
+    corners.push_back(clip_vertex(16, 0.1, 0.1, 0.5, 1.0));
+    corners.push_back(clip_vertex(17, 0.3, -0.1, 0.5, 1.0));
+    corners.push_back(clip_vertex(18, 0.0, 0.0, 0.5, 0.0));
+    // Tiny and huge homogeneous values
+    corners.push_back(clip_vertex(19, 0.1, 0.1, 0.5, 1.0));
+    corners.push_back(clip_vertex(20, 1.0e-30, 2.0e-30, 1.0e-31, 1.0e-30));
+    corners.push_back(clip_vertex(21, 3.0e30, -1.0e30, 0.5, 2.0e29));
+    corners.push_back(clip_vertex(22, 0.2, 0.1, 0.5, 1.0));
+    corners.push_back(clip_vertex(23, -0.1, 0.4, 0.5, 1.0));
+    corners.push_back(clip_vertex(24, 0.3, 0.3, 0.5, 1.0e-3));
+    for (int t = 0; t < corners.size() / 3; t++) begin
+      vertices.push_back(corners[3*t]);
+      vertices.push_back(corners[3*t+1]);
+      vertices.push_back(corners[3*t+2]);
+      vertices.push_back(corners[3*t+1]);
+      vertices.push_back(corners[3*t]);
+      vertices.push_back(corners[3*t+2]);
+    end
+    c = token(FE_TRI);
+    c.draw.topology = TOPO_TRI_LIST;
+    c.draw.vertex_count = 32'(vertices.size());
+    push_cmd(c);
+    push_vertices(vertices, 1);
+    // The zero triple needs a zero offset
+    fe.vp_x_offset = f32(0.0);
+    fe.vp_y_offset = f32(0.0);
+    push_cmd(token(FE_STATE));
+    vertices.delete();
+    for (int k = 15; k < 18; k++) vertices.push_back(corners[k]);
+    c = token(FE_TRI);
+    c.draw.topology = TOPO_TRI_LIST;
+    c.draw.vertex_count = 32'(vertices.size());
+    push_cmd(c);
+    push_vertices(vertices, 0);
+    push_cmd(token(FE_PASS_END));
+  endfunction
+
   function automatic void random_state();
     viewport_kind = $urandom_range(2);
     fe = '0;
@@ -334,9 +427,10 @@ module tb_pa;
   longint last_out;
 
   function automatic bit vertex_matches(pa_vertex_t v, int i);
-    return v.x == HCOORD_W'(pa_model_field(4 + 5 * i)) &&
-        v.y == HCOORD_W'(pa_model_field(5 + 5 * i)) && v.w == HCOORD_W'(1) && v.scale_exp == '0 &&
-        v.snapped && v.clip_z == 32'(pa_model_field(6 + 5 * i)) &&
+    return v.x == HCOORD_W'(pa_model_field(4 + 5 * i)) && v.y ==
+        HCOORD_W'(pa_model_field(5 + 5 * i)) && v.w == HCOORD_W'(pa_model_field(20 + 3 * i)) &&
+        v.scale_exp == HSCALE_W'(pa_model_field(21 + 3 * i)) &&
+        v.snapped == pa_model_field(22 + 3 * i) [0] && v.clip_z == 32'(pa_model_field(6 + 5 * i)) &&
         v.clip_w == 32'(pa_model_field(7 + 5 * i)) && v.index == 32'(pa_model_field(8 + 5 * i));
   endfunction
 
@@ -360,7 +454,9 @@ module tb_pa;
                   tri_out.v[1], 1
               ) || !vertex_matches(
                   tri_out.v[2], 2
-              ) || tri_out.homogeneous || tri_out.det_positive != pa_model_field(
+              ) || tri_out.homogeneous != pa_model_field(
+                  19
+              ) [0] || tri_out.det_positive != pa_model_field(
                   2
               ) || tri_out.front_facing != pa_model_field(
                   3
@@ -428,6 +524,7 @@ module tb_pa;
 
   task automatic restart_all();
     pa_model_reset();
+    pa_model_homog(HOMOG_EN);
     cmd_queue.delete();
     beat_queue.delete();
     foreach (stat_count[i]) stat_count[i] = 0;
@@ -535,7 +632,9 @@ module tb_pa;
     repeat (3) @(negedge clk);
     rst_n = 1;
 
-    // Random passes
+    // Directed homogeneous triangles, then random passes
+    homogeneous_pass();
+    drain("homogeneous", 20000);
     for (int p = 0; p < 300; p++) random_pass($urandom_range(1, 12));
     drain("random", 300000);
 

@@ -1,0 +1,205 @@
+// Exact signed sum of products plus an addend, for the wide integer geometry of the homogeneous
+// path. Operands are cut into 16-bit limbs whose products are registered first. One stage of
+// carry-save adders then reduces every partial product to two vectors, and the carry-propagate
+// add runs over the following stages, 32 bits per stage. The latency is 2 + ceil(OUT_W / 32).
+//
+// A subtracted product enters as the ones' complement of its partial products, and the missing
+// ones are added back as one constant term. The result is exact whenever it fits OUT_W bits.
+
+`include "dm_assert.svh"
+
+module dm_setup_sop #(
+    parameter int unsigned N = 2,
+    parameter int unsigned A_W = 42,
+    parameter int unsigned B_W = 42,
+    parameter int unsigned OUT_W = 84,
+    parameter logic [N-1:0] NEGATE = '0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic en_i,
+
+    input logic [    N-1:0][A_W-1:0] a_i,
+    input logic [    N-1:0][B_W-1:0] b_i,
+    input logic [OUT_W-1:0]          addend_i,
+
+    output logic [OUT_W-1:0] sum_o
+);
+
+  localparam int unsigned LimbW = 16;
+  localparam int unsigned LimbsA = (A_W + LimbW - 1) / LimbW;
+  localparam int unsigned LimbsB = (B_W + LimbW - 1) / LimbW;
+  localparam int unsigned PartialW = 2 * (LimbW + 1);
+  localparam int unsigned Partials = N * LimbsA * LimbsB;
+  localparam int unsigned Terms = Partials + 2;
+  localparam int unsigned Chunks = (OUT_W + 31) / 32;
+  localparam int unsigned ChunkW = 32;
+  localparam int unsigned WideW = Chunks * ChunkW;
+
+  function automatic int unsigned next_count(int unsigned count);
+    return (count <= 2) ? count : (count / 3) * 2 + count % 3;
+  endfunction
+
+  function automatic int unsigned level_total();
+    int unsigned count;
+    int unsigned levels;
+    count  = Terms;
+    levels = 0;
+    while (count > 2) begin
+      count  = next_count(count);
+      levels = levels + 1;
+    end
+    return levels;
+  endfunction
+
+  localparam int unsigned Levels = level_total();
+
+  // Limb of an operand: lower limbs unsigned, top limb signed
+  function automatic logic signed [LimbW:0] limb_a(logic [A_W-1:0] value, int unsigned index);
+    logic [LimbsA*LimbW-1:0] wide;
+    wide = {{(LimbsA * LimbW - A_W) {value[A_W-1]}}, value};
+    if (index == LimbsA - 1) begin
+      return $signed({wide[LimbsA*LimbW-1], wide[index*LimbW+:LimbW]});
+    end
+    return $signed({1'b0, wide[index*LimbW+:LimbW]});
+  endfunction
+
+  function automatic logic signed [LimbW:0] limb_b(logic [B_W-1:0] value, int unsigned index);
+    logic [LimbsB*LimbW-1:0] wide;
+    wide = {{(LimbsB * LimbW - B_W) {value[B_W-1]}}, value};
+    if (index == LimbsB - 1) begin
+      return $signed({wide[LimbsB*LimbW-1], wide[index*LimbW+:LimbW]});
+    end
+    return $signed({1'b0, wide[index*LimbW+:LimbW]});
+  endfunction
+
+  // Partial products
+  logic signed [PartialW-1:0] partial_q[Partials];
+  logic [OUT_W-1:0] addend_q;
+
+  for (genvar p = 0; p < N; p++) begin : gen_product
+    for (genvar u = 0; u < LimbsA; u++) begin : gen_a
+      for (genvar v = 0; v < LimbsB; v++) begin : gen_b
+        always_ff @(posedge clk_i) begin
+          if (en_i) begin
+            partial_q[(p*LimbsA+u)*LimbsB+v] <= limb_a(a_i[p], u) * limb_b(b_i[p], v);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      addend_q <= addend_i;
+    end
+  end
+
+  function automatic logic [OUT_W-1:0] place(logic signed [PartialW-1:0] partial,
+                                             int unsigned shift, logic negate);
+    logic [OUT_W-1:0] term;
+    term = OUT_W'($signed(partial)) << shift;
+    return negate ? ~term : term;
+  endfunction
+
+  function automatic logic [OUT_W-1:0] negate_ones();
+    logic [OUT_W-1:0] ones;
+    ones = '0;
+    for (int unsigned p = 0; p < N; p++) begin
+      if (NEGATE[p]) begin
+        ones = ones + OUT_W'(LimbsA * LimbsB);
+      end
+    end
+    return ones;
+  endfunction
+
+  // Carry-save reduction in one stage
+  logic [OUT_W-1:0] reduced_sum;
+  logic [OUT_W-1:0] reduced_carry;
+
+  always_comb begin
+    logic [OUT_W-1:0] terms[Terms];
+    logic [OUT_W-1:0] next[Terms];
+    int unsigned count;
+    int unsigned groups;
+
+    for (int unsigned p = 0; p < N; p++) begin
+      for (int unsigned u = 0; u < LimbsA; u++) begin
+        for (int unsigned v = 0; v < LimbsB; v++) begin
+          terms[(p*LimbsA+u)*LimbsB+v] =
+              place(partial_q[(p*LimbsA+u)*LimbsB+v], (u + v) * LimbW, NEGATE[p]);
+        end
+      end
+    end
+    terms[Partials] = addend_q;
+    terms[Partials+1] = negate_ones();
+    count = Terms;
+
+    for (int unsigned l = 0; l < Levels; l++) begin
+      groups = count / 3;
+      for (int unsigned i = 0; i < Terms; i++) begin
+        next[i] = '0;
+      end
+      for (int unsigned g = 0; g < Terms / 3; g++) begin
+        if (g < groups) begin
+          next[2*g] = terms[3*g] ^ terms[3*g+1] ^ terms[3*g+2];
+          next[2*g+1] = ((terms[3*g] & terms[3*g+1]) | (terms[3*g] & terms[3*g+2])
+                      | (terms[3*g+1] & terms[3*g+2])) << 1;
+        end
+      end
+      for (int unsigned r = 0; r < 2; r++) begin
+        if (r < count - 3 * groups) begin
+          next[2*groups+r] = terms[3*groups+r];
+        end
+      end
+      count = next_count(count);
+      terms = next;
+    end
+
+    reduced_sum   = terms[0];
+    reduced_carry = terms[1];
+  end
+
+  // Carry-propagate add, one 32-bit piece per stage
+  function automatic logic [ChunkW:0] add_piece(logic [WideW-1:0] left, logic [WideW-1:0] right,
+                                                logic carry, int unsigned index);
+    return {1'b0, left[index*ChunkW+:ChunkW]} + {1'b0, right[index*ChunkW+:ChunkW]}
+         + (ChunkW + 1)'(carry);
+  endfunction
+
+  logic [WideW-1:0] left_q[Chunks+1];
+  logic [WideW-1:0] right_q[Chunks+1];
+  logic [WideW-1:0] result_q[Chunks+1];
+  logic carry_q[Chunks+1];
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      left_q[0]   <= WideW'(reduced_sum);
+      right_q[0]  <= WideW'(reduced_carry);
+      result_q[0] <= '0;
+      carry_q[0]  <= 1'b0;
+      for (int unsigned q = 0; q < Chunks; q++) begin
+        logic [ ChunkW:0] piece;
+        logic [WideW-1:0] result;
+        piece = add_piece(left_q[q], right_q[q], carry_q[q], q);
+        result = result_q[q];
+        result[q*ChunkW+:ChunkW] = piece[ChunkW-1:0];
+        left_q[q+1]   <= left_q[q];
+        right_q[q+1]  <= right_q[q];
+        result_q[q+1] <= result;
+        carry_q[q+1]  <= piece[ChunkW];
+      end
+    end
+  end
+
+  assign sum_o = result_q[Chunks][OUT_W-1:0];
+
+  // Only the sum's own bits are read at the end
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_bits;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_bits = ^{carry_q[Chunks], left_q[Chunks], right_q[Chunks], result_q[Chunks]};
+
+  `DM_ASSERT_KNOWN(a_en_known, en_i)
+
+endmodule
