@@ -119,7 +119,8 @@ each TCMD_RENDER is sent.
 Jobs
 ~~~~
 
-The scheduler holds up to two jobs in ``job_table_o``, in slot ``job_id[0]``. A job is taken
+The scheduler holds up to two jobs in ``job_table_o``, in slot ``job_id[0]``. Jobs must come
+numbered from zero after reset and one up each, as the list writer numbers them. A job is taken
 when its slot is free and frees it at the ``job_stored`` pulse for that slot. ``pass_done_o``
 pulses one clock after the ``job_stored`` pulse of a job that has ``last_of_pass`` set. The
 ``error`` flag of a job does not change how it is rendered, and the fetcher's pointer checks keep

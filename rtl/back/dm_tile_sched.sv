@@ -122,19 +122,24 @@ module dm_tile_sched
   logic            walk_pop;
   logic            pass_done_q;
 
-  assign job_ready_o = !slot_valid_q[job_i.job_id[0]] && (order_count_q != 2'd2);
+  // Job numbers count up from zero after reset, so the next job's slot is known from flops
+  logic            next_slot_q;
+
+  assign job_ready_o = !slot_valid_q[next_slot_q] && (order_count_q != 2'd2);
   assign job_take = job_valid_i && job_ready_o;
   assign job_table_o = table_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_valid_q  <= '0;
+      next_slot_q   <= 1'b0;
       order_q       <= '0;
       order_count_q <= '0;
       pass_done_q   <= 1'b0;
     end else begin
       if (job_take) begin
         slot_valid_q[job_i.job_id[0]] <= 1'b1;
+        next_slot_q <= !next_slot_q;
       end
       if (job_stored_i) begin
         slot_valid_q[job_stored_slot_i] <= 1'b0;
@@ -711,6 +716,7 @@ module dm_tile_sched
   `DM_ASSERT_STABLE_HS(a_tcmd_stable, tcmd_valid_o, tcmd_ready_i, tcmd_o)
   `DM_ASSERT_STABLE_HS(a_tile_stable, tile_valid_o, tile_ready_i, tile_o)
   `DM_ASSERT_STABLE_HS(a_job_stable, job_valid_i, job_ready_o, job_i)
+  `DM_ASSERT_IMPL(a_job_order, job_valid_i, job_i.job_id[0] == next_slot_q)
   `DM_ASSERT(a_hdr_count, hdr_count_q <= HdrCountW'(HdrSlots))
   `DM_ASSERT_NEVER(a_hdr_rsp_unexpected, hdr_rsp_valid_i && (hdr_count_q == '0))
   `DM_ASSERT_NEVER(a_buffer_double_free, cmd_go && !buffer_free_q[cmd_head.tile.buffer])
