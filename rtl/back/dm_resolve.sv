@@ -137,6 +137,21 @@ module dm_resolve
 
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Colour layers of a 4x pass, up to the last enabled target
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned layers_used(pass_state_t pass);
+    int unsigned base;
+    int unsigned used;
+    base = 0;
+    used = 0;
+    for (int unsigned t = 0; t < MAX_TARGETS; t++) begin
+      base += (pass.target[t].format == FMT_RGBA16F) ? 2 : 1;
+      if (pass.target[t].enable) used = base;
+    end
+    return used;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ---------------------------------------------------------------------------------------------
   // Command queue and prepare stage
   // ---------------------------------------------------------------------------------------------
@@ -237,14 +252,29 @@ module dm_resolve
   assign store_queue_push = (prep_q == PREP_HAND) && store_queue_ready;
   assign cmd_pop = store_queue_push;
 
-  // Clear values and the attachments that start cleared
+  // Clear values and the attachments that start cleared. The tile buffer takes them per layer
+  // slot (the two top bits of a colour word address), so each slot gets the value of the target
+  // that owns that layer. A 4x pass with more than four layers would need more slots than the
+  // buffer has, and its later layers share the clear of slot (layer mod 4).
   always_ff @(posedge clk_i) begin
     if (prep_q == PREP_IDLE && cmd_valid && cmd.kind == TCMD_RENDER) begin
       clear_set_buffer_o <= cmd.tile.buffer;
-      for (int unsigned t = 0; t < MAX_TARGETS; t++) begin
-        clear_set_mask_o[t]   <= cmd_pass.target[t].enable && !loads_target(cmd, cmd_pass, t);
-        clear_set_o.color[t]  <= cmd_pass.target[t].clear_color;
-        clear_set_o.format[t] <= cmd_pass.target[t].format;
+      for (int unsigned slot = 0; slot < MAX_TARGETS; slot++) begin
+        int unsigned owner;
+        int unsigned base;
+        owner = slot;
+        if (cmd.tile.msaa4) begin
+          base = 0;
+          for (int unsigned t = 0; t < MAX_TARGETS; t++) begin
+            if (slot >= base) owner = t;
+            base += (cmd_pass.target[t].format == FMT_RGBA16F) ? 2 : 1;
+          end
+        end
+        clear_set_mask_o[slot] <= cmd_pass.target[owner].enable && !loads_target(
+            cmd, cmd_pass, owner
+        );
+        clear_set_o.color[slot] <= cmd_pass.target[owner].clear_color;
+        clear_set_o.format[slot] <= cmd_pass.target[owner].format;
       end
       clear_set_mask_o[MAX_TARGETS] <= !loads_depth(cmd, cmd_pass);
       clear_set_o.depth <= cmd_pass.depth.clear_depth;
@@ -974,6 +1004,10 @@ module dm_resolve
 
   // Checks
   `DM_ASSERT_KNOWN(a_ctrl_known, {tcmd_valid_i, rd_rsp_valid_i, wr_rsp_valid_i})
+  `DM_ASSERT_NEVER(
+      a_layers_fit_slots,
+      prep_q == PREP_IDLE && cmd_valid && cmd.kind == TCMD_RENDER && cmd.tile.msaa4 && layers_used(
+      cmd_pass) > 4)
   `DM_ASSERT_STABLE_HS(a_rd_stable, rd_req_valid_o, rd_req_ready_i, rd_req_o)
   `DM_ASSERT_STABLE_HS(a_wr_stable, wr_req_valid_o, wr_req_ready_i, wr_req_o)
   `DM_ASSERT_NEVER(a_write_overflow, write_push && !write_in_ready)

@@ -11,7 +11,12 @@
 
 module dm_scoreboard
   import dm_tbr_pkg::*;
-(
+#(
+    // Sizes below the package values are for proofs only
+    parameter int unsigned TAGS = NUM_TAGS,
+    parameter int unsigned SLOTS = HOLD_SLOTS,
+    parameter int unsigned BLOCK_W = BLOCK_IN_TILE_W
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -90,13 +95,13 @@ module dm_scoreboard
   // Per-tag state
   // -----------------------------------------------------------------------------------------
 
-  logic [NUM_TAGS-1:0] inflight_q;
-  logic [NUM_TAGS-1:0] started_q;
-  logic [TARGET_IDX_W:0] targets_q[NUM_TAGS];
-  logic [MAX_TARGETS-1:0] returned_q[NUM_TAGS];
-  logic [NUM_TAGS-1:0] waiting;
-  logic [NUM_TAGS-1:0] complete;
-  logic [NUM_TAGS-1:0] ready;
+  logic [TAGS-1:0] inflight_q;
+  logic [TAGS-1:0] started_q;
+  logic [TARGET_IDX_W:0] targets_q[TAGS];
+  logic [MAX_TARGETS-1:0] returned_q[TAGS];
+  logic [TAGS-1:0] waiting;
+  logic [TAGS-1:0] complete;
+  logic [TAGS-1:0] ready;
 
   function automatic logic [MAX_TARGETS-1:0] target_mask(logic [TARGET_IDX_W:0] targets);
     logic [MAX_TARGETS-1:0] mask;
@@ -106,7 +111,7 @@ module dm_scoreboard
     return mask;
   endfunction
 
-  for (genvar t = 0; t < NUM_TAGS; t++) begin : gen_ready
+  for (genvar t = 0; t < TAGS; t++) begin : gen_ready
     assign complete[t] = (returned_q[t] == target_mask(targets_q[t]));
     assign ready[t] = inflight_q[t] && !started_q[t] && !waiting[t] && complete[t];
   end
@@ -126,7 +131,7 @@ module dm_scoreboard
   slot_t slot_push_slot;
 
   dm_scoreboard_freelist #(
-      .N(NUM_TAGS)
+      .N(TAGS)
   ) u_tag_list (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -140,7 +145,7 @@ module dm_scoreboard
   );
 
   dm_scoreboard_freelist #(
-      .N(HOLD_SLOTS)
+      .N(SLOTS)
   ) u_slot_list (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -162,7 +167,7 @@ module dm_scoreboard
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slots_free_q <= (HOLD_SLOT_W + 1)'(HOLD_SLOTS);
+      slots_free_q <= (HOLD_SLOT_W + 1)'(SLOTS);
     end else begin
       slots_free_q <= slots_free_q
           - (tag_take_i ? (HOLD_SLOT_W + 1)'(tag_take_targets_i) : '0)
@@ -241,7 +246,10 @@ module dm_scoreboard
     assign iss_qy[q] = iss_q.quad[q].qy;
   end
 
-  dm_scoreboard_order u_order (
+  dm_scoreboard_order #(
+      .TAGS   (TAGS),
+      .BLOCK_W(BLOCK_W)
+  ) u_order (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .issue_valid_i     (iss_group),
@@ -260,7 +268,7 @@ module dm_scoreboard
   // Pick
   // -----------------------------------------------------------------------------------------
 
-  logic [NUM_TAGS-1:0] grant;
+  logic [TAGS-1:0] grant;
   logic pick_room;
   logic queue_valid;
   logic queue_ready;
@@ -271,7 +279,7 @@ module dm_scoreboard
   assign pick_room = (32'(queue_count) + 32'(release_valid_q)) < PickDepth;
 
   dm_rr_arb #(
-      .N(NUM_TAGS)
+      .N(TAGS)
   ) u_pick_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -282,7 +290,7 @@ module dm_scoreboard
 
   always_comb begin
     pick_tag = '0;
-    for (int unsigned t = 0; t < NUM_TAGS; t++) begin
+    for (int unsigned t = 0; t < TAGS; t++) begin
       if (grant[t]) begin
         pick_tag = pick_tag | TAG_W'(t);
       end
@@ -327,7 +335,7 @@ module dm_scoreboard
     if (!rst_ni) begin
       inflight_q <= '0;
       started_q  <= '0;
-      for (int unsigned t = 0; t < NUM_TAGS; t++) begin
+      for (int unsigned t = 0; t < TAGS; t++) begin
         returned_q[t] <= '0;
         targets_q[t]  <= '0;
       end
@@ -378,7 +386,7 @@ module dm_scoreboard
   logic   [     MAX_TARGETS-1:0] slot_map_lanes;
 
   dm_ram_1r1w #(
-      .DEPTH(NUM_TAGS),
+      .DEPTH(TAGS),
       .WIDTH($bits(group_t))
   ) u_meta_ram (
       .clk_i       (clk_i),
@@ -393,7 +401,7 @@ module dm_scoreboard
   );
 
   dm_ram_1r1w #(
-      .DEPTH(HOLD_SLOTS),
+      .DEPTH(SLOTS),
       .WIDTH(ColorBits)
   ) u_hold_ram (
       .clk_i       (clk_i),
@@ -413,7 +421,7 @@ module dm_scoreboard
   end
 
   dm_ram_1r1w #(
-      .DEPTH(NUM_TAGS),
+      .DEPTH(TAGS),
       .WIDTH(SlotLanes),
       .LANE (HOLD_SLOT_W)
   ) u_slot_map_ram (
@@ -429,7 +437,7 @@ module dm_scoreboard
   );
 
   dm_ram_1r1w #(
-      .DEPTH(NUM_TAGS),
+      .DEPTH(TAGS),
       .WIDTH(PIXELS_PER_GROUP)
   ) u_discard_ram (
       .clk_i       (clk_i),
@@ -565,7 +573,7 @@ module dm_scoreboard
   `DM_ASSERT_NEVER(a_issue_twice, iss_group && inflight_q[iss_q.tag])
   `DM_ASSERT_NEVER(a_issue_no_target, iss_group && (iss_q.targets == '0))
   `DM_ASSERT_NEVER(a_slot_underflow, slot_pop && !slot_avail)
-  `DM_ASSERT(a_slots_bounded, slots_free_q <= (HOLD_SLOT_W + 1)'(HOLD_SLOTS))
+  `DM_ASSERT(a_slots_bounded, slots_free_q <= (HOLD_SLOT_W + 1)'(SLOTS))
   `DM_ASSERT_IMPL(a_retire_in_flight, c_valid_q, inflight_q[c_tag_q] && started_q[c_tag_q])
   `DM_ASSERT_NEVER(a_pick_overflow, release_valid_q && !queue_in_ready)
   `DM_ASSERT_STABLE_HS(a_retire_stable, retire_valid_o, retire_ready_i, retire_o)

@@ -10,7 +10,11 @@
 
 module dm_scoreboard_order
   import dm_tbr_pkg::*;
-(
+#(
+    // Sizes below the package values are for proofs only
+    parameter int unsigned TAGS = NUM_TAGS,
+    parameter int unsigned BLOCK_W = BLOCK_IN_TILE_W
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -28,12 +32,12 @@ module dm_scoreboard_order
     input logic [TAG_W-1:0] release_tag_i,
 
     // Tags still behind an older group at some location
-    output logic [NUM_TAGS-1:0] waiting_o
+    output logic [TAGS-1:0] waiting_o
 );
 
-  localparam int unsigned LocWidth = 1 + BLOCK_IN_TILE_W + 2;
+  localparam int unsigned LocWidth = 1 + BLOCK_W + 2;
   localparam int unsigned Locs = 1 << LocWidth;
-  localparam int unsigned CountWidth = TAG_W + 1;
+  localparam int unsigned CountWidth = $clog2(TAGS + 1);
 
   typedef logic [LocWidth-1:0] loc_t;
 
@@ -42,11 +46,11 @@ module dm_scoreboard_order
   logic [TAG_W-1:0] tail_q[QUADS_PER_GROUP][Locs];
 
   // Per-tag state
-  logic [QUADS_PER_GROUP-1:0] wait_q[NUM_TAGS];
-  logic [QUADS_PER_GROUP-1:0] has_loc_q[NUM_TAGS];
-  loc_t loc_q[NUM_TAGS][QUADS_PER_GROUP];
-  logic [QUADS_PER_GROUP-1:0] next_valid_q[NUM_TAGS];
-  logic [TAG_W-1:0] next_q[NUM_TAGS][QUADS_PER_GROUP];
+  logic [QUADS_PER_GROUP-1:0] wait_q[TAGS];
+  logic [QUADS_PER_GROUP-1:0] has_loc_q[TAGS];
+  loc_t loc_q[TAGS][QUADS_PER_GROUP];
+  logic [QUADS_PER_GROUP-1:0] next_valid_q[TAGS];
+  logic [TAG_W-1:0] next_q[TAGS][QUADS_PER_GROUP];
 
   loc_t issue_loc[QUADS_PER_GROUP];
   logic [QUADS_PER_GROUP-1:0] issue_at;
@@ -61,7 +65,9 @@ module dm_scoreboard_order
 
   // Lookups
   for (genvar q = 0; q < QUADS_PER_GROUP; q++) begin : gen_lookup
-    assign issue_loc[q] = {issue_buffer_i, issue_block_i, issue_qy_i[q][1], issue_qx_i[q][1]};
+    assign issue_loc[q] = {
+      issue_buffer_i, issue_block_i[BLOCK_W-1:0], issue_qy_i[q][1], issue_qx_i[q][1]
+    };
     assign issue_at[q] = issue_valid_i && issue_quad_valid_i[q];
     assign release_at[q] = release_valid_i && has_loc_q[release_tag_i][q];
     assign release_loc[q] = loc_q[release_tag_i][q];
@@ -107,7 +113,7 @@ module dm_scoreboard_order
   // Per-tag waits and links
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned t = 0; t < NUM_TAGS; t++) begin
+      for (int unsigned t = 0; t < TAGS; t++) begin
         wait_q[t]       <= '0;
         has_loc_q[t]    <= '0;
         next_valid_q[t] <= '0;
@@ -140,13 +146,13 @@ module dm_scoreboard_order
     end
   end
 
-  for (genvar t = 0; t < NUM_TAGS; t++) begin : gen_waiting
+  for (genvar t = 0; t < TAGS; t++) begin : gen_waiting
     assign waiting_o[t] = |wait_q[t];
   end
 
   // Checks
   for (genvar q = 0; q < QUADS_PER_GROUP; q++) begin : gen_checks
-    `DM_ASSERT_NEVER(a_count_overflow, issue_at[q] && (issue_count[q] == CountWidth'(NUM_TAGS)))
+    `DM_ASSERT_NEVER(a_count_overflow, issue_at[q] && (issue_count[q] == CountWidth'(TAGS)))
     `DM_ASSERT_NEVER(a_count_underflow, release_at[q] && (count_q[q][release_loc[q]] == '0))
     `DM_ASSERT_NEVER(a_link_self, issue_waits[q] && (issue_prev_tag[q] == issue_tag_i))
     `DM_ASSERT_NEVER(a_release_issue_clash,

@@ -1,9 +1,9 @@
 // Tile fetcher: turns tile descriptors into the rasterizer's primitive stream (memory client 2).
 //
-// The list walker reads the chains of up to eight tiles ahead and hands their entries on in list
-// order. The record stage reads records and state records into buffers whose slots are the reads'
-// tags and delivers primitives in list order. This level shares the client port between the two
-// stages and the scheduler's header reads, counts each job's reads and reports pointer errors.
+// The list walker follows the chains of up to eight tiles at once and hands their entries on in
+// list order. The record stage reads records and state records into reorder buffers and delivers
+// primitives in list order. This level shares the client port between the two stages and the
+// scheduler's header reads, counts each job's reads and reports pointer errors.
 
 `include "dm_assert.svh"
 

@@ -1,9 +1,11 @@
 // List chain walker of the tile fetcher.
 //
-// Each tile descriptor takes one of eight contexts. An allocator reserves chunk buffer slots for
-// the lines of each tile's list in list order, so slots are consumed in order while contexts
-// issue their line reads independently, each waiting only for its own next-chunk pointer. A reader
-// turns completed lines back into a stream of tile starts, list entries and tile ends.
+// Each tile descriptor takes one of eight contexts until its list has been read, and keeps one of
+// sixteen descriptor slots until its tile end leaves the fetcher. An allocator reserves chunk
+// buffer slots for the lines of each tile's list in list order, so slots are consumed in order
+// while contexts issue their line reads independently, each waiting only for its own next-chunk
+// pointer. A reader turns completed lines back into a stream of tile starts, list entries and
+// tile ends.
 
 `include "dm_assert.svh"
 

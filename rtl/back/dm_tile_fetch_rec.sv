@@ -2,10 +2,10 @@
 //
 // Every item from the list reader takes record buffer slots in list order (two for a
 // homogeneous record, one for anything else), and each record read takes a tag from a free list
-// that maps it back to its slot. Once a
-// record has arrived, the state stage looks its state line up in a four-line cache and starts a
-// fill on a miss without blocking later records. The output stage reads slots in order and
-// drops the rest of a tile after the first primitive that failed.
+// that maps it back to its slot. Once a record has arrived, the state stage looks its state line
+// up in a sixteen-line cache and starts a fill on a miss without blocking later records. The
+// output stage reads slots in order and drops the rest of a tile after the first primitive that
+// failed.
 
 `include "dm_assert.svh"
 
