@@ -1,0 +1,707 @@
+// Resolve testbench: jobs of tile commands, a renderer writing the tile buffer, and a memory
+// with 150-cycle latency and 70% ready; memory is compared with the C++ reference model
+
+module tb_resolve;
+  import dm_tbr_pkg::*;
+
+  localparam int unsigned Latency = 150;
+  localparam int unsigned ReadyRate = 70;
+  localparam longint unsigned Hash = 64'd2654435761;
+
+  import "DPI-C" function void resolve_model_pass(input int cfg[48]);
+  import "DPI-C" function int resolve_model_command(
+    int empty,
+    int touched,
+    int partial,
+    int tx,
+    int ty
+  );
+  import "DPI-C" function void resolve_model_sample(
+    int command,
+    int slot,
+    int x,
+    int y,
+    int s,
+    longint value
+  );
+  import "DPI-C" function void resolve_model_run();
+  import "DPI-C" function int resolve_model_byte(longint addr);
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // DUT and tile buffer wiring
+  logic tcmd_valid;
+  logic tcmd_ready;
+  tile_cmd_t tcmd;
+  job_t [1:0] job_table;
+  logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_busy;
+  logic [NUM_TILE_BUFFERS-1:0] tile_issued;
+  logic [NUM_TILE_BUFFERS-1:0] tile_issued_clear;
+  logic [TB_BANKS-1:0] crd_valid;
+  logic [TB_BANKS-1:0] crd_gnt;
+  tb_rd_req_t [TB_BANKS-1:0] crd;
+  logic [TB_BANKS-1:0][TB_WORD_W-1:0] crd_data;
+  logic [TB_BANKS-1:0] cwr_valid;
+  logic [TB_BANKS-1:0] cwr_gnt;
+  tb_wr_req_t [TB_BANKS-1:0] cwr;
+  logic [TB_BANKS-1:0] drd_valid;
+  logic [TB_BANKS-1:0] drd_gnt;
+  tb_rd_req_t [TB_BANKS-1:0] drd;
+  logic [TB_BANKS-1:0][TB_WORD_W-1:0] drd_data;
+  logic [TB_BANKS-1:0] dwr_valid;
+  logic [TB_BANKS-1:0] dwr_gnt;
+  tb_wr_req_t [TB_BANKS-1:0] dwr;
+  logic clear_valid;
+  logic clear_buffer;
+  logic [MAX_TARGETS:0] clear_mask;
+  tb_clear_t clear;
+  logic rd_req_valid;
+  logic rd_req_ready;
+  mem_rd_req_t rd_req;
+  logic rd_rsp_valid;
+  mem_rd_rsp_t rd_rsp;
+  logic wr_req_valid;
+  logic wr_req_ready;
+  mem_wr_req_t wr_req;
+  logic wr_rsp_valid;
+  mem_wr_rsp_t wr_rsp;
+  logic [NUM_TILE_BUFFERS-1:0] tile_loaded;
+  logic [NUM_TILE_BUFFERS-1:0] buffer_free;
+  logic job_stored;
+  logic job_stored_slot;
+  logic busy;
+
+  logic [TB_BANKS-1:0] bl_wr_valid;
+  tb_wr_req_t [TB_BANKS-1:0] bl_wr;
+  logic [TB_BANKS-1:0] dp_wr_valid;
+  tb_wr_req_t [TB_BANKS-1:0] dp_wr;
+  logic [TB_BANKS-1:0][TB_WORD_W-1:0] unused_bl_data;
+  logic [TB_BANKS-1:0][TB_WORD_W-1:0] unused_dp_data;
+
+  dm_resolve dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .tcmd_valid_i       (tcmd_valid),
+      .tcmd_ready_o       (tcmd_ready),
+      .tcmd_i             (tcmd),
+      .job_table_i        (job_table),
+      .block_busy_i       (block_busy),
+      .tile_issued_i      (tile_issued),
+      .tile_issued_clear_o(tile_issued_clear),
+      .crd_valid_o        (crd_valid),
+      .crd_gnt_i          (crd_gnt),
+      .crd_o              (crd),
+      .crd_data_i         (crd_data),
+      .cwr_valid_o        (cwr_valid),
+      .cwr_gnt_i          (cwr_gnt),
+      .cwr_o              (cwr),
+      .drd_valid_o        (drd_valid),
+      .drd_gnt_i          (drd_gnt),
+      .drd_o              (drd),
+      .drd_data_i         (drd_data),
+      .dwr_valid_o        (dwr_valid),
+      .dwr_gnt_i          (dwr_gnt),
+      .dwr_o              (dwr),
+      .clear_set_valid_o  (clear_valid),
+      .clear_set_buffer_o (clear_buffer),
+      .clear_set_mask_o   (clear_mask),
+      .clear_set_o        (clear),
+      .rd_req_valid_o     (rd_req_valid),
+      .rd_req_ready_i     (rd_req_ready),
+      .rd_req_o           (rd_req),
+      .rd_rsp_valid_i     (rd_rsp_valid),
+      .rd_rsp_i           (rd_rsp),
+      .wr_req_valid_o     (wr_req_valid),
+      .wr_req_ready_i     (wr_req_ready),
+      .wr_req_o           (wr_req),
+      .wr_rsp_valid_i     (wr_rsp_valid),
+      .wr_rsp_i           (wr_rsp),
+      .tile_loaded_o      (tile_loaded),
+      .buffer_free_o      (buffer_free),
+      .job_stored_o       (job_stored),
+      .job_stored_slot_o  (job_stored_slot),
+      .busy_o             (busy)
+  );
+
+  dm_tile_buffer u_buffer (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .dp_rd_valid_i     ('0),
+      .dp_rd_i           ('0),
+      .dp_rd_data_o      (unused_dp_data),
+      .dp_wr_valid_i     (dp_wr_valid),
+      .dp_wr_i           (dp_wr),
+      .bl_rd_valid_i     ('0),
+      .bl_rd_i           ('0),
+      .bl_rd_data_o      (unused_bl_data),
+      .bl_wr_valid_i     (bl_wr_valid),
+      .bl_wr_i           (bl_wr),
+      .rs_crd_valid_i    (crd_valid),
+      .rs_crd_gnt_o      (crd_gnt),
+      .rs_crd_i          (crd),
+      .rs_crd_data_o     (crd_data),
+      .rs_cwr_valid_i    (cwr_valid),
+      .rs_cwr_gnt_o      (cwr_gnt),
+      .rs_cwr_i          (cwr),
+      .rs_drd_valid_i    (drd_valid),
+      .rs_drd_gnt_o      (drd_gnt),
+      .rs_drd_i          (drd),
+      .rs_drd_data_o     (drd_data),
+      .rs_dwr_valid_i    (dwr_valid),
+      .rs_dwr_gnt_o      (dwr_gnt),
+      .rs_dwr_i          (dwr),
+      .clear_set_valid_i (clear_valid),
+      .clear_set_buffer_i(clear_buffer),
+      .clear_set_mask_i  (clear_mask),
+      .clear_set_i       (clear)
+  );
+
+  int unsigned errors;
+  int unsigned cycle;
+
+  task automatic fail(string message);
+    errors++;
+    if (errors < 20) $display("ERROR cycle %0d: %s", cycle, message);
+  endtask
+
+  // -----------------------------------------------------------------------------------------
+  // Memory: reads take their data when accepted, writes land when acknowledged
+  // -----------------------------------------------------------------------------------------
+
+  logic [7:0] written[longint];
+
+  function automatic logic [7:0] memory_byte(longint addr);
+    if (written.exists(addr)) return written[addr];
+    return 8'((longint'(addr) * Hash) >> 13);
+  endfunction
+
+  typedef struct {
+    int due;
+    logic [MEM_TAG_W-1:0] tag;
+    logic [LINE_W-1:0] data;
+    bit second;
+  } read_t;
+  typedef struct {
+    int due;
+    mem_wr_req_t req;
+  } write_t;
+  read_t reads[$];
+  write_t writes[$];
+  int unsigned lines_read;
+  int unsigned lines_written;
+
+  task automatic memory_edge();
+    if (rd_req_valid && rd_req_ready) begin
+      read_t  r;
+      longint base;
+      base = longint'(rd_req.line) << LINE_SHIFT;
+      r.due = cycle + Latency + $urandom_range(0, 40);
+      r.tag = rd_req.tag;
+      r.second = 0;
+      for (int b = 0; b < LINE_BYTES; b++) r.data[8*b+:8] = memory_byte(base + b);
+      foreach (reads[i]) if (reads[i].tag == r.tag) fail("read tag reused while in flight");
+      reads.push_back(r);
+      lines_read++;
+    end
+    if (wr_req_valid && wr_req_ready) begin
+      write_t w;
+      w.due = cycle + Latency + $urandom_range(0, 40);
+      w.req = wr_req;
+      writes.push_back(w);
+      lines_written++;
+    end
+  endtask
+
+  task automatic memory_drive();
+    rd_rsp_valid = 1'b0;
+    rd_rsp = '0;
+    wr_rsp_valid = 1'b0;
+    wr_rsp = '0;
+    rd_req_ready = ($urandom_range(0, 99) < ReadyRate);
+    wr_req_ready = ($urandom_range(0, 99) < ReadyRate);
+    // One read beat per cycle, any due tag
+    for (int i = 0; i < reads.size(); i++) begin
+      if (reads[i].due <= int'(cycle) && $urandom_range(0, 3) != 0) begin
+        rd_rsp_valid = 1'b1;
+        rd_rsp.tag = reads[i].tag;
+        rd_rsp.resp = AXI_OKAY;
+        rd_rsp.last = reads[i].second;
+        rd_rsp.data = reads[i].second ? reads[i].data[LINE_W-1:AXI_DATA_W]
+                                      : reads[i].data[AXI_DATA_W-1:0];
+        if (reads[i].second) reads.delete(i);
+        else reads[i].second = 1;
+        break;
+      end
+    end
+    for (int i = 0; i < writes.size(); i++) begin
+      if (writes[i].due <= int'(cycle) && $urandom_range(0, 3) != 0) begin
+        longint base;
+        base = longint'(writes[i].req.line) << LINE_SHIFT;
+        for (int b = 0; b < LINE_BYTES; b++) begin
+          if (writes[i].req.strb[b]) written[base+b] = writes[i].req.data[8*b+:8];
+        end
+        wr_rsp_valid = 1'b1;
+        wr_rsp.tag   = writes[i].req.tag;
+        wr_rsp.resp  = AXI_OKAY;
+        writes.delete(i);
+        break;
+      end
+    end
+  endtask
+
+  // -----------------------------------------------------------------------------------------
+  // Scenario
+  // -----------------------------------------------------------------------------------------
+
+  pass_state_t pass;
+  int tile_w;
+  int tile_h;
+  int tiles_x;
+  int tiles_y;
+
+  typedef struct {
+    tile_cmd_t cmd;
+    int model;
+    int job;
+  } entry_t;
+  entry_t entries[$];
+  int next_entry;
+  int jobs;
+  int jobs_stored;
+  bit buffer_busy[NUM_TILE_BUFFERS];
+  int next_buffer;
+  int render_queue[NUM_TILE_BUFFERS][$];
+
+  function automatic int size_of(color_format_e format);
+    return (format == FMT_RGBA16F) ? 8 : 4;
+  endfunction
+
+  task automatic make_pass();
+    int cfg[48];
+    int bytes;
+    pass = '0;
+    pass.msaa4 = 1'($urandom);
+    pass.tile_size = tile_size_e'($urandom_range(0, 2));
+    pass.width = 13'($urandom_range(20, 90));
+    pass.height = 13'($urandom_range(10, 70));
+    tile_w = (pass.tile_size == TILE_16X16) ? 16 : 32;
+    tile_h = (pass.tile_size == TILE_32X32) ? 32 : 16;
+    tiles_x = (int'(pass.width) + tile_w - 1) / tile_w;
+    tiles_y = (int'(pass.height) + tile_h - 1) / tile_h;
+    bytes = 0;
+    for (int t = 0; t < 2; t++) begin
+      target_cfg_t c;
+      c = '0;
+      c.enable = (t == 0) || ($urandom_range(0, 1) == 0);
+      c.format = color_format_e'($urandom_range(0, 2));
+      // RGBA16F resolves are outside the tested set, and the tile must hold the pass
+      if (pass.msaa4 && c.format == FMT_RGBA16F && t == 1) c.format = FMT_RGBA8;
+      c.load_op  = load_op_e'($urandom_range(0, 2));
+      c.store_op = store_op_e'($urandom_range(0, 3));
+      if (pass.msaa4 && c.format == FMT_RGBA16F) c.store_op = STORE_SAMPLES;
+      c.base = 40'(32'h0010_0000 * (t + 1));
+      c.ms_base = 40'(32'h0100_0000 * (t + 1));
+      c.pitch =
+          20'(((int'(pass.width) * size_of(c.format) + 63) / 64) * 64 + 64 * $urandom_range(0, 1));
+      c.clear_color = {$urandom, $urandom};
+      pass.target[t] = c;
+    end
+    pass.depth.enable = 1'($urandom);
+    pass.depth.load_op = load_op_e'($urandom_range(0, 2));
+    pass.depth.store_op = depth_store_e'($urandom_range(0, 1));
+    pass.depth.clear_depth = 24'($urandom);
+    pass.depth.clear_stencil = 8'($urandom);
+    pass.depth.base = 40'h80_0000;
+    pass.depth.ms_base = 40'h400_0000;
+    pass.depth.pitch = 20'(((int'(pass.width) * 4 + 63) / 64) * 64);
+    cfg[0] = int'(pass.msaa4);
+    cfg[1] = tile_w;
+    cfg[2] = tile_h;
+    cfg[3] = int'(pass.width);
+    cfg[4] = int'(pass.height);
+    for (int t = 0; t < 4; t++) begin
+      cfg[5+9*t+0] = int'(pass.target[t].enable);
+      cfg[5+9*t+1] = int'(pass.target[t].format);
+      cfg[5+9*t+2] = int'(pass.target[t].load_op);
+      cfg[5+9*t+3] = int'(pass.target[t].store_op);
+      cfg[5+9*t+4] = int'(pass.target[t].base);
+      cfg[5+9*t+5] = int'(pass.target[t].ms_base);
+      cfg[5+9*t+6] = int'(pass.target[t].pitch);
+      cfg[5+9*t+7] = int'(pass.target[t].clear_color[31:0]);
+      cfg[5+9*t+8] = int'(pass.target[t].clear_color[63:32]);
+    end
+    cfg[41] = int'(pass.depth.enable);
+    cfg[42] = int'(pass.depth.load_op);
+    cfg[43] = int'(pass.depth.store_op);
+    cfg[44] = int'({pass.depth.clear_stencil, pass.depth.clear_depth});
+    cfg[45] = int'(pass.depth.base);
+    cfg[46] = int'(pass.depth.ms_base);
+    cfg[47] = int'(pass.depth.pitch);
+    resolve_model_pass(cfg);
+    written.delete();
+  endtask
+
+  // An empty tile of the last render needs work only for cleared, stored attachments
+  function automatic bit empty_needs_command(bit touched);
+    if (touched) return 0;
+    for (int t = 0; t < 2; t++) begin
+      if (pass.target[t].enable && pass.target[t].load_op == LOAD_CLEAR
+          && pass.target[t].store_op != STORE_NONE)
+        return 1;
+    end
+    return pass.depth.enable && pass.depth.load_op == LOAD_CLEAR
+        && pass.depth.store_op == DEPTH_STORE_STORE;
+  endfunction
+
+  // Jobs of one pass; each job ends with a rendered tile
+  task automatic make_jobs();
+    bit touched[int];
+    int count;
+    entries.delete();
+    jobs = $urandom_range(1, 3);
+    for (int j = 0; j < jobs; j++) begin
+      bit partial;
+      int last_tile;
+      partial   = (j != jobs - 1);
+      last_tile = tiles_x * tiles_y - 1;
+      for (int n = 0; n <= last_tile; n++) begin
+        int tx;
+        int ty;
+        bit render;
+        bit tile_touched;
+        entry_t e;
+        tx = n % tiles_x;
+        ty = n / tiles_x;
+        render = (n == last_tile) || ($urandom_range(0, 2) != 0);
+        tile_touched = touched.exists(n);
+        if (!render) begin
+          // Touched empty tiles at 4x need a load and resolve, which is outside the tested set
+          if (partial || !empty_needs_command(tile_touched)) continue;
+        end
+        e.cmd = '0;
+        e.cmd.kind = render ? TCMD_RENDER : TCMD_EMPTY;
+        e.cmd.touched = tile_touched;
+        e.cmd.tile.tx = 8'(tx);
+        e.cmd.tile.ty = 8'(ty);
+        e.cmd.tile.job_slot = 1'(j);
+        e.cmd.tile.last_of_job = (n == last_tile);
+        e.cmd.tile.msaa4 = pass.msaa4;
+        e.cmd.tile.tile_size = pass.tile_size;
+        e.cmd.tile.width = pass.width;
+        e.cmd.tile.height = pass.height;
+        e.job = j;
+        e.model = resolve_model_command(int'(!render), int'(tile_touched), int'(partial), tx, ty);
+        entries.push_back(e);
+        if (render && partial) touched[n] = 1;
+      end
+    end
+    next_entry  = 0;
+    jobs_stored = 0;
+    next_buffer = 0;
+    buffer_busy = '{0, 0};
+    for (int b = 0; b < NUM_TILE_BUFFERS; b++) render_queue[b].delete();
+  endtask
+
+  // -----------------------------------------------------------------------------------------
+  // Renderer: writes random samples into a loaded tile, then lets its blocks drain
+  // -----------------------------------------------------------------------------------------
+
+  typedef struct {
+    int slot;
+    int x;
+    int y;
+    int s;
+    logic [63:0] value;
+  } sample_t;
+
+  typedef enum {
+    R_IDLE,
+    R_WRITE,
+    R_DRAIN
+  } render_e;
+  render_e render_state[NUM_TILE_BUFFERS];
+  int render_entry[NUM_TILE_BUFFERS];
+  sample_t render_samples[NUM_TILE_BUFFERS][$];
+
+  // Tile buffer position of a sample, as the pixel specification lays it out
+  task automatic locate(int slot, int x, int y, int s, int upper, output int bank, output int addr,
+                        output int lane);
+    int lx;
+    int ly;
+    int block;
+    int qx;
+    int qy;
+    int p;
+    int q;
+    int layer;
+    lx = x % tile_w;
+    ly = y % tile_h;
+    block = (ly / 8) * (tile_w / 8) + lx / 8;
+    qx = (lx % 8) / 2;
+    qy = (ly % 8) / 2;
+    p = (ly % 2) * 2 + lx % 2;
+    q = block * 4 + (qy / 2) * 2 + qx / 2;
+    bank = (qy % 2) * 2 + qx % 2;
+    if (slot == 4) begin
+      addr = q;
+      lane = 4 * p + s;
+      return;
+    end
+    if (!pass.msaa4) begin
+      layer = slot;
+      lane  = 4 * p + upper;
+    end else begin
+      layer = 0;
+      for (int u = 0; u < slot; u++) layer += (pass.target[u].format == FMT_RGBA16F) ? 2 : 1;
+      if (pass.target[slot].format == FMT_RGBA16F) begin
+        layer += s / 2;
+        lane = 4 * p + 2 * (s % 2) + upper;
+      end else begin
+        lane = 4 * p + s;
+      end
+    end
+    addr = ((layer % 4) << 6) | ((((q >> 5) & 1) | ((layer >> 2) & 1)) << 5)
+         | ((((q >> 4) & 1) | ((layer >> 3) & 1)) << 4) | (q & 15);
+  endtask
+
+  task automatic start_render(int b);
+    entry_t e;
+    int count;
+    e = entries[render_queue[b].pop_front()];
+    render_entry[b] = e.model;
+    render_samples[b].delete();
+    count = $urandom_range(0, 200);
+    for (int i = 0; i < count; i++) begin
+      sample_t smp;
+      smp.slot = $urandom_range(0, 4);
+      if (smp.slot == 4 && !pass.depth.enable) continue;
+      if (smp.slot < 4 && (smp.slot >= 2 || !pass.target[smp.slot].enable)) continue;
+      smp.x = int'(e.cmd.tile.tx) * tile_w + $urandom_range(0, tile_w - 1);
+      smp.y = int'(e.cmd.tile.ty) * tile_h + $urandom_range(0, tile_h - 1);
+      smp.s = pass.msaa4 ? $urandom_range(0, 3) : 0;
+      smp.value = {$urandom, $urandom};
+      if (smp.slot == 4 || pass.target[smp.slot].format != FMT_RGBA16F) smp.value[63:32] = '0;
+      render_samples[b].push_back(smp);
+      resolve_model_sample(e.model, smp.slot, smp.x, smp.y, smp.s, longint'(smp.value));
+    end
+    block_busy[b] = '0;
+    for (int k = 0; k < (tile_w / 8) * (tile_h / 8); k++) block_busy[b][k] = 1'b1;
+    render_state[b] = R_WRITE;
+  endtask
+
+  // One sample per cycle and buffer through the main ports
+  task automatic render_drive();
+    bl_wr_valid = '0;
+    dp_wr_valid = '0;
+    for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
+      if (render_state[b] == R_WRITE) begin
+        if (render_samples[b].size() == 0) begin
+          tile_issued[b]  = 1'b1;
+          render_state[b] = R_DRAIN;
+        end else if (!(bl_wr_valid != '0 || dp_wr_valid != '0) && $urandom_range(0, 1) == 0) begin
+          sample_t smp;
+          int bank;
+          int addr;
+          int lane;
+          tb_wr_req_t w;
+          smp = render_samples[b].pop_front();
+          w = '0;
+          w.buffer = 1'(b);
+          for (int h = 0; h < 2; h++) begin
+            if (h == 1 && (smp.slot == 4 || pass.target[smp.slot].format != FMT_RGBA16F)) break;
+            locate(smp.slot, smp.x, smp.y, smp.s, h, bank, addr, lane);
+            w.addr = 8'(addr);
+            w.lane_en[lane] = 1'b1;
+            w.data[32*lane+:32] = smp.value[32*h+:32];
+          end
+          if (smp.slot == 4) begin
+            dp_wr_valid[bank] = 1'b1;
+            dp_wr[bank] = w;
+          end else begin
+            bl_wr_valid[bank] = 1'b1;
+            bl_wr[bank] = w;
+          end
+        end
+      end else if (render_state[b] == R_DRAIN) begin
+        if (block_busy[b] != '0 && $urandom_range(0, 3) == 0) begin
+          int k;
+          k = $urandom_range(0, BLOCKS_PER_TILE_MAX - 1);
+          block_busy[b][k] = 1'b0;
+        end
+        if (block_busy[b] == '0 && !tile_issued[b]) render_state[b] = R_IDLE;
+      end
+    end
+  endtask
+
+  // -----------------------------------------------------------------------------------------
+  // Command sender and cycle loop
+  // -----------------------------------------------------------------------------------------
+
+  bit cmd_taken;
+
+  task automatic edge_events();
+    cmd_taken = tcmd_valid && tcmd_ready;
+    memory_edge();
+    if (!rst_n) return;
+    if (cmd_taken) next_entry++;
+    for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
+      if (tile_loaded[b]) begin
+        if (render_queue[b].size() == 0) fail("tile loaded without a command");
+        else start_render(b);
+      end
+      if (buffer_free[b]) begin
+        if (!buffer_busy[b]) fail("buffer freed twice");
+        buffer_busy[b] = 0;
+      end
+      if (tile_issued_clear[b]) begin
+        if (block_busy[b] != '0) fail("store finished before the blocks drained");
+        tile_issued[b] = 1'b0;
+      end
+    end
+    if (job_stored) begin
+      if (int'(job_stored_slot) != jobs_stored % 2) fail("job stored out of order");
+      jobs_stored++;
+    end
+  endtask
+
+  task automatic command_drive();
+    if (tcmd_valid && !cmd_taken) return;
+    tcmd_valid = 1'b0;
+    if (next_entry >= entries.size()) return;
+    begin
+      entry_t e;
+      e = entries[next_entry];
+      // A job's slot is reused only after the job two back was stored
+      if (e.job >= 2 && jobs_stored < e.job - 1) return;
+      if (e.cmd.kind == TCMD_RENDER && buffer_busy[next_buffer]) return;
+      if ($urandom_range(0, 3) == 0) return;
+      job_table[e.job%2].pass = pass;
+      job_table[e.job%2].partial = (e.job != jobs - 1);
+      job_table[e.job%2].job_id = 32'(e.job);
+      if (e.cmd.kind == TCMD_RENDER) begin
+        e.cmd.tile.buffer = 1'(next_buffer);
+        buffer_busy[next_buffer] = 1;
+        render_queue[next_buffer].push_back(next_entry);
+        next_buffer = 1 - next_buffer;
+      end
+      tcmd_valid = 1'b1;
+      tcmd = e.cmd;
+    end
+  endtask
+
+  task automatic run_scenario(bit reset_midway);
+    int limit;
+    bit pending_push;
+    make_pass();
+    make_jobs();
+    limit = cycle + 400000;
+    while ((jobs_stored < jobs || busy) && int'(cycle) < limit) begin
+      @(posedge clk);
+      edge_events();
+      cycle++;
+      @(negedge clk);
+      memory_drive();
+      if (rst_n) begin
+        render_drive();
+        command_drive();
+      end
+      if (reset_midway && jobs_stored == 0 && next_entry > entries.size() / 2) begin
+        // Reset together with the memory side: in-flight transfers are dropped
+        rst_n = 1'b0;
+        reads.delete();
+        writes.delete();
+        tcmd_valid   = 1'b0;
+        tile_issued  = '0;
+        block_busy   = '0;
+        render_state = '{R_IDLE, R_IDLE};
+        repeat (3) @(negedge clk);
+        rst_n = 1'b1;
+        return;
+      end
+    end
+    if (int'(cycle) >= limit) fail("scenario did not finish");
+    repeat (20) @(negedge clk);
+    resolve_model_run();
+    check_memory();
+  endtask
+
+  task automatic check_region(longint base, longint pitch, int rows);
+    for (int y = 0; y < rows; y++) begin
+      for (longint b = 0; b < pitch; b++) begin
+        longint addr;
+        logic [7:0] want;
+        addr = base + longint'(y) * pitch + b;
+        want = 8'(resolve_model_byte(addr));
+        if (memory_byte(addr) !== want) begin
+          fail($sformatf("memory %h is %h, want %h", addr, memory_byte(addr), want));
+        end
+      end
+    end
+  endtask
+
+  task automatic check_memory();
+    int rows;
+    rows = int'(pass.height) + 2;
+    for (int t = 0; t < 2; t++) begin
+      check_region(longint'(pass.target[t].base), longint'(pass.target[t].pitch), rows);
+      if (pass.msaa4) begin
+        check_region(longint'(pass.target[t].ms_base), 4 * longint'(pass.target[t].pitch), rows);
+      end
+    end
+    if (pass.msaa4) begin
+      check_region(longint'(pass.depth.ms_base), 4 * longint'(pass.depth.pitch), rows);
+    end else begin
+      check_region(longint'(pass.depth.base), longint'(pass.depth.pitch), rows);
+    end
+  endtask
+
+  initial begin
+    int seed;
+    int scenarios;
+    errors = 0;
+    cycle = 0;
+    lines_read = 0;
+    lines_written = 0;
+    rst_n = 1'b0;
+    tcmd_valid = 1'b0;
+    tcmd = '0;
+    job_table = '0;
+    block_busy = '0;
+    tile_issued = '0;
+    bl_wr_valid = '0;
+    bl_wr = '0;
+    dp_wr_valid = '0;
+    dp_wr = '0;
+    rd_req_ready = 1'b0;
+    wr_req_ready = 1'b0;
+    rd_rsp_valid = 1'b0;
+    rd_rsp = '0;
+    wr_rsp_valid = 1'b0;
+    wr_rsp = '0;
+    render_state = '{R_IDLE, R_IDLE};
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    scenarios = 8;
+    for (int i = 0; i < scenarios; i++) run_scenario(i == 2);
+    if (lines_read == 0 || lines_written == 0) fail("no load or no store seen");
+    $display("resolve: %0d lines read, %0d lines written", lines_read, lines_written);
+    if (errors == 0) $display("tb_resolve PASS");
+    else $display("tb_resolve FAIL (%0d errors)", errors);
+    $finish(errors != 0);
+  end
+
+  initial begin
+    #40000000;
+    $display("tb_resolve FAIL (watchdog)");
+    $finish(1);
+  end
+
+endmodule

@@ -1,0 +1,10 @@
+UNIT_TESTS += resolve
+resolve_TOP := tb_resolve
+resolve_FILES := -f rtl/filelists/dm_resolve.f rtl/back/dm_tile_buffer_bank.sv rtl/back/dm_tile_buffer.sv -f rtl/filelists/dm_sim_macros.f dv/units/resolve/tb_resolve.sv
+resolve_CPP := dv/units/resolve/resolve_model.cpp
+resolve_ARGS :=
+resolve_SEEDS := 1 2 3
+# The testbench reads only some fields of the structs it builds, sizes DPI arguments loosely and
+# samples the reset it drives on the clock
+resolve_VFLAGS := -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-SYNCASYNCNET
+resolve_TIMEOUT := 120
