@@ -170,7 +170,9 @@ Order Code                     The pass is invalid when
 ===== ======================== ==============================================================
 1     ``CFG_ERR_AREA``         width or height is 0 or above 4096
 2     ``CFG_ERR_BIN_BANKS``    ceil(Bx / 2) x ceil(By / 2) > 2048
-3     ``CFG_ERR_FORMAT``       no target is enabled, or tile_size or tile_order is 3, or an
+3     ``CFG_ERR_FORMAT``       no target is enabled, or an enabled target follows a disabled
+                               slot (the enabled targets must be slots 0 to n-1), or
+                               tile_size or tile_order is 3, or an
                                enabled target has format 3 or load_op 3, or its base, pitch
                                or (with msaa4) ms_base is not a multiple of 64, or the depth
                                surface is enabled and has load_op 3, store_op above 1, or a

@@ -20,6 +20,9 @@ static uint8_t validate_pass(const PassState& p) {
 
   bool any_target = false;
   bool format_ok = p.tile_size != 3 && p.tile_order != 3;
+  for (unsigned slot = 1; slot < kMaxTargets; ++slot) {
+    if (p.target[slot].enable && !p.target[slot - 1].enable) format_ok = false;
+  }
   for (const TargetConfig& t : p.target) {
     if (!t.enable) continue;
     any_target = true;

@@ -77,12 +77,20 @@ module dm_cmd_pass
   logic format_bad;
   logic [BytesW-1:0] target_bytes;
   logic any_target;
+  logic target_gap;
 
+  // Enabled targets must be slots 0 to n-1, because shaded beats and layers count from slot 0
   always_comb begin
     format_bad   = 1'b0;
     target_bytes = '0;
     any_target   = 1'b0;
+    target_gap   = 1'b0;
     for (int unsigned t = 0; t < MAX_TARGETS; t++) begin
+      if (!pass.target[t].enable) begin
+        target_gap = 1'b1;
+      end else if (target_gap) begin
+        format_bad = 1'b1;
+      end
       if (pass.target[t].enable) begin
         any_target   = 1'b1;
         target_bytes = target_bytes + ((pass.target[t].format == FMT_RGBA16F) ? 8'd8 : 8'd4);

@@ -63,6 +63,7 @@ class cmd_model;
     targets = 0;
     bytes = 0;
     for (int t = 0; t < 4; t++) begin
+      if (t > 0 && p.target[t].enable && !p.target[t-1].enable) format_bad = 1;
       if (!p.target[t].enable) continue;
       targets++;
       bytes += (p.target[t].format == FMT_RGBA16F) ? 8 : 4;

@@ -178,6 +178,7 @@ module tb_cmd;
     int by;
     longint need;
     int r;
+    int targets;
     for (int k = 0; k < PASS_DWORDS; k++) p[32*k+:32] = $urandom;
     r = $urandom_range(99);
     p.width = 13'($urandom_range(1, 4096));
@@ -189,8 +190,9 @@ module tb_cmd;
     p.tile_size = tile_size_e'($urandom_range(0, 2));
     p.tile_order = tile_order_e'($urandom_range(0, 2));
     p.msaa4 = ($urandom_range(3) == 0);
+    targets = $urandom_range(1, 4);
     for (int t = 0; t < 4; t++) begin
-      p.target[t].enable = (t == 0) || ($urandom_range(3) == 0);
+      p.target[t].enable = (t < targets);
       p.target[t].format = color_format_e'($urandom_range(0, 2));
       p.target[t].load_op = load_op_e'($urandom_range(0, 2));
       p.target[t].base = 40'(aligned_or_not(0));
@@ -218,6 +220,10 @@ module tb_cmd;
     if (r == 6) p.tile_order = tile_order_e'(2'd3);
     if (r == 7) p.depth.store_op = depth_store_e'(2'd2);
     if (r == 8) p.target[0].load_op = load_op_e'(2'd3);
+    if (r == 9) begin
+      p.target[1].enable = 0;
+      p.target[2].enable = 1;
+    end
     if (r == 9) begin
       p.width  = 13'd3840;
       p.height = 13'd2160;
