@@ -1,14 +1,22 @@
 # List writer against its reference model; the seed picks the scenario (see the testbench)
 
-UNIT_TESTS += list_writer
+UNIT_TESTS += list_writer list_writer_perf
 
 list_writer_TOP   := tb_list_writer
 list_writer_FILES := -f rtl/filelists/dm_list_writer.f -f rtl/filelists/dm_sim_macros.f \
                      dv/units/list_writer/tb_list_writer.sv
 list_writer_CPP   := dv/units/list_writer/lw_model.cpp dv/units/list_writer/lw_dpi.cpp
 list_writer_ARGS  := +passes=12
-list_writer_SEEDS := 1 2 3 4 5 6 7 8 9 10
+list_writer_SEEDS := 1 2 3 5 6 7 8 10
 # The testbench keeps its counters in blocking assignments inside its clocked process and
 # initialises them where they are declared. Unrolling stays short because the macro models'
 # bit-by-bit power-up loops otherwise turn into hundreds of megabytes of C++.
 list_writer_VFLAGS := -Wno-BLKSEQ -Wno-PROCASSINIT --unroll-count 16
+
+# Seeds 4 and 9 run the bandwidth scenario, which checks the 72-byte budget per triangle
+list_writer_perf_TOP    := $(list_writer_TOP)
+list_writer_perf_FILES  := $(list_writer_FILES)
+list_writer_perf_CPP    := $(list_writer_CPP)
+list_writer_perf_ARGS   := $(list_writer_ARGS)
+list_writer_perf_SEEDS  := 4 9
+list_writer_perf_VFLAGS := $(list_writer_VFLAGS)
