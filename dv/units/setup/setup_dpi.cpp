@@ -393,11 +393,15 @@ void setup_out(int cycle, int kind, int width, int height, int msaa4, int rec_ki
   CHECK(box_x0 == m.box.x0 && box_y0 == m.box.y0 && box_x1 == m.box.x1 && box_y1 == m.box.y1,
         "token %d box (%d,%d)-(%d,%d), expected (%d,%d)-(%d,%d)", n, box_x0, box_y0, box_x1,
         box_y1, m.box.x0, m.box.y0, m.box.x1, m.box.y1);
-  const long long vx[3] = {vx0, vx1, vx2}, vy[3] = {vy0, vy1, vy2};
+  // Record coordinates are 24-bit fields; sign-extend them here
+  auto coord = [](long long v) { return static_cast<long long>(static_cast<uint64_t>(v) << 40) >> 40; };
+  const long long vx[3] = {coord(vx0), coord(vx1), coord(vx2)};
+  const long long vy[3] = {coord(vy0), coord(vy1), coord(vy2)};
   const int idx[3] = {i0, i1, i2}, bary[3] = {s0, s1, s2};
   for (int i = 0; i < 3; i++) {
     CHECK(vx[i] == e.token.tri.v[i].x && vy[i] == e.token.tri.v[i].y,
-          "token %d vertex %d (%lld,%lld)", n, i, vx[i], vy[i]);
+          "token %d vertex %d (%lld,%lld), expected (%lld,%lld)", n, i, vx[i], vy[i],
+          (long long)e.token.tri.v[i].x, (long long)e.token.tri.v[i].y);
     CHECK(static_cast<uint32_t>(idx[i]) == e.token.tri.v[i].index, "token %d index %d", n, i);
     CHECK(static_cast<uint32_t>(bary[i]) == m.bary[i], "token %d bary_scale %d %08x, expected %08x",
           n, i, bary[i], m.bary[i]);
