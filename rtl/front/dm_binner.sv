@@ -28,8 +28,8 @@ module dm_binner
     output logic       busy_o
 );
 
-  localparam int unsigned AbW = 26;
-  localparam int unsigned HW = 36;
+  localparam int unsigned AbW = 33;
+  localparam int unsigned HW = 46;
   localparam int unsigned StepW = BIN_COORD_W - 1;
 
   typedef struct packed {

@@ -2,16 +2,17 @@
 // at the first bin's test corner in units of 8192 (one bin step), with the tie rule folded in.
 //
 // Bin corners are 8192 apart, so E at any corner is 8192 * H + L with L fixed per edge. The walk
-// then only tracks H, which fits in 36 bits, and a bin is excluded by an edge when H < 0 after
-// one is taken off for an exact zero (L = 0) on an edge without the tie bit.
+// then only tracks H, which fits in 46 bits even for the reduced edges of the homogeneous path,
+// and a bin is excluded by an edge when H < 0 after one is taken off for an exact zero (L = 0)
+// on an edge without the tie bit.
 
 `include "dm_assert.svh"
 
 module dm_binner_prep
   import dm_tbr_pkg::*;
 #(
-    localparam int unsigned AbW = 26,
-    localparam int unsigned HW  = 36
+    localparam int unsigned AbW = 33,
+    localparam int unsigned HW  = 46
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -39,7 +40,7 @@ module dm_binner_prep
     output logic busy_o
 );
 
-  localparam int unsigned CW = 48;
+  localparam int unsigned CW = EDGE_C_W;
   localparam int unsigned HalfW = 32;
   localparam int unsigned RW = CW + 1;
   localparam int unsigned ProductW = AbW + BIN_COORD_W + 1;

@@ -3,17 +3,19 @@
 #include <algorithm>
 #include <cstdio>
 #include <deque>
+#include <random>
 #include <vector>
 
 #include "geometry_model.h"
 #include "geometry_stimulus.h"
+#include "homog_model.h"
 
 using namespace geometry;
 
 namespace {
 
 enum Kind { kTri = 0, kState = 1, kPassBegin = 2, kPassEnd = 3 };
-enum Phase { kNormal = 0, kRate = 1, kLarge = 2 };
+enum Phase { kNormal = 0, kRate = 1, kLarge = 2, kHomog = 3 };
 
 struct Token {
   int kind = kTri;
@@ -21,6 +23,7 @@ struct Token {
   Setup setup;
   uint64_t serial = 0;
   int phase = kNormal;
+  int rec_kind = 0;
 };
 
 struct Item {
@@ -43,6 +46,8 @@ int errors = 0;
 long beats_checked = 0, tokens_checked = 0, scans = 0, scan_samples = 0, hits_total = 0;
 long rate_count = 0, rate_first = -1, rate_last = -1, rate_out = 0;
 long large_first = -1, large_last_out = -1, large_steps = 0, large_count = 0, large_out = 0;
+long homog_first = -1, homog_last_out = -1, homog_steps = 0, homog_count = 0, homog_out = 0;
+long homog_hits = 0;
 
 #define CHECK(cond, ...)                    \
   do {                                      \
@@ -88,6 +93,41 @@ void add_tri(const Triangle &tri, int phase = kNormal) {
   t.setup = setup(tri.v, area_state);
   t.phase = phase;
   add_token(t);
+}
+
+// Homogeneous triangle from clip space through the assembly rules and setup; false if dropped
+bool add_homog(const double clip[3][4], int phase = kNormal) {
+  homog::Viewport vp;
+  vp.x_scale = float_bits(static_cast<float>(area_state.width / 2.0));
+  vp.x_offset = vp.x_scale;
+  vp.y_scale = float_bits(static_cast<float>(-area_state.height / 2.0));
+  vp.y_offset = float_bits(static_cast<float>(area_state.height / 2.0));
+  homog::Vertex v[3];
+  homog::Flags f[3];
+  for (int i = 0; i < 3; i++) {
+    v[i] = homog::transform(float_bits(static_cast<float>(clip[i][0])),
+                            float_bits(static_cast<float>(clip[i][1])),
+                            float_bits(static_cast<float>(clip[i][2])),
+                            float_bits(static_cast<float>(clip[i][3])), vp, &f[i]);
+  }
+  homog::wide_t det = 0;
+  if (homog::classify(v, f, &det) != 0) return false;
+  if (v[0].snapped && v[1].snapped && v[2].snapped) return false;
+  const homog::Result r = homog::setup(v, area_state.width, area_state.height);
+  Token t;
+  t.kind = kTri;
+  t.area = area_state;
+  for (int i = 0; i < 3; i++) {
+    t.setup.edge[i].a = r.edge[i].a;
+    t.setup.edge[i].b = r.edge[i].b;
+    t.setup.edge[i].c = r.edge[i].c;
+    t.setup.edge[i].tie = r.edge[i].tie;
+  }
+  t.setup.box = r.box;
+  t.phase = phase;
+  t.rec_kind = 1;
+  add_token(t);
+  return true;
 }
 
 int box_bins(const Box &box) {
@@ -186,6 +226,52 @@ void build(uint64_t seed) {
   add_pass(area, kLarge);
   for (int n = 0; n < 20; n++) add_tri(gen.random_triangle(area), kLarge);
   add_simple(kPassEnd, kLarge);
+
+  // Homogeneous triangles: one vertex behind the eye, a vertex at w = 0, vertices far outside
+  // the guard band; small areas so that every listed set is scanned
+  std::mt19937_64 rng(seed);
+  auto uni = [&](double lo, double hi) { return std::uniform_real_distribution<double>(lo, hi)(rng); };
+  for (int p = 0; p < 6; p++) {
+    Area small;
+    small.width = 200 + static_cast<int>(rng() % 500);
+    small.height = 100 + static_cast<int>(rng() % 400);
+    small.msaa4 = p & 1;
+    add_pass(small);
+    const double spanning[3][4] = {{-0.5, -0.5, 0.5, 1.0}, {0.5, -0.5, 0.5, 1.0}, {0.2, 3.0, -2.0, -1.5}};
+    add_homog(spanning);
+    const double infinity[3][4] = {{-0.3, 0.2, 0.3, 1.0}, {0.4, 0.1, 0.6, 2.0}, {1.0, 0.5, 0.0, 0.0}};
+    add_homog(infinity);
+    for (int n = 0; n < 40;) {
+      double c[3][4];
+      for (int i = 0; i < 3; i++) {
+        c[i][3] = uni(0.2, 2.0);
+        c[i][0] = uni(-1.2, 1.2) * c[i][3];
+        c[i][1] = uni(-1.2, 1.2) * c[i][3];
+        c[i][2] = 0.5 * c[i][3];
+        const int r = static_cast<int>(rng() % 6);
+        if (r == 0) c[i][3] = -uni(0.05, 2.0);
+        if (r == 1) c[i][3] = 0.0;
+        if (r == 2) c[i][0] = uni(-2.0e4, 2.0e4) * c[i][3];
+      }
+      if (add_homog(c)) n++;
+      if (rng() % 5 == 0) add_tri(gen.random_triangle(small));
+    }
+    add_simple(kPassEnd);
+  }
+
+  // Sustained walk over the whole area for homogeneous triangles
+  Area hd;
+  hd.width = 1920;
+  hd.height = 1080;
+  add_pass(hd, kHomog);
+  for (int n = 0; n < 8;) {
+    const double c[3][4] = {{uni(-0.9, 0.9), uni(-0.9, 0.9), 0.5, 1.0},
+                            {uni(-0.9, 0.9), uni(-0.9, 0.9), 0.5, 1.0},
+                            {uni(-2.0, 2.0), uni(-2.0, 2.0), 0.5, -1.0}};
+    if (add_homog(c, kHomog)) n++;
+  }
+  add_simple(kPassEnd, kHomog);
+
 }
 
 int walk_index(const Box &box, int bx, int by) {
@@ -271,6 +357,8 @@ int binner_next(int *kind, int *width, int *height, int *msaa4, long long *seria
   return 0;
 }
 
+int binner_pending_rec_kind() { return pending.rec_kind; }
+
 int binner_rate_mode() {
   if (pending.phase != kNormal) return 1;
   for (const auto &e : expected) {
@@ -294,6 +382,11 @@ void binner_in(int cycle) {
     if (rate_first < 0) rate_first = cycle;
     rate_last = cycle;
     rate_count++;
+  }
+  if (pending.phase == kHomog && pending.kind == kTri) {
+    if (homog_first < 0) homog_first = cycle;
+    homog_steps += box_steps(pending.setup.box);
+    homog_count++;
   }
   if (pending.phase == kLarge && pending.kind == kTri) {
     if (large_first < 0) large_first = cycle;
@@ -321,7 +414,7 @@ void binner_out(int cycle, int kind, int width, int height, int msaa4, int first
   beats_checked++;
   CHECK(static_cast<uint64_t>(serial_in) == e.token.serial && record_ok,
         "token %llu beat carries record of token %lld", n, serial_in);
-  CHECK(kind == e.token.kind && rec_kind == 0, "token %llu kind %d", n, kind);
+  CHECK(kind == e.token.kind && rec_kind == e.token.rec_kind, "token %llu kind %d", n, kind);
   CHECK(width == e.token.area.width && height == e.token.area.height &&
             msaa4 == e.token.area.msaa4,
         "token %llu area", n);
@@ -344,6 +437,11 @@ void binner_out(int cycle, int kind, int width, int height, int msaa4, int first
   CHECK(tri_binned == (first && kind == kTri && count > 0 ? 1 : 0), "token %llu tri_binned %d",
         n, tri_binned);
   if (e.token.phase == kRate && e.token.kind == kTri && last) rate_out++;
+  if (e.token.rec_kind == 1) homog_hits += count;
+  if (e.token.phase == kHomog && e.token.kind == kTri && last) {
+    homog_out++;
+    homog_last_out = cycle;
+  }
   if (e.token.phase == kLarge && e.token.kind == kTri && last) {
     large_out++;
     large_last_out = cycle;
@@ -378,6 +476,14 @@ int binner_finish() {
   CHECK(clocks > 0.0 && clocks <= 2.0, "binner takes %.3f clocks per small triangle", clocks);
   CHECK(large_out == large_count && large_count == 20, "large phase incomplete");
   CHECK(steps >= 0.95, "binner walks only %.3f steps per clock", steps);
+  const double homog_rate =
+      homog_last_out > homog_first ? double(homog_steps) / double(homog_last_out - homog_first)
+                                   : 0.0;
+  std::printf("binner homogeneous: %ld hits; full-area walk %.3f steps per clock over %ld triangles\n",
+              homog_hits, homog_rate, homog_count);
+  CHECK(homog_out == homog_count && homog_count == 8, "homogeneous phase incomplete");
+  CHECK(homog_rate >= 0.95, "homogeneous walk %.3f steps per clock", homog_rate);
+  CHECK(homog_hits > 1000, "too few homogeneous bin hits");
   return errors;
 }
 }

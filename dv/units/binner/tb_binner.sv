@@ -4,6 +4,7 @@ module tb_binner;
   import dm_tbr_pkg::*;
 
   import "DPI-C" function void binner_init(input int seed);
+  import "DPI-C" function int binner_pending_rec_kind();
   import "DPI-C" function int binner_next(
     output int kind,
     output int width,
@@ -131,7 +132,7 @@ module tb_binner;
       t.area.width = width[PIX_W-1:0];
       t.area.height = height[PIX_W-1:0];
       t.area.msaa4 = msaa4[0];
-      t.rec_kind = REC_SCREEN;
+      t.rec_kind = record_kind_e'(binner_pending_rec_kind());
       t.record = {16{serial}};
       for (int i = 0; i < 3; i++) begin
         t.edges[i].a   = EDGE_AB_W'(a[i]);
