@@ -126,6 +126,16 @@ test_seeds = $(or $(strip $($(1)_SEEDS)),1)
 define test_rules
 .PHONY: build-test-$(1) check-test-$(1) $(foreach seed,$(call test_seeds,$(1)),run-test-$(1)-$(seed))
 
+ifneq ($(strip $($(1)_SHARE)),)
+# A test with NAME_SHARE runs the binary of that other test with its own arguments
+build-test-$(1): build-test-$($(1)_SHARE)
+	@mkdir -p $(TEST_DIR)/$(1)/obj
+	@rm -f $(TEST_DIR)/$(1)/seed_*
+	@cp $(TEST_DIR)/$($(1)_SHARE)/build.status $(TEST_DIR)/$(1)/build.status
+	@cp $(TEST_DIR)/$($(1)_SHARE)/build.log $(TEST_DIR)/$(1)/build.log
+	@if [ -f $(TEST_DIR)/$($(1)_SHARE)/obj/$($(1)_SHARE) ]; then \
+	  ln -sf ../../$($(1)_SHARE)/obj/$($(1)_SHARE) $(TEST_DIR)/$(1)/obj/$(1); fi
+else
 build-test-$(1):
 	@rm -f $(TEST_DIR)/$(1)/build.status $(TEST_DIR)/$(1)/seed_*
 	@mkdir -p $(TEST_DIR)/$(1)/obj
@@ -151,6 +161,7 @@ build-test-$(1):
 	fi; \
 	echo $$$$status > $(TEST_DIR)/$(1)/build.status; \
 	if [ $$$$status != ok ]; then echo "BUILD FAILED $(1) (log: $(TEST_DIR)/$(1)/build.log)"; fi
+endif
 
 check-test-$(1): $(foreach seed,$(call test_seeds,$(1)),run-test-$(1)-$(seed))
 endef
@@ -192,9 +203,56 @@ include tools/tools.mk
 
 elab: tool-elab
 
-coverage formal:
-	@echo "make $@: not yet part of the flow"
-	@false
+# Coverage
+#
+# Every declared simulation is built again in $(BUILD)/coverage with line, branch and
+# cover-point counters. Each seed writes its own data file (the seed is $(2) where the
+# test's arguments are expanded), and the script merges those of the passing runs and
+# checks the RTL against COVERAGE_MIN percent.
+
+COVERAGE_DIR        := $(BUILD)/coverage
+COVERAGE_FLAGS      := --coverage-line --coverage-user
+COVERAGE_MIN        ?= 90
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
+TEST_PLAN           := doc/verification.rst
+COVERAGE_TESTS      := $(foreach name,$(sort $(TESTS)),$(if $(strip $($(name)_TOP)),$(name)))
+
+coverage:
+	@mkdir -p $(COVERAGE_DIR)/data
+	@rm -f $(COVERAGE_DIR)/data/*.dat
+	+@$(MAKE) $(addprefix check-test-,$(COVERAGE_TESTS)) BUILD=$(COVERAGE_DIR) \
+	  VERILATOR="$(VERILATOR) $(COVERAGE_FLAGS)" \
+	  $(foreach name,$(COVERAGE_TESTS),$(name)_ARGS='$(value $(name)_ARGS) \
+	    +verilator+coverage+file+$(COVERAGE_DIR)/data/$(name)_$$(2).dat')
+	@$(PYTHON) $(SCRIPTS)/coverage.py --data $(COVERAGE_DIR)/data --results $(COVERAGE_DIR)/test \
+	  --out $(COVERAGE_DIR) --known $(KNOWN_ISSUES) --exclusions $(COVERAGE_EXCLUSIONS) \
+	  --plan $(TEST_PLAN) --min $(COVERAGE_MIN) \
+	  $(foreach name,$(COVERAGE_TESTS),--test $(name)=$(subst $() ,$(comma),$(call test_seeds,$(name))))
+
+# Formal
+#
+# Every task of every dv/formal/*/*.sby must prove within FORMAL_TIMEOUT seconds. A sim.mk
+# next to it declares, as a test.mk does, the simulations that run the same properties as
+# concurrent assertions.
+
+FORMAL_DIR     := $(BUILD)/formal
+FORMAL_PROOFS  := $(sort $(wildcard dv/formal/*/*.sby))
+FORMAL_TIMEOUT ?= 3600
+FORMAL_SIMS    :=
+include $(sort $(wildcard dv/formal/*/sim.mk))
+
+$(foreach name,$(sort $(FORMAL_SIMS)),$(eval $(call test_rules,$(name))) \
+  $(foreach seed,$(call test_seeds,$(name)),$(eval $(call seed_rule,$(name),$(seed)))))
+
+formal: $(addprefix check-test-,$(sort $(FORMAL_SIMS)))
+	@status=0; \
+	$(PYTHON) $(SCRIPTS)/formal.py --out $(FORMAL_DIR) --timeout $(FORMAL_TIMEOUT) --jobs $(NPROC) \
+	  $(FORMAL_PROOFS) || status=1; \
+	$(PYTHON) $(SCRIPTS)/testrun.py summary --dir $(TEST_DIR) --known $(KNOWN_ISSUES) \
+	  --declared "$(UNIT_TESTS) $(FORMAL_SIMS)" \
+	  $(foreach name,$(sort $(FORMAL_SIMS)),--test $(name)=$(subst $() ,$(comma),$(call test_seeds,$(name)))) \
+	  || status=1; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)/test $(BUILD)/mutants $(BUILD)/ccache $(BUILD)/elab $(BUILD)/synth

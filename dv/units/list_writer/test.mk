@@ -20,3 +20,4 @@ list_writer_perf_CPP    := $(list_writer_CPP)
 list_writer_perf_ARGS   := $(list_writer_ARGS)
 list_writer_perf_SEEDS  := 4 9
 list_writer_perf_VFLAGS := $(list_writer_VFLAGS)
+list_writer_perf_SHARE  := list_writer

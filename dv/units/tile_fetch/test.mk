@@ -13,6 +13,7 @@ tile_fetch_VFLAGS := -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-WIDTHTRUNC -Wno-WID
                      -Wno-BLKSEQ -Wno-UNSIGNED -Wno-CMPCONST -Wno-DECLFILENAME \
                      -Wno-PROCASSINIT -Wno-SYNCASYNCNET
 
+tile_fetch_rate_SHARE := tile_fetch
 tile_fetch_rate_TOP := $(tile_fetch_TOP)
 tile_fetch_rate_FILES := $(tile_fetch_FILES)
 tile_fetch_rate_CPP :=

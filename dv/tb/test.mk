@@ -1,0 +1,62 @@
+# Top-level tests of dm_tbr: the C++ harness in dv/tb around the reference model in dv/model
+
+TOP_TB_FILES := -f rtl/filelists/dm_tbr.f -f rtl/filelists/dm_sim_macros.f dv/tb/dm_tbr_sva.sv
+TOP_TB_CPP := $(sort $(wildcard dv/tb/*.cpp)) $(sort $(wildcard dv/model/*.cpp))
+
+# $(1) test name as the harness knows it, $(2) seeds
+define top_test
+UNIT_TESTS += top_$(1)
+top_$(1)_MAIN := yes
+top_$(1)_TOP := dm_tbr
+top_$(1)_FILES := $(TOP_TB_FILES)
+top_$(1)_CPP := $(TOP_TB_CPP)
+top_$(1)_ARGS := +test=$(1)
+top_$(1)_SEEDS := $(2)
+top_$(1)_SHARE := $(if $(filter triangle,$(1)),,top_triangle)
+endef
+
+# Scenes end to end, single-sample RGBA8
+$(eval $(call top_test,triangle,1 2))
+$(eval $(call top_test,quad,1))
+$(eval $(call top_test,mesh,1 2 3))
+$(eval $(call top_test,strips,1 2))
+$(eval $(call top_test,draws,1 2 3))
+$(eval $(call top_test,orders,1 2))
+$(eval $(call top_test,hd,1))
+$(eval $(call top_test,uhd,1))
+
+# Corner cases
+$(eval $(call top_test,slivers,1 2))
+$(eval $(call top_test,discard_order,1 2))
+$(eval $(call top_test,w_zero,1))
+$(eval $(call top_test,behind_eye,1))
+$(eval $(call top_test,ring_exhausted,1 2))
+$(eval $(call top_test,ring_exhausted_msaa,1))
+
+# Errors
+$(eval $(call top_test,err_opcode,1))
+$(eval $(call top_test,err_length,1))
+$(eval $(call top_test,err_sequence,1))
+$(eval $(call top_test,err_config,1))
+$(eval $(call top_test,err_nan,1))
+$(eval $(call top_test,err_memory,1 2))
+$(eval $(call top_test,err_tag,1))
+
+# Reset in traffic, random initial state and back-pressure
+$(eval $(call top_test,reset_together,1 2))
+$(eval $(call top_test,reset_quiesce,1 2))
+$(eval $(call top_test,rand_init,1 2 3 4))
+$(eval $(call top_test,backpressure,1 2))
+
+# Rate, gap and barycentric targets, measured and printed
+$(eval $(call top_test,perf,1))
+
+# Long random runs, declared only with LONG=yes because make test runs every declared test
+ifeq ($(LONG),yes)
+$(eval $(call top_test,long_random,11 12 13))
+$(eval $(call top_test,long_backpressure,21 22))
+top_long_random_LONG := yes
+top_long_backpressure_LONG := yes
+top_long_random_TIMEOUT := 1800
+top_long_backpressure_TIMEOUT := 1800
+endif
