@@ -249,7 +249,10 @@ fit the tile's bytes per pixel with those slots counted. The colour word address
 at most 32x16 and one with more than eight is 16x16, so the layer bits never meet quad index bits
 that are in use.
 
-Each word of each buffer has a fast-clear bit. Setting a buffer's clear marks every word of the
-named attachments and latches their clear values. A read of a marked word returns the clear value
-in every lane, and the first write to it merges the written lanes with the clear value and
-unmarks it.
+Each word of each buffer has a fast-clear bit. The clear values are held per layer slot, the top
+two bits of a colour word address, so slot s holds the clear value of the target that owns layer
+s. Setting a buffer's clear latches the slot values and marks every word of the cleared slots
+(every depth word for depth). A read of a marked word returns the clear value in every lane, and
+the first write to it merges the written lanes with the clear value and unmarks it. A 4x pass
+whose layers go beyond four would share slots between layers, so fast clear covers passes with at
+most four colour layers at 4x.
