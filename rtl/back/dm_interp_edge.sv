@@ -20,9 +20,9 @@ module dm_interp_edge
     output logic [PIXELS_PER_GROUP-1:0][2:0][FP32_W-1:0] value_o
 );
 
-  // Edge values inside the guard band stay below 2^47
-  localparam int unsigned EdgeW = 50;
-  localparam int unsigned AbW = 26;
+  // Edge values take the full group width, which the reduced homogeneous edges need
+  localparam int unsigned EdgeW = EDGE_E_W;
+  localparam int unsigned AbW = EDGE_AB_W;
   localparam int unsigned Cols = BLOCK_PX;
 
   typedef logic signed [EdgeW-1:0] edge_t;
@@ -36,6 +36,11 @@ module dm_interp_edge
     assign in_row[px] = {group_i.quad[px/4].qy, 1'((px % 4) / 2)};
   end
 
+  // Explicit sign extension of the packed group fields
+  function automatic edge_t widen_ab(logic [AbW-1:0] value);
+    return {{(EdgeW - AbW) {value[AbW-1]}}, value};
+  endfunction
+
   // Stage 1: block value, column and row multiples
   edge_t s1_edge_q[3];
   edge_t s1_col_q[3][Cols];
@@ -48,10 +53,10 @@ module dm_interp_edge
       s1_col_idx_q <= in_col;
       s1_row_idx_q <= in_row;
       for (int e = 0; e < 3; e++) begin
-        s1_edge_q[e] <= edge_t'($signed(group_i.edge_at_block[e][EdgeW-1:0]));
+        s1_edge_q[e] <= edge_t'(group_i.edge_at_block[e]);
         for (int c = 0; c < Cols; c++) begin
-          s1_col_q[e][c] <= edge_t'($signed(group_i.edge_a[e][AbW-1:0])) * edge_t'(c);
-          s1_row_q[e][c] <= edge_t'($signed(group_i.edge_b[e][AbW-1:0])) * edge_t'(c);
+          s1_col_q[e][c] <= widen_ab(group_i.edge_a[e]) * edge_t'(c);
+          s1_row_q[e][c] <= widen_ab(group_i.edge_b[e]) * edge_t'(c);
         end
       end
     end

@@ -3,7 +3,7 @@
 // Each edge is evaluated exactly at every sample of the block as its value at the block's first
 // pixel centre plus a column term and a row term. The tie rule is folded into the start value
 // (E - 1 >= 0 stands for E > 0), and a start value far from zero is saturated, because the terms
-// of one block are below 2^35 and cannot change its sign. The pipeline never stalls: the walker
+// of one block are below 2^43 and cannot change its sign. The pipeline never stalls: the walker
 // sends a block only when the block FIFO has room for it.
 
 `include "dm_assert.svh"
@@ -26,8 +26,8 @@ module dm_raster_cover
 );
 
   localparam int unsigned Stages = 6;
-  localparam int unsigned TermW = 36;
-  localparam int unsigned TestW = 42;
+  localparam int unsigned TermW = 44;
+  localparam int unsigned TestW = 47;
   localparam int unsigned Cols = BLOCK_PX;
   localparam int unsigned Slots = SAMPLES_PER_PIXEL;
   localparam longint SatMax = (64'sd1 <<< (TestW - 3)) - 1;
@@ -81,6 +81,11 @@ module dm_raster_cover
     end
   end
 
+  // Explicit sign extension of the packed block fields
+  function automatic term_t widen_ab(logic [RAS_AB_W-1:0] value);
+    return {{(TermW - RAS_AB_W) {value[RAS_AB_W-1]}}, value};
+  endfunction
+
   edge_t s1_edge_q[3];
   term_t s1_au_q[3];
   term_t s1_bv_q[3];
@@ -97,16 +102,16 @@ module dm_raster_cover
     s1_tie_q  <= blk_i.tie;
     s1_msaa_q <= blk_i.tile.msaa4;
     for (int e = 0; e < 3; e++) begin
-      s1_edge_q[e] <= $signed(blk_i.edge_tile[e]);
-      s1_au_q[e]   <= term_t'($signed(blk_i.a[e])) * term_t'({1'b0, blk_i.u});
-      s1_bv_q[e]   <= term_t'($signed(blk_i.b[e])) * term_t'({1'b0, blk_i.v});
-      s1_a_q[e]    <= term_t'($signed(blk_i.a[e]));
-      s1_b_q[e]    <= term_t'($signed(blk_i.b[e]));
-      s1_a3_q[e]   <= term_t'($signed(blk_i.a[e])) * term_t'(3);
-      s1_b3_q[e]   <= term_t'($signed(blk_i.b[e])) * term_t'(3);
+      s1_edge_q[e] <= edge_t'(blk_i.edge_tile[e]);
+      s1_au_q[e]   <= widen_ab(blk_i.a[e]) * term_t'({1'b0, blk_i.u});
+      s1_bv_q[e]   <= widen_ab(blk_i.b[e]) * term_t'({1'b0, blk_i.v});
+      s1_a_q[e]    <= widen_ab(blk_i.a[e]);
+      s1_b_q[e]    <= widen_ab(blk_i.b[e]);
+      s1_a3_q[e]   <= widen_ab(blk_i.a[e]) * term_t'(3);
+      s1_b3_q[e]   <= widen_ab(blk_i.b[e]) * term_t'(3);
       for (int c = 0; c < Cols; c++) begin
-        s1_am_q[e][c] <= term_t'($signed(blk_i.a[e])) * term_t'(c);
-        s1_bm_q[e][c] <= term_t'($signed(blk_i.b[e])) * term_t'(c);
+        s1_am_q[e][c] <= widen_ab(blk_i.a[e]) * term_t'(c);
+        s1_bm_q[e][c] <= widen_ab(blk_i.b[e]) * term_t'(c);
       end
     end
   end
@@ -267,8 +272,7 @@ module dm_raster_cover
     out_q.block_in_tile <= last_side.block_in_tile;
     out_q.coverage      <= coverage;
     for (int e = 0; e < 3; e++) begin
-      out_q.edge_at_block[e] <= last_side.marker ? '0 :
-          {{(EDGE_E_W - RAS_E_W) {s5_edge_q[e][RAS_E_W-1]}}, s5_edge_q[e]};
+      out_q.edge_at_block[e] <= last_side.marker ? '0 : EDGE_E_W'(s5_edge_q[e]);
     end
   end
 

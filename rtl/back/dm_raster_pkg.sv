@@ -3,9 +3,10 @@
 package dm_raster_pkg;
   import dm_tbr_pkg::*;
 
-  // Edge coefficients fit 24 bits and edge values at the tile 48 bits inside the guard band
-  localparam int unsigned RAS_AB_W = 24;
-  localparam int unsigned RAS_E_W = 48;
+  // Edge coefficients and edge values at the tile take the full record widths, which the
+  // reduced homogeneous edges use
+  localparam int unsigned RAS_AB_W = EDGE_AB_W;
+  localparam int unsigned RAS_E_W = EDGE_E_W;
   localparam int unsigned RAS_QUADS = 16;
 
   typedef struct packed {

@@ -1,8 +1,10 @@
 // Rasterizer primitive setup and block walk.
 //
-// Each primitive of the current tile gets its edges rebuilt from the record's vertices, its
-// edge values at the centre of the tile's first pixel and its pixel box clamped to the tile and
-// the render area, over a four-stage pipeline. The walker then issues one block of the clamped
+// Each primitive of the current tile gets its edges, its edge values at the centre of the tile's
+// first pixel and its pixel box clamped to the tile and the render area, over a four-stage
+// pipeline. A screen record's edges are rebuilt from its vertices and evaluated from an edge's
+// start vertex. A homogeneous record carries its edges and box, and its edges are evaluated
+// from the origin with the constant term added in the last stage. The walker then issues one block of the clamped
 // box per clock in row-major order, and a marker for each tile end. A primitive's shared group
 // fields are pushed once, with its first block.
 
@@ -59,15 +61,19 @@ module dm_raster_walk
   // Stage 1: decode, edge coefficients, vertex extents
   // ---------------------------------------------------------------------------------------
 
-  // The state line and the reserved bits of the record are not needed here
+  // The state line, the tie bits and the reserved bits of the records are not needed here
   /* verilator lint_off UNUSEDSIGNAL */
   screen_record_t rec;
+  homog_record_t hrec;
   /* verilator lint_on UNUSEDSIGNAL */
   logic in_prim;
+  logic in_homog;
   logic in_marker;
 
   assign rec = screen_record_t'(in_i.record[$bits(screen_record_t)-1:0]);
-  assign in_prim = (in_i.kind == BK_PRIM) && (in_i.rec_kind == REC_SCREEN) && !in_i.read_error;
+  assign hrec = homog_record_t'(in_i.record);
+  assign in_homog = (in_i.rec_kind == REC_HOMOGENEOUS);
+  assign in_prim = (in_i.kind == BK_PRIM) && !in_i.read_error;
   assign in_marker = (in_i.kind == BK_TILE_END);
   assign in_ready_o = adv;
 
@@ -82,6 +88,14 @@ module dm_raster_walk
   logic signed [COORD_W-1:0] s1_max_x_q;
   logic signed [COORD_W-1:0] s1_min_y_q;
   logic signed [COORD_W-1:0] s1_max_y_q;
+  logic s1_homog_q;
+  bbox_t s1_box_q;
+  logic signed [EDGE_C_W-1:0] s1_c_q[3];
+
+  // Elements of a packed array are unsigned, so coordinates are sign-extended by hand
+  function automatic ab_t widen_coord(logic [COORD_W-1:0] value);
+    return {{(RAS_AB_W - COORD_W) {value[COORD_W-1]}}, value};
+  endfunction
 
   geom_t in_geom;
   raster_prim_t in_prim_fields;
@@ -111,10 +125,14 @@ module dm_raster_walk
       int k;
       j = (i + 1) % 3;
       k = (i + 2) % 3;
-      in_a[i] = rec.det_positive ? ab_t'(rec.vy[j]) - ab_t'(rec.vy[k]) :
-                                   ab_t'(rec.vy[k]) - ab_t'(rec.vy[j]);
-      in_b[i] = rec.det_positive ? ab_t'(rec.vx[k]) - ab_t'(rec.vx[j]) :
-                                   ab_t'(rec.vx[j]) - ab_t'(rec.vx[k]);
+      in_a[i] = rec.det_positive ? widen_coord(rec.vy[j]) - widen_coord(rec.vy[k]) :
+          widen_coord(rec.vy[k]) - widen_coord(rec.vy[j]);
+      in_b[i] = rec.det_positive ? widen_coord(rec.vx[k]) - widen_coord(rec.vx[j]) :
+          widen_coord(rec.vx[j]) - widen_coord(rec.vx[k]);
+      if (in_homog) begin
+        in_a[i] = hrec.edges[i].a;
+        in_b[i] = hrec.edges[i].b;
+      end
     end
 
     // Elements of a packed array are unsigned, so each is read back as signed
@@ -143,6 +161,12 @@ module dm_raster_walk
       in_prim_fields.edge_a[i] = EDGE_AB_W'(in_a[i]);
       in_prim_fields.edge_b[i] = EDGE_AB_W'(in_b[i]);
     end
+    if (in_homog) begin
+      in_prim_fields.plane        = hrec.plane;
+      in_prim_fields.bary_scale   = hrec.bary_scale;
+      in_prim_fields.index        = hrec.index;
+      in_prim_fields.front_facing = hrec.front_facing;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -161,11 +185,15 @@ module dm_raster_walk
       s1_max_x_q <= max_x;
       s1_min_y_q <= min_y;
       s1_max_y_q <= max_y;
+      s1_homog_q <= in_homog;
+      s1_box_q   <= hrec.bbox;
       for (int i = 0; i < 3; i++) begin
         s1_a_q[i] <= in_a[i];
         s1_b_q[i] <= in_b[i];
-        s1_x_q[i] <= rec.vx[i];
-        s1_y_q[i] <= rec.vy[i];
+        // A homogeneous edge is evaluated from the origin
+        s1_x_q[i] <= in_homog ? '0 : rec.vx[i];
+        s1_y_q[i] <= in_homog ? '0 : rec.vy[i];
+        s1_c_q[i] <= in_homog ? hrec.edges[i].c : '0;
       end
     end
   end
@@ -186,6 +214,7 @@ module dm_raster_walk
   box_t s2_px_hi_q;
   box_t s2_py_lo_q;
   box_t s2_py_hi_q;
+  logic signed [EDGE_C_W-1:0] s2_c_q[3];
 
   logic signed [COORD_W-1:0] margin;
   logic signed [COORD_W-1:0] centre_x;
@@ -213,18 +242,26 @@ module dm_raster_walk
 
   always_ff @(posedge clk_i) begin
     if (adv) begin
-      s2_geom_q  <= s1_geom_q;
-      s2_prim_q  <= s1_prim_q;
-      s2_px_lo_q <= box_t'(lo_x >>> 8);
-      s2_px_hi_q <= box_t'(hi_x >>> 8);
-      s2_py_lo_q <= box_t'(lo_y >>> 8);
-      s2_py_hi_q <= box_t'(hi_y >>> 8);
+      s2_geom_q <= s1_geom_q;
+      s2_prim_q <= s1_prim_q;
+      if (s1_homog_q) begin
+        s2_px_lo_q <= box_t'(s1_box_q.x0);
+        s2_px_hi_q <= box_t'(s1_box_q.x1);
+        s2_py_lo_q <= box_t'(s1_box_q.y0);
+        s2_py_hi_q <= box_t'(s1_box_q.y1);
+      end else begin
+        s2_px_lo_q <= box_t'(lo_x >>> 8);
+        s2_px_hi_q <= box_t'(hi_x >>> 8);
+        s2_py_lo_q <= box_t'(lo_y >>> 8);
+        s2_py_hi_q <= box_t'(hi_y >>> 8);
+      end
       for (int i = 0; i < 3; i++) begin
         s2_a_q[i]   <= s1_a_q[i];
         s2_b_q[i]   <= s1_b_q[i];
         s2_tie_q[i] <= (s1_a_q[i] > 0) || ((s1_a_q[i] == 0) && (s1_b_q[i] > 0));
-        s2_dx_q[i]  <= centre_x - s1_x_q[(i+1)%3];
-        s2_dy_q[i]  <= centre_y - s1_y_q[(i+1)%3];
+        s2_dx_q[i]  <= widen_coord(centre_x) - widen_coord(s1_x_q[(i+1)%3]);
+        s2_dy_q[i]  <= widen_coord(centre_y) - widen_coord(s1_y_q[(i+1)%3]);
+        s2_c_q[i]   <= s1_c_q[i];
       end
     end
   end
@@ -249,6 +286,7 @@ module dm_raster_walk
   box_t s3_x1_q;
   box_t s3_y0_q;
   box_t s3_y1_q;
+  logic signed [EDGE_C_W-1:0] s3_c_q[3];
 
   box_t tile_x0;
   box_t tile_y0;
@@ -301,6 +339,7 @@ module dm_raster_walk
       for (int i = 0; i < 3; i++) begin
         s3_a_q[i]     <= s2_a_q[i];
         s3_b_q[i]     <= s2_b_q[i];
+        s3_c_q[i]     <= s2_c_q[i];
         s3_ax_hi_q[i] <= mul_hi(s2_a_q[i], s2_dx_q[i][RAS_AB_W-1:HalfW]);
         s3_ax_lo_q[i] <= mul_lo(s2_a_q[i], s2_dx_q[i][HalfW-1:0]);
         s3_by_hi_q[i] <= mul_hi(s2_b_q[i], s2_dy_q[i][RAS_AB_W-1:HalfW]);
@@ -323,11 +362,21 @@ module dm_raster_walk
   logic [2:0] s4_tie_q;
   edge_t s4_ax_q[3];
   edge_t s4_by_q[3];
+  edge_t s4_c_q[3];
   logic [1:0] s4_u0_q;
   logic [1:0] s4_u1_q;
   logic [1:0] s4_v0_q;
   logic [1:0] s4_v1_q;
   logic s4_empty_q;
+
+  // Explicit sign extension, which some simulators get wrong through a cast of an array element
+  function automatic edge_t widen_part(part_t value);
+    return {{(RAS_E_W - $bits(part_t)) {value[$bits(part_t)-1]}}, value};
+  endfunction
+
+  function automatic edge_t widen_c(logic signed [EDGE_C_W-1:0] value);
+    return {{(RAS_E_W - EDGE_C_W) {value[EDGE_C_W-1]}}, value};
+  endfunction
 
   // Blocks of the tile from the box, which lies inside the tile when it is not empty. Tile
   // origins are multiples of 16 pixels, so the low pixel bits never borrow.
@@ -356,8 +405,9 @@ module dm_raster_walk
       for (int i = 0; i < 3; i++) begin
         s4_a_q[i]  <= s3_a_q[i];
         s4_b_q[i]  <= s3_b_q[i];
-        s4_ax_q[i] <= (edge_t'(s3_ax_hi_q[i]) <<< HalfW) + edge_t'(s3_ax_lo_q[i]);
-        s4_by_q[i] <= (edge_t'(s3_by_hi_q[i]) <<< HalfW) + edge_t'(s3_by_lo_q[i]);
+        s4_ax_q[i] <= (widen_part(s3_ax_hi_q[i]) <<< HalfW) + widen_part(s3_ax_lo_q[i]);
+        s4_by_q[i] <= (widen_part(s3_by_hi_q[i]) <<< HalfW) + widen_part(s3_by_lo_q[i]);
+        s4_c_q[i]  <= widen_c(s3_c_q[i]);
       end
     end
   end
@@ -425,7 +475,7 @@ module dm_raster_walk
       for (int i = 0; i < 3; i++) begin
         walk_a_q[i]    <= s4_a_q[i];
         walk_b_q[i]    <= s4_b_q[i];
-        walk_edge_q[i] <= s4_ax_q[i] + s4_by_q[i];
+        walk_edge_q[i] <= s4_ax_q[i] + s4_by_q[i] + s4_c_q[i];
       end
     end
   end
@@ -461,8 +511,6 @@ module dm_raster_walk
   assign busy_o       = walk_valid_q || s1_valid_q || s2_valid_q || s3_valid_q || s4_valid_q;
 
   // Checks
-  `DM_ASSERT_NEVER(a_homogeneous,
-                   in_valid_i && (in_i.kind == BK_PRIM) && (in_i.rec_kind == REC_HOMOGENEOUS))
   `DM_ASSERT_NEVER(a_begin_here, in_valid_i && (in_i.kind == BK_TILE_BEGIN))
   `DM_ASSERT_IMPL(a_prim_room, prim_valid_o, prim_ready_i)
   `DM_ASSERT_STABLE_HS(a_in_stable, in_valid_i, in_ready_o, in_i)
