@@ -5,12 +5,16 @@ module fv_ms_sched
 #(
     parameter int unsigned CLIENTS = 3,
     parameter int unsigned DEPTH   = 4,
-    parameter int unsigned SLOTS   = SCHEDULE_SLOTS
+    parameter int unsigned SLOTS   = SCHEDULE_SLOTS,
+    // One run of slots per client in client order, as the switch builds its table
+    parameter bit          RUNS    = 1'b0
 ) (
     input logic clk_i,
     input logic [CLIENTS-1:0][AXI_PORTS-1:0] push_i,
     input logic [AXI_PORTS-1:0] room_i,
-    input logic [SLOTS-1:0][CLIENTS-1:0] owner_i
+    input logic [SLOTS-1:0][CLIENTS-1:0] owner_i,
+    input logic [CLIENTS-1:0][7:0] run_start_i,
+    input logic [CLIENTS-1:0][7:0] run_end_i
 );
 
   localparam int unsigned CountW = $clog2(DEPTH + 1);
@@ -56,6 +60,16 @@ module fv_ms_sched
     end
     for (int unsigned k = 0; k < SLOTS; k++) begin
       assume ((owner_i[k] & (owner_i[k] - 1'b1)) == '0);
+    end
+    if (RUNS) begin
+      for (int unsigned c = 0; c < CLIENTS; c++) begin
+        assume (run_start_i[c] <= run_end_i[c]);
+        assume (run_end_i[c] <= 8'(SLOTS));
+        if (c != 0) assume (run_end_i[c-1] <= run_start_i[c]);
+        for (int unsigned k = 0; k < SLOTS; k++) begin
+          assume (owner_i[k][c] == ((8'(k) >= run_start_i[c]) && (8'(k) < run_end_i[c])));
+        end
+      end
     end
   end
 
@@ -114,6 +128,94 @@ module fv_ms_sched
         if (!init_q) begin
           assert (wait_q[c][p] <= bound[c]);
         end
+      end
+    end
+  end
+
+  // Inductive strengthening. Each counted wait cycle either moves the port's grant pointer past
+  // another client's slot or spends a refusal, which leaves the refusing client's accept pointer
+  // on the port. So the wait plus twice the other clients' slots ahead of the pointer plus the
+  // clients whose accept pointer is on the other port never exceeds the bound.
+  logic [CLIENTS-1:0][AXI_PORTS-1:0][WaitW-1:0] rank;
+  logic [CLIENTS-1:0][SLOTS-1:0] mine;
+  logic [SLOTS-1:0] owned;
+  logic [CLIENTS-1:0] holder;
+
+  always_comb begin
+    owned = '0;
+    for (int unsigned k = 0; k < SLOTS; k++) begin
+      owned[k] = (owner_q[k] != '0);
+      for (int unsigned c = 0; c < CLIENTS; c++) mine[c][k] = owner_q[k][c];
+    end
+    for (int unsigned c = 0; c < CLIENTS; c++) holder[c] = (mine[c] != '0);
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < CLIENTS; c++) begin
+      for (int unsigned p = 0; p < AXI_PORTS; p++) begin
+        logic [2*SLOTS-1:0] start;
+        logic [2*SLOTS-1:0] upper;
+        logic [2*SLOTS-1:0] reach;
+        logic [  SLOTS-1:0] interval;
+        logic [  WaitW-1:0] ahead;
+        logic [  WaitW-1:0] armed;
+        // Slots from the pointer up to the client's next own slot, over two turns
+        start = (2 * SLOTS)'(1) << dut.gptr_q[p];
+        upper = {mine[c], mine[c]} & ~(start - 1'b1);
+        reach = (upper & (~upper + 1'b1)) - start;
+        interval = reach[SLOTS-1:0] | reach[2*SLOTS-1:SLOTS];
+        ahead = '0;
+        for (int unsigned k = 0; k < SLOTS; k++) begin
+          ahead = ahead + WaitW'(interval[k] && owned[k] && !mine[c][k]);
+        end
+        armed = '0;
+        for (int unsigned d = 0; d < CLIENTS; d++) begin
+          armed = armed + WaitW'(holder[d] && !dut.aptr_q[d][p]);
+        end
+        rank[c][p] = 2 * ahead + armed;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!init_q) begin
+      for (int unsigned c = 0; c < CLIENTS; c++) begin
+        logic [AXI_PORTS-1:0] aptr;
+        logic [AXI_PORTS-1:0] b_aptr;
+        aptr   = dut.aptr_q[c];
+        b_aptr = dut.b_aptr_q[c];
+        assert ((aptr != '0) && ((aptr & (aptr - 1'b1)) == '0));
+        assert ((b_aptr != '0) && ((b_aptr & (b_aptr - 1'b1)) == '0));
+        assert ((dut.b_m1_q[c] & (dut.b_m1_q[c] - 1'b1)) == '0);
+        assert ((dut.c_match_q[c] & (dut.c_match_q[c] - 1'b1)) == '0);
+        for (int unsigned p = 0; p < AXI_PORTS; p++) begin
+          logic [CountW:0] taken;
+          taken = (CountW + 1)'(dut.c_match_q[c][p]) + (CountW + 1)'(dut.b_m1_q[c][p]);
+          assert ((CountW + 1)'(count_q[c][p]) >= taken);
+          if (dut.req2[c][p]) begin
+            assert ((CountW + 1)'(count_q[c][p]) >= taken + 2);
+          end
+          if (dut.has_slot[c]) begin
+            assert ((WaitW + 1)'(wait_q[c][p]) + (WaitW + 1)'(rank[c][p]) <=
+                    (WaitW + 1)'(bound[c]));
+          end
+        end
+      end
+    end
+  end
+
+  // One client per port in the pipeline registers
+  always_ff @(posedge clk_i) begin
+    if (!init_q) begin
+      for (int unsigned p = 0; p < AXI_PORTS; p++) begin
+        logic [CLIENTS-1:0] b_col;
+        logic [CLIENTS-1:0] c_col;
+        for (int unsigned c = 0; c < CLIENTS; c++) begin
+          b_col[c] = dut.b_m1_q[c][p];
+          c_col[c] = dut.c_match_q[c][p];
+        end
+        assert ((b_col & (b_col - 1'b1)) == '0);
+        assert ((c_col & (c_col - 1'b1)) == '0);
       end
     end
   end

@@ -1,5 +1,7 @@
-# Bounded wait of the switch matcher. Run from the repository root, one task at a time:
-#   sby -f -d build/formal/ms_sched_reads dv/formal/mem_switch/ms_sched.sby reads
+# Bounded wait of the switch matcher, an unbounded proof by k-induction over two steps, at full
+# size (16 slots, three read or two write clients) and with four slots. Run each task from the
+# repository root, for example:
+#   sby -f -d <build folder>/ms_sched_reads dv/formal/mem_switch/ms_sched.sby reads
 [tasks]
 reads
 writes
@@ -8,9 +10,10 @@ writes_small
 
 [options]
 mode prove
+depth 2
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 reads: read_slang -DSYNTHESIS -I rtl/common dm_tbr_pkg.sv dm_ms_sched.sv fv_ms_sched.sv --top fv_ms_sched -G CLIENTS=3
