@@ -65,27 +65,16 @@ extern "C" void ref_tile_end() {
   expected.push_back(g);
 }
 
-extern "C" void ref_prim(int id, int x0, int y0, int x1, int y1, int x2, int y2, int det_positive) {
-  const int64_t X[3] = {x0, x1, x2};
-  const int64_t Y[3] = {y0, y1, y2};
-  int64_t a[3];
-  int64_t b[3];
-  int64_t c[3];
+namespace {
+
+// Groups of one primitive from its normalized edges and its pixel box before clamping
+void emit(int id, const int64_t a[3], const int64_t b[3], const int64_t c[3], int64_t x_lo,
+          int64_t x_hi, int64_t y_lo, int64_t y_hi) {
   bool tie[3];
-  for (int i = 0; i < 3; i++) {
-    const int j = (i + 1) % 3;
-    const int k = (i + 2) % 3;
-    a[i] = Y[j] - Y[k];
-    b[i] = X[k] - X[j];
-    c[i] = X[j] * Y[k] - X[k] * Y[j];
-    if (!det_positive) {
-      a[i] = -a[i];
-      b[i] = -b[i];
-      c[i] = -c[i];
-    }
-    tie[i] = (a[i] > 0) || (a[i] == 0 && b[i] > 0);
-  }
-  auto value = [&](int i, int64_t sx, int64_t sy) { return a[i] * sx + b[i] * sy + c[i]; };
+  for (int i = 0; i < 3; i++) tie[i] = (a[i] > 0) || (a[i] == 0 && b[i] > 0);
+  auto value = [&](int i, int64_t sx, int64_t sy) {
+    return static_cast<int64_t>(static_cast<__int128>(a[i]) * sx + static_cast<__int128>(b[i]) * sy + c[i]);
+  };
   auto inside = [&](int64_t sx, int64_t sy) {
     for (int i = 0; i < 3; i++) {
       const int64_t e = value(i, sx, sy);
@@ -94,21 +83,9 @@ extern "C" void ref_prim(int id, int x0, int y0, int x1, int y1, int x2, int y2,
     return true;
   };
 
-  // Pixel box as in triangle setup, clamped to the tile and the area
-  const int64_t m = tile.msaa4 ? 96 : 0;
-  int64_t min_x = X[0], max_x = X[0], min_y = Y[0], max_y = Y[0];
-  for (int i = 1; i < 3; i++) {
-    if (X[i] < min_x) min_x = X[i];
-    if (X[i] > max_x) max_x = X[i];
-    if (Y[i] < min_y) min_y = Y[i];
-    if (Y[i] > max_y) max_y = Y[i];
-  }
+  // Clamped to the tile and the area
   const int64_t ox = int64_t(tile.tx) * tile.width_px;
   const int64_t oy = int64_t(tile.ty) * tile.height_px;
-  int64_t x_lo = -floor_div(-(min_x - 128 - m), 256);
-  int64_t x_hi = floor_div(max_x - 128 + m, 256);
-  int64_t y_lo = -floor_div(-(min_y - 128 - m), 256);
-  int64_t y_hi = floor_div(max_y - 128 + m, 256);
   if (x_lo < ox) x_lo = ox;
   if (y_lo < oy) y_lo = oy;
   if (x_hi > ox + tile.width_px - 1) x_hi = ox + tile.width_px - 1;
@@ -176,6 +153,49 @@ extern "C" void ref_prim(int id, int x0, int y0, int x1, int y1, int x2, int y2,
       }
     }
   }
+}
+
+}  // namespace
+
+extern "C" void ref_prim(int id, int x0, int y0, int x1, int y1, int x2, int y2, int det_positive) {
+  const int64_t X[3] = {x0, x1, x2};
+  const int64_t Y[3] = {y0, y1, y2};
+  int64_t a[3];
+  int64_t b[3];
+  int64_t c[3];
+  for (int i = 0; i < 3; i++) {
+    const int j = (i + 1) % 3;
+    const int k = (i + 2) % 3;
+    a[i] = Y[j] - Y[k];
+    b[i] = X[k] - X[j];
+    c[i] = X[j] * Y[k] - X[k] * Y[j];
+    if (!det_positive) {
+      a[i] = -a[i];
+      b[i] = -b[i];
+      c[i] = -c[i];
+    }
+  }
+
+  // Pixel box as in triangle setup
+  const int64_t m = tile.msaa4 ? 96 : 0;
+  int64_t min_x = X[0], max_x = X[0], min_y = Y[0], max_y = Y[0];
+  for (int i = 1; i < 3; i++) {
+    if (X[i] < min_x) min_x = X[i];
+    if (X[i] > max_x) max_x = X[i];
+    if (Y[i] < min_y) min_y = Y[i];
+    if (Y[i] > max_y) max_y = Y[i];
+  }
+  emit(id, a, b, c, -floor_div(-(min_x - 128 - m), 256), floor_div(max_x - 128 + m, 256),
+       -floor_div(-(min_y - 128 - m), 256), floor_div(max_y - 128 + m, 256));
+}
+
+// A homogeneous record's edges and box, used as they are
+extern "C" void ref_prim_edges(int id, const long long *a, const long long *b, const long long *c,
+                               int x0, int y0, int x1, int y1) {
+  const int64_t ea[3] = {a[0], a[1], a[2]};
+  const int64_t eb[3] = {b[0], b[1], b[2]};
+  const int64_t ec[3] = {c[0], c[1], c[2]};
+  emit(id, ea, eb, ec, x0, x1, y0, y1);
 }
 
 extern "C" int ref_count() { return int(expected.size()); }

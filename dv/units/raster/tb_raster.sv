@@ -24,6 +24,54 @@ module tb_raster;
     int y2,
     int det_positive
   );
+  import "DPI-C" function void ref_prim_edges(
+    int id,
+    input longint a[3],
+    input longint b[3],
+    input longint c[3],
+    int x0,
+    int y0,
+    int x1,
+    int y1
+  );
+  import "DPI-C" function void raster_homog_seed(int seed);
+  import "DPI-C" function int raster_homog_make(
+    int mode,
+    int tx,
+    int ty,
+    int tw,
+    int th,
+    int width,
+    int height,
+    int msaa4,
+    output longint a[3],
+    output longint b[3],
+    output longint c[3],
+    output int box[4],
+    output int plane[6],
+    output int bary[3],
+    output int flags[2]
+  );
+  import "DPI-C" function int raster_homog_pair(
+    int tx,
+    int ty,
+    int tw,
+    int th,
+    int width,
+    int height,
+    int msaa4,
+    output int sx[3],
+    output int sy[3],
+    output int screen_positive,
+    output longint a[3],
+    output longint b[3],
+    output longint c[3],
+    output int box[4],
+    output int plane[6],
+    output int bary[3],
+    output int flags[2]
+  );
+  import "DPI-C" function int raster_homog_finish();
   import "DPI-C" function int ref_count();
   import "DPI-C" function int ref_pop(
     output int prim_id,
@@ -99,6 +147,7 @@ module tb_raster;
   longint first_out = -1;
   longint last_out = 0;
   longint first_in;
+  int homog_prims = 0;
 
   // ---------------------------------------------------------------------------------------
   // Stimulus
@@ -211,6 +260,114 @@ module tb_raster;
     next_prim++;
     return 1;
   endfunction
+
+  // Homogeneous record from the C++ assembly and setup models
+  function automatic void add_homog(tile_info_t t, longint a[3], longint b[3], longint c[3],
+                                    int box[4], int plane[6], int bary[3], int flags[2], int pair);
+    bk_prim_t tok;
+    homog_record_t rec;
+    logic [$bits(be_state_t)+31:0] state_bits;
+    rec = '0;
+    for (int i = 0; i < 3; i++) begin
+      rec.edges[i].a = EDGE_AB_W'(a[i]);
+      rec.edges[i].b = EDGE_AB_W'(b[i]);
+      rec.edges[i].c = EDGE_C_W'(c[i]);
+      rec.edges[i].tie = (a[i] > 0) || (a[i] == 0 && b[i] > 0);
+      rec.bary_scale[i] = 32'(bary[i]);
+      rec.index[i] = $urandom;
+    end
+    rec.bbox.x0 = PIX_W'(box[0]);
+    rec.bbox.y0 = PIX_W'(box[1]);
+    rec.bbox.x1 = PIX_W'(box[2]);
+    rec.bbox.y1 = PIX_W'(box[3]);
+    rec.plane.z_ref = 32'(plane[0]);
+    rec.plane.dzdx = 32'(plane[1]);
+    rec.plane.dzdy = 32'(plane[2]);
+    rec.plane.x_ref = COORD_W'(plane[3]);
+    rec.plane.y_ref = COORD_W'(plane[4]);
+    rec.plane.clamp = plane[5][0];
+    rec.det_positive = flags[0][0];
+    rec.front_facing = flags[1][0];
+    rec.state_line = RING_LINE_W'($urandom);
+    rec.kind = REC_HOMOGENEOUS;
+    tok = '0;
+    tok.kind = BK_PRIM;
+    tok.tile = t.desc;
+    tok.rec_kind = REC_HOMOGENEOUS;
+    tok.record = rec;
+    for (int i = 0; i < $bits(be_state_t); i += 32) state_bits[i+:32] = $urandom;
+    tok.state = be_state_t'(state_bits[$bits(be_state_t)-1:0]);
+    tokens.push_back(tok);
+    prims[next_prim]   = tok;
+    pair_of[next_prim] = pair;
+    ref_prim_edges(next_prim, a, b, c, box[0], box[1], box[2], box[3]);
+    next_prim++;
+    homog_prims++;
+  endfunction
+
+  // Tiles of a full-HD area with homogeneous triangles and screen/homogeneous pairs
+  task automatic homog_tiles(int count);
+    for (int i = 0; i < count; i++) begin
+      tile_info_t t;
+      int size;
+      int tw;
+      int th;
+      size = rand_range(0, 2);
+      tw = (size == 2) ? 16 : 32;
+      th = (size == 0) ? 32 : 16;
+      t = new_tile(
+          size,
+          rand_range(
+              0, 1
+          ),
+          rand_range(
+              0, 1920 / tw - 1
+          ),
+          rand_range(
+              0, 1080 / th - 1
+          ),
+          1920,
+          1080
+      );
+      begin_tile(t);
+      for (int k = 0; k < 6; k++) begin
+        longint a[3], b[3], c[3];
+        int box[4], plane[6], bary[3], flags[2], sx[3], sy[3], positive;
+        if (k < 3) begin
+          while (raster_homog_make(
+              k, t.tx, t.ty, t.tw, t.th, 1920, 1080, t.msaa4, a, b, c, box, plane, bary, flags
+          ) == 0) begin
+          end
+          add_homog(t, a, b, c, box, plane, bary, flags, -1);
+        end else begin
+          while (raster_homog_pair(
+              t.tx,
+              t.ty,
+              t.tw,
+              t.th,
+              1920,
+              1080,
+              t.msaa4,
+              sx,
+              sy,
+              positive,
+              a,
+              b,
+              c,
+              box,
+              plane,
+              bary,
+              flags
+          ) == 0) begin
+          end
+          void'(add_prim(t, sx, sy, next_pair));
+          add_homog(t, a, b, c, box, plane, bary, flags, next_pair);
+          next_pair++;
+        end
+      end
+      end_tile(t);
+    end
+  endtask
 
   // Vertex in 1/256 pixel around the tile; grid snaps to multiples of 32 for exact ties
   function automatic int coord(int base_px, int span_px, int grid);
@@ -367,6 +524,7 @@ module tb_raster;
     longint b[3];
     bk_prim_t src;
     screen_record_t rec;
+    homog_record_t hrec;
     if (ref_pop(
             id,
             last,
@@ -405,8 +563,9 @@ module tb_raster;
       end
       return;
     end
-    src = prims[id];
-    rec = screen_record_t'(src.record[$bits(screen_record_t)-1:0]);
+    src  = prims[id];
+    rec  = screen_record_t'(src.record[$bits(screen_record_t)-1:0]);
+    hrec = homog_record_t'(src.record);
     if (int'(grp.block_x) != bx || int'(grp.block_y) != by ||
         int'(grp.block_in_tile) != bit_index) begin
       $display("ERROR: prim %0d: block %0d,%0d (%0d), expected %0d,%0d (%0d)", id, grp.block_x,
@@ -456,7 +615,16 @@ module tb_raster;
         errors++;
       end
     end
-    if (grp.buffer != src.tile.buffer || grp.msaa4 != src.tile.msaa4 ||
+    if (src.rec_kind == REC_HOMOGENEOUS) begin
+      if (grp.buffer != src.tile.buffer || grp.msaa4 != src.tile.msaa4 ||
+          grp.targets != src.tile.targets || grp.formats != src.tile.formats ||
+          grp.plane != hrec.plane || grp.bary_scale != hrec.bary_scale ||
+          grp.index != hrec.index || grp.front_facing != hrec.front_facing ||
+          grp.state != src.state) begin
+        $display("ERROR: prim %0d: copied homogeneous fields differ", id);
+        errors++;
+      end
+    end else if (grp.buffer != src.tile.buffer || grp.msaa4 != src.tile.msaa4 ||
         grp.targets != src.tile.targets || grp.formats != src.tile.formats ||
         grp.plane.z_ref != rec.z_ref || grp.plane.dzdx != rec.dzdx ||
         grp.plane.dzdy != rec.dzdy || grp.plane.clamp != rec.clamp ||
@@ -550,6 +718,11 @@ module tb_raster;
     random_tiles(250, 12);
     wait_done(400000, "random tiles");
 
+    // Homogeneous records mixed with screen-path pairs
+    raster_homog_seed(seed);
+    homog_tiles(60);
+    wait_done(400000, "homogeneous tiles");
+
     // Large triangles: one triangle over every tile, 32x32 single sample, no back-pressure
     valid_rate   = 100;
     ready_rate   = 100;
@@ -613,8 +786,10 @@ module tb_raster;
       end
     end
 
-    $display("raster: %0d tiles, %0d primitives, %0d groups checked, %0d shared-edge pairs",
-             tile_count, next_prim, groups_out, next_pair);
+    $display(
+        "raster: %0d tiles, %0d primitives (%0d homogeneous), %0d groups checked, %0d shared-edge pairs",
+        tile_count, next_prim, homog_prims, groups_out, next_pair);
+    errors += raster_homog_finish();
     if (errors == 0) begin
       $display("tb_raster: PASS");
       $finish;
