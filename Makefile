@@ -71,8 +71,18 @@ lint-common:
 	done; \
 	if [ -n "$$failed" ]; then echo "lint: failed in$$failed"; false; fi
 
+# The whole design's list is composed from the unit lists by `make filelists`; lint refuses a stale one
+COMPOSE_LIST = $(PYTHON) $(SCRIPTS)/filelist.py compose --common $(COMMON_LIST) --top rtl/dm_tbr.sv \
+                 $(addprefix $(FILELISTS)/dm_,$(addsuffix .f,$(UNITS)))
+
+.PHONY: filelists
+filelists:
+	@$(COMPOSE_LIST) > $(TOP_LIST)
+
 lint-tbr:
 	@test -f $(TOP_LIST) || { echo "lint: rtl/dm_tbr.sv exists but $(TOP_LIST) is missing"; false; }
+	@$(COMPOSE_LIST) | diff -q - $(TOP_LIST) > /dev/null || \
+	  { echo "lint: $(TOP_LIST) is not the unit lists composed; run make filelists"; false; }
 	@$(call lint_one,dm_tbr,$(TOP_LIST))
 
 lint-%:

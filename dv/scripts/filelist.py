@@ -107,6 +107,21 @@ def check_waiver_file(path):
     return problems
 
 
+def composed_list(common, unit_lists, top):
+    """The whole design's list: the common list once, then each unit's own sources."""
+    shared = set(parse(common)["sources"])
+    lines = [f"-f {common}"]
+    lines += [f"+incdir+{folder}" for folder in dict.fromkeys(parse(common)["incdirs"])]
+    seen = set(shared)
+    for unit_list in unit_lists:
+        for source in parse(unit_list)["sources"]:
+            if source not in seen:
+                seen.add(source)
+                lines.append(source)
+    lines.append(top)
+    return "\n".join(lines) + "\n"
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="command", required=True)
@@ -115,9 +130,16 @@ def main():
         command.add_argument("filelists", nargs="+")
     waivers = sub.add_parser("check-waivers")
     waivers.add_argument("file")
+    compose = sub.add_parser("compose")
+    compose.add_argument("--common", required=True)
+    compose.add_argument("--top", required=True)
+    compose.add_argument("filelists", nargs="+")
     args = parser.parse_args()
 
     try:
+        if args.command == "compose":
+            print(composed_list(args.common, args.filelists, args.top), end="")
+            return 0
         if args.command == "check-waivers":
             problems = check_waiver_file(args.file)
             for problem in problems:

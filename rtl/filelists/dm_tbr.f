@@ -1,6 +1,5 @@
 -f rtl/filelists/dm_common.f
 +incdir+rtl/common
-rtl/mem/dm_regs.sv
 rtl/front/dm_cmd_fetch.sv
 rtl/front/dm_cmd_parse.sv
 rtl/front/dm_cmd_pass.sv
@@ -8,15 +7,22 @@ rtl/front/dm_cmd.sv
 rtl/front/dm_pa_pkg.sv
 rtl/front/dm_pa_delay.sv
 rtl/front/dm_pa_snap.sv
+rtl/front/dm_pa_triple.sv
 rtl/front/dm_pa_xform.sv
 rtl/front/dm_pa_assemble.sv
+rtl/front/dm_setup_delay.sv
+rtl/front/dm_setup_sop.sv
+rtl/front/dm_setup_cross.sv
 rtl/front/dm_pa_classify.sv
 rtl/front/dm_pa.sv
-rtl/front/dm_setup_delay.sv
 rtl/front/dm_setup_imul.sv
 rtl/front/dm_setup_edges.sv
 rtl/front/dm_setup_det.sv
 rtl/front/dm_setup_plane.sv
+rtl/front/dm_setup_add.sv
+rtl/front/dm_setup_tofloat.sv
+rtl/front/dm_setup_hbeat.sv
+rtl/front/dm_setup_homog.sv
 rtl/front/dm_setup.sv
 rtl/front/dm_binner_prep.sv
 rtl/front/dm_binner.sv
@@ -60,4 +66,5 @@ rtl/mem/dm_ms_slots.sv
 rtl/mem/dm_ms_sched.sv
 rtl/mem/dm_ms_route.sv
 rtl/mem/dm_mem_switch.sv
+rtl/mem/dm_regs.sv
 rtl/dm_tbr.sv
