@@ -34,6 +34,17 @@ module tb_interp;
     output real error
   );
 
+  import "DPI-C" function void interp_homog_seed(int seed);
+  import "DPI-C" function int interp_homog_group(
+    output longint e[3],
+    output longint a[3],
+    output longint b[3],
+    output int bary[3],
+    output int plane[6],
+    output int block[2]
+  );
+  import "DPI-C" function int interp_homog_count();
+
   localparam int unsigned Watchdog = 400000;
   localparam real Bound = 1.0 / 16384.0;
 
@@ -177,6 +188,30 @@ module tb_interp;
         fp32_of($urandom_range(0, 1000000) / 1000000.0);
     g.plane.dzdx = random_coefficient(-50, 8);
     g.plane.dzdy = random_coefficient(-50, 8);
+
+    // Every fourth group comes from a homogeneous-path triangle
+    if (rand_range(0, 3) == 0) begin
+      longint he[3], ha[3], hb[3];
+      int hbary[3], hplane[6], hblock[2];
+      while (interp_homog_group(
+          he, ha, hb, hbary, hplane, hblock
+      ) == 0) begin
+      end
+      g.block_x = BLOCK_COORD_W'(hblock[0]);
+      g.block_y = BLOCK_COORD_W'(hblock[1]);
+      for (int i = 0; i < 3; i++) begin
+        g.edge_at_block[i] = EDGE_E_W'(he[i]);
+        g.edge_a[i] = EDGE_AB_W'(ha[i]);
+        g.edge_b[i] = EDGE_AB_W'(hb[i]);
+        g.bary_scale[i] = 32'(hbary[i]);
+      end
+      g.plane.z_ref = 32'(hplane[0]);
+      g.plane.dzdx  = 32'(hplane[1]);
+      g.plane.dzdy  = 32'(hplane[2]);
+      g.plane.x_ref = COORD_W'(hplane[3]);
+      g.plane.y_ref = COORD_W'(hplane[4]);
+      g.plane.clamp = hplane[5][0];
+    end
     return g;
   endfunction
 
@@ -343,6 +378,7 @@ module tb_interp;
     real rate;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    interp_homog_seed(seed);
     in_valid  = 1'b0;
     in_group  = '0;
     out_ready = 1'b0;
@@ -372,6 +408,11 @@ module tb_interp;
     $display(
         "interp: %0d groups, %0d depths exact, %0d pixels inside, worst barycentric error %e (bound %e)",
         groups_checked, depth_checked, pixels_bounded, worst, Bound);
+    $display("interp: %0d homogeneous-path groups", interp_homog_count());
+    if (interp_homog_count() < 500) begin
+      $display("ERROR: too few homogeneous groups");
+      errors++;
+    end
     if (pixels_bounded < 1000) begin
       $display("ERROR: too few pixels inside triangles");
       errors++;
