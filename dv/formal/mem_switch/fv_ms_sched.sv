@@ -5,16 +5,12 @@ module fv_ms_sched
 #(
     parameter int unsigned CLIENTS = 3,
     parameter int unsigned DEPTH   = 4,
-    parameter int unsigned SLOTS   = SCHEDULE_SLOTS,
-    // One run of slots per client in client order, as the switch builds its table
-    parameter bit          RUNS    = 1'b0
+    parameter int unsigned SLOTS   = SCHEDULE_SLOTS
 ) (
     input logic clk_i,
     input logic [CLIENTS-1:0][AXI_PORTS-1:0] push_i,
     input logic [AXI_PORTS-1:0] room_i,
-    input logic [SLOTS-1:0][CLIENTS-1:0] owner_i,
-    input logic [CLIENTS-1:0][7:0] run_start_i,
-    input logic [CLIENTS-1:0][7:0] run_end_i
+    input logic [SLOTS-1:0][CLIENTS-1:0] owner_i
 );
 
   localparam int unsigned CountW = $clog2(DEPTH + 1);
@@ -60,16 +56,6 @@ module fv_ms_sched
     end
     for (int unsigned k = 0; k < SLOTS; k++) begin
       assume ((owner_i[k] & (owner_i[k] - 1'b1)) == '0);
-    end
-    if (RUNS) begin
-      for (int unsigned c = 0; c < CLIENTS; c++) begin
-        assume (run_start_i[c] <= run_end_i[c]);
-        assume (run_end_i[c] <= 8'(SLOTS));
-        if (c != 0) assume (run_end_i[c-1] <= run_start_i[c]);
-        for (int unsigned k = 0; k < SLOTS; k++) begin
-          assume (owner_i[k][c] == ((8'(k) >= run_start_i[c]) && (8'(k) < run_end_i[c])));
-        end
-      end
     end
   end
 
