@@ -75,7 +75,10 @@ out in client order: client 0 owns slots 0 to s0-1, client 1 the next s1 slots, 
 slots past the sum of the shares have no owner. With the reset shares (4, 3, 4, 2, 3) client 0
 owns slots 0 to 3, client 1 slots 4 to 6, client 2 slots 7 to 10, client 3 slots 11 and 12 and
 client 4 slots 13 to 15. The shares must add up to at most 16. A change takes effect within four
-cycles.
+cycles. Repeating an input in the round-robin schedule in proportion to its capacity is the
+iSLIP variant of the thesis *Research on an Asymmetric Switch Fabric Supporting Different Types
+of Network Interfaces* (chapter 4, the improved iSLIP scheduling algorithm), used here with
+client shares in place of port capacities.
 
 Each port has a grant pointer per direction, which names a slot. In each cycle a new match
 starts and runs two request-grant-accept iterations, the second one cycle after the first.
