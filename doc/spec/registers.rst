@@ -118,7 +118,8 @@ Switch shares and AXI attributes
 
 ``SHAREn`` is the number of slots that client n (``client_e``) has in the switch's 16-slot
 schedule. The five shares must add up to at most 16, and a write that would break this is
-refused. A client with share zero is never granted, so a pass that needs it cannot finish.
+refused. A client with share zero is served only when no client with a share requests the same
+port, so its wait has no bound (see the memory switch section).
 ``AXI_ATTR`` drives ``arcache``, ``awcache`` and both ``prot`` signals of every transaction.
 
 Counters
