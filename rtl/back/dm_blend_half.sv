@@ -202,28 +202,45 @@ module dm_blend_half
     return add(FpOne, {~x[31], x[30:0]});
   endfunction
 
-  function automatic fp32_t factor(blend_factor_e code, int unsigned c, fp32_t src, fp32_t dst,
-                                   fp32_t con, fp32_t src_a, fp32_t dst_a, fp32_t con_a);
-    fp32_t saturate;
+  // Operands and their complements; the alpha ones are channel 3
+  fp32_t [Channels-1:0] src_w;
+  fp32_t [Channels-1:0] dst_w;
+  fp32_t [Channels-1:0] con_w;
+  fp32_t [Channels-1:0] src_inv;
+  fp32_t [Channels-1:0] dst_inv;
+  fp32_t [Channels-1:0] con_inv;
+  fp32_t saturate;
+
+  always_comb begin
+    for (int unsigned c = 0; c < Channels; c++) begin
+      src_w[c]   = widen(source_i[FP16_W*c+:FP16_W]);
+      dst_w[c]   = widen(stored_i[FP16_W*c+:FP16_W]);
+      con_w[c]   = widen(constant_i[FP16_W*c+:FP16_W]);
+      src_inv[c] = one_minus(src_w[c]);
+      dst_inv[c] = one_minus(dst_w[c]);
+      con_inv[c] = one_minus(con_w[c]);
+    end
+    saturate = less(src_w[3], dst_inv[3]) ? src_w[3] : dst_inv[3];
+  end
+
+  function automatic fp32_t factor(blend_factor_e code, int unsigned c, fp32_t [3:0] src,
+                                   fp32_t [3:0] dst, fp32_t [3:0] con, fp32_t [3:0] s_inv,
+                                   fp32_t [3:0] d_inv, fp32_t [3:0] c_inv, fp32_t sat);
     unique case (code)
       BF_ONE:                      return FpOne;
-      BF_SRC_COLOR:                return src;
-      BF_ONE_MINUS_SRC_COLOR:      return one_minus(src);
-      BF_DST_COLOR:                return dst;
-      BF_ONE_MINUS_DST_COLOR:      return one_minus(dst);
-      BF_SRC_ALPHA:                return src_a;
-      BF_ONE_MINUS_SRC_ALPHA:      return one_minus(src_a);
-      BF_DST_ALPHA:                return dst_a;
-      BF_ONE_MINUS_DST_ALPHA:      return one_minus(dst_a);
-      BF_CONSTANT_COLOR:           return con;
-      BF_ONE_MINUS_CONSTANT_COLOR: return one_minus(con);
-      BF_CONSTANT_ALPHA:           return con_a;
-      BF_ONE_MINUS_CONSTANT_ALPHA: return one_minus(con_a);
-      BF_SRC_ALPHA_SATURATE: begin
-        if (c == 3) return FpOne;
-        saturate = one_minus(dst_a);
-        return less(src_a, saturate) ? src_a : saturate;
-      end
+      BF_SRC_COLOR:                return src[c];
+      BF_ONE_MINUS_SRC_COLOR:      return s_inv[c];
+      BF_DST_COLOR:                return dst[c];
+      BF_ONE_MINUS_DST_COLOR:      return d_inv[c];
+      BF_SRC_ALPHA:                return src[3];
+      BF_ONE_MINUS_SRC_ALPHA:      return s_inv[3];
+      BF_DST_ALPHA:                return dst[3];
+      BF_ONE_MINUS_DST_ALPHA:      return d_inv[3];
+      BF_CONSTANT_COLOR:           return con[c];
+      BF_ONE_MINUS_CONSTANT_COLOR: return c_inv[c];
+      BF_CONSTANT_ALPHA:           return con[3];
+      BF_ONE_MINUS_CONSTANT_ALPHA: return c_inv[3];
+      BF_SRC_ALPHA_SATURATE:       return (c == 3) ? FpOne : sat;
       default:                     return '0;
     endcase
   endfunction
@@ -248,47 +265,33 @@ module dm_blend_half
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
-      state_q1  <= state_i;
+      state_q1 <= state_i;
       source_q1 <= source_i;
       stored_q1 <= stored_i;
+      src_q1 <= src_w;
+      dst_q1 <= dst_w;
       for (int unsigned c = 0; c < Channels; c++) begin
-        fp32_t src;
-        fp32_t dst;
-        fp32_t con;
-        src = widen(source_i[FP16_W*c+:FP16_W]);
-        dst = widen(stored_i[FP16_W*c+:FP16_W]);
-        con = widen(constant_i[FP16_W*c+:FP16_W]);
-        src_q1[c] <= src;
-        dst_q1[c] <= dst;
         src_factor_q1[c] <= factor(
             (c == 3) ? state_i.src_alpha : state_i.src_rgb,
             c,
-            src,
-            dst,
-            con,
-            widen(
-                source_i[63:48]
-            ),
-            widen(
-                stored_i[63:48]
-            ),
-            widen(
-                constant_i[63:48])
+            src_w,
+            dst_w,
+            con_w,
+            src_inv,
+            dst_inv,
+            con_inv,
+            saturate
         );
         dst_factor_q1[c] <= factor(
             (c == 3) ? state_i.dst_alpha : state_i.dst_rgb,
             c,
-            src,
-            dst,
-            con,
-            widen(
-                source_i[63:48]
-            ),
-            widen(
-                stored_i[63:48]
-            ),
-            widen(
-                constant_i[63:48])
+            src_w,
+            dst_w,
+            con_w,
+            src_inv,
+            dst_inv,
+            con_inv,
+            saturate
         );
       end
     end
