@@ -1,5 +1,5 @@
 // Primitive assembly and guard band: takes draws from the command processor and their vertices
-// from the vertex port, two per clock, and sends screen-path triangles and pass tokens to setup.
+// from the vertex port, two per clock, and sends triangles of both paths and pass tokens to setup.
 //
 // A sequencer counts each draw's vertices off the vertex port and sends them, together with
 // the non-draw tokens, down one in-order transform pipeline. Assembly builds triangles from the
@@ -14,8 +14,7 @@ module dm_pa
 #(
     parameter int unsigned RECIP_LATENCY = 11,
     parameter int unsigned MUL_LATENCY   = 5,
-    parameter int unsigned ADD_LATENCY   = 6,
-    parameter bit          HOMOG_EN      = 1'b0
+    parameter int unsigned ADD_LATENCY   = 6
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -268,9 +267,7 @@ module dm_pa
   // Rejection and orientation
   logic classify_busy;
 
-  dm_pa_classify #(
-      .HOMOG_EN(HOMOG_EN)
-  ) u_classify (
+  dm_pa_classify u_classify (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (asm_valid),

@@ -3,17 +3,14 @@
 //
 // Every triangle's determinant comes from the homogeneous cross-product unit. A snapped vertex
 // enters it as (X, Y, 1), so on the screen path the result is the familiar 2D determinant. All
-// stages move on one enable taken from the output skid buffer. Until HOMOG_EN is set, a
-// triangle that needs the homogeneous path is counted and dropped after the frustum test.
+// stages move on one enable taken from the output skid buffer.
 
 `include "dm_assert.svh"
 
 module dm_pa_classify
   import dm_tbr_pkg::*;
   import dm_pa_pkg::*;
-#(
-    parameter bit HOMOG_EN = 1'b0
-) (
+(
     input logic clk_i,
     input logic rst_ni,
 
@@ -182,7 +179,6 @@ module dm_pa_classify
   logic culled;
   logic early_nan;
   logic early_frustum;
-  logic homog_drop;
   logic oriented;
   logic emit;
 
@@ -192,15 +188,12 @@ module dm_pa_classify
   assign culled = ((decide_q.cull_mode == CULL_BACK) && !front_facing)
                || ((decide_q.cull_mode == CULL_FRONT) && front_facing);
 
-  // Rules up to the determinant, in order; homogeneous rules only once the path is enabled
+  // Rules up to the determinant, in order
   always_comb begin
     early_nan = decide_q.nan;
     early_frustum = !decide_q.nan && decide_q.frustum;
-    homog_drop = 1'b0;
     if (!decide_q.nan && !decide_q.frustum && decide_q.homogeneous) begin
-      if (!HOMOG_EN) begin
-        homog_drop = 1'b1;
-      end else if (decide_q.homog_nan) begin
+      if (decide_q.homog_nan) begin
         early_nan = 1'b1;
       end else if (decide_q.behind) begin
         early_frustum = 1'b1;
@@ -208,7 +201,7 @@ module dm_pa_classify
     end
   end
 
-  assign oriented = !early_nan && !early_frustum && !homog_drop;
+  assign oriented = !early_nan && !early_frustum;
   assign emit = decide_q.token || (oriented && !det_zero && !culled);
 
   pa_tri_t out_d;
@@ -253,8 +246,7 @@ module dm_pa_classify
       stat_q.tri_in <= counted;
       stat_q.nan <= counted && early_nan;
       stat_q.frustum <= counted && early_frustum;
-      stat_q.homogeneous <= counted && (homog_drop
-                         || (oriented && decide_q.homogeneous && !det_zero && !culled));
+      stat_q.homogeneous <= counted && oriented && decide_q.homogeneous && !det_zero && !culled;
       stat_q.zero_area <= counted && oriented && det_zero;
       stat_q.culled <= counted && oriented && !det_zero && culled;
     end

@@ -96,7 +96,6 @@ struct Stats {
   int64_t tri_in, nan, frustum, homogeneous, zero_area, culled;
 };
 
-bool homog_enabled = false;
 std::deque<Output> expected;
 Output current{};
 Draw draw;
@@ -204,10 +203,6 @@ void classify(const Vertex& v0, const Vertex& v1, const Vertex& v2) {
     return;
   }
   bool homogeneous = !(v0.snapped && v1.snapped && v2.snapped);
-  if (homogeneous && !homog_enabled) {
-    stats.homogeneous++;
-    return;
-  }
   if (homogeneous) {
     for (int i = 0; i < 3; i++) {
       if (!v[i]->snapped && !v[i]->homog_finite) {
@@ -281,8 +276,6 @@ void assemble(const Vertex& vertex, bool restart) {
 }  // namespace
 
 extern "C" {
-
-void pa_model_homog(int enable) { homog_enabled = enable != 0; }
 
 void pa_model_reset() {
   expected.clear();

@@ -1,15 +1,11 @@
 // Primitive assembly test: random draws of every topology and cull mode with NaN, Inf, w <= 0,
 // guard-band edges and restarts against the C++ model, with backpressure, valid gaps, dropped
-// draws, reset in traffic and the triangle rate on lists and strips. With HOMOG_EN the
-// homogeneous path is on and directed triangles cover w = 0, w < 0, the guard band and
-// triangles behind the eye.
+// draws, reset in traffic and the triangle rate on lists and strips. Directed triangles cover
+// the homogeneous path: w = 0, w < 0, the guard band and triangles behind the eye.
 
-module tb_pa #(
-    parameter bit HOMOG_EN = 1'b0
-);
+module tb_pa;
   import dm_tbr_pkg::*;
 
-  import "DPI-C" function void pa_model_homog(int enable);
   import "DPI-C" function void pa_model_reset();
   import "DPI-C" function void pa_model_cmd(
     int kind,
@@ -61,9 +57,7 @@ module tb_pa #(
   pa_stat_t stat;
   logic busy;
 
-  dm_pa #(
-      .HOMOG_EN(HOMOG_EN)
-  ) u_dut (
+  dm_pa u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .cmd_valid_i     (cmd_valid),
@@ -524,7 +518,6 @@ module tb_pa #(
 
   task automatic restart_all();
     pa_model_reset();
-    pa_model_homog(HOMOG_EN);
     cmd_queue.delete();
     beat_queue.delete();
     foreach (stat_count[i]) stat_count[i] = 0;
