@@ -310,7 +310,6 @@ module dm_resolve
 
   logic [LoadTags-1:0] tag_busy_q;
   logic [LoadTags-1:0] tag_half_q;
-  line_t tag_line_q[LoadTags];
   logic [LoadTagW-1:0] free_tag;
   logic tag_free_any;
   logic tag_alloc;
@@ -348,10 +347,29 @@ module dm_resolve
   always_ff @(posedge clk_i) begin
     if (tag_alloc) begin
       rd_req_o.line <= load_line.line;
-      rd_req_o.tag <= MEM_TAG_W'(free_tag);
-      tag_line_q[free_tag] <= load_line;
+      rd_req_o.tag  <= MEM_TAG_W'(free_tag);
     end
   end
+
+  // Descriptors of the lines in flight, read back when a line is scattered
+  logic scatter_read;
+  logic [LoadTagW-1:0] scatter_tag;
+  line_t tag_line;
+
+  dm_ram_1r1w #(
+      .DEPTH(LoadTags),
+      .WIDTH($bits(line_t))
+  ) u_tag_line_ram (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .wr_en_i     (tag_alloc),
+      .wr_addr_i   (free_tag),
+      .wr_lane_en_i(1'b1),
+      .wr_data_i   (load_line),
+      .rd_en_i     (scatter_read),
+      .rd_addr_i   (scatter_tag),
+      .rd_data_o   (tag_line)
+  );
 
   // Response beats land in the line RAM; a line is complete with its last beat
   logic [LoadTagW-1:0] rsp_tag;
@@ -361,8 +379,6 @@ module dm_resolve
 
   assign rsp_tag = LoadTagW'(rd_rsp_i.tag);
 
-  logic scatter_read;
-  logic [LoadTagW-1:0] scatter_tag;
   logic [LINE_W-1:0] line_ram_data;
 
   dm_ram_1r1w #(
@@ -407,7 +423,7 @@ module dm_resolve
 
   scatter_e scatter_q;
   logic [LoadTagW-1:0] scatter_tag_q;
-  line_t scatter_line;
+  line_t scatter_line_q;
   logic [LINE_W-1:0] scatter_data_q;
   logic [3:0] scatter_step_q;
   logic [TB_BANKS-1:0] scatter_done_q;
@@ -417,7 +433,6 @@ module dm_resolve
   logic [TB_BANKS-1:0] scatter_gnt;
   logic scatter_step_done;
 
-  assign scatter_line = tag_line_q[scatter_tag_q];
   assign done_ready   = (scatter_q == SCAT_IDLE);
   assign scatter_read = done_valid && done_ready;
   assign scatter_tag  = done_tag;
@@ -426,43 +441,44 @@ module dm_resolve
   function automatic int unsigned line_steps(line_t line);
     int unsigned pixels;
     int unsigned quads;
-    int unsigned layers;
-    pixels = LINE_BYTES / bytes_per_pixel(line.surface, line.half);
-    quads  = (pixels < 2) ? 1 : pixels / 2;
-    if ((32'(line.x) % 2) != 0 && pixels == 2) quads = 2;
-    layers = ((line.surface == SURF_SAMPLES || line.surface == SURF_RESOLVE) && line.half) ? 2 : 1;
-    return ((quads + 1) / 2) * layers;
+    int unsigned layer_log;
+    pixels = LINE_BYTES >> pixel_shift(line.surface, line.half);
+    quads  = (pixels < 2) ? 1 : pixels >> 1;
+    if (line.x[0] && pixels == 2) quads = 2;
+    layer_log = ((line.surface == SURF_SAMPLES || line.surface == SURF_RESOLVE) && line.half)
+        ? 1 : 0;
+    return ((quads + 1) >> 1) << layer_log;
   endfunction
 
   function automatic logic step_owns(line_t line, source_t src, int unsigned step);
-    int unsigned layers;
+    logic two_layers;
     int unsigned pair;
     int unsigned first;
     int unsigned offset;
-    layers = ((line.surface == SURF_SAMPLES || line.surface == SURF_RESOLVE) && line.half) ? 2 : 1;
-    pair   = step / layers;
-    first  = 32'(line.x) / 2;
+    two_layers = (line.surface == SURF_SAMPLES || line.surface == SURF_RESOLVE) && line.half;
+    pair = two_layers ? step >> 1 : step;
+    first = 32'(line.x) >> 1;
     offset = 32'(src.quad_x) - first;
-    return (offset / 2 == pair) && (32'(src.layer_step) == step % layers);
+    return ((offset >> 1) == pair) && (src.layer_step == (two_layers && step[0]));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign scatter_steps = 4'(line_steps(scatter_line));
+  assign scatter_steps = 4'(line_steps(scatter_line_q));
 
   always_comb begin
     scatter_banks = '0;
     scatter_wr = '0;
     for (int unsigned k = 0; k < TB_BANKS; k++) begin
-      scatter_wr[k].buffer = scatter_line.buffer;
+      scatter_wr[k].buffer = scatter_line_q.buffer;
     end
     for (int unsigned l = 0; l < LINE_LANES; l++) begin
       int unsigned pixel;
       int unsigned sample;
       int unsigned upper;
       source_t src;
-      lane_pixel(scatter_line.surface, scatter_line.half, l, pixel, sample, upper);
-      src = locate(scatter_line, 32'(scatter_line.x) + pixel, sample, upper);
-      if (step_owns(scatter_line, src, 32'(scatter_step_q))) begin
+      lane_pixel(scatter_line_q.surface, scatter_line_q.half, l, pixel, sample, upper);
+      src = locate(scatter_line_q, 32'(scatter_line_q.x) + pixel, sample, upper);
+      if (step_owns(scatter_line_q, src, 32'(scatter_step_q))) begin
         scatter_banks[src.bank] = 1'b1;
         scatter_wr[src.bank].addr = src.addr;
         scatter_wr[src.bank].lane_en[src.lane] = 1'b1;
@@ -473,8 +489,8 @@ module dm_resolve
   end
 
   logic scatter_depth;
-  assign scatter_depth = (scatter_line.surface == SURF_DEPTH)
-      || (scatter_line.surface == SURF_DEPTH_SAMPLES);
+  assign scatter_depth = (scatter_line_q.surface == SURF_DEPTH)
+      || (scatter_line_q.surface == SURF_DEPTH_SAMPLES);
 
   for (genvar k = 0; k < TB_BANKS; k++) begin : gen_scatter_port
     assign cwr_valid_o[k] = (scatter_q == SCAT_WRITE) && !scatter_depth && scatter_banks[k]
@@ -518,7 +534,10 @@ module dm_resolve
 
   always_ff @(posedge clk_i) begin
     if (scatter_read) scatter_tag_q <= done_tag;
-    if (scatter_q == SCAT_READ) scatter_data_q <= line_ram_data;
+    if (scatter_q == SCAT_READ) begin
+      scatter_data_q <= line_ram_data;
+      scatter_line_q <= tag_line;
+    end
   end
 
   assign tag_release = (scatter_q == SCAT_WRITE) && scatter_step_done
@@ -581,11 +600,13 @@ module dm_resolve
 
   assign store_pass = job_table_i[store_cmd.tile.job_slot].pass;
   assign store_partial = job_table_i[store_cmd.tile.job_slot].partial;
-  assign pairs = 3'((tile_width(
-      store_cmd.tile.tile_size
-  ) / 16) * (tile_height(
-      store_cmd.tile.tile_size
-  ) / 8) - 1);
+  always_comb begin
+    unique case (store_cmd.tile.tile_size)
+      TILE_32X32: pairs = 3'd7;
+      TILE_32X16: pairs = 3'd3;
+      default:    pairs = 3'd1;
+    endcase
+  end
   assign pair_block = {pair_q, 1'b0};
   assign pair_free = !block_busy_i[store_cmd.tile.buffer][pair_block]
       && !block_busy_i[store_cmd.tile.buffer][pair_block+1];
@@ -593,10 +614,10 @@ module dm_resolve
   always_comb begin
     logic [PIX_W-1:0] tile_x;
     logic [PIX_W-1:0] tile_y;
-    int unsigned blocks_wide;
+    logic narrow;
     tile_x = PIX_W'(32'(store_cmd.tile.tx) * tile_width(store_cmd.tile.tile_size));
     tile_y = PIX_W'(32'(store_cmd.tile.ty) * tile_height(store_cmd.tile.tile_size));
-    blocks_wide = tile_width(store_cmd.tile.tile_size) / 8;
+    narrow = (store_cmd.tile.tile_size == TILE_16X16);
     if (store_q == STORE_EMPTY || store_q == STORE_IDLE) begin
       store_kind = LINE_CLEAR;
       store_slots = empty_slots(store_cmd, store_pass, store_partial);
@@ -605,10 +626,15 @@ module dm_resolve
       store_w = PIX_W'(tile_width(store_cmd.tile.tile_size));
       store_h = PIX_W'(tile_height(store_cmd.tile.tile_size));
     end else begin
-      store_kind = LINE_STORE;
+      store_kind  = LINE_STORE;
       store_slots = stored_slots(store_pass, store_partial);
-      store_x = tile_x + PIX_W'(8 * (32'(pair_block) % blocks_wide));
-      store_y = tile_y + PIX_W'(8 * (32'(pair_block) / blocks_wide));
+      if (narrow) begin
+        store_x = tile_x + PIX_W'({pair_block[0], 3'b0});
+        store_y = tile_y + PIX_W'({pair_block[BLOCK_IN_TILE_W-1:1], 3'b0});
+      end else begin
+        store_x = tile_x + PIX_W'({pair_block[1:0], 3'b0});
+        store_y = tile_y + PIX_W'({pair_block[BLOCK_IN_TILE_W-1:2], 3'b0});
+      end
       store_w = PIX_W'(16);
       store_h = PIX_W'(8);
     end

@@ -1,6 +1,6 @@
 // Walks a rectangle of a tile and emits one descriptor per 64-byte surface line of each selected
 // attachment: attachment by attachment, then row by row, then left to right. Lines with no pixel
-// in_area the render area are skipped, and the strobes cover only pixels in_area it.
+// inside the render area are skipped, and the strobes cover only pixels inside it.
 
 `include "dm_assert.svh"
 
@@ -46,7 +46,7 @@ module dm_resolve_lines
   logic half;
   logic [TARGET_IDX_W-1:0] target;
   logic [TARGET_IDX_W+1:0] layer_base;
-  int unsigned pixel_bytes;
+  int unsigned pixel_log;
   int unsigned line_pixels;
   logic [PIX_W-1:0] line_x;
   logic [PIX_W-1:0] line_y;
@@ -72,8 +72,8 @@ module dm_resolve_lines
         layer_base = layer_base + ((pass_q.target[u].format == FMT_RGBA16F) ? 2 : 1);
       end
     end
-    pixel_bytes = bytes_per_pixel(surface, half);
-    line_pixels = LINE_BYTES / pixel_bytes;
+    pixel_log = pixel_shift(surface, half);
+    line_pixels = LINE_BYTES >> pixel_log;
     line_x = x_q + column_q;
     line_y = y_q + row_q;
     in_area = (line_x < pass_q.width) && (line_y < pass_q.height);
@@ -119,10 +119,10 @@ module dm_resolve_lines
       end
     end
     if (surface == SURF_SAMPLES || surface == SURF_DEPTH_SAMPLES) pitch = pitch << 2;
-    address   = base + ADDR_W'(line_y) * pitch + ADDR_W'(32'(line_x) * pixel_bytes);
+    address   = base + ADDR_W'(line_y) * pitch + ADDR_W'(32'(line_x) << pixel_log);
     line.line = address[ADDR_W-1:LINE_SHIFT];
     for (int unsigned b = 0; b < LINE_BYTES; b++) begin
-      line.strobe[b] = (32'(line_x) + b / pixel_bytes) < 32'(pass_q.width);
+      line.strobe[b] = (32'(line_x) + (b >> pixel_log)) < 32'(pass_q.width);
     end
     line.last = slot_done && last_slot;
   end

@@ -51,12 +51,13 @@ package dm_resolve_pkg;
     logic layer_step;
   } source_t;
 
-  function automatic int unsigned bytes_per_pixel(surface_e surface, logic half);
+  // Bytes per pixel as a power of two
+  function automatic int unsigned pixel_shift(surface_e surface, logic half);
     unique case (surface)
-      SURF_SAMPLES:       return half ? 32 : 16;
-      SURF_DEPTH:         return 4;
-      SURF_DEPTH_SAMPLES: return 16;
-      default:            return half ? 8 : 4;
+      SURF_SAMPLES:       return half ? 5 : 4;
+      SURF_DEPTH:         return 2;
+      SURF_DEPTH_SAMPLES: return 4;
+      default:            return half ? 3 : 2;
     endcase
   endfunction
 
@@ -78,23 +79,23 @@ package dm_resolve_pkg;
     unique case (surface)
       SURF_SAMPLES: begin
         if (half) begin
-          pixel  = lane / 8;
-          sample = (lane % 8) / 2;
-          upper  = lane % 2;
+          pixel  = lane >> 3;
+          sample = (lane & 7) >> 1;
+          upper  = lane & 1;
         end else begin
-          pixel  = lane / 4;
-          sample = lane % 4;
+          pixel  = lane >> 2;
+          sample = lane & 3;
         end
       end
       SURF_DEPTH_SAMPLES: begin
-        pixel  = lane / 4;
-        sample = lane % 4;
+        pixel  = lane >> 2;
+        sample = lane & 3;
       end
       SURF_DEPTH: ;
       default: begin
         if (half) begin
-          pixel = lane / 2;
-          upper = lane % 2;
+          pixel = lane >> 1;
+          upper = lane & 1;
         end
       end
     endcase
@@ -116,13 +117,13 @@ package dm_resolve_pkg;
     int unsigned layer;
     lx = x - 32'(line.tile_x);
     ly = 32'(line.y) - 32'(line.tile_y);
-    block = (ly / 8) * (tile_width(line.tile_size) / 8) + lx / 8;
-    qx = (lx % 8) / 2;
-    qy = (ly % 8) / 2;
-    p = (ly % 2) * 2 + lx % 2;
-    quad = block * 4 + (qy / 2) * 2 + qx / 2;
-    src.bank = 2'((qy % 2) * 2 + qx % 2);
-    src.quad_x = (PIX_W - 1)'(x / 2);
+    block = ((ly >> 3) << ((line.tile_size == TILE_16X16) ? 1 : 2)) + (lx >> 3);
+    qx = (lx & 7) >> 1;
+    qy = (ly & 7) >> 1;
+    p = ((ly & 1) << 1) | (lx & 1);
+    quad = (block << 2) | ((qy >> 1) << 1) | (qx >> 1);
+    src.bank = 2'(((qy & 1) << 1) | (qx & 1));
+    src.quad_x = (PIX_W - 1)'(x >> 1);
     src.layer_step = 1'b0;
     if (line.surface == SURF_DEPTH || line.surface == SURF_DEPTH_SAMPLES) begin
       src.addr = TB_COLOR_ADDR_W'(quad);
@@ -133,9 +134,9 @@ package dm_resolve_pkg;
       layer = 32'(line.target);
       src.lane = 4'(4 * p + upper);
     end else if (line.half) begin
-      layer = 32'(line.layer_base) + sample / 2;
-      src.layer_step = 1'(sample / 2);
-      src.lane = 4'(4 * p + 2 * (sample % 2) + upper);
+      layer = 32'(line.layer_base) + (sample >> 1);
+      src.layer_step = 1'(sample >> 1);
+      src.lane = 4'(4 * p + 2 * (sample & 1) + upper);
     end else begin
       layer = 32'(line.layer_base);
       src.lane = 4'(4 * p + sample);
