@@ -132,8 +132,11 @@ Second review
        x = 11000).
      - High
      - Homogeneous triples keep 42 bits, at least 16 more than the largest component, and only
-       the finished edge coefficients are reduced. The homogeneous path is not built yet.
-     - Planned: homogeneous-path edge position against a double-precision reference.
+       the finished edge coefficients are reduced, by one shift per edge with truncation toward
+       zero.
+     - Rasterizer unit test: homogeneous coverage against a double-precision clip-then-rasterize
+       reference, and edges shared between screen-path and homogeneous triangles covered once.
+       Setup unit test of the reduced edges against the exact reference.
    * - S2
      - An FP32 depth plane built from the adjugate's constant terms cancels catastrophically: a
        10-pixel sky triangle at z = w = 1 gets depth 1.000019 and is rejected by the [0, 1] test.

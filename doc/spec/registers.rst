@@ -136,7 +136,7 @@ n     Counter             Counts
 2     CNT_TRI_FRUSTUM     Triangles rejected outside one clip plane
 3     CNT_TRI_CULLED      Triangles rejected by the cull mode
 4     CNT_TRI_ZERO_AREA   Triangles rejected with zero area
-5     CNT_TRI_HOMOG       Triangles on the homogeneous path
+5     CNT_TRI_HOMOG       Triangles that take the homogeneous path to setup
 6     CNT_TRI_BINNED      Triangles that left the binner
 7     CNT_BIN_HITS        Bins listed, up to four per clock
 8     CNT_PARTIAL         Partial renders
