@@ -77,6 +77,8 @@ module dm_depth
     quad_t [QUADS_PER_GROUP-1:0] quad;
     logic [PIXELS_PER_GROUP-1:0] discard;
     logic front_facing;
+    logic msaa4;
+    logic hiz_writer;
     be_state_t state;
   } item_t;
 
@@ -204,6 +206,7 @@ module dm_depth
       admit.quad = late.group.quad;
       admit.discard = late.discard;
       admit.front_facing = late.group.front_facing;
+      admit.msaa4 = late.group.msaa4;
       admit.state = late.group.state;
     end else if (take_grp) begin
       admit_payload.group = grp;
@@ -214,6 +217,7 @@ module dm_depth
       admit.block = grp.block_in_tile;
       admit.quad = grp.quad;
       admit.front_facing = grp.front_facing;
+      admit.msaa4 = grp.msaa4;
       admit.state = grp.state;
     end
   end
@@ -295,26 +299,39 @@ module dm_depth
   end
 
   // Coverage to test: rasterized, in depth range, and not discarded by the shader
+  item_t evaluated;
   item_t tested;
   logic tested_rmw;
+  logic [QUADS_PER_GROUP-1:0][SAMPLES_PER_QUAD-1:0] evaluated_coverage;
   logic [QUADS_PER_GROUP-1:0][SAMPLES_PER_QUAD-1:0] tested_coverage;
 
   logic tested_valid;
-  assign tested = eval_items_q[EvalStages-1];
+  assign evaluated = eval_items_q[EvalStages-1];
   assign tested_valid = eval_valid_q[EvalStages-1];
-  assign tested_rmw = (tested.kind == KIND_EARLY || tested.kind == KIND_TEST)
-      && (tested.state.depth_test || tested.state.stencil_enable);
+  assign tested_rmw = (evaluated.kind == KIND_EARLY || evaluated.kind == KIND_TEST)
+      && (evaluated.state.depth_test || evaluated.state.stencil_enable);
 
   always_comb begin
     for (int unsigned k = 0; k < QUADS_PER_GROUP; k++) begin
       for (int unsigned p = 0; p < PIXELS_PER_QUAD; p++) begin
         for (int unsigned s = 0; s < SAMPLES_PER_PIXEL; s++) begin
-          tested_coverage[k][4*p+s] = tested.quad[k].valid && tested.quad[k].coverage[4*p+s]
-              && eval_range[k][4*p+s]
-              && !(tested.kind == KIND_TEST && tested.discard[4*k+p]);
+          evaluated_coverage[k][4*p+s] = evaluated.quad[k].valid
+              && evaluated.quad[k].coverage[4*p+s] && eval_range[k][4*p+s]
+              && !(evaluated.kind == KIND_TEST && evaluated.discard[4*k+p]);
         end
       end
     end
+  end
+
+  // Items that hierarchical Z rejects enter the test without coverage
+  logic hiz_reject;
+  logic hiz_writer;
+
+
+  always_comb begin
+    tested = evaluated;
+    tested.hiz_writer = hiz_writer;
+    tested_coverage = hiz_reject ? '0 : evaluated_coverage;
   end
 
   logic test_valid;
@@ -428,6 +445,31 @@ module dm_depth
   logic unused_done;
   assign unused_done = ^{done.state, done.discard, done.front_facing, done.quad};
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Hierarchical Z checks items as they enter the test and follows the words they write
+  dm_depth_hiz u_hiz (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .check_valid_i   (tested_valid),
+      .check_early_i   (evaluated.kind == KIND_EARLY),
+      .check_raster_i  (evaluated.kind == KIND_EARLY || evaluated.kind == KIND_LATE),
+      .check_marker_i  (evaluated.kind == KIND_MARKER),
+      .check_rmw_i     (tested_rmw),
+      .check_buffer_i  (evaluated.buffer),
+      .check_block_i   (evaluated.block),
+      .check_coverage_i(evaluated_coverage),
+      .check_depth_i   (eval_depth),
+      .check_state_i   (evaluated.state),
+      .reject_o        (hiz_reject),
+      .writer_o        (hiz_writer),
+      .write_done_i    (test_valid),
+      .write_writer_i  (done.hiz_writer),
+      .write_buffer_i  (done.buffer),
+      .write_block_i   (done.block),
+      .write_msaa4_i   (done.msaa4),
+      .write_valid_i   (tb_wr_valid_o),
+      .write_i         (tb_wr_o)
+  );
   assign done_any = |test_coverage;
 
   always_comb begin

@@ -2,4 +2,5 @@
 +incdir+rtl/common
 rtl/back/dm_depth_eval.sv
 rtl/back/dm_depth_test.sv
+rtl/back/dm_depth_hiz.sv
 rtl/back/dm_depth.sv

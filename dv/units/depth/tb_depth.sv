@@ -5,7 +5,8 @@ module tb_depth;
   import dm_tbr_pkg::*;
 
   localparam int unsigned GroupsPerPhase = 1500;
-  localparam int unsigned Phases = 6;
+  localparam int unsigned Phases = 8;
+  localparam int unsigned HizPhase = 6;
 
   import "DPI-C" function void depth_model_write(
     int buffer,
@@ -171,6 +172,8 @@ module tb_depth;
     logic [PIXELS_PER_GROUP-1:0] discard;
     logic [63:0] in_range;
     logic [63:0] survive;
+    bit occluded;
+    bit writes_stencil;
   } item_t;
 
   item_t items[int];
@@ -198,6 +201,10 @@ module tb_depth;
   int unsigned late_count;
   int unsigned dropped_count;
   int unsigned marker_count;
+  int unsigned hiz_rejected;
+  int unsigned occluded_count;
+  int unsigned occluded_rejected;
+  int unsigned stencil_behind_count;
   int unsigned beats_checked;
   int unsigned pending_late_seen;
   int unsigned next_id;
@@ -258,8 +265,6 @@ module tb_depth;
   task automatic submit_group(bit marker);
     item_t item;
     group_t g;
-    int front[7];
-    int back[7];
     logic [7:0] qx;
     logic [7:0] qy;
     logic [3:0] quad_valid;
@@ -309,13 +314,36 @@ module tb_depth;
       coverage[15:0] = g.quad[0].coverage;
     end
     item.discard = g.state.may_discard ? 16'($urandom) : '0;
+    item.group = g;
+    item.occluded = 0;
+    item.writes_stencil = 0;
+    enqueue(item);
+  endtask
+
+  // Run an item through the model in submission order and queue it for the rasterizer port
+  task automatic enqueue(item_t item);
+    group_t g;
+    int front[7];
+    int back[7];
+    logic [7:0] qx;
+    logic [7:0] qy;
+    logic [3:0] quad_valid;
+    logic [63:0] coverage;
+    g = item.group;
+    g.state.draw_id = 16'(next_id);
+    for (int k = 0; k < QUADS_PER_GROUP; k++) begin
+      qx[2*k+:2] = g.quad[k].qx;
+      qy[2*k+:2] = g.quad[k].qy;
+      quad_valid[k] = g.quad[k].valid;
+      coverage[16*k+:16] = g.quad[k].coverage;
+    end
     for (int i = 0; i < 7; i++) begin
       front[i] = face_field(g.state.stencil_front, i);
       back[i]  = face_field(g.state.stencil_back, i);
     end
     item.in_range = '0;
     item.survive  = '0;
-    if (!marker) begin
+    if (!g.tile_last) begin
       depth_model_group(int'(g.buffer), int'(g.block_in_tile), int'(g.block_x), int'(g.block_y),
                         int'(g.msaa4), int'(quad_valid), int'(qx), int'(qy), coverage,
                         int'(item.discard), int'(g.plane.z_ref), int'(g.plane.dzdx),
@@ -329,6 +357,152 @@ module tb_depth;
     submit_order.push_back(next_id);
     raster_queue.push_back(next_id);
     next_id = (next_id + 1) % 65536;
+  endtask
+
+  // A tile's last marker on one buffer, sent before the buffer's contents change
+  task automatic submit_marker(bit buffer);
+    item_t item;
+    item.group = '0;
+    item.group.tile_last = 1'b1;
+    item.group.buffer = buffer;
+    item.group.msaa4 = phase_msaa4;
+    item.group.targets = 3'd1;
+    item.discard = '0;
+    item.occluded = 0;
+    item.writes_stencil = 0;
+    enqueue(item);
+  endtask
+
+  // One group of a hierarchical Z scene: quad row and column `part` of block `block`, a plane
+  // of constant depth plus a small slope
+  function automatic item_t scene_group(bit buffer, int block, int part, bit full, real z,
+                                        compare_e func, bit depth_write);
+    item_t  item;
+    group_t g;
+    g = '0;
+    g.buffer = buffer;
+    g.msaa4 = phase_msaa4;
+    g.block_in_tile = 4'(block);
+    g.block_x = 9'(block);
+    g.block_y = 9'd3;
+    g.targets = 3'($urandom_range(1, MAX_TARGETS));
+    g.state.depth_test = 1'b1;
+    g.state.depth_write = depth_write;
+    g.state.depth_func = func;
+    g.front_facing = 1'($urandom);
+    g.plane.z_ref = random_float(z, z + 0.01);
+    g.plane.dzdx = full ? 32'h0 : random_float(-0.00001, 0.00001);
+    g.plane.dzdy = full ? 32'h0 : random_float(-0.00001, 0.00001);
+    g.plane.x_ref = 24'(2048 * g.block_x + 1024);
+    g.plane.y_ref = 24'(2048 * g.block_y + 1024);
+    for (int k = 0; k < QUADS_PER_GROUP; k++) begin
+      g.quad[k].valid = full || ($urandom_range(0, 3) != 0) || k == 0;
+      g.quad[k].qx = {1'(part), 1'(k)};
+      g.quad[k].qy = {1'(part >> 1), 1'(k >> 1)};
+      g.quad[k].coverage = !g.quad[k].valid ? '0 : (full ? 16'hFFFF : 16'($urandom) | 16'h1);
+      if (!g.msaa4) g.quad[k].coverage &= 16'h1111;
+    end
+    item.group = g;
+    item.discard = '0;
+    item.occluded = 0;
+    item.writes_stencil = 0;
+    return item;
+  endfunction
+
+  // Occluders fill four blocks with ALWAYS, then groups behind them must be rejected early, and
+  // shadow-volume faces behind them must still update stencil
+  task automatic submit_hiz_scene();
+    bit buffer;
+    buffer = 1'($urandom);
+    for (int round = 0; round < 6; round++) begin
+      bit  far;
+      real near_z;
+      far = (round % 2 == 1);
+      near_z = far ? 0.8 : 0.2;
+      for (int block = 0; block < 4; block++) begin
+        for (int part = 0; part < 4; part++) begin
+          enqueue(scene_group(buffer, block, part, 1, near_z, CMP_ALWAYS, 1));
+        end
+      end
+      for (int i = 0; i < 120; i++) begin
+        item_t item;
+        int block;
+        block = i % 4;
+        if ($urandom_range(0, 9) < 6) begin
+          // Behind the occluder
+          item = scene_group(
+              buffer,
+              block,
+              $urandom_range(
+                  0, 3
+              ),
+              0,
+              far ? 0.4 : 0.55,
+              far ? compare_e'($urandom_range(
+                  0, 1
+              ) ? CMP_GREATER : CMP_GEQUAL) : compare_e'($urandom_range(
+                  0, 1
+              ) ? CMP_LESS : CMP_LEQUAL),
+              1'($urandom)
+          );
+          item.occluded = 1;
+          if ($urandom_range(0, 2) == 0) begin
+            // Stencil that writes only on passing samples leaves the group rejectable
+            item.group.state.stencil_enable = 1'b1;
+            item.group.state.stencil_front = random_face();
+            item.group.state.stencil_back = random_face();
+            item.group.state.stencil_front.fail_op = SOP_KEEP;
+            item.group.state.stencil_front.zfail_op = SOP_KEEP;
+            item.group.state.stencil_back.fail_op = SOP_KEEP;
+            item.group.state.stencil_back.zfail_op = SOP_KEEP;
+          end
+          occluded_count++;
+        end else if ($urandom_range(0, 2) != 0) begin
+          // Shadow-volume faces behind the occluder: back faces increment, front faces
+          // decrement on depth fail
+          item = scene_group(
+              buffer,
+              block,
+              $urandom_range(
+                  0, 3
+              ),
+              0,
+              far ? 0.4 : 0.55,
+              far ? CMP_GREATER : CMP_LESS,
+              0
+          );
+          item.group.state.stencil_enable = 1'b1;
+          item.group.state.stencil_front = random_face();
+          item.group.state.stencil_back = random_face();
+          item.group.state.stencil_back.func = CMP_ALWAYS;
+          item.group.state.stencil_back.zfail_op = SOP_INCR_WRAP;
+          item.group.state.stencil_back.fail_op = SOP_KEEP;
+          item.group.state.stencil_front.func = CMP_ALWAYS;
+          item.group.state.stencil_front.zfail_op = SOP_DECR_WRAP;
+          item.group.state.stencil_front.fail_op = SOP_KEEP;
+          item.group.state.stencil_back.write_mask = 8'hFF;
+          item.group.state.stencil_front.write_mask = 8'hFF;
+          item.group.front_facing = ($urandom_range(0, 3) == 0);
+          item.writes_stencil = 1;
+          stencil_behind_count++;
+        end else begin
+          // In front of the occluder, passing and writing
+          item = scene_group(
+              buffer,
+              block,
+              $urandom_range(
+                  0, 3
+              ),
+              0,
+              far ? 0.9 : 0.05,
+              far ? CMP_GREATER : CMP_LESS,
+              1
+          );
+        end
+        enqueue(item);
+      end
+      if (round % 3 == 2) submit_marker(buffer);
+    end
   endtask
 
   function automatic logic [63:0] coverage_of(group_t g);
@@ -364,6 +538,25 @@ module tb_depth;
 
     if (grp_valid && grp_ready) begin
       void'(raster_queue.pop_front());
+    end
+
+    // Hierarchical Z may only reject a group of which no sample survives the exact test
+    if (dut.hiz_reject) begin
+      int id;
+      id = int'(dut.evaluated.state.draw_id);
+      hiz_rejected++;
+      if (!items.exists(id)) begin
+        fail($sformatf("hierarchical Z rejected unknown group %0d", id));
+      end else begin
+        if (items[id].survive != '0) begin
+          fail($sformatf(
+               "hierarchical Z rejected group %0d with survivors %h", id, items[id].survive));
+        end
+        if (items[id].writes_stencil) begin
+          fail($sformatf("hierarchical Z rejected group %0d whose depth fail writes stencil", id));
+        end
+        if (items[id].occluded) occluded_rejected++;
+      end
     end
 
     if (tag_take) begin
@@ -616,7 +809,15 @@ module tb_depth;
     tag_limit = (phase == 4) ? 6 : NUM_TAGS;
     reset_state();
     initialize();
-    for (int i = 0; i < GroupsPerPhase; i++) submit_group($urandom_range(0, 29) == 0);
+    if (phase >= HizPhase) begin
+      phase_blocks = 4;
+      submit_hiz_scene();
+    end else begin
+      for (int i = 0; i < GroupsPerPhase; i++) submit_group($urandom_range(0, 29) == 0);
+    end
+    // Every tile ends with a marker on its buffer before the buffer is loaded again
+    submit_marker(1'b0);
+    submit_marker(1'b1);
     limit = cycle + 200000;
     reset_done = 0;
     while ((next_outcome < submit_order.size() || flight.size() > 0 || beat_queue.size() > 0
@@ -635,6 +836,8 @@ module tb_depth;
         rst_n = 1'b1;
         initialize();
         for (int i = 0; i < GroupsPerPhase / 2; i++) submit_group($urandom_range(0, 29) == 0);
+        submit_marker(1'b0);
+        submit_marker(1'b1);
         reset_done = 1;
       end
     end
@@ -651,6 +854,10 @@ module tb_depth;
     late_count = 0;
     dropped_count = 0;
     marker_count = 0;
+    hiz_rejected = 0;
+    occluded_count = 0;
+    occluded_rejected = 0;
+    stencil_behind_count = 0;
     beats_checked = 0;
     pending_late_seen = 0;
     next_id = 0;
@@ -681,6 +888,10 @@ module tb_depth;
         || pending_late_seen == 0) begin
       fail("a case was never reached");
     end
+    if (occluded_rejected == 0) fail("hierarchical Z rejected no occluded group");
+    $display(
+        "depth: hierarchical Z rejected %0d groups, %0d of %0d occluded; %0d shadow-volume groups behind depth",
+        hiz_rejected, occluded_rejected, occluded_count, stencil_behind_count);
     $display(
         "depth: %0d early, %0d late (%0d by pending count), %0d dropped, %0d markers, %0d beats",
         early_count, late_count, pending_late_seen, dropped_count, marker_count, beats_checked);

@@ -1,0 +1,253 @@
+// Hierarchical Z: a conservative depth range per 8x8 block of each tile buffer, used to drop
+// early groups that cannot pass the depth test before they read the buffer.
+//
+// The range of a block is known once every one of its 16 quad words has been seen written; it
+// is then the union of the depth of every word written since the tile started. Written words
+// are reduced over a few stages after the write, so a block with a depth writer between the
+// check and the end of that reduction is never rejected. A marker makes the buffer's ranges
+// stale, and the buffer's next rasterized group clears them: by then the buffer has been stored
+// and prepared again, so no write of the old tile is left in flight.
+
+`include "dm_assert.svh"
+
+module dm_depth_hiz
+  import dm_tbr_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Check, in the cycle an item enters the read-modify-write
+    input  logic                                                               check_valid_i,
+    input  logic                                                               check_early_i,
+    input  logic                                                               check_raster_i,
+    input  logic                                                               check_marker_i,
+    input  logic                                                               check_rmw_i,
+    input  logic                                                               check_buffer_i,
+    input  logic      [BLOCK_IN_TILE_W-1:0]                                    check_block_i,
+    input  logic      [QUADS_PER_GROUP-1:0][SAMPLES_PER_QUAD-1:0]              check_coverage_i,
+    input  logic      [QUADS_PER_GROUP-1:0][SAMPLES_PER_QUAD-1:0][DEPTH_W-1:0] check_depth_i,
+    input  be_state_t                                                          check_state_i,
+    output logic                                                               reject_o,
+    output logic                                                               writer_o,
+
+    // Depth words written, with the item that wrote them
+    input logic                             write_done_i,
+    input logic                             write_writer_i,
+    input logic                             write_buffer_i,
+    input logic       [BLOCK_IN_TILE_W-1:0] write_block_i,
+    input logic                             write_msaa4_i,
+    input logic       [       TB_BANKS-1:0] write_valid_i,
+    input tb_wr_req_t [       TB_BANKS-1:0] write_i
+);
+
+  localparam int unsigned Blocks = BLOCKS_PER_TILE_MAX;
+  localparam int unsigned QuadsPerBlock = 16;
+  localparam int unsigned PendingW = 5;
+  localparam int unsigned Partial = 4;
+
+  typedef logic [DEPTH_W-1:0] depth_t;
+
+  // Block state
+  logic [NUM_TILE_BUFFERS-1:0][Blocks-1:0][QuadsPerBlock-1:0] seen_q;
+  logic [NUM_TILE_BUFFERS-1:0][Blocks-1:0] ranged_q;
+  depth_t [NUM_TILE_BUFFERS-1:0][Blocks-1:0] low_q;
+  depth_t [NUM_TILE_BUFFERS-1:0][Blocks-1:0] high_q;
+  logic [NUM_TILE_BUFFERS-1:0][Blocks-1:0][PendingW-1:0] pending_q;
+  logic [NUM_TILE_BUFFERS-1:0] stale_q;
+
+  // Check
+  logic stencil_writes;
+  logic known;
+  depth_t low;
+  depth_t high;
+  logic [QUADS_PER_GROUP-1:0][SAMPLES_PER_QUAD-1:0] may_pass;
+  logic covered;
+
+  // Only the two operations that act on failing samples matter here
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic keeps(stencil_face_t face);
+    return face.fail_op == SOP_KEEP && face.zfail_op == SOP_KEEP;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign stencil_writes = check_state_i.stencil_enable && !(keeps(
+      check_state_i.stencil_front
+  ) && keeps(
+      check_state_i.stencil_back
+  ));
+  assign known = !stale_q[check_buffer_i] && (&seen_q[check_buffer_i][check_block_i])
+      && (pending_q[check_buffer_i][check_block_i] == '0);
+  assign low = low_q[check_buffer_i][check_block_i];
+  assign high = high_q[check_buffer_i][check_block_i];
+  assign covered = |check_coverage_i;
+
+  always_comb begin
+    for (int unsigned k = 0; k < QUADS_PER_GROUP; k++) begin
+      for (int unsigned l = 0; l < SAMPLES_PER_QUAD; l++) begin
+        depth_t z;
+        z = check_depth_i[k][l];
+        unique case (check_state_i.depth_func)
+          CMP_NEVER:    may_pass[k][l] = 1'b0;
+          CMP_LESS:     may_pass[k][l] = z < high;
+          CMP_EQUAL:    may_pass[k][l] = z >= low && z <= high;
+          CMP_LEQUAL:   may_pass[k][l] = z <= high;
+          CMP_GREATER:  may_pass[k][l] = z > low;
+          CMP_NOTEQUAL: may_pass[k][l] = z != low || low != high;
+          CMP_GEQUAL:   may_pass[k][l] = z >= low;
+          default:      may_pass[k][l] = 1'b1;
+        endcase
+      end
+    end
+  end
+
+  assign reject_o = check_valid_i && check_early_i && check_state_i.depth_test && !stencil_writes
+      && known && covered && !(|(check_coverage_i & may_pass));
+  assign writer_o = check_valid_i && check_rmw_i && check_state_i.depth_test
+      && check_state_i.depth_write && covered && !reject_o;
+
+  // Reduction of written words: lanes to partial ranges, then per bank, then per group
+  logic [2:0] obs_valid_q;
+  logic [2:0] obs_writer_q;
+  logic [2:0] obs_buffer_q;
+  logic [2:0][BLOCK_IN_TILE_W-1:0] obs_block_q;
+  logic [2:0][QuadsPerBlock-1:0] obs_seen_q;
+  depth_t [TB_BANKS-1:0][Partial-1:0] part_low_q;
+  depth_t [TB_BANKS-1:0][Partial-1:0] part_high_q;
+  depth_t [TB_BANKS-1:0] bank_low_q;
+  depth_t [TB_BANKS-1:0] bank_high_q;
+  depth_t group_low_q;
+  depth_t group_high_q;
+
+  function automatic depth_t min2(depth_t a, depth_t b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic depth_t max2(depth_t a, depth_t b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // Unused lanes and banks count as an empty range
+  logic [QuadsPerBlock-1:0] write_seen;
+  depth_t [TB_BANKS-1:0][Partial-1:0] part_low;
+  depth_t [TB_BANKS-1:0][Partial-1:0] part_high;
+
+  always_comb begin
+    write_seen = '0;
+    for (int unsigned k = 0; k < TB_BANKS; k++) begin
+      if (write_valid_i[k]) write_seen[{write_i[k].addr[1:0], 2'(k)}] = 1'b1;
+      for (int unsigned p = 0; p < Partial; p++) begin
+        part_low[k][p]  = '1;
+        part_high[k][p] = '0;
+        for (int unsigned s = 0; s < SAMPLES_PER_PIXEL; s++) begin
+          depth_t z;
+          z = write_i[k].data[TB_LANE_W*(4*p+s)+:DEPTH_W];
+          if (write_valid_i[k] && (write_msaa4_i || s == 0)) begin
+            part_low[k][p]  = min2(part_low[k][p], z);
+            part_high[k][p] = max2(part_high[k][p], z);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      obs_valid_q <= '0;
+    end else begin
+      obs_valid_q <= {obs_valid_q[1:0], write_done_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    obs_writer_q <= {obs_writer_q[1:0], write_writer_i};
+    obs_buffer_q <= {obs_buffer_q[1:0], write_buffer_i};
+    obs_block_q  <= {obs_block_q[1:0], write_block_i};
+    obs_seen_q   <= {obs_seen_q[1:0], write_seen};
+    part_low_q   <= part_low;
+    part_high_q  <= part_high;
+    for (int unsigned k = 0; k < TB_BANKS; k++) begin
+      bank_low_q[k] <= min2(
+          min2(part_low_q[k][0], part_low_q[k][1]), min2(part_low_q[k][2], part_low_q[k][3])
+      );
+      bank_high_q[k] <= max2(
+          max2(part_high_q[k][0], part_high_q[k][1]), max2(part_high_q[k][2], part_high_q[k][3])
+      );
+    end
+    group_low_q <= min2(min2(bank_low_q[0], bank_low_q[1]), min2(bank_low_q[2], bank_low_q[3]));
+    group_high_q <= max2(
+        max2(bank_high_q[0], bank_high_q[1]), max2(bank_high_q[2], bank_high_q[3])
+    );
+  end
+
+  // Block state updates
+  logic update;
+  logic update_buffer;
+  logic [BLOCK_IN_TILE_W-1:0] update_block;
+  logic update_any;
+  logic clear_stale;
+
+  assign update = obs_valid_q[2];
+  assign update_buffer = obs_buffer_q[2];
+  assign update_block = obs_block_q[2];
+  assign update_any = |obs_seen_q[2];
+  assign clear_stale = check_valid_i && check_raster_i && stale_q[check_buffer_i];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q <= '0;
+      ranged_q <= '0;
+      pending_q <= '0;
+      stale_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < NUM_TILE_BUFFERS; b++) begin
+        for (int unsigned n = 0; n < Blocks; n++) begin
+          logic up;
+          logic down;
+          up = writer_o && check_buffer_i == 1'(b) && check_block_i == BLOCK_IN_TILE_W'(n);
+          down = update && obs_writer_q[2] && update_buffer == 1'(b)
+              && update_block == BLOCK_IN_TILE_W'(n);
+          if (up && !down) pending_q[b][n] <= pending_q[b][n] + 1'b1;
+          else if (down && !up) pending_q[b][n] <= pending_q[b][n] - 1'b1;
+          if (clear_stale && check_buffer_i == 1'(b)) begin
+            seen_q[b][n]   <= '0;
+            ranged_q[b][n] <= 1'b0;
+          end else if (update && update_any && update_buffer == 1'(b)
+                       && update_block == BLOCK_IN_TILE_W'(n)) begin
+            seen_q[b][n]   <= seen_q[b][n] | obs_seen_q[2];
+            ranged_q[b][n] <= 1'b1;
+          end
+        end
+      end
+      if (clear_stale) stale_q[check_buffer_i] <= 1'b0;
+      if (check_valid_i && check_marker_i) stale_q[check_buffer_i] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (update && update_any) begin
+      if (ranged_q[update_buffer][update_block]) begin
+        low_q[update_buffer][update_block] <= min2(low_q[update_buffer][update_block], group_low_q);
+        high_q[update_buffer][update_block] <= max2(
+            high_q[update_buffer][update_block], group_high_q
+        );
+      end else begin
+        low_q[update_buffer][update_block]  <= group_low_q;
+        high_q[update_buffer][update_block] <= group_high_q;
+      end
+    end
+  end
+
+  // Only the depth and stencil fields of the state and the word positions are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  assign unused_inputs = ^{check_state_i, write_i};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Checks
+  `DM_ASSERT_KNOWN(a_check_known, check_valid_i)
+  `DM_ASSERT_NEVER(a_pending_overflow, writer_o && pending_q[check_buffer_i][check_block_i] == '1)
+  `DM_ASSERT_NEVER(a_pending_underflow,
+                   update && obs_writer_q[2] && pending_q[update_buffer][update_block] == '0)
+  `DM_ASSERT_NEVER(a_reject_late, reject_o && !check_early_i)
+
+endmodule
