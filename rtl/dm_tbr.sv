@@ -192,8 +192,8 @@ module dm_tbr
   logic fetch_rd_req_valid;
   logic fetch_rd_req_ready;
   mem_rd_req_t fetch_rd_req;
-  logic fetch_rd_rsp_valid;
-  mem_rd_rsp_t fetch_rd_rsp;
+  logic [AXI_PORTS-1:0] fetch_rd_rsp_valid;
+  mem_rd_rsp_t [AXI_PORTS-1:0] fetch_rd_rsp;
   logic load_rd_req_valid;
   logic load_rd_req_ready;
   mem_rd_req_t load_rd_req;

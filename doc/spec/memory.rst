@@ -22,7 +22,9 @@ Client ``client_e``    Kind    Unit
 ====== ============== ======= ========================================
 
 A read client sends ``mem_rd_req_t`` (line address and tag) and receives one ``mem_rd_rsp_t``
-per data beat. A write client sends ``mem_wr_req_t`` (line address, tag, 512 data bits and 64
+per data beat. Clients 0 and 3 have one response lane and take at most one beat per cycle. The
+tile fetcher has one lane per port (``fetch_rd_rsp_valid_o[p]`` and ``fetch_rd_rsp_o[p]``), and
+lane p carries only beats that arrived on port p, so it can take two beats in one cycle. A write client sends ``mem_wr_req_t`` (line address, tag, 512 data bits and 64
 byte strobes) and receives one ``mem_wr_rsp_t`` per line. Byte k of the line is ``data[8k+7:8k]``
 with strobe ``strb[k]``. A client must keep its own tags unique among its requests in flight,
 and a request is in flight from its handshake until its last read beat or its write response
@@ -100,7 +102,7 @@ the slot after the granted one, and the client's accept pointer to the other por
 to a zero-share client never moves a grant pointer, so a zero-share client is served only in
 iterations where no client with a share requests that port. Every pointer resets to zero.
 
-A port has room for reads while its AR queue holds at most three transactions and at most 61
+A port has room for reads while its AR queue holds at most three transactions and at most 77
 reads are in flight on it. It has room for writes while its AW and W queues hold at most three
 lines each and at most 61 writes are in flight on it. A line's AR or AW is valid on its port at
 the earliest four cycles after the request handshake. Each port starts at most one read and one
@@ -136,14 +138,18 @@ The ``rready`` and ``bready`` outputs rise at the first clock edge after reset a
 Each port keeps its read beats and write responses in arrival order and hands each one to the
 client in bits 10:8 of its ID, with the tag from bits 7:0. Read beats keep their data, ``resp``
 and ``last``. A beat reaches its client at the earliest two cycles after its AXI handshake. When
-both ports hold a response for one client in the same cycle, one of them waits, so the order of
-a client's responses from different ports is free, while those from one port stay in arrival
-order. Read beats of different transactions may interleave as the AXI slave interleaves them. A
+both ports hold a response for a single-lane client in the same cycle, one of them waits, so the
+order of a client's responses from different ports is free, while those from one port stay in
+arrival order. The tile fetcher never makes a port wait. Both beats of a read arrive on the same
+lane, since a line always uses the same port, and in the same cycle its two lanes may carry beats
+of two different reads, one from each port. Read beats of different transactions may interleave as the AXI slave interleaves them. A
 read beat whose ID names no read client, or a write response whose ID names no write client, is
 taken and dropped.
 
-A port has at most 64 reads and 64 writes in flight. A read counts from its match until its
-second beat has been handed to the client, and a write until its response has.
+A port has at most 80 reads and 64 writes in flight. A read counts from its match until its
+second beat has been handed to the client, and a write until its response has. The 80 reads
+cover a 150-cycle round trip at the port's full rate of one beat per cycle with two-beat lines,
+and each port's read queue holds 160 beats, so every beat of those reads fits.
 
 Errors
 ^^^^^^

@@ -206,6 +206,14 @@ Memory tags
 Client 2 has 256 tags. Chunk, header and state reads use a fixed tag per buffer slot, and a
 record read takes any free tag of its range. At most one read is in flight per tag.
 
+Read data comes back on two lanes, one per AXI port (``rd_rsp_valid_i[p]`` and
+``rd_rsp_i[p]``), and the fetcher takes a beat on each lane in every cycle. Lane p carries only
+beats of reads whose line went to port p, so both beats of a read come on one lane, and beats of
+different reads may arrive in any order on either lane. The fetcher takes any mix of tags on the
+two lanes in one cycle. Header beats go on to the scheduler one per cycle on ``hdr_rsp_o``, and
+when both lanes hold header beats the lanes take turns, so the order of header beats of
+different lines is free, while the two beats of one line stay in order.
+
 ========= ======================================
 Tags      Reads
 ========= ======================================

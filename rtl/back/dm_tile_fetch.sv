@@ -3,7 +3,9 @@
 // The list walker follows the chains of up to eight tiles at once and hands their entries on in
 // list order. The record stage reads records and state records into reorder buffers and delivers
 // primitives in list order. This level shares the client port between the two stages and the
-// scheduler's header reads, counts each job's reads and reports pointer errors.
+// scheduler's header reads, counts each job's reads and reports pointer errors. Read data comes
+// back on one lane per memory port, and header beats queue per lane on their way to the
+// scheduler, which takes one per clock.
 
 `include "dm_assert.svh"
 
@@ -26,11 +28,11 @@ module dm_tile_fetch
     output logic        hdr_rsp_valid_o,
     output mem_rd_rsp_t hdr_rsp_o,
 
-    output logic        rd_req_valid_o,
-    input  logic        rd_req_ready_i,
-    output mem_rd_req_t rd_req_o,
-    input  logic        rd_rsp_valid_i,
-    input  mem_rd_rsp_t rd_rsp_i,
+    output logic                        rd_req_valid_o,
+    input  logic                        rd_req_ready_i,
+    output mem_rd_req_t                 rd_req_o,
+    input  logic        [AXI_PORTS-1:0] rd_rsp_valid_i,
+    input  mem_rd_rsp_t [AXI_PORTS-1:0] rd_rsp_i,
 
     output logic     prim_valid_o,
     input  logic     prim_ready_i,
@@ -47,41 +49,101 @@ module dm_tile_fetch
   localparam int unsigned OutstandingW = 10;
   localparam logic [7:0] TagHdrBase = 8'(TAG_HDR_BASE);
 
-  tile_t       [FETCH_TILES-1:0] tile_info;
-  logic                          tile_free;
+  tile_t [FETCH_TILES-1:0] tile_info;
+  logic                    tile_free;
 
   // ---------------------------------------------------------------------------------------------
-  // Response register
+  // Response registers and header queues
   // ---------------------------------------------------------------------------------------------
 
-  logic                          rsp_valid_q;
-  mem_rd_rsp_t                   rsp_q;
-  logic                          hdr_rsp_valid_q;
-  mem_rd_rsp_t                   hdr_rsp_q;
-  logic                          rsp_hdr;
+  localparam int unsigned HdrBeats = 2 * HDR_TAGS;
+  localparam int unsigned HdrCountW = $clog2(HdrBeats + 1);
+
+  logic        [AXI_PORTS-1:0]                rsp_valid_q;
+  mem_rd_rsp_t [AXI_PORTS-1:0]                rsp_q;
+  logic        [AXI_PORTS-1:0]                rsp_hdr;
+  logic        [AXI_PORTS-1:0]                hdr_head_valid;
+  mem_rd_rsp_t [AXI_PORTS-1:0]                hdr_head;
+  logic        [AXI_PORTS-1:0]                hdr_pop;
+  logic        [AXI_PORTS-1:0][HdrCountW-1:0] hdr_count;
+  logic                                       hdr_turn_q;
+  logic                                       hdr_rsp_valid_q;
+  mem_rd_rsp_t                                hdr_rsp_q;
+
+  for (genvar p = 0; p < AXI_PORTS; p++) begin : gen_lane
+    mem_rd_rsp_t hdr_beat;
+    logic        hdr_push_ready;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rsp_valid_q[p] <= 1'b0;
+      end else begin
+        rsp_valid_q[p] <= rd_rsp_valid_i[p];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (rd_rsp_valid_i[p]) begin
+        rsp_q[p] <= rd_rsp_i[p];
+      end
+    end
+
+    assign rsp_hdr[p] = rsp_valid_q[p] && (rsp_q[p].tag >= TagHdrBase) &&
+        (rsp_q[p].tag < TagHdrBase + 8'(HDR_TAGS));
+
+    always_comb begin
+      hdr_beat = rsp_q[p];
+      hdr_beat.tag = rsp_q[p].tag - TagHdrBase;
+    end
+
+    // Room for every header beat in flight
+    dm_fifo_ram #(
+        .T    (mem_rd_rsp_t),
+        .DEPTH(HdrBeats)
+    ) u_hdr_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (rsp_hdr[p]),
+        .in_ready_o (hdr_push_ready),
+        .in_data_i  (hdr_beat),
+        .out_valid_o(hdr_head_valid[p]),
+        .out_ready_i(hdr_pop[p]),
+        .out_data_o (hdr_head[p]),
+        .count_o    (hdr_count[p])
+    );
+
+    `DM_ASSERT_IMPL(a_hdr_room, rsp_hdr[p], hdr_push_ready)
+  end
+
+  // Lanes take turns when both hold a header beat
+  always_comb begin
+    hdr_pop = '0;
+    if (hdr_head_valid[1] && (hdr_turn_q || !hdr_head_valid[0])) begin
+      hdr_pop[1] = 1'b1;
+    end else if (hdr_head_valid[0]) begin
+      hdr_pop[0] = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rsp_valid_q     <= 1'b0;
+      hdr_turn_q      <= 1'b0;
       hdr_rsp_valid_q <= 1'b0;
     end else begin
-      rsp_valid_q     <= rd_rsp_valid_i;
-      hdr_rsp_valid_q <= rsp_hdr;
+      if (hdr_pop != '0) begin
+        hdr_turn_q <= hdr_pop[0];
+      end
+      hdr_rsp_valid_q <= (hdr_pop != '0);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rd_rsp_valid_i) begin
-      rsp_q <= rd_rsp_i;
-    end
-    if (rsp_hdr) begin
-      hdr_rsp_q     <= rsp_q;
-      hdr_rsp_q.tag <= rsp_q.tag - TagHdrBase;
+    if (hdr_pop != '0) begin
+      hdr_rsp_q <= hdr_pop[1] ? hdr_head[1] : hdr_head[0];
     end
   end
 
-  assign rsp_hdr = rsp_valid_q && (rsp_q.tag >= TagHdrBase) &&
-      (rsp_q.tag < TagHdrBase + 8'(HDR_TAGS));
   assign hdr_rsp_valid_o = hdr_rsp_valid_q;
   assign hdr_rsp_o = hdr_rsp_q;
 
@@ -89,39 +151,39 @@ module dm_tile_fetch
   // Stages
   // ---------------------------------------------------------------------------------------------
 
-  logic           creq_valid;
-  logic           creq_ready;
-  mem_rd_req_t    creq;
-  logic           creq_job;
-  logic           crsp_done;
-  logic           crsp_job;
-  logic           item_valid;
-  logic           item_ready;
-  fetch_item_t    item;
-  logic           cperr_valid;
-  logic           cperr_ready;
-  fetch_ptr_err_t cperr;
-  logic           list_busy;
+  logic                           creq_valid;
+  logic                           creq_ready;
+  mem_rd_req_t                    creq;
+  logic                           creq_job;
+  logic           [AXI_PORTS-1:0] crsp_done;
+  logic           [AXI_PORTS-1:0] crsp_job;
+  logic                           item_valid;
+  logic                           item_ready;
+  fetch_item_t                    item;
+  logic                           cperr_valid;
+  logic                           cperr_ready;
+  fetch_ptr_err_t                 cperr;
+  logic                           list_busy;
 
-  logic           rreq_valid;
-  logic           rreq_ready;
-  mem_rd_req_t    rreq;
-  logic           rreq_job;
-  logic           sreq_valid;
-  logic           sreq_ready;
-  mem_rd_req_t    sreq;
-  logic           sreq_job;
-  logic           rrsp_done;
-  logic           rrsp_job;
-  logic           rperr_valid;
-  logic           rperr_ready;
-  fetch_ptr_err_t rperr;
-  logic           sperr_valid;
-  logic           sperr_ready;
-  fetch_ptr_err_t sperr;
-  logic           job_end;
-  logic           job_end_slot;
-  logic           rec_busy;
+  logic                           rreq_valid;
+  logic                           rreq_ready;
+  mem_rd_req_t                    rreq;
+  logic                           rreq_job;
+  logic                           sreq_valid;
+  logic                           sreq_ready;
+  mem_rd_req_t                    sreq;
+  logic                           sreq_job;
+  logic           [AXI_PORTS-1:0] rrsp_done;
+  logic           [AXI_PORTS-1:0] rrsp_job;
+  logic                           rperr_valid;
+  logic                           rperr_ready;
+  fetch_ptr_err_t                 rperr;
+  logic                           sperr_valid;
+  logic                           sperr_ready;
+  fetch_ptr_err_t                 sperr;
+  logic                           job_end;
+  logic                           job_end_slot;
+  logic                           rec_busy;
 
   dm_tile_fetch_list u_list (
       .clk_i       (clk_i),
@@ -267,11 +329,21 @@ module dm_tile_fetch
   // ---------------------------------------------------------------------------------------------
 
   logic [OutstandingW-1:0] outstanding_q[2];
-  logic                    beat_done;
-  logic                    beat_job;
+  logic [AXI_PORTS-1:0]    beat_done;
+  logic [AXI_PORTS-1:0]    beat_job;
+  logic [OutstandingW-1:0] beats_back [2];
 
-  assign beat_done = crsp_done || rrsp_done;
-  assign beat_job  = crsp_done ? crsp_job : rrsp_job;
+  assign beat_done = crsp_done | rrsp_done;
+  assign beat_job  = (crsp_done & crsp_job) | (~crsp_done & rrsp_job);
+
+  always_comb begin
+    for (int unsigned j = 0; j < 2; j++) begin
+      beats_back[j] = '0;
+      for (int unsigned p = 0; p < AXI_PORTS; p++) begin
+        beats_back[j] = beats_back[j] + OutstandingW'(beat_done[p] && (beat_job[p] == 1'(j)));
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -281,7 +353,7 @@ module dm_tile_fetch
       for (int unsigned j = 0; j < 2; j++) begin
         outstanding_q[j] <= outstanding_q[j]
             + ((grant_counted && (grant_job == 1'(j))) ? OutstandingW'(2) : '0)
-            - OutstandingW'(beat_done && (beat_job == 1'(j)));
+            - beats_back[j];
       end
     end
   end
@@ -404,6 +476,7 @@ module dm_tile_fetch
   assign ptr_error_o = perr_q;
 
   assign busy_o = list_busy || rec_busy || hdr_valid || (out_count != '0) ||
+      (hdr_count[0] != '0) || (hdr_count[1] != '0) || hdr_rsp_valid_q ||
       (outstanding_q[0] != '0) || (outstanding_q[1] != '0) || (end_valid_q != '0) || done_q;
 
   // ---------------------------------------------------------------------------------------------
@@ -415,6 +488,8 @@ module dm_tile_fetch
   `DM_ASSERT_NEVER(a_end_overflow, job_end && !end_pop && (end_valid_q == 2'b11))
   `DM_ASSERT_NEVER(a_tag_range, rd_req_valid_o && (32'(rd_req_o.tag) >= TAG_END))
   `DM_ASSERT_NEVER(a_hdr_tag_range, hdr_req_valid_i && (32'(hdr_req_i.tag) >= HDR_TAGS))
-  `DM_ASSERT_NEVER(a_outstanding_underflow, beat_done && (outstanding_q[beat_job] == '0))
+  `DM_ASSERT_NEVER(a_outstanding_underflow,
+                   (outstanding_q[0] < beats_back[0]) || (outstanding_q[1] < beats_back[1]))
+  `DM_STATIC_ASSERT(gen_ports_check, AXI_PORTS == 2)
 
 endmodule

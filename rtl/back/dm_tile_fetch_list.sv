@@ -5,7 +5,8 @@
 // buffer slots for the lines of each tile's list in list order, so slots are consumed in order
 // while contexts issue their line reads independently, each waiting only for its own next-chunk
 // pointer. A reader turns completed lines back into a stream of tile starts, list entries and
-// tile ends.
+// tile ends. Responses arrive on one lane per memory port, and each lane writes a chunk buffer
+// bank of its own, so a slot remembers the lane that filled it.
 
 `include "dm_assert.svh"
 
@@ -29,11 +30,11 @@ module dm_tile_fetch_list
     output mem_rd_req_t req_o,
     output logic        req_job_o,
 
-    input logic        rsp_valid_i,
-    input mem_rd_rsp_t rsp_i,
+    input logic        [AXI_PORTS-1:0] rsp_valid_i,
+    input mem_rd_rsp_t [AXI_PORTS-1:0] rsp_i,
 
-    output logic rsp_done_o,
-    output logic rsp_job_o,
+    output logic [AXI_PORTS-1:0] rsp_done_o,
+    output logic [AXI_PORTS-1:0] rsp_job_o,
 
     output logic        item_valid_o,
     input  logic        item_ready_i,
@@ -117,6 +118,7 @@ module dm_tile_fetch_list
   logic        [CHUNK_SLOTS-1:0] beat1_q;
   logic        [CHUNK_SLOTS-1:0] noread_q;
   logic        [CHUNK_SLOTS-1:0] err_q;
+  logic        [CHUNK_SLOTS-1:0] lane_q;
   slot_t                         alloc_ptr_q;
   slot_t                         read_ptr_q;
   logic        [ChunkCountW-1:0] slot_count_q;
@@ -372,28 +374,30 @@ module dm_tile_fetch_list
   // Responses
   // ---------------------------------------------------------------------------------------------
 
-  logic               rsp_mine;
-  slot_t              rsp_slot;
+  logic        [AXI_PORTS-1:0] rsp_mine;
+  slot_t       [AXI_PORTS-1:0] rsp_slot;
   // Only some fields are used here
   /* verilator lint_off UNUSEDSIGNAL */
-  chunk_meta_t        rsp_meta;
+  chunk_meta_t [AXI_PORTS-1:0] rsp_meta;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic               rsp_ptr;
-  logic               rsp_error;
-  // Only some fields are used here
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        [31:0] rsp_pointer;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [AXI_PORTS-1:0] rsp_ptr;
+  logic        [AXI_PORTS-1:0] rsp_error;
 
-  assign rsp_mine = rsp_valid_i && (rsp_i.tag >= TagChunkBase) &&
-      (rsp_i.tag < TagChunkBase + 8'(CHUNK_SLOTS));
-  assign rsp_slot = slot_t'(rsp_i.tag - TagChunkBase);
-  assign rsp_meta = meta_q[rsp_slot];
-  assign rsp_error = (rsp_i.resp != AXI_OKAY) && (rsp_i.resp != AXI_EXOKAY);
-  assign rsp_ptr = rsp_mine && rsp_i.last && rsp_meta.ptr_line;
-  assign rsp_pointer = rsp_i.data[AXI_DATA_W-1-:32];
-  assign rsp_done_o = rsp_mine;
-  assign rsp_job_o = rsp_meta.job;
+  for (genvar p = 0; p < AXI_PORTS; p++) begin : gen_rsp
+    assign rsp_mine[p] = rsp_valid_i[p] && (rsp_i[p].tag >= TagChunkBase) &&
+        (rsp_i[p].tag < TagChunkBase + 8'(CHUNK_SLOTS));
+    assign rsp_slot[p] = slot_t'(rsp_i[p].tag - TagChunkBase);
+    assign rsp_meta[p] = meta_q[rsp_slot[p]];
+    assign rsp_error[p] = (rsp_i[p].resp != AXI_OKAY) && (rsp_i[p].resp != AXI_EXOKAY);
+    assign rsp_ptr[p] = rsp_mine[p] && rsp_i[p].last && rsp_meta[p].ptr_line;
+    assign rsp_done_o[p] = rsp_mine[p];
+    assign rsp_job_o[p] = rsp_meta[p].job;
+
+    `DM_ASSERT_NEVER(a_rsp_unexpected, rsp_mine[p] && (slot_count_q == '0))
+  end
+
+  // Both lanes never fill one slot in the same clock
+  `DM_ASSERT_NEVER(a_rsp_same_slot, (rsp_mine == '1) && (rsp_slot[0] == rsp_slot[1]))
 
   // ---------------------------------------------------------------------------------------------
   // Reader
@@ -405,27 +409,28 @@ module dm_tile_fetch_list
     RD_EMIT
   } rd_state_e;
 
-  rd_state_e                     rd_state_q;
+  rd_state_e                                 rd_state_q;
   // Only some fields are used here
   /* verilator lint_off UNUSEDSIGNAL */
-  chunk_meta_t                   rd_meta_q;
+  chunk_meta_t                               rd_meta_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                          rd_err_q;
-  logic        [     LINE_W-1:0] lbuf_q;
-  logic        [EntryCountW-1:0] rd_index_q;
-  logic                          rd_begin_q;
-  logic                          rd_dead_q;
-  logic                          rd_slot_ready;
-  logic                          rd_start;
-  logic                          rd_release;
-  logic        [     LINE_W-1:0] ram_rd_data;
-  logic                          item_in_valid;
-  logic                          item_in_ready;
-  fetch_item_t                   item_in;
-  logic                          rd_entries_left;
+  logic                                      rd_err_q;
+  logic        [     LINE_W-1:0]             lbuf_q;
+  logic        [EntryCountW-1:0]             rd_index_q;
+  logic                                      rd_begin_q;
+  logic                                      rd_dead_q;
+  logic                                      rd_slot_ready;
+  logic                                      rd_start;
+  logic                                      rd_release;
+  logic        [  AXI_PORTS-1:0][LINE_W-1:0] ram_rd_data;
+  logic                                      rd_lane_q;
+  logic                                      item_in_valid;
+  logic                                      item_in_ready;
+  fetch_item_t                               item_in;
+  logic                                      rd_entries_left;
   // Fill level is not needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [            1:0] item_count;
+  logic        [            1:0]             item_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign rd_slot_ready = (slot_count_q != '0) &&
@@ -433,21 +438,24 @@ module dm_tile_fetch_list
   assign rd_start = (rd_state_q == RD_IDLE) && rd_slot_ready;
   assign rd_entries_left = (rd_index_q != rd_meta_q.entries) && !rd_dead_q && !rd_err_q;
 
-  dm_ram_1r1w #(
-      .DEPTH(CHUNK_SLOTS),
-      .WIDTH(LINE_W),
-      .LANE (AXI_DATA_W)
-  ) u_chunk_ram (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .wr_en_i     (rsp_mine),
-      .wr_addr_i   (rsp_slot),
-      .wr_lane_en_i({rsp_i.last, !rsp_i.last}),
-      .wr_data_i   ({rsp_i.data, rsp_i.data}),
-      .rd_en_i     (rd_start),
-      .rd_addr_i   (read_ptr_q),
-      .rd_data_o   (ram_rd_data)
-  );
+  // One chunk buffer bank per lane
+  for (genvar p = 0; p < AXI_PORTS; p++) begin : gen_bank
+    dm_ram_1r1w #(
+        .DEPTH(CHUNK_SLOTS),
+        .WIDTH(LINE_W),
+        .LANE (AXI_DATA_W)
+    ) u_chunk_ram (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .wr_en_i     (rsp_mine[p]),
+        .wr_addr_i   (rsp_slot[p]),
+        .wr_lane_en_i({rsp_i[p].last, !rsp_i[p].last}),
+        .wr_data_i   ({rsp_i[p].data, rsp_i[p].data}),
+        .rd_en_i     (rd_start),
+        .rd_addr_i   (read_ptr_q),
+        .rd_data_o   (ram_rd_data[p])
+    );
+  end
 
   // One item per clock: tile start, entries, tile end
   always_comb begin
@@ -486,12 +494,14 @@ module dm_tile_fetch_list
       rd_dead_q  <= 1'b0;
       rd_err_q   <= 1'b0;
       rd_meta_q  <= '0;
+      rd_lane_q  <= 1'b0;
     end else begin
       unique case (rd_state_q)
         RD_IDLE: begin
           if (rd_start) begin
             rd_meta_q  <= meta_q[read_ptr_q];
             rd_err_q   <= err_q[read_ptr_q];
+            rd_lane_q  <= lane_q[read_ptr_q];
             rd_state_q <= RD_LOAD;
           end
         end
@@ -524,7 +534,7 @@ module dm_tile_fetch_list
 
   always_ff @(posedge clk_i) begin
     if (rd_state_q == RD_LOAD) begin
-      lbuf_q <= ram_rd_data;
+      lbuf_q <= ram_rd_data[rd_lane_q];
     end
   end
 
@@ -567,6 +577,7 @@ module dm_tile_fetch_list
       beat1_q      <= '0;
       noread_q     <= '0;
       err_q        <= '0;
+      lane_q       <= '0;
       for (int unsigned c = 0; c < FETCH_CONTEXTS; c++) begin
         pend_q[c]     <= '0;
         iss_slot_q[c] <= '0;
@@ -636,22 +647,25 @@ module dm_tile_fetch_list
       end
 
       // Responses
-      if (rsp_mine) begin
-        if (rsp_i.last) begin
-          beat1_q[rsp_slot] <= 1'b1;
-        end else begin
-          beat0_q[rsp_slot] <= 1'b1;
+      for (int unsigned p = 0; p < AXI_PORTS; p++) begin
+        if (rsp_mine[p]) begin
+          lane_q[rsp_slot[p]] <= 1'(p);
+          if (rsp_i[p].last) begin
+            beat1_q[rsp_slot[p]] <= 1'b1;
+          end else begin
+            beat0_q[rsp_slot[p]] <= 1'b1;
+          end
+          if (rsp_error[p]) begin
+            err_q[rsp_slot[p]] <= 1'b1;
+          end
         end
-        if (rsp_error) begin
-          err_q[rsp_slot] <= 1'b1;
-        end
-      end
-      if (rsp_ptr) begin
-        if (rsp_error) begin
-          dead_q[rsp_meta.ctx] <= 1'b1;
-        end else begin
-          next_q[rsp_meta.ctx]       <= rsp_pointer[RING_OFFSET_W-1:LINE_SHIFT];
-          next_valid_q[rsp_meta.ctx] <= 1'b1;
+        if (rsp_ptr[p]) begin
+          if (rsp_error[p]) begin
+            dead_q[rsp_meta[p].ctx] <= 1'b1;
+          end else begin
+            next_q[rsp_meta[p].ctx] <= rsp_i[p].data[AXI_DATA_W-1-:RING_LINE_W];
+            next_valid_q[rsp_meta[p].ctx] <= 1'b1;
+          end
         end
       end
 
@@ -689,7 +703,8 @@ module dm_tile_fetch_list
   `DM_ASSERT_IMPL(a_issue_pending, sel_issue, pend_q[sel_ctx] != '0)
   `DM_ASSERT_STABLE_HS(a_req_stable, req_valid_o, req_ready_i, req_o)
   `DM_ASSERT_STABLE_HS(a_perr_stable, perr_valid_o, perr_ready_i, perr_o)
-  `DM_ASSERT_NEVER(a_rsp_unexpected, rsp_mine && (slot_count_q == '0))
   `DM_ASSERT_NEVER(a_tile_unknown, tile_valid_i && $isunknown(tile_i.entry_count))
+
+  `DM_STATIC_ASSERT(gen_ports_check, AXI_PORTS == 2)
 
 endmodule

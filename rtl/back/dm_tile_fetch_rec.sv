@@ -5,7 +5,8 @@
 // that maps it back to its slot. Once a record has arrived, the state stage looks its state line
 // up in a sixteen-line cache and starts a fill on a miss without blocking later records. The
 // output stage reads slots in order and drops the rest of a tile after the first primitive that
-// failed.
+// failed. Responses arrive on one lane per memory port, and every buffer written by responses has
+// a bank per lane, so each slot and cache line remembers the lane that filled it.
 
 `include "dm_assert.svh"
 
@@ -34,10 +35,10 @@ module dm_tile_fetch_rec
     output mem_rd_req_t sreq_o,
     output logic        sreq_job_o,
 
-    input  logic        rsp_valid_i,
-    input  mem_rd_rsp_t rsp_i,
-    output logic        rsp_done_o,
-    output logic        rsp_job_o,
+    input  logic        [AXI_PORTS-1:0] rsp_valid_i,
+    input  mem_rd_rsp_t [AXI_PORTS-1:0] rsp_i,
+    output logic        [AXI_PORTS-1:0] rsp_done_o,
+    output logic        [AXI_PORTS-1:0] rsp_job_o,
 
     output logic     prim_valid_o,
     input  logic     prim_ready_i,
@@ -103,6 +104,8 @@ module dm_tile_fetch_rec
   logic      [REC_SLOTS-1:0] beat1_q;
   logic      [REC_SLOTS-1:0] noread_q;
   logic      [REC_SLOTS-1:0] err_q;
+  logic      [REC_SLOTS-1:0] rec_lane_q;
+  logic      [REC_SLOTS-1:0] side_lane_q;
   line_idx_t                 ann_line_q    [REC_SLOTS];
   logic      [REC_SLOTS-1:0] ann_ref_q;
   logic      [REC_SLOTS-1:0] ann_serr_q;
@@ -149,8 +152,8 @@ module dm_tile_fetch_rec
   logic     [TagCountW-1:0] free_count_q;
   slot_t                    tag_slot_q   [REC_TAGS];
   rec_tag_t                 take_tag;
-  logic                     tag_release;
-  rec_tag_t                 release_tag;
+  logic     [AXI_PORTS-1:0] tag_release;
+  rec_tag_t [AXI_PORTS-1:0] release_tag;
 
   function automatic rec_tag_t tag_inc(rec_tag_t t);
     return (t == rec_tag_t'(REC_TAGS - 1)) ? '0 : t + 1'b1;
@@ -247,123 +250,141 @@ module dm_tile_fetch_rec
   // Responses
   // ---------------------------------------------------------------------------------------------
 
-  logic                        rsp_rec;
-  logic                        rsp_state;
-  slot_t                       rsp_slot;
+  logic      [AXI_PORTS-1:0]                  rsp_rec;
+  logic      [AXI_PORTS-1:0]                  rsp_state;
+  slot_t     [AXI_PORTS-1:0]                  rsp_slot;
   // Only some fields are used here
   /* verilator lint_off UNUSEDSIGNAL */
-  rec_meta_t                   rsp_meta;
+  rec_meta_t [AXI_PORTS-1:0]                  rsp_meta;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                        rsp_error;
-  logic      [RING_LINE_W-1:0] side_wr_data;
-  logic      [RING_LINE_W-1:0] side_wr_mask;
-  slot_t                       side_wr_addr;
-  line_idx_t                   rsp_line;
+  logic      [AXI_PORTS-1:0]                  rsp_error;
+  logic      [AXI_PORTS-1:0][RING_LINE_W-1:0] side_wr_data;
+  logic      [AXI_PORTS-1:0][RING_LINE_W-1:0] side_wr_mask;
+  slot_t     [AXI_PORTS-1:0]                  side_wr_addr;
+  line_idx_t [AXI_PORTS-1:0]                  rsp_line;
 
-  assign rsp_rec = rsp_valid_i && (rsp_i.tag < 8'(TAG_REC_BASE + REC_TAGS));
-  assign rsp_state = rsp_valid_i && (rsp_i.tag >= TagStateBase);
-  assign release_tag = rec_tag_t'(rsp_i.tag - 8'(TAG_REC_BASE));
-  assign rsp_slot = tag_slot_q[release_tag];
-  assign tag_release = rsp_rec && (rsp_i.last ? beat0_q[rsp_slot] : beat1_q[rsp_slot]);
   assign take_tag = free_tag_q[free_head_q];
-  assign rsp_line = line_idx_t'(rsp_i.tag - TagStateBase);
-  assign rsp_meta = meta_q[rsp_slot];
-  assign rsp_error = (rsp_i.resp != AXI_OKAY) && (rsp_i.resp != AXI_EXOKAY);
 
-  // State line of a record, kept per record in its first slot
-  always_comb begin
-    // Only the state line of each record is used here
-    /* verilator lint_off UNUSEDSIGNAL */
-    screen_record_t screen;
-    homog_record_t homog;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic [1:0] position;
-    position = {rsp_meta.second, rsp_i.last};
-    screen = screen_record_t'({rsp_i.data, rsp_i.data});
-    homog = homog_record_t'({rsp_i.data, rsp_i.data, rsp_i.data, rsp_i.data});
-    side_wr_addr = rsp_meta.second ? slot_dec(rsp_slot) : rsp_slot;
-    if (rsp_meta.homog) begin
-      side_wr_data = homog.state_line;
-      unique case (position)
-        2'd0: side_wr_mask = HomogBeat0.state_line;
-        2'd1: side_wr_mask = HomogBeat1.state_line;
-        2'd2: side_wr_mask = HomogBeat2.state_line;
-        default: side_wr_mask = HomogBeat3.state_line;
-      endcase
-    end else begin
-      side_wr_data = screen.state_line;
-      side_wr_mask = rsp_i.last ? ScreenBeat1.state_line : ScreenBeat0.state_line;
+  for (genvar p = 0; p < AXI_PORTS; p++) begin : gen_rsp
+    assign rsp_rec[p] = rsp_valid_i[p] && (rsp_i[p].tag < 8'(TAG_REC_BASE + REC_TAGS));
+    assign rsp_state[p] = rsp_valid_i[p] && (rsp_i[p].tag >= TagStateBase);
+    assign release_tag[p] = rec_tag_t'(rsp_i[p].tag - 8'(TAG_REC_BASE));
+    assign rsp_slot[p] = tag_slot_q[release_tag[p]];
+    assign tag_release[p] = rsp_rec[p] &&
+        (rsp_i[p].last ? beat0_q[rsp_slot[p]] : beat1_q[rsp_slot[p]]);
+    assign rsp_line[p] = line_idx_t'(rsp_i[p].tag - TagStateBase);
+    assign rsp_meta[p] = meta_q[rsp_slot[p]];
+    assign rsp_error[p] = (rsp_i[p].resp != AXI_OKAY) && (rsp_i[p].resp != AXI_EXOKAY);
+
+    // State line of a record, kept per record in its first slot
+    always_comb begin
+      // Only the state line of each record is used here
+      /* verilator lint_off UNUSEDSIGNAL */
+      screen_record_t screen;
+      homog_record_t homog;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic [1:0] position;
+      position = {rsp_meta[p].second, rsp_i[p].last};
+      screen = screen_record_t'({rsp_i[p].data, rsp_i[p].data});
+      homog = homog_record_t'({rsp_i[p].data, rsp_i[p].data, rsp_i[p].data, rsp_i[p].data});
+      side_wr_addr[p] = rsp_meta[p].second ? slot_dec(rsp_slot[p]) : rsp_slot[p];
+      if (rsp_meta[p].homog) begin
+        side_wr_data[p] = homog.state_line;
+        unique case (position)
+          2'd0: side_wr_mask[p] = HomogBeat0.state_line;
+          2'd1: side_wr_mask[p] = HomogBeat1.state_line;
+          2'd2: side_wr_mask[p] = HomogBeat2.state_line;
+          default: side_wr_mask[p] = HomogBeat3.state_line;
+        endcase
+      end else begin
+        side_wr_data[p] = screen.state_line;
+        side_wr_mask[p] = rsp_i[p].last ? ScreenBeat1.state_line : ScreenBeat0.state_line;
+      end
     end
+
+    assign rsp_done_o[p] = rsp_rec[p] || rsp_state[p];
+
+    `DM_ASSERT_NEVER(a_rec_unexpected, rsp_rec[p] && noread_q[rsp_slot[p]])
   end
 
-  assign rsp_done_o = rsp_rec || rsp_state;
+  // A state record lies within one line, so one lane writes it
+  `DM_ASSERT_NEVER(
+      a_side_one_lane,
+      (rsp_rec == '1) && (side_wr_mask[0] != '0) && (side_wr_mask[1] != '0) && (side_wr_addr[0] == side_wr_addr[1]))
 
   // ---------------------------------------------------------------------------------------------
   // State cache
   // ---------------------------------------------------------------------------------------------
 
-  ring_line_t                   line_tag_q     [STATE_LINES];
-  logic       [       GenW-1:0] line_gen_q     [STATE_LINES];
-  logic       [       RefW-1:0] line_ref_q     [STATE_LINES];
-  logic       [STATE_LINES-1:0] line_valid_q;
-  logic       [STATE_LINES-1:0] line_pending_q;
-  logic       [STATE_LINES-1:0] line_err_q;
-  logic       [STATE_LINES-1:0] line_job_q;
-  logic       [STATE_LINES-1:0] line_beat0_q;
-  logic       [STATE_LINES-1:0] line_beat1_q;
+  ring_line_t                               line_tag_q     [STATE_LINES];
+  logic       [       GenW-1:0]             line_gen_q     [STATE_LINES];
+  logic       [       RefW-1:0]             line_ref_q     [STATE_LINES];
+  logic       [STATE_LINES-1:0]             line_valid_q;
+  logic       [STATE_LINES-1:0]             line_pending_q;
+  logic       [STATE_LINES-1:0]             line_err_q;
+  logic       [STATE_LINES-1:0]             line_job_q;
+  logic       [STATE_LINES-1:0]             line_beat0_q;
+  logic       [STATE_LINES-1:0]             line_beat1_q;
   // Upper part of a state record line is reserved
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [     LINE_W-1:0] state_rd_data;
+  logic       [  AXI_PORTS-1:0][LINE_W-1:0] state_rd_data;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [       GenW-1:0] gen_q;
-  logic                         new_job_q;
+  logic       [STATE_LINES-1:0]             line_lane_q;
+  logic       [       GenW-1:0]             gen_q;
+  logic                                     new_job_q;
 
-  assign rsp_job_o = rsp_state ? line_job_q[rsp_line] : rsp_meta.job;
+  for (genvar p = 0; p < AXI_PORTS; p++) begin : gen_rsp_job
+    assign rsp_job_o[p] = rsp_state[p] ? line_job_q[rsp_line[p]] : rsp_meta[p].job;
+
+    `DM_ASSERT_NEVER(a_state_unexpected, rsp_state[p] && !line_pending_q[rsp_line[p]])
+  end
+
 
   // ---------------------------------------------------------------------------------------------
   // State stage: S0 picks the next complete item and reads its state line, S1 looks it up
   // ---------------------------------------------------------------------------------------------
 
-  rec_meta_t                        s0_meta;
-  logic                             s0_ready_item;
-  logic                             s0_fire;
-  logic                             s0_rec_err;
-  slot_t                            s0_next;
-  logic                             s1_valid_q;
-  slot_t                            s1_slot_q;
+  rec_meta_t                                         s0_meta;
+  logic                                              s0_ready_item;
+  logic                                              s0_fire;
+  logic                                              s0_rec_err;
+  slot_t                                             s0_next;
+  logic                                              s1_valid_q;
+  slot_t                                             s1_slot_q;
   // Only some fields are used here
   /* verilator lint_off UNUSEDSIGNAL */
-  rec_meta_t                        s1_meta_q;
+  rec_meta_t                                         s1_meta_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                             s1_rec_err_q;
-  logic                             s1_first_q;
-  ring_line_t                       s1_sl_q;
-  ring_line_t                       s1_sl;
-  logic           [RING_LINE_W-1:0] side_rd_data;
-  logic                             s1_done;
-  logic                             s1_lookup;
-  logic                             s1_bad;
-  logic           [RING_OFFSET_W:0] s1_offset;
+  logic                                              s1_rec_err_q;
+  logic                                              s1_first_q;
+  ring_line_t                                        s1_sl_q;
+  ring_line_t                                        s1_sl;
+  logic           [  AXI_PORTS-1:0][RING_LINE_W-1:0] side_rd_data;
+  logic                                              s1_side_lane_q;
+  logic                                              s1_done;
+  logic                                              s1_lookup;
+  logic                                              s1_bad;
+  logic           [RING_OFFSET_W:0]                  s1_offset;
   // Only some fields are used here
   /* verilator lint_off UNUSEDSIGNAL */
-  pass_state_t                      s1_pass;
+  pass_state_t                                       s1_pass;
   /* verilator lint_on UNUSEDSIGNAL */
   // Only some fields are used here
   /* verilator lint_off UNUSEDSIGNAL */
-  tile_t                            s1_tile;
+  tile_t                                             s1_tile;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           [STATE_LINES-1:0] s1_hit_vec;
-  logic                             s1_hit;
-  line_idx_t                        s1_hit_line;
-  logic                             s1_victim_ok;
-  line_idx_t                        s1_victim;
-  logic                             s1_miss_go;
-  logic                             s1_job_end;
-  logic                             sreq_valid_q;
-  mem_rd_req_t                      sreq_q;
-  logic                             sreq_job_q;
-  logic                             sperr_valid_q;
-  fetch_ptr_err_t                   sperr_q;
+  logic           [STATE_LINES-1:0]                  s1_hit_vec;
+  logic                                              s1_hit;
+  line_idx_t                                         s1_hit_line;
+  logic                                              s1_victim_ok;
+  line_idx_t                                         s1_victim;
+  logic                                              s1_miss_go;
+  logic                                              s1_job_end;
+  logic                                              sreq_valid_q;
+  mem_rd_req_t                                       sreq_q;
+  logic                                              sreq_job_q;
+  logic                                              sperr_valid_q;
+  fetch_ptr_err_t                                    sperr_q;
 
   assign s0_meta = meta_q[state_ptr_q];
   assign s0_next = slot_inc(state_ptr_q);
@@ -387,23 +408,25 @@ module dm_tile_fetch_rec
 
   assign s0_fire = s0_ready_item && (!s1_valid_q || s1_done);
 
-  dm_ram_1r1w #(
-      .DEPTH(REC_SLOTS),
-      .WIDTH(RING_LINE_W),
-      .LANE (1)
-  ) u_side_ram (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .wr_en_i     (rsp_rec && (side_wr_mask != '0)),
-      .wr_addr_i   (side_wr_addr),
-      .wr_lane_en_i(side_wr_mask),
-      .wr_data_i   (side_wr_data),
-      .rd_en_i     (s0_fire),
-      .rd_addr_i   (state_ptr_q),
-      .rd_data_o   (side_rd_data)
-  );
+  for (genvar p = 0; p < AXI_PORTS; p++) begin : gen_side_bank
+    dm_ram_1r1w #(
+        .DEPTH(REC_SLOTS),
+        .WIDTH(RING_LINE_W),
+        .LANE (1)
+    ) u_side_ram (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .wr_en_i     (rsp_rec[p] && (side_wr_mask[p] != '0)),
+        .wr_addr_i   (side_wr_addr[p]),
+        .wr_lane_en_i(side_wr_mask[p]),
+        .wr_data_i   (side_wr_data[p]),
+        .rd_en_i     (s0_fire),
+        .rd_addr_i   (state_ptr_q),
+        .rd_data_o   (side_rd_data[p])
+    );
+  end
 
-  assign s1_sl = s1_first_q ? side_rd_data : s1_sl_q;
+  assign s1_sl = s1_first_q ? side_rd_data[s1_side_lane_q] : s1_sl_q;
   assign s1_tile = tile_info_i[s1_meta_q.tile];
   assign s1_pass = job_table_i[s1_tile.job_slot].pass;
   assign s1_offset = {1'b0, s1_sl, LINE_SHIFT'(0)};
@@ -464,16 +487,17 @@ module dm_tile_fetch_rec
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q    <= 1'b0;
-      s1_first_q    <= 1'b0;
-      s1_slot_q     <= '0;
-      s1_meta_q     <= '0;
-      s1_rec_err_q  <= 1'b0;
-      s1_sl_q       <= '0;
-      sreq_valid_q  <= 1'b0;
-      sperr_valid_q <= 1'b0;
-      gen_q         <= '0;
-      new_job_q     <= 1'b1;
+      s1_valid_q     <= 1'b0;
+      s1_first_q     <= 1'b0;
+      s1_slot_q      <= '0;
+      s1_meta_q      <= '0;
+      s1_rec_err_q   <= 1'b0;
+      s1_sl_q        <= '0;
+      s1_side_lane_q <= 1'b0;
+      sreq_valid_q   <= 1'b0;
+      sperr_valid_q  <= 1'b0;
+      gen_q          <= '0;
+      new_job_q      <= 1'b1;
     end else begin
       if (s0_fire) begin
         s1_valid_q   <= 1'b1;
@@ -481,6 +505,7 @@ module dm_tile_fetch_rec
         s1_slot_q    <= state_ptr_q;
         s1_meta_q    <= s0_meta;
         s1_rec_err_q <= s0_rec_err;
+        s1_side_lane_q <= side_lane_q[state_ptr_q];
       end else begin
         if (s1_done) begin
           s1_valid_q <= 1'b0;
@@ -488,7 +513,7 @@ module dm_tile_fetch_rec
         s1_first_q <= 1'b0;
       end
       if (s1_first_q) begin
-        s1_sl_q <= side_rd_data;
+        s1_sl_q <= s1_sl;
       end
       if (s1_miss_go) begin
         sreq_valid_q <= 1'b1;
@@ -533,33 +558,37 @@ module dm_tile_fetch_rec
   // Output stage: O0 reads the record buffer, O1 builds the primitive
   // ---------------------------------------------------------------------------------------------
 
-  rec_meta_t              o0_meta;
-  logic                   o0_ready_item;
-  logic                   o0_fire;
-  logic                   o0_credit;
-  logic                   o0_state_ready;
-  logic                   o0_report_wait;
-  logic                   o0_second_q;
-  logic                   o1_valid_q;
+  rec_meta_t                             o0_meta;
+  logic                                  o0_ready_item;
+  logic                                  o0_fire;
+  logic                                  o0_credit;
+  logic                                  o0_state_ready;
+  logic                                  o0_report_wait;
+  logic                                  o0_second_q;
+  logic                                  o1_valid_q;
   // Only some fields are used here
   /* verilator lint_off UNUSEDSIGNAL */
-  rec_meta_t              o1_meta_q;
+  rec_meta_t                             o1_meta_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                   o1_second_q;
-  logic                   o1_err_q;
-  logic                   o1_ref_q;
-  line_idx_t              o1_line_q;
-  logic                   o1_push;
-  logic                   o1_last_part;
-  logic      [LINE_W-1:0] rec_rd_data;
-  logic      [LINE_W-1:0] hold_q;
-  logic                   dead_q;
-  logic                   fifo_in_valid;
-  logic                   fifo_in_ready;
-  bk_prim_t               fifo_in;
-  logic      [       1:0] fifo_count;
-  logic                   fifo_pop;
-  line_idx_t              o0_line;
+  logic                                  o1_second_q;
+  logic                                  o1_err_q;
+  logic                                  o1_ref_q;
+  line_idx_t                             o1_line_q;
+  logic                                  o1_push;
+  logic                                  o1_last_part;
+  logic      [AXI_PORTS-1:0][LINE_W-1:0] rec_bank_rd_data;
+  logic      [   LINE_W-1:0]             rec_rd_data;
+  logic                                  o1_rec_lane_q;
+  logic                                  o1_state_lane_q;
+  line_idx_t                             o0_state_addr;
+  logic      [   LINE_W-1:0]             hold_q;
+  logic                                  dead_q;
+  logic                                  fifo_in_valid;
+  logic                                  fifo_in_ready;
+  bk_prim_t                              fifo_in;
+  logic      [          1:0]             fifo_count;
+  logic                                  fifo_pop;
+  line_idx_t                             o0_line;
 
   assign o0_meta = meta_q[out_ptr_q];
   assign o0_line = ann_line_q[out_ptr_q];
@@ -576,23 +605,28 @@ module dm_tile_fetch_rec
   assign o0_credit = (2'(fifo_count) + 2'(o1_push) - 2'(fifo_pop)) <= 2'd1;
   assign o0_fire = o0_ready_item && o0_credit;
 
-  dm_ram_1r1w #(
-      .DEPTH(REC_SLOTS),
-      .WIDTH(LINE_W),
-      .LANE (AXI_DATA_W)
-  ) u_rec_ram (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .wr_en_i     (rsp_rec),
-      .wr_addr_i   (rsp_slot),
-      .wr_lane_en_i({rsp_i.last, !rsp_i.last}),
-      .wr_data_i   ({rsp_i.data, rsp_i.data}),
-      .rd_en_i     (o0_fire),
-      .rd_addr_i   (out_ptr_q),
-      .rd_data_o   (rec_rd_data)
-  );
+  for (genvar p = 0; p < AXI_PORTS; p++) begin : gen_rec_bank
+    dm_ram_1r1w #(
+        .DEPTH(REC_SLOTS),
+        .WIDTH(LINE_W),
+        .LANE (AXI_DATA_W)
+    ) u_rec_ram (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .wr_en_i     (rsp_rec[p]),
+        .wr_addr_i   (rsp_slot[p]),
+        .wr_lane_en_i({rsp_i[p].last, !rsp_i[p].last}),
+        .wr_data_i   ({rsp_i[p].data, rsp_i[p].data}),
+        .rd_en_i     (o0_fire),
+        .rd_addr_i   (out_ptr_q),
+        .rd_data_o   (rec_bank_rd_data[p])
+    );
+  end
 
-  assign o1_last_part = !o1_meta_q.homog || o1_second_q;
+  assign rec_rd_data   = rec_bank_rd_data[o1_rec_lane_q];
+  assign o0_state_addr = o0_second_q ? o1_line_q : o0_line;
+
+  assign o1_last_part  = !o1_meta_q.homog || o1_second_q;
 
   always_comb begin
     fifo_in = '0;
@@ -607,7 +641,7 @@ module dm_tile_fetch_rec
         fifo_in.kind = BK_PRIM;
         fifo_in.rec_kind = o1_meta_q.homog ? REC_HOMOGENEOUS : REC_SCREEN;
         fifo_in.record = o1_meta_q.homog ? {rec_rd_data, hold_q} : {{LINE_W{1'b0}}, rec_rd_data};
-        fifo_in.state = be_state_t'(state_rd_data[StateW-1:0]);
+        fifo_in.state = be_state_t'(state_rd_data[o1_state_lane_q][StateW-1:0]);
         fifo_in_valid = o1_last_part && !dead_q && !o1_err_q &&
             !(o1_ref_q && line_err_q[o1_line_q]);
       end
@@ -643,19 +677,23 @@ module dm_tile_fetch_rec
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      o0_second_q <= 1'b0;
-      o1_valid_q  <= 1'b0;
-      o1_meta_q   <= '0;
-      o1_second_q <= 1'b0;
-      o1_err_q    <= 1'b0;
-      o1_ref_q    <= 1'b0;
-      o1_line_q   <= '0;
-      dead_q      <= 1'b0;
+      o0_second_q     <= 1'b0;
+      o1_valid_q      <= 1'b0;
+      o1_meta_q       <= '0;
+      o1_second_q     <= 1'b0;
+      o1_err_q        <= 1'b0;
+      o1_ref_q        <= 1'b0;
+      o1_line_q       <= '0;
+      o1_rec_lane_q   <= 1'b0;
+      o1_state_lane_q <= 1'b0;
+      dead_q          <= 1'b0;
     end else begin
       o1_valid_q <= o0_fire;
       if (o0_fire) begin
+        o1_rec_lane_q <= rec_lane_q[out_ptr_q];
+        o1_state_lane_q <= line_lane_q[o0_state_addr];
         o0_second_q <= o0_meta.homog && !o0_second_q;
-        o1_meta_q   <= o0_meta;
+        o1_meta_q <= o0_meta;
         o1_second_q <= o0_second_q;
         if (o0_second_q) begin
           o1_err_q <= o1_err_q || err_q[out_ptr_q];
@@ -704,6 +742,9 @@ module dm_tile_fetch_rec
       beat1_q        <= '0;
       noread_q       <= '0;
       err_q          <= '0;
+      rec_lane_q     <= '0;
+      side_lane_q    <= '0;
+      line_lane_q    <= '0;
       ann_ref_q      <= '0;
       ann_serr_q     <= '0;
       line_valid_q   <= '0;
@@ -728,14 +769,20 @@ module dm_tile_fetch_rec
       end
 
       // Record responses
-      if (rsp_rec) begin
-        if (rsp_i.last) begin
-          beat1_q[rsp_slot] <= 1'b1;
-        end else begin
-          beat0_q[rsp_slot] <= 1'b1;
-        end
-        if (rsp_error) begin
-          err_q[rsp_slot] <= 1'b1;
+      for (int unsigned p = 0; p < AXI_PORTS; p++) begin
+        if (rsp_rec[p]) begin
+          rec_lane_q[rsp_slot[p]] <= 1'(p);
+          if (side_wr_mask[p] != '0) begin
+            side_lane_q[side_wr_addr[p]] <= 1'(p);
+          end
+          if (rsp_i[p].last) begin
+            beat1_q[rsp_slot[p]] <= 1'b1;
+          end else begin
+            beat0_q[rsp_slot[p]] <= 1'b1;
+          end
+          if (rsp_error[p]) begin
+            err_q[rsp_slot[p]] <= 1'b1;
+          end
         end
       end
 
@@ -763,19 +810,22 @@ module dm_tile_fetch_rec
         line_beat0_q[s1_victim]   <= 1'b0;
         line_beat1_q[s1_victim]   <= 1'b0;
       end
-      if (rsp_state) begin
-        if (rsp_i.last) begin
-          line_beat1_q[rsp_line] <= 1'b1;
-        end else begin
-          line_beat0_q[rsp_line] <= 1'b1;
-        end
-        if (rsp_error) begin
-          line_err_q[rsp_line] <= 1'b1;
-        end
-        if (rsp_i.last ? line_beat0_q[rsp_line] : line_beat1_q[rsp_line]) begin
-          line_pending_q[rsp_line] <= 1'b0;
-          line_valid_q[rsp_line] <= (line_gen_q[rsp_line] == gen_q) && !rsp_error &&
-              !line_err_q[rsp_line];
+      for (int unsigned p = 0; p < AXI_PORTS; p++) begin
+        if (rsp_state[p]) begin
+          line_lane_q[rsp_line[p]] <= 1'(p);
+          if (rsp_i[p].last) begin
+            line_beat1_q[rsp_line[p]] <= 1'b1;
+          end else begin
+            line_beat0_q[rsp_line[p]] <= 1'b1;
+          end
+          if (rsp_error[p]) begin
+            line_err_q[rsp_line[p]] <= 1'b1;
+          end
+          if (rsp_i[p].last ? line_beat0_q[rsp_line[p]] : line_beat1_q[rsp_line[p]]) begin
+            line_pending_q[rsp_line[p]] <= 1'b0;
+            line_valid_q[rsp_line[p]] <= (line_gen_q[rsp_line[p]] == gen_q) && !rsp_error[p] &&
+                !line_err_q[rsp_line[p]];
+          end
         end
       end
       for (int unsigned l = 0; l < STATE_LINES; l++) begin
@@ -810,11 +860,20 @@ module dm_tile_fetch_rec
       if (rs_read) begin
         free_head_q <= tag_inc(free_head_q);
       end
-      if (tag_release) begin
-        free_tag_q[free_tail_q] <= release_tag;
-        free_tail_q <= tag_inc(free_tail_q);
+      // Lane 1's tag goes behind lane 0's when both lanes release one
+      if (tag_release[0]) begin
+        free_tag_q[free_tail_q] <= release_tag[0];
       end
-      free_count_q <= free_count_q + TagCountW'(tag_release) - TagCountW'(rs_read);
+      if (tag_release[1]) begin
+        free_tag_q[tag_release[0]?tag_inc(free_tail_q) : free_tail_q] <= release_tag[1];
+      end
+      free_tail_q <= (tag_release == 2'b11) ? tag_inc(
+          tag_inc(free_tail_q)
+      ) : ((tag_release != '0) ? tag_inc(
+          free_tail_q
+      ) : free_tail_q);
+      free_count_q <= free_count_q + TagCountW'(tag_release[0]) + TagCountW'(tag_release[1])
+          - TagCountW'(rs_read);
     end
   end
 
@@ -830,22 +889,24 @@ module dm_tile_fetch_rec
     end
   end
 
-  // State record lines of the cache
-  dm_ram_1r1w #(
-      .DEPTH(STATE_LINES),
-      .WIDTH(LINE_W),
-      .LANE (AXI_DATA_W)
-  ) u_state_ram (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .wr_en_i     (rsp_state),
-      .wr_addr_i   (rsp_line),
-      .wr_lane_en_i({rsp_i.last, !rsp_i.last}),
-      .wr_data_i   ({rsp_i.data, rsp_i.data}),
-      .rd_en_i     (o0_fire),
-      .rd_addr_i   (o0_second_q ? o1_line_q : o0_line),
-      .rd_data_o   (state_rd_data)
-  );
+  // State record lines of the cache, a bank per lane
+  for (genvar p = 0; p < AXI_PORTS; p++) begin : gen_state_bank
+    dm_ram_1r1w #(
+        .DEPTH(STATE_LINES),
+        .WIDTH(LINE_W),
+        .LANE (AXI_DATA_W)
+    ) u_state_ram (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .wr_en_i     (rsp_state[p]),
+        .wr_addr_i   (rsp_line[p]),
+        .wr_lane_en_i({rsp_i[p].last, !rsp_i[p].last}),
+        .wr_data_i   ({rsp_i[p].data, rsp_i[p].data}),
+        .rd_en_i     (o0_fire),
+        .rd_addr_i   (o0_state_addr),
+        .rd_data_o   (state_rd_data[p])
+    );
+  end
 
   assign busy_o = (alloc_count_q != '0) || sreq_valid_q || rreq_valid_q;
 
@@ -858,9 +919,9 @@ module dm_tile_fetch_rec
   `DM_ASSERT_STABLE_HS(a_rreq_stable, rreq_valid_o, rreq_ready_i, rreq_o)
   `DM_ASSERT_STABLE_HS(a_sreq_stable, sreq_valid_o, sreq_ready_i, sreq_o)
   `DM_ASSERT_STABLE_HS(a_prim_stable, prim_valid_o, prim_ready_i, prim_o)
-  `DM_ASSERT_NEVER(a_state_unexpected, rsp_state && !line_pending_q[rsp_line])
-  `DM_ASSERT_NEVER(a_rec_unexpected, rsp_rec && noread_q[rsp_slot])
   `DM_ASSERT(a_free_bound, free_count_q <= TagCountW'(REC_TAGS))
   `DM_ASSERT_IMPL(a_homog_pair, o0_fire && o0_second_q, o0_meta.second)
+
+  `DM_STATIC_ASSERT(gen_ports_check, AXI_PORTS == 2)
 
 endmodule

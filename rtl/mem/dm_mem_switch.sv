@@ -28,11 +28,11 @@ module dm_mem_switch
     output logic        list_wr_rsp_valid_o,
     output mem_wr_rsp_t list_wr_rsp_o,
 
-    input  logic        fetch_rd_req_valid_i,
-    output logic        fetch_rd_req_ready_o,
-    input  mem_rd_req_t fetch_rd_req_i,
-    output logic        fetch_rd_rsp_valid_o,
-    output mem_rd_rsp_t fetch_rd_rsp_o,
+    input  logic                        fetch_rd_req_valid_i,
+    output logic                        fetch_rd_req_ready_o,
+    input  mem_rd_req_t                 fetch_rd_req_i,
+    output logic        [AXI_PORTS-1:0] fetch_rd_rsp_valid_o,
+    output mem_rd_rsp_t [AXI_PORTS-1:0] fetch_rd_rsp_o,
 
     input  logic        load_rd_req_valid_i,
     output logic        load_rd_req_ready_o,
@@ -76,12 +76,14 @@ module dm_mem_switch
   localparam int unsigned QueueDepth = 6;
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   localparam int unsigned QueueRoom = QueueDepth - 3;
-  localparam int unsigned InflightMax = 64;
-  localparam int unsigned InflightW = $clog2(InflightMax + 1);
-  localparam int unsigned InflightRoom = InflightMax - 3;
-  localparam int unsigned RBeats = 2 * InflightMax;
+  localparam int unsigned RdInflightMax = 80;
+  localparam int unsigned WrInflightMax = 64;
+  localparam int unsigned InflightW = $clog2(RdInflightMax + 1);
+  localparam int unsigned RdInflightRoom = RdInflightMax - 3;
+  localparam int unsigned WrInflightRoom = WrInflightMax - 3;
+  localparam int unsigned RBeats = 2 * RdInflightMax;
   localparam int unsigned RCountW = $clog2(RBeats + 1);
-  localparam int unsigned BCountW = $clog2(InflightMax + 1);
+  localparam int unsigned BCountW = $clog2(WrInflightMax + 1);
   localparam int unsigned AwOpenW = 4;
 
   localparam logic [1:0] BurstIncr = 2'b01;
@@ -90,6 +92,7 @@ module dm_mem_switch
       (1 << CLIENT_CMD) | (1 << CLIENT_FETCH) | (1 << CLIENT_LOAD));
   localparam logic [NUM_CLIENTS-1:0] WriteMask = NUM_CLIENTS'(
       (1 << CLIENT_LIST) | (1 << CLIENT_STORE));
+  localparam logic [NUM_CLIENTS-1:0] LaneMask = NUM_CLIENTS'(1 << CLIENT_FETCH);
 
   // Local client order of each matcher
   localparam client_e RdClient[RdClients] = '{CLIENT_CMD, CLIENT_FETCH, CLIENT_LOAD};
@@ -446,7 +449,7 @@ module dm_mem_switch
 
     dm_fifo #(
         .T    (axi_b_t),
-        .DEPTH(InflightMax)
+        .DEPTH(WrInflightMax)
     ) u_b_queue (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
@@ -476,16 +479,16 @@ module dm_mem_switch
     end
 
     assign rd_room[p] = (ar_count[p] <= QueueCountW'(QueueRoom)) &&
-        (rd_inflight_q[p] <= InflightW'(InflightRoom));
+        (rd_inflight_q[p] <= InflightW'(RdInflightRoom));
     assign wr_room[p] = (aw_count[p] <= QueueCountW'(QueueRoom)) &&
-        (w_count[p] <= QueueCountW'(QueueRoom)) && (wr_inflight_q[p] <= InflightW'(InflightRoom));
+        (w_count[p] <= QueueCountW'(QueueRoom)) && (wr_inflight_q[p] <= InflightW'(WrInflightRoom));
 
     `DM_ASSERT_IMPL(a_ar_room, rd_xfer[p], ar_push_ready[p])
     `DM_ASSERT_IMPL(a_aw_room, wr_xfer[p], aw_push_ready[p] && w_push_ready[p])
     `DM_ASSERT_IMPL(a_r_room, r_valid_i[p], r_push_ready)
     `DM_ASSERT_IMPL(a_b_room, b_valid_i[p], b_push_ready)
-    `DM_ASSERT(a_rd_inflight, rd_inflight_q[p] <= InflightW'(InflightMax))
-    `DM_ASSERT(a_wr_inflight, wr_inflight_q[p] <= InflightW'(InflightMax))
+    `DM_ASSERT(a_rd_inflight, rd_inflight_q[p] <= InflightW'(RdInflightMax))
+    `DM_ASSERT(a_wr_inflight, wr_inflight_q[p] <= InflightW'(WrInflightMax))
     `DM_ASSERT(a_aw_open, aw_open_q[p] <= AwOpenW'(QueueDepth))
     `DM_ASSERT_STABLE_HS(a_ar_stable, ar_valid_o[p], ar_ready_i[p], ar_o[p])
     `DM_ASSERT_STABLE_HS(a_aw_stable, aw_valid_o[p], aw_ready_i[p], aw_o[p])
@@ -500,12 +503,12 @@ module dm_mem_switch
 
   logic [Ports-1:0][CLIENT_W-1:0] r_client;
   logic [Ports-1:0][CLIENT_W-1:0] b_client;
-  logic [NUM_CLIENTS-1:0] r_out_valid;
-  logic [NUM_CLIENTS-1:0] b_out_valid;
-  // Outputs of the other direction's clients are tied to zero
+  // Outputs of the other direction's clients and the idle lanes are tied to zero
   /* verilator lint_off UNUSEDSIGNAL */
-  axi_r_t [NUM_CLIENTS-1:0] r_out;
-  axi_b_t [NUM_CLIENTS-1:0] b_out;
+  logic [NUM_CLIENTS-1:0][Ports-1:0] r_out_valid;
+  logic [NUM_CLIENTS-1:0][Ports-1:0] b_out_valid;
+  axi_r_t [NUM_CLIENTS-1:0][Ports-1:0] r_out;
+  axi_b_t [NUM_CLIENTS-1:0][Ports-1:0] b_out;
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar p = 0; p < Ports; p++) begin : gen_rsp_client
@@ -515,7 +518,8 @@ module dm_mem_switch
 
   dm_ms_route #(
       .T          (axi_r_t),
-      .CLIENT_MASK(ReadMask)
+      .CLIENT_MASK(ReadMask),
+      .LANE_MASK  (LaneMask)
   ) u_r_route (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -557,16 +561,20 @@ module dm_mem_switch
     return rsp;
   endfunction
 
-  assign cmd_rd_rsp_valid_o = r_out_valid[CLIENT_CMD];
-  assign cmd_rd_rsp_o = rd_rsp(r_out[CLIENT_CMD]);
-  assign fetch_rd_rsp_valid_o = r_out_valid[CLIENT_FETCH];
-  assign fetch_rd_rsp_o = rd_rsp(r_out[CLIENT_FETCH]);
-  assign load_rd_rsp_valid_o = r_out_valid[CLIENT_LOAD];
-  assign load_rd_rsp_o = rd_rsp(r_out[CLIENT_LOAD]);
-  assign list_wr_rsp_valid_o = b_out_valid[CLIENT_LIST];
-  assign list_wr_rsp_o = wr_rsp(b_out[CLIENT_LIST]);
-  assign store_wr_rsp_valid_o = b_out_valid[CLIENT_STORE];
-  assign store_wr_rsp_o = wr_rsp(b_out[CLIENT_STORE]);
+  assign cmd_rd_rsp_valid_o = r_out_valid[CLIENT_CMD][0];
+  assign cmd_rd_rsp_o = rd_rsp(r_out[CLIENT_CMD][0]);
+  assign load_rd_rsp_valid_o = r_out_valid[CLIENT_LOAD][0];
+  assign load_rd_rsp_o = rd_rsp(r_out[CLIENT_LOAD][0]);
+  assign list_wr_rsp_valid_o = b_out_valid[CLIENT_LIST][0];
+  assign list_wr_rsp_o = wr_rsp(b_out[CLIENT_LIST][0]);
+  assign store_wr_rsp_valid_o = b_out_valid[CLIENT_STORE][0];
+  assign store_wr_rsp_o = wr_rsp(b_out[CLIENT_STORE][0]);
+
+  // The fetcher takes a beat from each port per clock, port p's on lane p
+  for (genvar p = 0; p < Ports; p++) begin : gen_fetch_lane
+    assign fetch_rd_rsp_valid_o[p] = r_out_valid[CLIENT_FETCH][p];
+    assign fetch_rd_rsp_o[p] = rd_rsp(r_out[CLIENT_FETCH][p]);
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Error capture

@@ -1,8 +1,9 @@
 // Response router: hands the head of each port's response queue to the client named in its ID.
 //
-// A client takes one response per cycle. When both heads name the same client, the port that
-// lost the previous conflict for that client goes first. A head whose ID names no client of
-// this kind is dropped so that a stray response cannot block its port.
+// A client takes one response per cycle on lane 0. When both heads name the same client, the port
+// that lost the previous conflict for that client goes first. A client in LANE_MASK instead has a
+// lane per port and takes both heads at once, port p's on lane p. A head whose ID names no client
+// of this kind is dropped so that a stray response cannot block its port.
 
 `include "dm_assert.svh"
 
@@ -11,6 +12,7 @@ module dm_ms_route
 #(
     parameter type T = axi_b_t,
     parameter logic [NUM_CLIENTS-1:0] CLIENT_MASK = '1,
+    parameter logic [NUM_CLIENTS-1:0] LANE_MASK = '0,
     localparam int unsigned Ports = AXI_PORTS
 ) (
     input logic clk_i,
@@ -21,8 +23,8 @@ module dm_ms_route
     input  T     [Ports-1:0]               head_i,
     output logic [Ports-1:0]               pop_o,
 
-    output logic [NUM_CLIENTS-1:0] out_valid_o,
-    output T     [NUM_CLIENTS-1:0] out_o
+    output logic [NUM_CLIENTS-1:0][Ports-1:0] out_valid_o,
+    output T     [NUM_CLIENTS-1:0][Ports-1:0] out_o
 );
 
   `DM_STATIC_ASSERT(gen_ports_check, Ports == 2)
@@ -41,7 +43,7 @@ module dm_ms_route
         want[c][p] = CLIENT_MASK[c] && head_valid_i[p] && (head_client_i[p] == CLIENT_W'(c));
         known[p]   = known[p] | want[c][p];
       end
-      conflict[c] = (want[c] == '1);
+      conflict[c] = (want[c] == '1) && !LANE_MASK[c];
     end
   end
 
@@ -72,7 +74,29 @@ module dm_ms_route
 
   // Client outputs
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : gen_client
-    if (CLIENT_MASK[c]) begin : gen_used
+    if (CLIENT_MASK[c] && LANE_MASK[c]) begin : gen_lanes
+      logic [Ports-1:0] valid_q;
+      T     [Ports-1:0] data_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          valid_q <= '0;
+        end else begin
+          valid_q <= want[c];
+        end
+      end
+
+      for (genvar p = 0; p < Ports; p++) begin : gen_lane
+        always_ff @(posedge clk_i) begin
+          if (want[c][p]) begin
+            data_q[p] <= head_i[p];
+          end
+        end
+      end
+
+      assign out_valid_o[c] = valid_q;
+      assign out_o[c] = data_q;
+    end else if (CLIENT_MASK[c]) begin : gen_used
       logic valid_q;
       T     data_q;
 
@@ -92,17 +116,22 @@ module dm_ms_route
         end
       end
 
-      assign out_valid_o[c] = valid_q;
-      assign out_o[c] = data_q;
+      assign out_valid_o[c][0] = valid_q;
+      assign out_o[c][0] = data_q;
+      for (genvar p = 1; p < Ports; p++) begin : gen_idle_lane
+        assign out_valid_o[c][p] = 1'b0;
+        assign out_o[c][p] = '0;
+      end
     end else begin : gen_unused
-      assign out_valid_o[c] = 1'b0;
+      assign out_valid_o[c] = '0;
       assign out_o[c] = '0;
     end
   end
 
   // Checks
-  `DM_ASSERT_NEVER(a_double_win,
-                   (win[0] && win[1]) && (head_client_i[0] == head_client_i[1]) && (known == '1))
+  `DM_ASSERT_NEVER(
+      a_double_win,
+      (win[0] && win[1]) && (head_client_i[0] == head_client_i[1]) && (known == '1) && !LANE_MASK[head_client_i[0]])
   `DM_ASSERT_KNOWN(a_valid_known, head_valid_i)
 
 endmodule

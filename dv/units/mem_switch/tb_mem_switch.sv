@@ -11,6 +11,7 @@ module tb_mem_switch;
   localparam longint ErrorDelay = 3;
   localparam int Watchdog = 400_000;
   localparam real ShareTolerance = 0.05;
+  localparam int ReadsPerPort = 80;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -30,6 +31,8 @@ module tb_mem_switch;
   logic [Clients-1:0] rsp_valid;
   mem_rd_rsp_t [Clients-1:0] rd_rsp;
   mem_wr_rsp_t [Clients-1:0] wr_rsp;
+  logic [Ports-1:0] fetch_rsp_valid;
+  mem_rd_rsp_t [Ports-1:0] fetch_rsp;
 
   logic [Ports-1:0] aw_valid;
   logic [Ports-1:0] aw_ready;
@@ -83,8 +86,8 @@ module tb_mem_switch;
       .fetch_rd_req_valid_i(req_valid[CLIENT_FETCH]),
       .fetch_rd_req_ready_o(req_ready[CLIENT_FETCH]),
       .fetch_rd_req_i      (rd_req_of(CLIENT_FETCH)),
-      .fetch_rd_rsp_valid_o(rsp_valid[CLIENT_FETCH]),
-      .fetch_rd_rsp_o      (rd_rsp[CLIENT_FETCH]),
+      .fetch_rd_rsp_valid_o(fetch_rsp_valid),
+      .fetch_rd_rsp_o      (fetch_rsp),
       .load_rd_req_valid_i (req_valid[CLIENT_LOAD]),
       .load_rd_req_ready_o (req_ready[CLIENT_LOAD]),
       .load_rd_req_i       (rd_req_of(CLIENT_LOAD)),
@@ -116,11 +119,14 @@ module tb_mem_switch;
   );
 
   // Write responses of the write clients are unused on the read outputs and vice versa
-  assign rd_rsp[CLIENT_LIST]  = '0;
+  // The fetcher's lanes are checked one by one
+  assign rsp_valid[CLIENT_FETCH] = 1'b0;
+  assign rd_rsp[CLIENT_FETCH] = '0;
+  assign rd_rsp[CLIENT_LIST] = '0;
   assign rd_rsp[CLIENT_STORE] = '0;
-  assign wr_rsp[CLIENT_CMD]   = '0;
+  assign wr_rsp[CLIENT_CMD] = '0;
   assign wr_rsp[CLIENT_FETCH] = '0;
-  assign wr_rsp[CLIENT_LOAD]  = '0;
+  assign wr_rsp[CLIENT_LOAD] = '0;
 
   // ---------------------------------------------------------------------------------------------
   // Reference state
@@ -239,6 +245,36 @@ module tb_mem_switch;
     if (failures <= 20) $display("[%0d] ERROR: %s", cycle, msg);
   endtask
 
+  // Reads per port from the AR handshake until the client has the last beat
+  int port_reads[Ports];
+  int port_reads_peak;
+  int fetch_both_lanes;
+
+  task automatic check_read_beat(int c, mem_rd_rsp_t beat);
+    int t;
+    int k;
+    t = int'(beat.tag);
+    k = req[c][t].got;
+    if (!req[c][t].active || k >= req[c][t].sent) begin
+      fail($sformatf("client %0d: read beat for tag %0d not sent", c, t));
+    end else begin
+      if (beat.data != req[c][t].rdata[k])
+        fail($sformatf("client %0d tag %0d: beat %0d data", c, t, k));
+      if (beat.resp != req[c][t].rresp[k])
+        fail($sformatf("client %0d tag %0d: beat %0d resp", c, t, k));
+      if (beat.last != (k == 1)) fail($sformatf("client %0d tag %0d: beat %0d last", c, t, k));
+      req[c][t].got++;
+      beats_checked++;
+      if (k == 1) begin
+        req[c][t].active = 1'b0;
+        free_tags[c].push_back(t);
+        reads_checked++;
+        requests_done++;
+        port_reads[req[c][t].port]--;
+      end
+    end
+  endtask
+
   task automatic clear_model();
     for (int c = 0; c < Clients; c++) begin
       free_tags[c].delete();
@@ -251,6 +287,7 @@ module tb_mem_switch;
       b_pending[p].delete();
       aw_order[p].delete();
       w_beat[p] = 0;
+      port_reads[p] = 0;
     end
     errors.delete();
     for (int c = 0; c < Clients; c++) for (int p = 0; p < Ports; p++) voq_order[c][p].delete();
@@ -360,6 +397,10 @@ module tb_mem_switch;
             end
             rd_pending[p].push_back('{c, t, cycle + longint'(rand_range(latency_min, latency_max)),
                                     0});
+            port_reads[p]++;
+            if (port_reads[p] > ReadsPerPort)
+              fail($sformatf("port %0d: %0d reads in flight", p, port_reads[p]));
+            if (port_reads[p] > port_reads_peak) port_reads_peak = port_reads[p];
           end
         end
 
@@ -450,32 +491,20 @@ module tb_mem_switch;
         end
       end
 
-      // Responses at the clients
+      // Responses at the clients, the fetcher's beat of port p on lane p
+      for (int p = 0; p < Ports; p++) begin
+        if (fetch_rsp_valid[p]) begin
+          if (req[CLIENT_FETCH][fetch_rsp[p].tag].port != p)
+            fail($sformatf("fetch tag %0d: beat on lane %0d", fetch_rsp[p].tag, p));
+          check_read_beat(int'(CLIENT_FETCH), fetch_rsp[p]);
+        end
+      end
+      if (fetch_rsp_valid == '1) fetch_both_lanes++;
       for (int c = 0; c < Clients; c++) begin
         if (rsp_valid[c]) begin
           int t;
           if (is_read(c)) begin
-            int k;
-            t = int'(rd_rsp[c].tag);
-            k = req[c][t].got;
-            if (!req[c][t].active || k >= req[c][t].sent) begin
-              fail($sformatf("client %0d: read beat for tag %0d not sent", c, t));
-            end else begin
-              if (rd_rsp[c].data != req[c][t].rdata[k])
-                fail($sformatf("client %0d tag %0d: beat %0d data", c, t, k));
-              if (rd_rsp[c].resp != req[c][t].rresp[k])
-                fail($sformatf("client %0d tag %0d: beat %0d resp", c, t, k));
-              if (rd_rsp[c].last != (k == 1))
-                fail($sformatf("client %0d tag %0d: beat %0d last", c, t, k));
-              req[c][t].got++;
-              beats_checked++;
-              if (k == 1) begin
-                req[c][t].active = 1'b0;
-                free_tags[c].push_back(t);
-                reads_checked++;
-                requests_done++;
-              end
-            end
+            check_read_beat(c, rd_rsp[c]);
           end else begin
             t = int'(wr_rsp[c].tag);
             if (!req[c][t].active || !req[c][t].b_sent) begin
@@ -797,8 +826,24 @@ module tb_mem_switch;
     end
     drain("shares");
 
+    // The fetcher alone behind a long round trip fills both ports to the read limit
+    for (int c = 0; c < Clients; c++) issue_pct[c] = 0;
+    issue_pct[CLIENT_FETCH] = 100;
+    addr_mode[CLIENT_FETCH] = 0;
+    ar_ready_pct = 100;
+    r_valid_pct = 100;
+    latency_min = 300;
+    latency_max = 320;
+    port_reads_peak = 0;
+    run_cycles(3000);
+    drain("read limit");
+    $display("reads in flight: peak %0d per port, limit %0d", port_reads_peak, ReadsPerPort);
+    if (port_reads_peak < ReadsPerPort - 4) fail("the read limit was never approached");
+    latency_min = 1;
+    latency_max = 200;
+
     // Reset in traffic once more, with errors
-    error_pct = 5;
+    error_pct   = 5;
     random_traffic();
     run_cycles(3000);
     do_reset(2);
@@ -811,6 +856,8 @@ module tb_mem_switch;
     $display(
         "longest wait: reads %0d (bound %0d), writes %0d (bound %0d); longest request to AXI handshake %0d cycles",
         max_rd_wait, max_rd_bound, max_wr_wait, max_wr_bound, max_issue_delay);
+    $display("fetch beats on both lanes in %0d cycles", fetch_both_lanes);
+    if (fetch_both_lanes == 0) fail("the fetcher never took two beats in one cycle");
     if (requests_done < 10000 || errors_reported == 0 || first_error_checked == 0) begin
       fail("too little traffic or no error seen");
     end

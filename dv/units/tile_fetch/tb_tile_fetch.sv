@@ -30,8 +30,8 @@ module tb_tile_fetch;
   logic rd_req_valid;
   logic rd_req_ready;
   mem_rd_req_t rd_req;
-  logic rd_rsp_valid;
-  mem_rd_rsp_t rd_rsp;
+  logic [AXI_PORTS-1:0] rd_rsp_valid;
+  mem_rd_rsp_t [AXI_PORTS-1:0] rd_rsp;
   logic prim_valid;
   logic prim_ready;
   bk_prim_t prim;
@@ -562,6 +562,8 @@ module tb_tile_fetch;
     check_reports();
     $display("functional: %0d jobs, %0d reads, %0d header lines forwarded", 10, u_mem.reads,
              hdr_returned);
+    $display("functional: %0d clocks with a beat on both lanes", u_mem.both_lanes);
+    if (u_mem.both_lanes == 0) fail("no clock delivered a beat on both lanes");
 
     // Reset in mid-traffic, then clean jobs
     start_job(random_spec(0));
@@ -622,8 +624,8 @@ module tb_tile_fetch;
 
     $display("throughput: %0.3f primitives/clock on 40-triangle tiles", rate_40);
     $display(
-        "throughput: %0.3f lines read per primitive there; one response beat per clock bounds the rate at %0.3f",
-        lines_per_prim, 0.5 / lines_per_prim);
+        "throughput: %0.3f lines read per primitive there; one response beat per port and clock bounds the rate at %0.3f",
+        lines_per_prim, 1.0 / lines_per_prim);
     $display("throughput: %0.3f primitives/clock on 40-triangle tiles of scattered primitives",
              rate_scatter);
     $display("throughput: %0.3f primitives/clock on a 300-triangle tile after 40-triangle tiles",

@@ -43,8 +43,8 @@ module tb_tile_sched;
   logic rd_req_valid;
   logic rd_req_ready;
   mem_rd_req_t rd_req;
-  logic rd_rsp_valid;
-  mem_rd_rsp_t rd_rsp;
+  logic [AXI_PORTS-1:0] rd_rsp_valid;
+  mem_rd_rsp_t [AXI_PORTS-1:0] rd_rsp;
   logic prim_valid;
   logic prim_ready;
   bk_prim_t prim;
@@ -866,6 +866,8 @@ module tb_tile_sched;
       if (run == 0 && gap_max > 16) fail("gap between non-empty tiles above 16 cycles");
     end
     if (u_mem.errors != 0) fail("memory model errors");
+    $display("%0d clocks with a response beat on both lanes", u_mem.both_lanes);
+    if (u_mem.both_lanes == 0) fail("no clock delivered a beat on both lanes");
 
     if (errors == 0) $display("tile sched test PASS");
     else $display("tile sched test FAIL (%0d errors)", errors);
