@@ -135,6 +135,22 @@ module dm_resolve
     return slots;
   endfunction
 
+  // An empty tile of a 4x last render resolves, from memory to memory, each target with a resolve
+  // store whose samples memory holds: the tile was stored whole by a partial render, or the
+  // target loads
+  function automatic logic [SLOTS-1:0] stream_slots(tile_cmd_t cmd, pass_state_t pass,
+                                                    logic partial);
+    logic [SLOTS-1:0] slots;
+    slots = '0;
+    if (partial || !pass.msaa4) return slots;
+    for (int unsigned t = 0; t < MAX_TARGETS; t++) begin
+      slots[2*t+1] = pass.target[t].enable
+          && (pass.target[t].store_op == STORE_RESOLVE || pass.target[t].store_op == STORE_BOTH)
+          && (cmd.touched || pass.target[t].load_op == LOAD_LOAD);
+    end
+    return slots;
+  endfunction
+
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Colour layers of a 4x pass, up to the last enabled target
@@ -327,6 +343,19 @@ module dm_resolve
     end
   end
 
+  // Loads take the read port first; streamed resolves use the cycles they leave
+  logic stream_issue;
+  logic [MEM_TAG_W-1:0] stream_tag;
+  logic [LINE_ADDR_W-1:0] stream_read_line;
+  logic [LoadTagW-1:0] rsp_tag;
+  logic load_rsp;
+  logic stream_rsp;
+
+  // Tags from LoadTags up belong to streamed resolves
+  assign rsp_tag = LoadTagW'(rd_rsp_i.tag);
+  assign stream_rsp = rd_rsp_valid_i && rd_rsp_i.tag[LoadTagW];
+  assign load_rsp = rd_rsp_valid_i && !rd_rsp_i.tag[LoadTagW];
+
   assign load_line_ready = tag_free_any && (!rd_req_valid_o || rd_req_ready_i);
   assign tag_alloc = load_line_valid && load_line_ready;
 
@@ -336,11 +365,11 @@ module dm_resolve
       tag_busy_q <= '0;
       tag_half_q <= '0;
     end else begin
-      if (tag_alloc) rd_req_valid_o <= 1'b1;
+      if (tag_alloc || stream_issue) rd_req_valid_o <= 1'b1;
       else if (rd_req_ready_i) rd_req_valid_o <= 1'b0;
       if (tag_alloc) tag_busy_q[free_tag] <= 1'b1;
       if (tag_release) tag_busy_q[release_tag] <= 1'b0;
-      if (rd_rsp_valid_i) tag_half_q[LoadTagW'(rd_rsp_i.tag)] <= !rd_rsp_i.last;
+      if (load_rsp) tag_half_q[rsp_tag] <= !rd_rsp_i.last;
     end
   end
 
@@ -348,6 +377,9 @@ module dm_resolve
     if (tag_alloc) begin
       rd_req_o.line <= load_line.line;
       rd_req_o.tag  <= MEM_TAG_W'(free_tag);
+    end else if (stream_issue) begin
+      rd_req_o.line <= stream_read_line;
+      rd_req_o.tag  <= stream_tag;
     end
   end
 
@@ -372,12 +404,10 @@ module dm_resolve
   );
 
   // Response beats land in the line RAM; a line is complete with its last beat
-  logic [LoadTagW-1:0] rsp_tag;
   logic done_valid;
   logic done_ready;
   logic [LoadTagW-1:0] done_tag;
 
-  assign rsp_tag = LoadTagW'(rd_rsp_i.tag);
 
   logic [LINE_W-1:0] line_ram_data;
 
@@ -388,7 +418,7 @@ module dm_resolve
   ) u_line_ram (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .wr_en_i     (rd_rsp_valid_i),
+      .wr_en_i     (load_rsp),
       .wr_addr_i   (rsp_tag),
       .wr_lane_en_i({rd_rsp_i.last, !rd_rsp_i.last}),
       .wr_data_i   ({rd_rsp_i.data, rd_rsp_i.data}),
@@ -405,7 +435,7 @@ module dm_resolve
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (rd_rsp_valid_i && rd_rsp_i.last),
+      .in_valid_i (load_rsp && rd_rsp_i.last),
       .in_ready_o (done_in_ready),
       .in_data_i  (rsp_tag),
       .out_valid_o(done_valid),
@@ -576,6 +606,7 @@ module dm_resolve
     STORE_PAIR_RUN,
     STORE_DRAIN,
     STORE_EMPTY,
+    STORE_STREAM,
     STORE_JOB
   } store_e;
 
@@ -618,9 +649,16 @@ module dm_resolve
     tile_x = PIX_W'(32'(store_cmd.tile.tx) * tile_width(store_cmd.tile.tile_size));
     tile_y = PIX_W'(32'(store_cmd.tile.ty) * tile_height(store_cmd.tile.tile_size));
     narrow = (store_cmd.tile.tile_size == TILE_16X16);
-    if (store_q == STORE_EMPTY || store_q == STORE_IDLE) begin
+    if (store_q == STORE_IDLE) begin
       store_kind = LINE_CLEAR;
       store_slots = empty_slots(store_cmd, store_pass, store_partial);
+      store_x = tile_x;
+      store_y = tile_y;
+      store_w = PIX_W'(tile_width(store_cmd.tile.tile_size));
+      store_h = PIX_W'(tile_height(store_cmd.tile.tile_size));
+    end else if (store_q == STORE_EMPTY) begin
+      store_kind = LINE_STREAM;
+      store_slots = stream_slots(store_cmd, store_pass, store_partial);
       store_x = tile_x;
       store_y = tile_y;
       store_w = PIX_W'(tile_width(store_cmd.tile.tile_size));
@@ -640,8 +678,11 @@ module dm_resolve
     end
   end
 
+  logic empty_cleared;
+  assign empty_cleared = (store_q == STORE_EMPTY) && !store_lines_busy && reader_idle;
   assign store_start = (store_q == STORE_PAIR && pair_free)
-      || (store_q == STORE_IDLE && store_valid && store_cmd.kind == TCMD_EMPTY);
+      || (store_q == STORE_IDLE && store_valid && store_cmd.kind == TCMD_EMPTY)
+      || (empty_cleared && store_slots != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -687,6 +728,9 @@ module dm_resolve
           end
         end
         STORE_EMPTY: begin
+          if (empty_cleared) store_q <= (store_slots != '0) ? STORE_STREAM : STORE_JOB;
+        end
+        STORE_STREAM: begin
           if (!store_lines_busy && reader_idle) store_q <= STORE_JOB;
         end
         STORE_JOB: begin
@@ -757,11 +801,19 @@ module dm_resolve
   logic free_slot_any;
   logic free_slot;
   logic clear_line;
+  logic stream_line;
+  logic stream_room;
+  logic stream_done;
+  logic stream_idle;
+  logic [LINE_W-1:0] stream_data_q;
+  logic [1:0] stream_head_q;
+  line_t stream_line_q[4];
   logic accept_line;
 
   assign free_slot_any = !(&asm_valid_q);
   assign free_slot = asm_valid_q[0] ? 1'b1 : 1'b0;
   assign clear_line = store_line.kind == LINE_CLEAR;
+  assign stream_line = store_line.kind == LINE_STREAM;
 
   // A completed slot has priority for the write FIFO
   logic complete_any;
@@ -778,7 +830,8 @@ module dm_resolve
   end
 
   assign store_line_ready = (reserved_q < WriteCountW'(WriteDepth))
-      && (clear_line ? !complete_any : (!cur_valid_q && free_slot_any));
+      && (clear_line ? !complete_any : (stream_line ? stream_room
+                                                    : (!cur_valid_q && free_slot_any)));
   assign accept_line = store_line_valid && store_line_ready;
 
   // Clear line data
@@ -802,6 +855,11 @@ module dm_resolve
       write_in.line = store_line.line;
       write_in.data = clear_data(store_line);
       write_in.strb = store_line.strobe;
+    end else if (stream_done) begin
+      write_push = 1'b1;
+      write_in.line = stream_line_q[stream_head_q].line;
+      write_in.data = stream_data_q;
+      write_in.strb = stream_line_q[stream_head_q].strobe;
     end
   end
 
@@ -969,7 +1027,7 @@ module dm_resolve
         end else begin
           cur_done_q <= cur_done_q | cur_granted;
         end
-      end else if (accept_line && !clear_line) begin
+      end else if (accept_line && !clear_line && !stream_line) begin
         cur_valid_q <= 1'b1;
         cur_step_q <= '0;
         cur_done_q <= '0;
@@ -980,14 +1038,151 @@ module dm_resolve
 
   always_ff @(posedge clk_i) begin
     asm_data_q <= asm_data_next;
-    if (!cur_valid_q && accept_line && !clear_line) begin
+    if (!cur_valid_q && accept_line && !clear_line && !stream_line) begin
       cur_line_q <= store_line;
       cur_slot_q <= free_slot;
       asm_line_q[free_slot] <= store_line;
     end
   end
 
-  assign reader_idle = !cur_valid_q && (asm_valid_q == '0) && !store_line_valid;
+  assign reader_idle = !cur_valid_q && (asm_valid_q == '0) && !store_line_valid && stream_idle;
+
+  // ---------------------------------------------------------------------------------------------
+  // Streamed resolves of empty tiles: a target line is resolved from the four multisample lines
+  // that hold its pixels. Up to four target lines are read at once into a small RAM and leave in
+  // order. Multisample lines with no pixel inside the render area are not read.
+  // ---------------------------------------------------------------------------------------------
+
+  localparam int unsigned StreamLines = 4;
+  localparam int unsigned StreamParts = 4;
+  localparam int unsigned PartBytes = LINE_BYTES / StreamParts;
+
+  logic [StreamLines-1:0] stream_valid_q;
+  logic [StreamLines-1:0] stream_issued_q;
+  logic [StreamLines-1:0][3:0] stream_beats_q;
+  logic [1:0] stream_tail_q;
+  logic [1:0] stream_issue_q;
+  logic [1:0] stream_part_q;
+  logic stream_want;
+  logic stream_part_needed;
+  logic stream_advance;
+  logic [1:0] stream_rsp_entry;
+  logic [3:0] stream_needed_beats;
+  logic stream_head_ready;
+
+  assign stream_room = !stream_valid_q[stream_tail_q];
+  assign stream_idle = (stream_valid_q == '0);
+  assign stream_want = stream_valid_q[stream_issue_q] && !stream_issued_q[stream_issue_q];
+  assign stream_part_needed = stream_line_q[stream_issue_q].strobe[PartBytes*stream_part_q];
+  assign stream_issue = stream_want && stream_part_needed && !tag_alloc
+      && (!rd_req_valid_o || rd_req_ready_i);
+  assign stream_advance = stream_want && (!stream_part_needed || stream_issue);
+  assign stream_tag = MEM_TAG_W'(LoadTags + 32'({stream_issue_q, stream_part_q}));
+  assign stream_read_line = stream_line_q[stream_issue_q].source + LINE_ADDR_W'(stream_part_q);
+  assign stream_rsp_entry = rd_rsp_i.tag[3:2];
+
+  // Two beats for each part with a pixel inside the area; the parts inside form a prefix
+  always_comb begin
+    stream_needed_beats = '0;
+    for (int unsigned k = 0; k < StreamParts; k++) begin
+      if (stream_line_q[stream_head_q].strobe[PartBytes*k]) begin
+        stream_needed_beats = stream_needed_beats + 4'd2;
+      end
+    end
+  end
+
+  assign stream_head_ready = stream_valid_q[stream_head_q]
+      && stream_beats_q[stream_head_q] == stream_needed_beats;
+
+  // Multisample lines land in the stream RAM at {entry, part}
+  logic stream_read;
+  logic [1:0] stream_read_part_q;
+  logic stream_reading_q;
+  logic stream_got_q;
+  logic [1:0] stream_got_part_q;
+  logic stream_full_q;
+  logic [LINE_W-1:0] stream_ram_data;
+
+  dm_ram_1r1w #(
+      .DEPTH(StreamLines * StreamParts),
+      .WIDTH(LINE_W),
+      .LANE (AXI_DATA_W)
+  ) u_stream_ram (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .wr_en_i     (stream_rsp),
+      .wr_addr_i   (rd_rsp_i.tag[3:0]),
+      .wr_lane_en_i({rd_rsp_i.last, !rd_rsp_i.last}),
+      .wr_data_i   ({rd_rsp_i.data, rd_rsp_i.data}),
+      .rd_en_i     (stream_read),
+      .rd_addr_i   ({stream_head_q, stream_read_part_q}),
+      .rd_data_o   (stream_ram_data)
+  );
+
+  assign stream_read = stream_reading_q || (stream_head_ready && !stream_full_q && !stream_got_q);
+  assign stream_done = stream_full_q && !complete_any && !(accept_line && clear_line);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_valid_q <= '0;
+      stream_issued_q <= '0;
+      stream_beats_q <= '0;
+      stream_tail_q <= '0;
+      stream_issue_q <= '0;
+      stream_part_q <= '0;
+      stream_head_q <= '0;
+      stream_read_part_q <= '0;
+      stream_reading_q <= 1'b0;
+      stream_got_q <= 1'b0;
+      stream_got_part_q <= '0;
+      stream_full_q <= 1'b0;
+    end else begin
+      if (accept_line && stream_line) begin
+        stream_valid_q[stream_tail_q] <= 1'b1;
+        stream_issued_q[stream_tail_q] <= 1'b0;
+        stream_beats_q[stream_tail_q] <= '0;
+        stream_tail_q <= stream_tail_q + 1'b1;
+      end
+
+      if (stream_advance) begin
+        stream_part_q <= stream_part_q + 1'b1;
+        if (stream_part_q == 2'(StreamParts - 1)) begin
+          stream_issued_q[stream_issue_q] <= 1'b1;
+          stream_issue_q <= stream_issue_q + 1'b1;
+        end
+      end
+
+      if (stream_rsp) begin
+        stream_beats_q[stream_rsp_entry] <= stream_beats_q[stream_rsp_entry] + 1'b1;
+      end
+
+      // Read the head's parts one per clock, then hand the line to the write queue
+      if (stream_read) begin
+        stream_reading_q   <= (stream_read_part_q != 2'(StreamParts - 1));
+        stream_read_part_q <= stream_read_part_q + 1'b1;
+      end
+      stream_got_q <= stream_read;
+      stream_got_part_q <= stream_read_part_q;
+      if (stream_got_q && stream_got_part_q == 2'(StreamParts - 1)) stream_full_q <= 1'b1;
+      if (stream_done) begin
+        stream_full_q <= 1'b0;
+        stream_valid_q[stream_head_q] <= 1'b0;
+        stream_head_q <= stream_head_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept_line && stream_line) stream_line_q[stream_tail_q] <= store_line;
+    if (stream_got_q) begin
+      for (int unsigned p = 0; p < StreamParts; p++) begin
+        stream_data_q[TB_LANE_W*(4*32'(stream_got_part_q)+p)+:TB_LANE_W] <= resolve(
+            stream_ram_data[4*TB_LANE_W*p+:4*TB_LANE_W],
+            store_pass.target[stream_line_q[stream_head_q].target].format == FMT_RGB10A2
+        );
+      end
+    end
+  end
 
   // Write queue and acknowledgements
   dm_fifo #(
@@ -1037,9 +1232,11 @@ module dm_resolve
   `DM_ASSERT_STABLE_HS(a_rd_stable, rd_req_valid_o, rd_req_ready_i, rd_req_o)
   `DM_ASSERT_STABLE_HS(a_wr_stable, wr_req_valid_o, wr_req_ready_i, wr_req_o)
   `DM_ASSERT_NEVER(a_write_overflow, write_push && !write_in_ready)
-  `DM_ASSERT_NEVER(a_done_overflow, rd_rsp_valid_i && rd_rsp_i.last && !done_in_ready)
-  `DM_ASSERT_IMPL(a_rsp_tag_busy, rd_rsp_valid_i, tag_busy_q[rsp_tag])
-  `DM_ASSERT_IMPL(a_rsp_beat_order, rd_rsp_valid_i && rd_rsp_i.last, tag_half_q[rsp_tag])
+  `DM_ASSERT_NEVER(a_done_overflow, load_rsp && rd_rsp_i.last && !done_in_ready)
+  `DM_ASSERT_IMPL(a_rsp_tag_busy, load_rsp, tag_busy_q[rsp_tag])
+  `DM_ASSERT_IMPL(a_rsp_beat_order, load_rsp && rd_rsp_i.last, tag_half_q[rsp_tag])
+  `DM_ASSERT_NEVER(a_half_stream, accept_line && stream_line && store_line.half)
+  `DM_ASSERT_NEVER(a_stream_overflow, stream_rsp && stream_beats_q[stream_rsp_entry] == '1)
   `DM_ASSERT_NEVER(a_wr_rsp_unexpected, wr_rsp_valid_i && writes_q == '0)
   `DM_ASSERT_NEVER(
       a_half_resolve,

@@ -87,9 +87,11 @@ module dm_resolve_lines
   always_comb begin
     /* verilator lint_off UNUSEDSIGNAL */
     logic [ADDR_W-1:0] address;
+    logic [ADDR_W-1:0] source;
     /* verilator lint_on UNUSEDSIGNAL */
     logic [ADDR_W-1:0] base;
     logic [ADDR_W-1:0] pitch;
+    logic [ADDR_W-1:0] row;
     line = '0;
     line.kind = kind_q;
     line.surface = surface;
@@ -119,8 +121,12 @@ module dm_resolve_lines
       end
     end
     if (surface == SURF_SAMPLES || surface == SURF_DEPTH_SAMPLES) pitch = pitch << 2;
-    address   = base + ADDR_W'(line_y) * pitch + ADDR_W'(32'(line_x) << pixel_log);
+    row = ADDR_W'(line_y) * pitch;
+    address = base + row + ADDR_W'(32'(line_x) << pixel_log);
     line.line = address[ADDR_W-1:LINE_SHIFT];
+    // The multisample rows of a target are four pitches apart and its pixels four samples wide
+    source = pass_q.target[target].ms_base + (row << 2) + ADDR_W'(32'(line_x) << (pixel_log + 2));
+    line.source = source[ADDR_W-1:LINE_SHIFT];
     for (int unsigned b = 0; b < LINE_BYTES; b++) begin
       line.strobe[b] = (32'(line_x) + (b >> pixel_log)) < 32'(pass_q.width);
     end

@@ -20,10 +20,12 @@ package dm_resolve_pkg;
   typedef enum logic [1:0] {
     LINE_STORE,
     LINE_CLEAR,
-    LINE_LOAD
+    LINE_LOAD,
+    LINE_STREAM
   } line_kind_e;
 
-  // One 64-byte line of a surface inside a tile
+  // One 64-byte line of a surface inside a tile; a streamed resolve line also names the first of
+  // the four multisample lines it is resolved from
   typedef struct packed {
     line_kind_e kind;
     surface_e surface;
@@ -37,6 +39,7 @@ package dm_resolve_pkg;
     logic [PIX_W-1:0] x;
     logic [PIX_W-1:0] y;
     logic [LINE_ADDR_W-1:0] line;
+    logic [LINE_ADDR_W-1:0] source;
     logic [LINE_BYTES-1:0] strobe;
     logic [COLOR_W-1:0] clear;
     logic last;

@@ -163,8 +163,26 @@ void run_command(const Command &c) {
     }
     return;
   }
-  // Empty tile: clear values to the surfaces named by the store operations
-  if (!last || c.touched) return;
+  if (!last) return;
+  // Empty tile at 4x: a resolve store of a target whose samples memory holds reads them back
+  if (pass.msaa4) {
+    for (int slot = 0; slot < 4; slot++) {
+      const Target &t = pass.target[slot];
+      bool resolved = t.store_op == 1 || t.store_op == 3;
+      if (!t.enable || !resolved || !(c.touched || t.load_op == 1)) continue;
+      int b = size_of(t.format);
+      for (int y = y0; y < y0 + pass.tile_h; y++) {
+        for (int x = x0; x < x0 + pass.tile_w; x++) {
+          if (!in_area(x, y)) continue;
+          uint64_t v[4];
+          for (int s = 0; s < 4; s++) v[s] = read_bytes(sample_address(slot, x, y, s, true), b);
+          write_bytes(sample_address(slot, x, y, 0, false), b, resolve(v, t.format));
+        }
+      }
+    }
+  }
+  // Empty untouched tile: clear values to the surfaces named by the store operations
+  if (c.touched) return;
   for (int slot = 0; slot < 5; slot++) {
     if (slot == 4) {
       const Depth &d = pass.depth;

@@ -195,6 +195,8 @@ module tb_resolve;
   write_t writes[$];
   int unsigned lines_read;
   int unsigned lines_written;
+  int unsigned streamed_touched;
+  int unsigned streamed_loaded;
 
   task automatic memory_edge();
     if (rd_req_valid && rd_req_ready) begin
@@ -282,14 +284,16 @@ module tb_resolve;
     return (format == FMT_RGBA16F) ? 8 : 4;
   endfunction
 
-  task automatic make_pass();
+  // A streamed pass is 4x with a loaded, resolved first target, so that its empty tiles are
+  // resolved from memory
+  task automatic make_pass(bit streamed);
     int cfg[48];
     int bytes;
     pass = '0;
-    pass.msaa4 = 1'($urandom);
-    pass.tile_size = tile_size_e'($urandom_range(0, 2));
-    pass.width = 13'($urandom_range(20, 90));
-    pass.height = 13'($urandom_range(10, 70));
+    pass.msaa4 = streamed || 1'($urandom);
+    pass.tile_size = streamed ? TILE_16X16 : tile_size_e'($urandom_range(0, 2));
+    pass.width = 13'($urandom_range(streamed ? 60 : 20, 90));
+    pass.height = 13'($urandom_range(streamed ? 40 : 10, 70));
     tile_w = (pass.tile_size == TILE_16X16) ? 16 : 32;
     tile_h = (pass.tile_size == TILE_32X32) ? 32 : 16;
     tiles_x = (int'(pass.width) + tile_w - 1) / tile_w;
@@ -305,6 +309,11 @@ module tb_resolve;
       c.load_op  = load_op_e'($urandom_range(0, 2));
       c.store_op = store_op_e'($urandom_range(0, 3));
       if (pass.msaa4 && c.format == FMT_RGBA16F) c.store_op = STORE_SAMPLES;
+      if (streamed && t == 0) begin
+        c.format   = color_format_e'($urandom_range(0, 1));
+        c.load_op  = LOAD_LOAD;
+        c.store_op = ($urandom_range(0, 1) == 0) ? STORE_RESOLVE : STORE_BOTH;
+      end
       c.base = 40'(32'h0010_0000 * (t + 1));
       c.ms_base = 40'(32'h0100_0000 * (t + 1));
       c.pitch =
@@ -347,8 +356,14 @@ module tb_resolve;
     written.delete();
   endtask
 
-  // An empty tile of the last render needs work only for cleared, stored attachments
+  // An empty tile of the last render needs work for cleared, stored attachments, and at 4x for a
+  // resolve store of samples that memory holds
   function automatic bit empty_needs_command(bit touched);
+    for (int t = 0; t < 2; t++) begin
+      if (pass.msaa4 && pass.target[t].enable && (touched || pass.target[t].load_op == LOAD_LOAD)
+          && (pass.target[t].store_op == STORE_RESOLVE || pass.target[t].store_op == STORE_BOTH))
+        return 1;
+    end
     if (touched) return 0;
     for (int t = 0; t < 2; t++) begin
       if (pass.target[t].enable && pass.target[t].load_op == LOAD_CLEAR
@@ -360,11 +375,11 @@ module tb_resolve;
   endfunction
 
   // Jobs of one pass; each job ends with a rendered tile
-  task automatic make_jobs();
+  task automatic make_jobs(bit streamed);
     bit touched[int];
     int count;
     entries.delete();
-    jobs = $urandom_range(1, 3);
+    jobs = streamed ? 2 : $urandom_range(1, 3);
     for (int j = 0; j < jobs; j++) begin
       bit partial;
       int last_tile;
@@ -381,8 +396,12 @@ module tb_resolve;
         render = (n == last_tile) || ($urandom_range(0, 2) != 0);
         tile_touched = touched.exists(n);
         if (!render) begin
-          // Touched empty tiles at 4x need a load and resolve, which is outside the tested set
           if (partial || !empty_needs_command(tile_touched)) continue;
+          if (pass.msaa4 && pass.target[0].enable && (pass.target[0].store_op == STORE_RESOLVE
+                                                      || pass.target[0].store_op == STORE_BOTH)) begin
+            if (tile_touched) streamed_touched++;
+            else if (pass.target[0].load_op == LOAD_LOAD) streamed_loaded++;
+          end
         end
         e.cmd = '0;
         e.cmd.kind = render ? TCMD_RENDER : TCMD_EMPTY;
@@ -595,11 +614,11 @@ module tb_resolve;
     end
   endtask
 
-  task automatic run_scenario(bit reset_midway);
+  task automatic run_scenario(bit reset_midway, bit streamed);
     int limit;
     bit pending_push;
-    make_pass();
-    make_jobs();
+    make_pass(streamed);
+    make_jobs(streamed);
     limit = cycle + 400000;
     while ((jobs_stored < jobs || busy) && int'(cycle) < limit) begin
       @(posedge clk);
@@ -668,6 +687,8 @@ module tb_resolve;
     cycle = 0;
     lines_read = 0;
     lines_written = 0;
+    streamed_touched = 0;
+    streamed_loaded = 0;
     rst_n = 1'b0;
     tcmd_valid = 1'b0;
     tcmd = '0;
@@ -690,9 +711,12 @@ module tb_resolve;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     scenarios = 8;
-    for (int i = 0; i < scenarios; i++) run_scenario(i == 2);
+    for (int i = 0; i < scenarios; i++) run_scenario(i == 2, i >= scenarios - 2);
     if (lines_read == 0 || lines_written == 0) fail("no load or no store seen");
+    if (streamed_touched == 0 || streamed_loaded == 0) fail("no empty tile resolved from memory");
     $display("resolve: %0d lines read, %0d lines written", lines_read, lines_written);
+    $display("resolve: empty tiles resolved from memory, %0d touched and %0d loaded",
+             streamed_touched, streamed_loaded);
     if (errors == 0) $display("tb_resolve PASS");
     else $display("tb_resolve FAIL (%0d errors)", errors);
     $finish(errors != 0);
