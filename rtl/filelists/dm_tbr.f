@@ -47,6 +47,7 @@ rtl/back/dm_raster_group.sv
 rtl/back/dm_raster.sv
 rtl/back/dm_depth_eval.sv
 rtl/back/dm_depth_test.sv
+rtl/back/dm_depth_hiz.sv
 rtl/back/dm_depth.sv
 rtl/back/dm_interp_edge.sv
 rtl/back/dm_interp_depth.sv
