@@ -34,6 +34,11 @@ number F(v) with 72 fraction bits (``DEPTH_FIX_FRAC``):
 * a v with \|v\| >= 2^15, infinities included, saturates to F(v) = +2^15 or -2^15 by its sign;
 * a NaN in any of the three makes every sample of the group uncovered.
 
+This conversion belongs to the depth test and the stored depth only. The FP32 depth that the
+interpolator hands to the shader converts the same coefficients differently (truncated at
+2^-72 and saturated at 2^32, see Barycentrics and depth in the rasterizer section), and the
+two are not meant to agree in every case.
+
 The depth of a sample is then the exact value
 
    Z = F(z_ref) + F(dzdx) (sx - x_ref) + F(dzdy) (sy - y_ref)
@@ -98,7 +103,8 @@ pending at one of its quad locations (a quad position of its tile buffer). An ea
 tested and written before it goes to the shader, and the group port shows the coverage that
 survived. A group whose coverage becomes empty does not go to the shader. A late group goes to
 the shader with the rasterizer's coverage less the samples outside the depth range (those that
-fail the ``clamp`` rule above), and is tested when its shaded beats retire. Its coverage is then
+fail the ``clamp`` rule above), and is tested when its shaded beats retire. A late group left
+with no sample in range does not go to the shader either. Its coverage is then
 first reduced by the shader's discard mask (a discarded pixel loses all of its samples), then
 tested and written as above. The result is the coverage that blend uses for every beat of the
 group. A late group stays pending at its quad locations until its depth and stencil write is

@@ -138,6 +138,14 @@ is rounded once to FP32 with round to nearest even (Z = 0 gives +0, and Z is nev
 enough to be subnormal). When ``clamp`` is set, a negative result becomes +0 and a result above
 1.0 becomes 1.0.
 
+This conversion is used for the depth at the group port only, which the shader reads at pixel
+centres. The depth test works on the same three coefficients but converts them by a rule of its
+own (rounded to 2^-72 and saturated at 2^15, see Depth plane evaluation in the depth, stencil
+and blend section) and evaluates them at sample positions. Neither value is derived from the
+other, and they can differ for a coefficient of 2^15 or more in magnitude or one below 2^-49.
+No group port depth is defined for a NaN coefficient, because the depth unit removes every
+sample of such a group, so it never reaches the interpolator.
+
 Scoreboard
 ~~~~~~~~~~
 
