@@ -1,9 +1,10 @@
 // Blend: read-modify-write of the tile buffer's colour for each retired target beat.
 //
-// A beat takes one pass per colour word of its quads (two for RGBA16F at 4x, one otherwise). A
-// pass reads a word from each bank, blends every enabled lane and writes the lanes back. Blend
-// does not forward: a pass waits in the input stage while a pass still in the pipeline will
-// write one of its words, so its read always sees the earlier write.
+// A beat takes one pass per colour word of its quads, and RGBA16F at 4x takes each word in two
+// passes of two banks, so sixteen FP16 blends serve both sample counts. A pass reads a word from
+// each of its banks, blends every enabled lane and writes the lanes back. Blend does not forward:
+// a pass waits in the input stage while a pass still in the pipeline will write one of its
+// words, so its read always sees the earlier write.
 
 `include "dm_assert.svh"
 
@@ -34,6 +35,7 @@ module dm_blend
   localparam int unsigned MathStages = 3;
   localparam int unsigned Flight = ReadStages + MathStages;
   localparam int unsigned HalfLanes = TB_LANES / 2;
+  localparam int unsigned HalfUnits = 16;
 
   typedef struct packed {
     logic valid;
@@ -48,6 +50,8 @@ module dm_blend
 
   typedef struct packed {
     logic half;
+    logic wide;
+    logic pair;
     logic rgb10;
     blend_target_t state;
     logic [COLOR_W-1:0] constant;
@@ -57,11 +61,14 @@ module dm_blend
   // Input stage
   logic s0_valid_q;
   retire_t s0_q;
-  logic s0_pass_q;
+  logic [1:0] s0_step_q;
+  logic s0_pass;
+  logic s0_pair;
+  logic s0_wide;
   logic s0_last_pass;
   logic s0_hazard;
   logic s0_advance;
-  pass_t s0_pass;
+  pass_t s0_work;
   operands_t s0_operands;
 
   color_format_e s0_format;
@@ -71,7 +78,11 @@ module dm_blend
 
   assign s0_format = s0_q.group.formats[s0_q.target];
   assign s0_state = s0_q.group.state.blend[s0_q.target];
-  assign s0_last_pass = !(s0_q.group.msaa4 && s0_format == FMT_RGBA16F) || s0_pass_q;
+  // A 4x RGBA16F beat steps through {word pass, bank pair}
+  assign s0_wide = s0_q.group.msaa4 && s0_format == FMT_RGBA16F;
+  assign s0_pass = s0_step_q[1];
+  assign s0_pair = s0_step_q[0];
+  assign s0_last_pass = !s0_wide || s0_step_q == 2'd3;
 
   // Layer of the target: its slot at 1x, the slots below it counted at 4x
   always_comb begin
@@ -81,45 +92,49 @@ module dm_blend
         s0_base = s0_base + ((s0_q.group.formats[u] == FMT_RGBA16F) ? 2 : 1);
       end
     end
-    s0_layer = s0_q.group.msaa4 ? s0_base + (TARGET_IDX_W + 2)'(s0_pass_q)
+    s0_layer = s0_q.group.msaa4 ? s0_base + (TARGET_IDX_W + 2)'(s0_pass)
                                 : (TARGET_IDX_W + 2)'(s0_q.target);
   end
 
   always_comb begin
-    s0_pass = '0;
-    s0_pass.valid = s0_valid_q;
-    s0_pass.buffer = s0_q.group.buffer;
-    s0_pass.write = (s0_state.write_mask != '0);
-    s0_pass.commit = s0_q.last && s0_last_pass;
-    s0_pass.block = s0_q.group.block_in_tile;
+    s0_work = '0;
+    s0_work.valid = s0_valid_q;
+    s0_work.buffer = s0_q.group.buffer;
+    s0_work.write = (s0_state.write_mask != '0);
+    s0_work.commit = s0_q.last && s0_last_pass;
+    s0_work.block = s0_q.group.block_in_tile;
     for (int unsigned k = 0; k < TB_BANKS; k++) begin
       quad_t quad;
       logic [5:0] index;
       quad = s0_q.group.quad[k];
       index = {s0_q.group.block_in_tile, quad.qy[1], quad.qx[1]};
-      s0_pass.addr[k] = {s0_layer[1:0], index[5] | s0_layer[2], index[4] | s0_layer[3], index[3:0]};
+      s0_work.addr[k] = {s0_layer[1:0], index[5] | s0_layer[2], index[4] | s0_layer[3], index[3:0]};
       for (int unsigned p = 0; p < PIXELS_PER_QUAD; p++) begin
         logic live;
         live = quad.valid && !s0_q.discard[4*k+p];
         if (s0_format != FMT_RGBA16F) begin
           for (int unsigned s = 0; s < SAMPLES_PER_PIXEL; s++) begin
-            s0_pass.lanes[k][4*p+s] = live && quad.coverage[4*p+s];
+            s0_work.lanes[k][4*p+s] = live && quad.coverage[4*p+s];
           end
         end else if (!s0_q.group.msaa4) begin
-          s0_pass.lanes[k][4*p]   = live && quad.coverage[4*p];
-          s0_pass.lanes[k][4*p+1] = live && quad.coverage[4*p];
+          s0_work.lanes[k][4*p]   = live && quad.coverage[4*p];
+          s0_work.lanes[k][4*p+1] = live && quad.coverage[4*p];
         end else begin
           for (int unsigned j = 0; j < 2; j++) begin
-            s0_pass.lanes[k][4*p+2*j]   = live && quad.coverage[4*p+2*(32'(s0_pass_q))+j];
-            s0_pass.lanes[k][4*p+2*j+1] = live && quad.coverage[4*p+2*(32'(s0_pass_q))+j];
+            s0_work.lanes[k][4*p+2*j] = live && quad.coverage[4*p+2*(32'(s0_pass))+j]
+                && (k[1] == s0_pair);
+            s0_work.lanes[k][4*p+2*j+1] = live && quad.coverage[4*p+2*(32'(s0_pass))+j]
+                && (k[1] == s0_pair);
           end
         end
       end
-      s0_pass.bank_en[k] = s0_pass.write && (|s0_pass.lanes[k]);
+      s0_work.bank_en[k] = s0_work.write && (|s0_work.lanes[k]);
     end
   end
 
   assign s0_operands.half = (s0_format == FMT_RGBA16F);
+  assign s0_operands.wide = s0_wide;
+  assign s0_operands.pair = s0_pair;
   assign s0_operands.rgb10 = (s0_format == FMT_RGB10A2);
   assign s0_operands.state = s0_state;
   assign s0_operands.constant = s0_q.group.state.blend_constant;
@@ -132,8 +147,8 @@ module dm_blend
     s0_hazard = 1'b0;
     for (int unsigned f = 0; f < Flight - 1; f++) begin
       for (int unsigned k = 0; k < TB_BANKS; k++) begin
-        if (flight_q[f].valid && flight_q[f].bank_en[k] && s0_pass.bank_en[k]
-            && flight_q[f].buffer == s0_pass.buffer && flight_q[f].addr[k] == s0_pass.addr[k])
+        if (flight_q[f].valid && flight_q[f].bank_en[k] && s0_work.bank_en[k]
+            && flight_q[f].buffer == s0_work.buffer && flight_q[f].addr[k] == s0_work.addr[k])
         begin
           s0_hazard = 1'b1;
         end
@@ -147,16 +162,16 @@ module dm_blend
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s0_valid_q <= 1'b0;
-      s0_pass_q  <= 1'b0;
+      s0_step_q  <= '0;
     end else begin
       if (in_valid_i && in_ready_o) begin
         s0_valid_q <= 1'b1;
-        s0_pass_q  <= 1'b0;
+        s0_step_q  <= '0;
       end else if (s0_advance) begin
         if (s0_last_pass) begin
           s0_valid_q <= 1'b0;
         end else begin
-          s0_pass_q <= 1'b1;
+          s0_step_q <= s0_step_q + 1'b1;
         end
       end
     end
@@ -170,7 +185,7 @@ module dm_blend
 
   // Pass pipeline
   pass_t issue;
-  assign issue = s0_advance ? s0_pass : '0;
+  assign issue = s0_advance ? s0_work : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -225,29 +240,47 @@ module dm_blend
     end
   end
 
-  logic [TB_BANKS-1:0][TB_WORD_W-1:0] half_result;
-  for (genvar k = 0; k < TB_BANKS; k++) begin : gen_half_bank
-    for (genvar h = 0; h < HalfLanes; h++) begin : gen_half
-      localparam int unsigned Pixel = 4 * k + h / 2;
-      dm_blend_half u_half (
-          .clk_i     (clk_i),
-          .rst_ni    (rst_ni),
-          .en_i      (math_in.valid && math_in.bank_en[k] && math_ops.half),
-          .state_i   (math_ops.state),
-          .source_i  (math_ops.color[Pixel]),
-          .constant_i(math_ops.constant),
-          .stored_i  (tb_rd_data_i[k][COLOR_W*h+:COLOR_W]),
-          .result_o  (half_result[k][COLOR_W*h+:COLOR_W])
-      );
-    end
+  // FP16 blends: at 1x unit u takes pixel u (the even half lanes of bank u / 4), at 4x it takes
+  // half lane u mod 8 of bank u / 8 of the pass's bank pair
+  logic [HalfUnits-1:0][COLOR_W-1:0] half_out;
+
+  for (genvar u = 0; u < HalfUnits; u++) begin : gen_half
+    logic [1:0] bank;
+    logic [2:0] lane;
+    assign bank = math_ops.wide ? {math_ops.pair, 1'(u / 8)} : 2'(u / 4);
+    assign lane = math_ops.wide ? 3'(u % 8) : 3'(2 * (u % 4));
+    dm_blend_half u_half (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .en_i      (math_in.valid && math_in.bank_en[bank] && math_ops.half),
+        .state_i   (math_ops.state),
+        .source_i  (math_ops.color[{bank, lane[2:1]}]),
+        .constant_i(math_ops.constant),
+        .stored_i  (tb_rd_data_i[bank][COLOR_W*lane+:COLOR_W]),
+        .result_o  (half_out[u])
+    );
   end
 
   // Format of each pass at the write
   logic [MathStages-1:0] half_q;
+  logic [MathStages-1:0] wide_q;
   always_ff @(posedge clk_i) begin
     half_q[0] <= math_ops.half;
+    wide_q[0] <= math_ops.wide;
     for (int unsigned f = 1; f < MathStages; f++) begin
       half_q[f] <= half_q[f-1];
+      wide_q[f] <= wide_q[f-1];
+    end
+  end
+
+  // Results back into bank words; lanes that no unit fed are never written
+  logic [TB_BANKS-1:0][TB_WORD_W-1:0] half_result;
+  always_comb begin
+    for (int unsigned k = 0; k < TB_BANKS; k++) begin
+      for (int unsigned h = 0; h < HalfLanes; h++) begin
+        if (wide_q[MathStages-1]) half_result[k][COLOR_W*h+:COLOR_W] = half_out[8*(k%2)+h];
+        else half_result[k][COLOR_W*h+:COLOR_W] = half_out[4*k+h/2];
+      end
     end
   end
 
