@@ -145,6 +145,17 @@ n     Counter             Counts
 11    CNT_PASSES          Valid passes started
 ===== =================== ======================================================
 
+``CNT_GROUPS`` counts each group once when the depth unit sends it to the shader, which is
+when the scoreboard pulses ``group_issued_o``. Marker groups are not counted, and neither is a
+group that loses all of its coverage before the shader: an early group whose every sample fails
+its test, a group that hierarchical Z removes, or a late group with no sample in the depth
+range. A group of a ``may_discard`` draw is late and counts when it has a sample in range. Any
+other group is early and counts when a sample survives its test, unless an earlier group of
+the same tile that is or may be late shares one of its quad locations. Such a group may be
+late itself, depending on timing, and then counts when it has a sample in range. The counter
+is therefore exact for a pass without ``may_discard`` draws, and otherwise lies between the
+count with every such group early and the count with every one late.
+
 Reset
 ^^^^^
 

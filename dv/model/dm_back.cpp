@@ -104,6 +104,7 @@ BackEnd::TileBuffer BackEnd::make_tile(uint32_t tx, uint32_t ty) const {
   const size_t size = size_t(tile.width * tile.height * tile.samples);
   for (auto& layer : tile.color) layer.assign(size, 0);
   tile.depth_stencil.assign(size, 0);
+  tile.may_be_late.assign(size_t(tile.width / 2 * tile.height / 2), 0);
   return tile;
 }
 
@@ -368,7 +369,22 @@ void BackEnd::rasterize(TileBuffer& tile, const FetchedPrimitive& prim, int32_t 
         raster_block->block_y = blended_block->block_y = uint16_t(block_y0 / 8);
       }
 
+      auto location = [&](int q) {
+        const int64_t quad_x = (block_x0 - tile.x0) / 2 + q % 4;
+        const int64_t quad_y = (block_y0 - tile.y0) / 2 + q / 4;
+        return size_t(quad_y * (tile.width / 2) + quad_x);
+      };
+
       for (const auto& group : groups_of_block(coverage)) {
+        // A group can only be late behind a group that can be late at one of its quads
+        bool late_possible = state.may_discard;
+        for (int q : group) late_possible |= q >= 0 && tile.may_be_late[location(q)] != 0;
+        if (late_possible) {
+          for (int q : group) {
+            if (q >= 0) tile.may_be_late[location(q)] = 1;
+          }
+        }
+
         bool any_in_range = false;
         bool any_survived = false;
         for (unsigned slot = 0; slot < 4; slot++) {
@@ -428,8 +444,8 @@ void BackEnd::rasterize(TileBuffer& tile, const FetchedPrimitive& prim, int32_t 
         }
 
         // A late group goes to the shader with its in-range coverage, an early one with what
-        // survived its test; which groups are late is not fixed for draws without discard
-        if (any_in_range) stats.groups_max++;
+        // survived its test. Whether a group behind a late one is late depends on timing.
+        if (late_possible ? any_in_range : any_survived) stats.groups_max++;
         if (state.may_discard ? any_in_range : any_survived) stats.groups_min++;
       }
     }

@@ -119,7 +119,7 @@ struct RunResult {
   std::vector<TriangleResult> triangles;
 
   // Counters at the end. counters_max differs from counters only where the value depends on
-  // timing (CNT_GROUPS with may_discard draws, whose early or late choice is not fixed).
+  // timing (CNT_GROUPS, when a group follows a possibly late group at one of its quads).
   uint32_t counters[kNumCounters] = {};
   uint32_t counters_max[kNumCounters] = {};
 

@@ -247,6 +247,7 @@ class BackEnd {
     unsigned samples = 1;
     std::vector<uint64_t> color[kMaxTargets];
     std::vector<uint32_t> depth_stencil;
+    std::vector<uint8_t> may_be_late;  // per quad location, row-major over the tile
     size_t at(int64_t x, int64_t y, unsigned s) const {
       return size_t(((y - y0) * width + (x - x0)) * samples + s);
     }

@@ -1068,6 +1068,85 @@ static void test_allocation() {
   }
 }
 
+// Groups sent to the shader. A block that a triangle covers whole gives four groups; a block
+// that the diagonal of a square splits gives three per half (see the class counts below).
+
+struct GroupDraw {
+  bool discard = false;
+  float z = 0.5f;
+  bool square = false;  // the 32x32 square of tile 0, else a triangle over the whole area
+};
+
+static RunResult run_group_scene(const std::vector<GroupDraw>& draws) {
+  const uint32_t width = 64;
+  const uint32_t height = 32;
+  Scene scene;
+  SceneBuilder b(scene);
+  PassState pass = basic_pass(width, height);
+  pass.depth.enable = true;
+  pass.depth.load_op = LOAD_CLEAR;
+  pass.depth.store_op = DEPTH_STORE_STORE;
+  pass.depth.clear_depth = 0xFFFFFF;
+  pass.depth.base = 0x30000000;
+  pass.depth.pitch = 256;
+  b.pass_begin(pass);
+  uint32_t index = 0;
+  for (size_t n = 0; n < draws.size(); n++) {
+    DrawState state = basic_state(width, height, uint16_t(n + 1));
+    state.be.depth_test = true;
+    state.be.depth_write = true;
+    state.be.depth_func = CMP_LESS;
+    state.be.may_discard = draws[n].discard;
+    b.draw_state(state);
+    const float z = draws[n].z;
+    if (draws[n].square) {
+      const Vertex v0 = at_pixel(index++, 0, 0, width, height, z);
+      const Vertex v1 = at_pixel(index++, 32, 0, width, height, z);
+      const Vertex v2 = at_pixel(index++, 32, 32, width, height, z);
+      const Vertex v3 = at_pixel(index++, 0, 32, width, height, z);
+      b.draw(TOPO_TRI_LIST, {v0, v1, v2, v0, v2, v3});
+    } else {
+      b.draw(TOPO_TRI_LIST, {at_pixel(index, 0, 0, width, height, z),
+                             at_pixel(index + 1, 256, 0, width, height, z),
+                             at_pixel(index + 2, 0, 256, width, height, z)});
+      index += 3;
+    }
+  }
+  b.pass_end();
+  Memory mem;
+  Model model(mem);
+  return model.run(scene);
+}
+
+static void test_group_count() {
+  // Whole area: 2 tiles of 16 blocks, four groups each
+  const uint32_t whole = 2 * 16 * 4;
+  // Diagonal block of the square: the upper half has 3, 3, 1, 3 quads in its four parity
+  // classes and the lower half 3, 1, 3, 3, so three groups each. 12 blocks are whole.
+  const uint32_t square = 12 * 4 + 4 * (3 + 3);
+
+  auto expect = [](const RunResult& r, uint32_t low, uint32_t high, const char* what) {
+    CHECK(r.counters[CNT_GROUPS] == low && r.counters_max[CNT_GROUPS] == high,
+          "%s: groups %u to %u, expected %u to %u", what, r.counters[CNT_GROUPS],
+          r.counters_max[CNT_GROUPS], low, high);
+  };
+
+  // Early groups that lose every sample never reach the shader
+  expect(run_group_scene({{false, 0.5f}, {false, 0.75f}}), whole, whole, "hidden draw");
+  expect(run_group_scene({{false, 0.5f}, {false, 0.75f}, {false, 0.25f}}), 2 * whole, 2 * whole,
+         "hidden then nearer draw");
+
+  // A discard draw counts every group with a sample in range, discarded or not
+  const RunResult base = run_group_scene({{false, 0.25f}, {true, 0.125f, true}});
+  expect(base, whole + square, whole + square, "discard square");
+
+  // Behind the square's late groups, tile 0 of a hidden draw may go either way; tile 1 is early
+  expect(run_group_scene({{false, 0.25f}, {true, 0.125f, true}, {false, 0.75f}}), whole + square,
+         whole + square + whole / 2, "hidden draw behind late groups");
+  expect(run_group_scene({{false, 0.25f}, {true, 0.125f, true}, {false, 0.0625f}}),
+         2 * whole + square, 2 * whole + square, "visible draw behind late groups");
+}
+
 int main() {
   test_fp32();
   test_packing();
@@ -1082,6 +1161,7 @@ int main() {
   test_random_coverage(true, TILE_16X16);
   test_blend();
   test_depth();
+  test_group_count();
   test_far_plane();
   test_errors();
   test_partial();
