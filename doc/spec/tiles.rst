@@ -182,6 +182,16 @@ A tile reports at most one pointer error. When its first failing primitive fails
 outside the ring, the tile reports exactly one, which may name that pointer or another bad pointer
 further on in the same list, because the fetcher reads ahead of the point where the list ends.
 
+A failed read is recorded in ``AXI_ERROR``, and raises ``IRQ_AXI_ERROR``, when its response
+arrives, not when the rasterizer reaches the tile. Because the fetcher follows the lists of up
+to eight tiles ahead and reads records and state records ahead within a list, the failure that
+``AXI_ERROR`` keeps need not be the first in tile and list order. It can belong to a later tile
+of the job, or to a line that the same tile's list would need only after the point where it
+ended: the record or state record of a later entry, or a later chunk line. Only lines whose
+address comes from lines read without error can be read this way, so nothing is read behind a
+failed chunk line or a failed record. Such a failure changes nothing else, and the list still
+ends at its first failing primitive.
+
 A header line outside the ring is not read, and a header line whose read fails reads as eight
 empty bins. Neither is reported by the fetcher.
 

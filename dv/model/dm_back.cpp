@@ -157,6 +157,9 @@ void BackEnd::render_tile(const JobLists& job, size_t bin, const BinHeader& head
       errors_.push_back(error);
     }
   }
+  for (const AxiErrorRecord& error : fetched.possible_errors) {
+    if (noted_possible_.emplace(error.addr, error.pointer).second) possible_errors.push_back(error);
+  }
   const std::vector<ListEntry>& entries = job.bins[bin].entries;
   if (fetched.primitives.size() > entries.size()) {
     throw std::logic_error("model: fetched more primitives than the list writer listed");

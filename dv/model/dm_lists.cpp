@@ -1,5 +1,6 @@
 // List writer, list fetch and list decoding
 #include <cstring>
+#include <set>
 #include <sstream>
 #include <stdexcept>
 
@@ -251,50 +252,66 @@ FetchOutcome fetch_list(const Memory& mem, const PassState& pass, const BinHeade
                         const Scene* scene) {
   FetchOutcome out;
 
-  // A line is read when it lies inside the ring; a fault on it ends the list
+  // After the list has ended, lines whose address is still known may have been read ahead.
+  // Their failures go to possible_errors and change nothing else.
+  bool ended = false;
+  std::set<uint64_t> possible_lines;
   auto readable = [&](uint64_t offset) {
     const uint64_t line = offset & ~uint64_t(63);
+    AxiErrorRecord error;
+    bool pointer = false;
     if (line >= pass.ring_size) {
+      pointer = true;
+      error = {CLIENT_FETCH, AXI_DECERR, ring_address(pass, line), true};
+    } else if (scene) {
+      const MemoryFault* fault = scene->fault_at(ring_address(pass, line), false);
+      if (!fault) return true;
+      error = {CLIENT_FETCH, fault->resp, ring_address(pass, line), false};
+    } else {
+      return true;
+    }
+    if (ended) {
+      if (possible_lines.insert(line).second) out.possible_errors.push_back(error);
+      return false;
+    }
+    ended = true;
+    possible_lines.insert(line);
+    out.errors.push_back(error);
+    if (pointer) {
       out.pointer_error = true;
-      out.errors.push_back({CLIENT_FETCH, AXI_DECERR, ring_address(pass, line), true});
       std::ostringstream text;
       text << "line at ring offset 0x" << std::hex << line << " is outside the ring";
       out.reason = text.str();
-      return false;
+    } else {
+      out.read_error = true;
+      out.reason = "read error";
     }
-    if (scene) {
-      if (const MemoryFault* fault = scene->fault_at(ring_address(pass, line), false)) {
-        out.read_error = true;
-        out.errors.push_back({CLIENT_FETCH, fault->resp, ring_address(pass, line), false});
-        out.reason = "read error";
-        return false;
-      }
-    }
-    return true;
+    return false;
   };
 
   uint64_t chunk = header.head_chunk & ~uint32_t(63);
   uint32_t k = 0;
   uint32_t used = 0;
-  for (uint32_t e = 0; e < header.entry_count; e++) {
+  for (uint32_t e = 0; e < header.entry_count; e++, used++) {
     if (used == chunk_capacity(k)) {
-      // The next-chunk dword sits in the line of the chunk's last entry, read already
+      // The next-chunk dword sits in the line of the chunk's last entry, read already. Past a
+      // failure there the chain is lost.
       const uint64_t next_at = chunk + chunk_bytes(k) - 4;
-      if (!readable(next_at)) return out;
+      if (!readable(next_at)) break;
       chunk = mem.read32(ring_address(pass, next_at)) & ~uint32_t(63);
       k++;
       used = 0;
     }
     const uint64_t entry_at = chunk + 4 * used;
-    if (!readable(entry_at)) return out;
+    if (!readable(entry_at)) continue;
     const ListEntryBits entry = ListEntryBits::unpack(mem.read32(ring_address(pass, entry_at)));
 
     FetchedPrimitive prim;
     prim.record_line = entry.record_line;
     prim.kind = entry.kind;
     const uint64_t record_at = uint64_t(entry.record_line) * 64;
-    if (!readable(record_at)) return out;
-    if (entry.kind == REC_HOMOGENEOUS && !readable(record_at + 64)) return out;
+    if (!readable(record_at)) continue;
+    if (entry.kind == REC_HOMOGENEOUS && !readable(record_at + 64)) continue;
     uint8_t lines[128];
     mem.read(ring_address(pass, record_at), lines, 64);
     uint32_t state_line;
@@ -308,7 +325,8 @@ FetchOutcome fetch_list(const Memory& mem, const PassState& pass, const BinHeade
     }
 
     const uint64_t state_at = uint64_t(state_line) * 64;
-    if (!readable(state_at)) return out;
+    if (!readable(state_at)) continue;
+    if (ended) continue;
     uint8_t state_bytes[64];
     mem.read(ring_address(pass, state_at), state_bytes, 64);
     BitString bits(16);
@@ -317,7 +335,6 @@ FetchOutcome fetch_list(const Memory& mem, const PassState& pass, const BinHeade
     }
     prim.state = BeState::unpack_from(bits, 0);
     out.primitives.push_back(prim);
-    used++;
   }
   return out;
 }

@@ -264,6 +264,7 @@ void Run::finish() {
   for (unsigned n = 0; n < kNumCounters; n++) result_.counters_max[n] = result_.counters[n];
   result_.counters_max[CNT_GROUPS] = back_.stats.groups_max;
   back_.export_coverage(result_.triangles);
+  result_.axi_errors_possible = back_.possible_errors;
   if (!result_.axi_errors.empty()) result_.irq_status |= 1u << IRQ_AXI_ERROR;
   if (!result_.passes.empty() && !result_.passes.back().ended && result_.passes.back().valid) {
     result_.passes.back().partial_renders = writer_.partial_renders() - partials_at_begin_;
@@ -297,12 +298,16 @@ static uint32_t axi_error_value(const AxiErrorRecord& e) {
 bool RunResult::expected_register(uint32_t offset, uint32_t* value) const {
   // AXI_ERROR is predicted only when a single error can come first
   bool axi_known = true;
-  for (const AxiErrorRecord& e : axi_errors) {
+  auto differs = [&](const AxiErrorRecord& e) {
     const AxiErrorRecord& first = axi_errors.front();
-    if (e.client != first.client || e.resp != first.resp || e.addr != first.addr ||
-        e.pointer != first.pointer) {
-      axi_known = false;
-    }
+    return e.client != first.client || e.resp != first.resp || e.addr != first.addr ||
+           e.pointer != first.pointer;
+  };
+  if (axi_errors.empty()) {
+    axi_known = axi_errors_possible.empty();
+  } else {
+    for (const AxiErrorRecord& e : axi_errors) axi_known &= !differs(e);
+    for (const AxiErrorRecord& e : axi_errors_possible) axi_known &= !differs(e);
   }
 
   switch (offset) {

@@ -136,6 +136,9 @@ struct RunResult {
   // Every memory error the run meets, in program order. AXI_ERROR records the first one to
   // arrive, which is one of these.
   std::vector<AxiErrorRecord> axi_errors;
+  // Failed reads that the tile fetcher may meet when it reads ahead of the end of a list. Any
+  // of them can be recorded first as well.
+  std::vector<AxiErrorRecord> axi_errors_possible;
 
   // IRQ_STATUS with nothing cleared by software, without IRQ_TAG_ERROR
   uint32_t irq_status = 0;

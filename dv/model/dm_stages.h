@@ -5,6 +5,7 @@
 #include <cstdint>
 #include <functional>
 #include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -183,6 +184,8 @@ struct FetchOutcome {
   bool read_error = false;     // the list ended early on a failed read
   bool pointer_error = false;  // the list ended early on a pointer outside the ring
   std::vector<AxiErrorRecord> errors;
+  // Failures on lines past the end that the fetcher may read ahead, addresses known
+  std::vector<AxiErrorRecord> possible_errors;
   std::string reason;
 };
 
@@ -235,6 +238,8 @@ class BackEnd {
 
   bool keep_coverage = true;
   BackEndStats stats;
+  // Fetch failures that read-ahead may meet besides those in the error list
+  std::vector<AxiErrorRecord> possible_errors;
 
  private:
   struct TileBuffer {
@@ -279,6 +284,7 @@ class BackEnd {
   std::map<int32_t, std::map<uint32_t, BlockCoverage>> raster_coverage_;
   std::map<int32_t, std::map<uint32_t, BlockCoverage>> blended_coverage_;
   std::map<std::pair<uint8_t, uint64_t>, bool> noted_errors_;
+  std::set<std::pair<uint64_t, bool>> noted_possible_;
 };
 
 }  // namespace dm

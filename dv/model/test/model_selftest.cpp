@@ -1147,6 +1147,110 @@ static void test_group_count() {
          2 * whole + square, 2 * whole + square, "visible draw behind late groups");
 }
 
+// Failed list reads. The fetcher reads ahead of the end of a list, so a later failure whose
+// address it can learn may be recorded first; one it cannot reach may not.
+
+static Scene fetch_scene() {
+  const uint32_t size = 32;
+  Scene scene;
+  SceneBuilder b(scene);
+  b.pass_begin(basic_pass(size, size));
+  b.draw_state(basic_state(size, size, 4));
+  std::vector<Vertex> list;
+  for (uint32_t n = 0; n < 20; n++) {
+    const double x = 6.0 * (n % 5);
+    const double y = 6.0 * (n / 5);
+    list.push_back(at_pixel(3 * n, x, y, size, size));
+    list.push_back(at_pixel(3 * n + 1, x + 5, y, size, size));
+    list.push_back(at_pixel(3 * n + 2, x, y + 5, size, size));
+  }
+  b.draw(TOPO_TRI_LIST, list);
+  b.pass_end();
+  return scene;
+}
+
+static RunResult run_with_faults(const Scene& clean, const std::vector<MemoryFault>& faults) {
+  Scene scene = clean;
+  scene.faults = faults;
+  Memory mem;
+  Model model(mem);
+  return model.run(scene);
+}
+
+static void test_fetch_errors() {
+  const Scene clean = fetch_scene();
+  Memory probe;
+  Model probe_model(probe);
+  const RunResult first = probe_model.run(clean);
+  if (first.passes.size() != 1 || first.passes[0].jobs.size() != 1 ||
+      first.passes[0].jobs[0].bins.at(0).entries.size() != 20) {
+    CHECK(false, "fetch scene: one job with 20 entries in its bin");
+    return;
+  }
+  const PassState& pass = first.passes[0].state;
+  const BinList& bin = first.passes[0].jobs[0].bins[0];
+  auto record_fault = [&](size_t entry, uint8_t resp) {
+    MemoryFault fault;
+    fault.line_addr = pass.ring_base + 64ull * bin.entries[entry].record_line;
+    fault.resp = resp;
+    return fault;
+  };
+  MemoryFault chunk_fault;
+  chunk_fault.line_addr = pass.ring_base + bin.header.head_chunk;
+  const MemoryFault early = record_fault(2, AXI_SLVERR);
+  const MemoryFault later = record_fault(5, AXI_DECERR);
+  const MemoryFault far = record_fault(17, AXI_DECERR);  // named from chunk 1
+
+  auto possible = [](const RunResult& r, const MemoryFault& f) {
+    for (const AxiErrorRecord& e : r.axi_errors_possible) {
+      if (e.addr == f.line_addr && e.resp == f.resp && e.client == CLIENT_FETCH) return true;
+    }
+    return false;
+  };
+  auto drawn = [](const RunResult& r) {
+    unsigned n = 0;
+    for (const TriangleResult& t : r.triangles) n += t.raster.empty() ? 0 : 1;
+    return n;
+  };
+  uint32_t value = 0;
+
+  // One failure: entries 0 and 1 are drawn and AXI_ERROR holds the record line
+  {
+    const RunResult r = run_with_faults(clean, {early});
+    CHECK(drawn(r) == 2 && r.axi_errors.size() == 1 && r.axi_errors_possible.empty(),
+          "one record fault: %u drawn, %zu errors", drawn(r), r.axi_errors.size());
+    CHECK(r.expected_register(0x040, &value) && value == 0x80000022u, "AXI_ERROR 0x%08x", value);
+    CHECK(r.expected_register(0x044, &value) && value == uint32_t(early.line_addr),
+          "AXI_ERROR_ADDR_LO 0x%08x", value);
+  }
+
+  // A second failure further on in the same chunk may be read ahead and recorded first
+  {
+    const RunResult r = run_with_faults(clean, {early, later});
+    CHECK(drawn(r) == 2 && r.axi_errors.size() == 1 && r.axi_errors[0].addr == early.line_addr,
+          "two record faults: the list ends at entry 2");
+    CHECK(possible(r, later), "the later record fault is possible");
+    CHECK(!r.expected_register(0x040, &value), "AXI_ERROR is not predicted");
+    CHECK(r.irq_status & (1u << IRQ_AXI_ERROR), "memory error interrupt");
+  }
+
+  // Chunk 1 is reached through the last line of chunk 0, which reads without error
+  {
+    const RunResult r = run_with_faults(clean, {early, far});
+    CHECK(drawn(r) == 2 && possible(r, far), "a record named by chunk 1 is possible");
+  }
+
+  // A failed chunk line hides everything behind it
+  {
+    const RunResult r = run_with_faults(clean, {chunk_fault, far});
+    CHECK(drawn(r) == 0 && r.axi_errors.size() == 1 && r.axi_errors_possible.empty(),
+          "chunk fault: %u drawn, %zu errors, %zu possible", drawn(r), r.axi_errors.size(),
+          r.axi_errors_possible.size());
+    CHECK(r.expected_register(0x044, &value) && value == uint32_t(chunk_fault.line_addr),
+          "AXI_ERROR_ADDR_LO names the chunk line: 0x%08x", value);
+  }
+}
+
 int main() {
   test_fp32();
   test_packing();
@@ -1162,6 +1266,7 @@ int main() {
   test_blend();
   test_depth();
   test_group_count();
+  test_fetch_errors();
   test_far_plane();
   test_errors();
   test_partial();
