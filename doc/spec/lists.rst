@@ -146,6 +146,16 @@ error           One when a ring error occurred in this job or a B response of on
 
 A pass always ends with one job, also when it has no draws (its headers are then all zero).
 
+The writer waits for the back end only before it restarts a ring inside a pass (below). It does
+not wait at the start of a pass, so it writes the lists of a pass while the back end may still
+be reading the lists of earlier passes. Passes that can be in flight together must therefore
+use rings that do not overlap. Software may reuse a ring, or any part of one, for a later pass
+only once every earlier pass that used it is done. It moves ``CMD_WPTR`` past the later pass's
+``PASS_BEGIN`` only after it has seen ``IRQ_PASS_DONE`` for the earlier pass, or after
+``CMD_RPTR`` has reached ``CMD_WPTR`` with ``STATUS.IDLE`` reading one. Two rings used in turn
+are not enough, because the writer's queue and the tile scheduler hold up to four jobs between
+them.
+
 Partial render
 ^^^^^^^^^^^^^^
 

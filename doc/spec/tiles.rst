@@ -188,9 +188,10 @@ to eight tiles ahead and reads records and state records ahead within a list, th
 ``AXI_ERROR`` keeps need not be the first in tile and list order. It can belong to a later tile
 of the job, or to a line that the same tile's list would need only after the point where it
 ended: the record or state record of a later entry, or a later chunk line. Only lines whose
-address comes from lines read without error can be read this way, so nothing is read behind a
-failed chunk line or a failed record. Such a failure changes nothing else, and the list still
-ends at its first failing primitive.
+address comes from lines read without error can be read this way, so the records named in a
+failed chunk line, the chunks after a failed next-chunk dword and the state record named by a
+failed record are never read. Such a failure changes nothing else, and the list still ends at
+its first failing primitive.
 
 A header line outside the ring is not read, and a header line whose read fails reads as eight
 empty bins. Neither is reported by the fetcher.

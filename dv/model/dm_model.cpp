@@ -185,6 +185,21 @@ void Run::pass_begin(size_t at, const uint32_t* payload) {
     return;
   }
   count(CNT_PASSES);
+
+  // Ring reuse is a software rule the model cannot see broken, because it runs passes in turn
+  const PassState& now = result_.passes.back().state;
+  for (size_t n = 0; n + 1 < result_.passes.size(); n++) {
+    const PassResult& earlier = result_.passes[n];
+    if (!earlier.valid) continue;
+    const uint64_t begin = earlier.state.ring_base;
+    const uint64_t end = begin + earlier.state.ring_size;
+    if (now.ring_base < end && begin < now.ring_base + now.ring_size) {
+      std::ostringstream text;
+      text << "pass " << result_.passes.size() - 1 << " reuses ring space of pass " << n
+           << ", so it may only start once pass " << n << " is done";
+      result_.notes.push_back(text.str());
+    }
+  }
   partials_at_begin_ = writer_.partial_renders();
   back_.begin_pass(pass.state);
   writer_.begin_pass(pass.state);

@@ -1251,6 +1251,44 @@ static void test_fetch_errors() {
   }
 }
 
+// Two passes on one ring: the model runs them in turn, so the ring ends with the second pass's
+// lists, and it notes the software rule that makes this safe
+
+static void test_shared_ring() {
+  const uint32_t size = 64;
+  Scene scene;
+  SceneBuilder b(scene);
+  const PassState pass = basic_pass(size, size);
+  for (uint32_t n = 0; n < 2; n++) {
+    b.pass_begin(pass);
+    b.draw_state(basic_state(size, size, uint16_t(n + 1)));
+    const double x = 40.0 * n;
+    b.draw(TOPO_TRI_LIST, {at_pixel(3 * n, x, 0, size, size),
+                           at_pixel(3 * n + 1, x + 20, 0, size, size),
+                           at_pixel(3 * n + 2, x, 20, size, size)});
+    b.pass_end();
+  }
+  Memory mem;
+  Model model(mem);
+  const RunResult r = model.run(scene);
+  bool noted = false;
+  for (const std::string& note : r.notes) {
+    noted |= note.find("reuses ring space of pass 0") != std::string::npos;
+  }
+  CHECK(noted, "ring reuse is noted");
+  JobLists decoded;
+  std::string error;
+  std::string diff;
+  CHECK(decode_lists(mem, pass, &decoded, &error), "decode: %s", error.c_str());
+  CHECK(r.passes.size() == 2 && r.passes[1].jobs.size() == 1 &&
+            compare_lists(r.passes[1].jobs[0], decoded, &diff),
+        "the ring holds the second pass: %s", diff.c_str());
+  // Bin (1, 0) lists only the second pass's triangle and bin (0, 0) nothing
+  CHECK(decoded.bins.size() == 4 && decoded.bins[0].entries.empty() &&
+            decoded.bins[1].entries.size() == 1 && decoded.bins[1].entries[0].state.draw_id == 2,
+        "second pass lists");
+}
+
 int main() {
   test_fp32();
   test_packing();
@@ -1267,6 +1305,7 @@ int main() {
   test_depth();
   test_group_count();
   test_fetch_errors();
+  test_shared_ring();
   test_far_plane();
   test_errors();
   test_partial();
