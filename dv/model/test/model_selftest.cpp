@@ -576,6 +576,30 @@ static void test_depth() {
   g.dzdx = fp::from_float(1.0f);
   CHECK(group_depth(g, 3, 0) == fp::kOne, "group depth clamps to one");
 
+  // The two conversions part: z_ref = 2^16 saturates to 2^15 for the test only, so with
+  // dzdx = -1/2 and sx - x_ref = 65535 the test sees 0.5 and the group port 32768.5
+  const uint32_t big = fp::from_float(65536.0f);
+  const uint32_t half_down = fp::from_float(-0.5f);
+  CHECK(sample_depth(depth_plane(big, half_down, 0, 128 - 65535, 0, false), 128, 128, &d24) &&
+            d24 == 8388608,
+        "saturated test depth %u", d24);
+  TriangleGeometry wide;
+  wide.z_ref = big;
+  wide.dzdx = half_down;
+  wide.x_ref = 128 - 65535;
+  CHECK(group_depth(wide, 0, 0) == 0x47000080u, "unsaturated group depth 0x%08x",
+        group_depth(wide, 0, 0));
+
+  // Below 2^-49 the group port truncates: (1 + 3 * 2^-23) * 2^-50 keeps 2^-50 + 2^-72
+  TriangleGeometry tiny;
+  tiny.dzdx = 0x26800003u;
+  tiny.x_ref = 127;
+  CHECK(group_depth(tiny, 0, 0) == 0x26800002u, "truncated group depth 0x%08x",
+        group_depth(tiny, 0, 0));
+  tiny.dzdx = 0xA6800003u;
+  CHECK(group_depth(tiny, 0, 0) == 0xA6800002u, "truncated toward zero 0x%08x",
+        group_depth(tiny, 0, 0));
+
   // Barycentrics with equal scales are the edge ratios
   ScreenRecord tri;
   tri.vx[0] = 0;
