@@ -152,12 +152,12 @@ module dm_regs
   assign ctrl_image = {30'd0, stop_q, enable_q};
   assign status_image = {
     18'd0,
-    busy_i.cmd,
-    busy_i.front,
-    busy_i.list_writer,
-    busy_i.back,
-    busy_i.shader,
     busy_i.memory,
+    busy_i.shader,
+    busy_i.back,
+    busy_i.list_writer,
+    busy_i.front,
+    busy_i.cmd,
     6'd0,
     cmd_error_held_q,
     idle

@@ -159,12 +159,27 @@ module tb_regs;
       return 0;
     endfunction
 
-    function bit [31:0] read(bit [11:0] addr, bit [5:0] busy_bits, bit [31:0] rptr);
+    // STATUS from the register table: BUSY_CMD in bit 8 up to BUSY_MEMORY in bit 13
+    function bit [31:0] status(busy_t b);
+      bit [31:0] v;
+      v = '0;
+      v[0] = (b == '0);
+      v[1] = cmd_held;
+      v[8] = b.cmd;
+      v[9] = b.front;
+      v[10] = b.list_writer;
+      v[11] = b.back;
+      v[12] = b.shader;
+      v[13] = b.memory;
+      return v;
+    endfunction
+
+    function bit [31:0] read(bit [11:0] addr, busy_t busy_bits, bit [31:0] rptr);
       case (addr)
         12'h000: return 32'h444D5442;
         12'h004: return 32'h00010000;
         12'h008: return {30'd0, stop, enable};
-        12'h00C: return {18'd0, busy_bits, 6'd0, cmd_held, busy_bits == 0};
+        12'h00C: return status(busy_bits);
         12'h010: return {base[31:6], 6'd0};
         12'h014: return {24'd0, base[39:32]};
         12'h018: return {size[31:6], 6'd0};
