@@ -521,6 +521,14 @@ struct Bench {
            "of strobes, %.3f beats/clock\n",
            pt.name.c_str(), pt.tris, (unsigned long long)pt.writes, per_tri,
            double(pt.strobe_bytes) / std::max(1, pt.tris), double(pt.beats) / cycles);
+    uint64_t needed = model->lines_needed[pt.pass.ring_base];
+    printf("perf %-9s: the ring layout needs %llu line writes, %.1f B/triangle\n", pt.name.c_str(),
+           (unsigned long long)needed, double(needed) * 64.0 / std::max(1, pt.tris));
+    // A sweeping strip must leave no line to be written twice
+    if (pt.name == "strip" && pt.writes > needed) {
+      error("strip takes " + std::to_string(pt.writes) + " line writes, the layout needs " +
+            std::to_string(needed));
+    }
     if (pt.name == "strip") strip_bytes = per_tri;
   }
 

@@ -81,6 +81,7 @@ void Model::reset() {
   cur_state_.fill(0);
   job_id_ = 0;
   job_error_ = false;
+  job_lines_.clear();
   drop_ = false;
 }
 
@@ -114,6 +115,7 @@ void Model::reset_ring() {
 
 void Model::write_line(uint32_t ring_line, const Line &data) {
   image.write(pass_.ring_base / 64 + ring_line, data, ~0ull);
+  job_lines_.insert(ring_line);
   max_alloc_ = std::max(max_alloc_, ring_line + 1);
 }
 
@@ -122,6 +124,7 @@ void Model::write_dword(uint32_t offset, uint32_t value) {
   int o = int(offset % 64);
   for (int i = 0; i < 4; i++) data[o + i] = uint8_t(value >> (8 * i));
   image.write(pass_.ring_base / 64 + offset / 64, data, 0xfull << o);
+  job_lines_.insert(offset / 64);
   max_alloc_ = std::max(max_alloc_, offset / 64 + 1);
 }
 
@@ -158,6 +161,8 @@ void Model::end_job(bool partial) {
     job.image.push_back(image.line(pass_.ring_base / 64 + l));
   }
   jobs.push_back(job);
+  lines_needed[pass_.ring_base] += job_lines_.size();
+  job_lines_.clear();
 
   table_.clear();
   job_id_++;

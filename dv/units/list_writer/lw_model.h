@@ -6,6 +6,7 @@
 #include <deque>
 #include <functional>
 #include <map>
+#include <set>
 #include <string>
 #include <unordered_map>
 #include <vector>
@@ -96,6 +97,8 @@ class Model {
   int partial_irqs = 0;
   int ring_errors = 0;
   Memory image;
+  // Distinct lines each ring's jobs write, the fewest line writes the layout allows
+  std::map<uint64_t, uint64_t> lines_needed;
 
  private:
   struct HitRef {
@@ -134,6 +137,7 @@ class Model {
   bool other_prim_ = false;
   bool drop_ = false;
   bool job_error_ = false;
+  std::set<uint32_t> job_lines_;
   bool first_job_ = true;
   uint32_t job_id_ = 0;
 };
