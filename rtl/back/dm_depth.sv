@@ -54,7 +54,7 @@ module dm_depth
     output logic busy_o
 );
 
-  localparam int unsigned EvalStages = 6;
+  localparam int unsigned EvalStages = 9;
   localparam int unsigned TestStages = 4;
   localparam int unsigned FifoDepth = 16;
   localparam int unsigned CreditW = $clog2(FifoDepth + 1);

@@ -2,8 +2,8 @@
 //
 // The FP32 plane is converted to fixed point with DEPTH_FIX_FRAC fraction bits, the block's
 // anchor value is formed once per group, and every pixel and sample then adds precomputed
-// multiples of the slopes. The last stage turns the in-range depth into D24. Six stages, never
-// stalls.
+// multiples of the slopes. The last stage turns the in-range depth into D24. Nine stages, each
+// with at most one wide carry chain, never stalls.
 
 `include "dm_assert.svh"
 
@@ -44,56 +44,72 @@ module dm_depth_eval
     return magnitude[30:23] == 8'hFF && magnitude[22:0] != '0;
   endfunction
 
-  // FP32 to fixed point, round to nearest even below 2^-72, saturated at 2^15
-  function automatic fix_t to_fix(logic [FP32_W-1:0] v);
+  // FP32 to a fixed-point magnitude before rounding, round to nearest even below 2^-72,
+  // saturated at 2^15
+  typedef struct packed {
+    logic sign;
+    logic round_up;
+    logic [FixW-1:0] magnitude;
+  } unrounded_t;
+
+  function automatic unrounded_t to_unrounded(logic [FP32_W-1:0] v);
+    unrounded_t result;
     logic [23:0] significand;
     int signed exponent;
     int signed shift;
-    logic [FixW-1:0] magnitude;
     logic [23:0] remainder;
     logic [23:0] half;
+    result = '0;
+    result.sign = v[31];
     exponent = int'(v[30:23]);
     if (exponent >= SatExp) begin
-      magnitude = FixW'(1) << (Frac + 15);
+      result.magnitude = FixW'(1) << (Frac + 15);
     end else begin
       significand = {exponent != 0, v[22:0]};
       if (exponent == 0) exponent = 1;
       shift = exponent - 150 + int'(Frac);
       if (shift >= 0) begin
-        magnitude = FixW'(significand) << shift;
-      end else if (shift < -24) begin
-        magnitude = '0;
-      end else begin
-        magnitude = FixW'(significand >> (-shift));
+        result.magnitude = FixW'(significand) << shift;
+      end else if (shift >= -24) begin
+        result.magnitude = FixW'(significand >> (-shift));
         remainder = significand & ((24'(1) << (-shift)) - 1);
         half = 24'(1) << (-shift - 1);
-        if (remainder > half || (remainder == half && magnitude[0])) begin
-          magnitude = magnitude + 1;
-        end
+        result.round_up = remainder > half || (remainder == half && result.magnitude[0]);
       end
     end
-    return v[31] ? -$signed(magnitude) : $signed(magnitude);
+    return result;
   endfunction
 
-  // Stage one: fixed-point plane and anchor offsets
-  logic valid_q1;
+  // Rounded and signed in one carry chain: -(m + r) is ~m + !r
+  function automatic fix_t to_fix(unrounded_t u);
+    return $signed((u.magnitude ^ {FixW{u.sign}}) + FixW'(u.sign ^ u.round_up));
+  endfunction
+
+  // Valid bits of the nine stages
+  localparam int unsigned Stages = 9;
+  localparam int unsigned Split = 14;
+
+  logic [Stages:1] valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Stages-1:1], valid_i};
+    end
+  end
+
+  // Stage one: unrounded plane and anchor offsets
   logic nan_q1;
   logic msaa4_q1;
-  fix_t z_q1;
-  fix_t dx_q1;
-  fix_t dy_q1;
+  logic clamp_q1;
+  unrounded_t z_q1;
+  unrounded_t dx_q1;
+  unrounded_t dy_q1;
   logic signed [OffsetW-1:0] off_x_q1;
   logic signed [OffsetW-1:0] off_y_q1;
   logic [QUADS_PER_GROUP-1:0][1:0] qx_q1;
   logic [QUADS_PER_GROUP-1:0][1:0] qy_q1;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q1 <= 1'b0;
-    end else begin
-      valid_q1 <= valid_i;
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
@@ -105,9 +121,10 @@ module dm_depth_eval
           plane_i.dzdy[30:0]
       );
       msaa4_q1 <= msaa4_i;
-      z_q1 <= to_fix(plane_i.z_ref);
-      dx_q1 <= to_fix(plane_i.dzdx);
-      dy_q1 <= to_fix(plane_i.dzdy);
+      clamp_q1 <= plane_i.clamp;
+      z_q1 <= to_unrounded(plane_i.z_ref);
+      dx_q1 <= to_unrounded(plane_i.dzdx);
+      dy_q1 <= to_unrounded(plane_i.dzdy);
       off_x_q1 <= $signed(OffsetW'({block_x_i, 11'd128})) - OffsetW'(plane_i.x_ref);
       off_y_q1 <= $signed(OffsetW'({block_y_i, 11'd128})) - OffsetW'(plane_i.y_ref);
       qx_q1 <= qx_i;
@@ -115,49 +132,102 @@ module dm_depth_eval
     end
   end
 
-  // Stage two: slope products at the block anchor
-  logic valid_q2;
+  // Stage two: rounded fixed-point plane
   logic nan_q2;
   logic msaa4_q2;
-  z_t z_q2;
-  z_t px_q2;
-  z_t py_q2;
+  logic clamp_q2;
+  fix_t z_q2;
   fix_t dx_q2;
   fix_t dy_q2;
+  logic signed [OffsetW-1:0] off_x_q2;
+  logic signed [OffsetW-1:0] off_y_q2;
   logic [QUADS_PER_GROUP-1:0][1:0] qx_q2;
   logic [QUADS_PER_GROUP-1:0][1:0] qy_q2;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q2 <= 1'b0;
-    end else begin
-      valid_q2 <= valid_q1;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
-    if (valid_q1) begin
+    if (valid_q[1]) begin
       nan_q2 <= nan_q1;
       msaa4_q2 <= msaa4_q1;
-      z_q2 <= ZW'(z_q1);
-      px_q2 <= ZW'(dx_q1) * ZW'(off_x_q1);
-      py_q2 <= ZW'(dy_q1) * ZW'(off_y_q1);
-      dx_q2 <= dx_q1;
-      dy_q2 <= dy_q1;
+      clamp_q2 <= clamp_q1;
+      z_q2 <= to_fix(z_q1);
+      dx_q2 <= to_fix(dx_q1);
+      dy_q2 <= to_fix(dy_q1);
+      off_x_q2 <= off_x_q1;
+      off_y_q2 <= off_y_q1;
       qx_q2 <= qx_q1;
       qy_q2 <= qy_q1;
     end
   end
 
-  // Stage three: anchor value and the per-column, per-row and per-sample multiples
-  logic valid_q3;
+  // Stage three: slope products with the low and high parts of the anchor offsets
   logic nan_q3;
-  z_t anchor_q3;
-  z_t [7:0] column_q3;
-  z_t [7:0] row_q3;
-  z_t [SAMPLES_PER_PIXEL-1:0] sample_q3;
+  logic msaa4_q3;
+  logic clamp_q3;
+  z_t z_q3;
+  fix_t dx_q3;
+  fix_t dy_q3;
+  z_t px_low_q3;
+  z_t px_high_q3;
+  z_t py_low_q3;
+  z_t py_high_q3;
   logic [QUADS_PER_GROUP-1:0][1:0] qx_q3;
   logic [QUADS_PER_GROUP-1:0][1:0] qy_q3;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[2]) begin
+      nan_q3 <= nan_q2;
+      msaa4_q3 <= msaa4_q2;
+      clamp_q3 <= clamp_q2;
+      z_q3 <= ZW'(z_q2);
+      dx_q3 <= dx_q2;
+      dy_q3 <= dy_q2;
+      px_low_q3 <= ZW'(dx_q2) * $signed(ZW'(off_x_q2[Split-1:0]));
+      px_high_q3 <= ZW'(dx_q2) * ZW'($signed(off_x_q2[OffsetW-1:Split]));
+      py_low_q3 <= ZW'(dy_q2) * $signed(ZW'(off_y_q2[Split-1:0]));
+      py_high_q3 <= ZW'(dy_q2) * ZW'($signed(off_y_q2[OffsetW-1:Split]));
+      qx_q3 <= qx_q2;
+      qy_q3 <= qy_q2;
+    end
+  end
+
+  // Stage four: whole slope products at the block anchor
+  logic nan_q4;
+  logic msaa4_q4;
+  logic clamp_q4;
+  z_t z_q4;
+  z_t px_q4;
+  z_t py_q4;
+  fix_t dx_q4;
+  fix_t dy_q4;
+  logic [QUADS_PER_GROUP-1:0][1:0] qx_q4;
+  logic [QUADS_PER_GROUP-1:0][1:0] qy_q4;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[3]) begin
+      nan_q4 <= nan_q3;
+      msaa4_q4 <= msaa4_q3;
+      clamp_q4 <= clamp_q3;
+      z_q4 <= z_q3;
+      px_q4 <= px_low_q3 + (px_high_q3 <<< Split);
+      py_q4 <= py_low_q3 + (py_high_q3 <<< Split);
+      dx_q4 <= dx_q3;
+      dy_q4 <= dy_q3;
+      qx_q4 <= qx_q3;
+      qy_q4 <= qy_q3;
+    end
+  end
+
+  // Stage five: anchor value and the per-column, per-row and per-sample multiples
+  logic nan_q5;
+  logic msaa4_q5;
+  logic clamp_q5;
+  z_t anchor_q5;
+  z_t [7:0] column_q5;
+  z_t [7:0] row_q5;
+  z_t [SAMPLES_PER_PIXEL-1:0] sample_x_q5;
+  z_t [SAMPLES_PER_PIXEL-1:0] sample_y_q5;
+  logic [QUADS_PER_GROUP-1:0][1:0] qx_q5;
+  logic [QUADS_PER_GROUP-1:0][1:0] qy_q5;
 
   function automatic z_t times(fix_t value, int signed factor);
     z_t wide;
@@ -172,102 +242,95 @@ module dm_depth_eval
     return (factor < 0) ? -sum : sum;
   endfunction
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q3 <= 1'b0;
-    end else begin
-      valid_q3 <= valid_q2;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
-    if (valid_q2) begin
-      nan_q3 <= nan_q2;
-      anchor_q3 <= z_q2 + px_q2 + py_q2;
+    if (valid_q[4]) begin
+      nan_q5 <= nan_q4;
+      msaa4_q5 <= msaa4_q4;
+      clamp_q5 <= clamp_q4;
+      anchor_q5 <= z_q4 + px_q4 + py_q4;
       for (int c = 0; c < 8; c++) begin
-        column_q3[c] <= times(dx_q2, 256 * c);
-        row_q3[c] <= times(dy_q2, 256 * c);
+        column_q5[c] <= times(dx_q4, 256 * c);
+        row_q5[c] <= times(dy_q4, 256 * c);
       end
       for (int unsigned s = 0; s < SAMPLES_PER_PIXEL; s++) begin
-        sample_q3[s] <= msaa4_q2 ? times(dx_q2, 32 * OffX[s]) + times(dy_q2, 32 * OffY[s]) : '0;
+        sample_x_q5[s] <= times(dx_q4, 32 * OffX[s]);
+        sample_y_q5[s] <= times(dy_q4, 32 * OffY[s]);
       end
-      qx_q3 <= qx_q2;
-      qy_q3 <= qy_q2;
+      qx_q5 <= qx_q4;
+      qy_q5 <= qy_q4;
     end
   end
 
-  // Stage four: pixel values
-  logic valid_q4;
-  logic nan_q4;
-  z_t [QUADS_PER_GROUP-1:0][PIXELS_PER_QUAD-1:0] pixel_q4;
-  z_t [SAMPLES_PER_PIXEL-1:0] sample_q4;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q4 <= 1'b0;
-    end else begin
-      valid_q4 <= valid_q3;
-    end
-  end
+  // Stage six: anchor plus each column, and whole sample offsets
+  logic nan_q6;
+  logic clamp_q6;
+  z_t [7:0] corner_q6;
+  z_t [7:0] row_q6;
+  z_t [SAMPLES_PER_PIXEL-1:0] sample_q6;
+  logic [QUADS_PER_GROUP-1:0][1:0] qx_q6;
+  logic [QUADS_PER_GROUP-1:0][1:0] qy_q6;
 
   always_ff @(posedge clk_i) begin
-    if (valid_q3) begin
-      nan_q4 <= nan_q3;
-      sample_q4 <= sample_q3;
+    if (valid_q[5]) begin
+      nan_q6 <= nan_q5;
+      clamp_q6 <= clamp_q5;
+      for (int c = 0; c < 8; c++) begin
+        corner_q6[c] <= anchor_q5 + column_q5[c];
+      end
+      row_q6 <= row_q5;
+      for (int unsigned s = 0; s < SAMPLES_PER_PIXEL; s++) begin
+        sample_q6[s] <= msaa4_q5 ? sample_x_q5[s] + sample_y_q5[s] : '0;
+      end
+      qx_q6 <= qx_q5;
+      qy_q6 <= qy_q5;
+    end
+  end
+
+  // Stage seven: pixel values
+  logic nan_q7;
+  logic clamp_q7;
+  z_t [QUADS_PER_GROUP-1:0][PIXELS_PER_QUAD-1:0] pixel_q7;
+  z_t [SAMPLES_PER_PIXEL-1:0] sample_q7;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[6]) begin
+      nan_q7 <= nan_q6;
+      clamp_q7 <= clamp_q6;
+      sample_q7 <= sample_q6;
       for (int unsigned k = 0; k < QUADS_PER_GROUP; k++) begin
         for (int unsigned p = 0; p < PIXELS_PER_QUAD; p++) begin
           logic [2:0] column;
           logic [2:0] row;
-          column = {qx_q3[k], p[0]};
-          row = {qy_q3[k], p[1]};
-          pixel_q4[k][p] <= anchor_q3 + column_q3[column] + row_q3[row];
+          column = {qx_q6[k], p[0]};
+          row = {qy_q6[k], p[1]};
+          pixel_q7[k][p] <= corner_q6[column] + row_q6[row];
         end
       end
     end
   end
 
-  // Stage five: sample values, range test and clamp
+  // Stage eight: sample values, range test and clamp
   localparam z_t One = z_t'(1) <<< Frac;
 
-  logic valid_q5;
-  logic [QUADS_PER_GROUP-1:0][SAMPLES_PER_QUAD-1:0] range_q5;
-  logic [QUADS_PER_GROUP-1:0][SAMPLES_PER_QUAD-1:0][Frac:0] clamped_q5;
-  logic clamp_q1;
-  logic clamp_q2;
-  logic clamp_q3;
-  logic clamp_q4;
+  logic [QUADS_PER_GROUP-1:0][SAMPLES_PER_QUAD-1:0] range_q8;
+  logic [QUADS_PER_GROUP-1:0][SAMPLES_PER_QUAD-1:0][Frac:0] clamped_q8;
 
   always_ff @(posedge clk_i) begin
-    if (valid_i) clamp_q1 <= plane_i.clamp;
-    if (valid_q1) clamp_q2 <= clamp_q1;
-    if (valid_q2) clamp_q3 <= clamp_q2;
-    if (valid_q3) clamp_q4 <= clamp_q3;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q5 <= 1'b0;
-    end else begin
-      valid_q5 <= valid_q4;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (valid_q4) begin
+    if (valid_q[7]) begin
       for (int unsigned k = 0; k < QUADS_PER_GROUP; k++) begin
         for (int unsigned p = 0; p < PIXELS_PER_QUAD; p++) begin
           for (int unsigned s = 0; s < SAMPLES_PER_PIXEL; s++) begin
             z_t value;
-            value = pixel_q4[k][p] + sample_q4[s];
+            value = pixel_q7[k][p] + sample_q7[s];
             if (value < 0) begin
-              range_q5[k][4*p+s]   <= clamp_q4 && !nan_q4;
-              clamped_q5[k][4*p+s] <= '0;
+              range_q8[k][4*p+s]   <= clamp_q7 && !nan_q7;
+              clamped_q8[k][4*p+s] <= '0;
             end else if (value > One) begin
-              range_q5[k][4*p+s]   <= clamp_q4 && !nan_q4;
-              clamped_q5[k][4*p+s] <= (Frac + 1)'(One);
+              range_q8[k][4*p+s]   <= clamp_q7 && !nan_q7;
+              clamped_q8[k][4*p+s] <= (Frac + 1)'(One);
             end else begin
-              range_q5[k][4*p+s]   <= !nan_q4;
-              clamped_q5[k][4*p+s] <= (Frac + 1)'(value);
+              range_q8[k][4*p+s]   <= !nan_q7;
+              clamped_q8[k][4*p+s] <= (Frac + 1)'(value);
             end
           end
         end
@@ -275,37 +338,28 @@ module dm_depth_eval
     end
   end
 
-  // Stage six: D24 = floor(Z * (2^24 - 1) + 1/2)
-  logic valid_q6;
-  logic [QUADS_PER_GROUP-1:0][SAMPLES_PER_QUAD-1:0] range_q6;
-  logic [QUADS_PER_GROUP-1:0][SAMPLES_PER_QUAD-1:0][DEPTH_W-1:0] depth_q6;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q6 <= 1'b0;
-    end else begin
-      valid_q6 <= valid_q5;
-    end
-  end
+  // Stage nine: D24 = floor(Z * (2^24 - 1) + 1/2)
+  logic [QUADS_PER_GROUP-1:0][SAMPLES_PER_QUAD-1:0] range_q9;
+  logic [QUADS_PER_GROUP-1:0][SAMPLES_PER_QUAD-1:0][DEPTH_W-1:0] depth_q9;
 
   always_ff @(posedge clk_i) begin
-    if (valid_q5) begin
-      range_q6 <= range_q5;
+    if (valid_q[8]) begin
+      range_q9 <= range_q8;
       for (int unsigned k = 0; k < QUADS_PER_GROUP; k++) begin
         for (int unsigned l = 0; l < SAMPLES_PER_QUAD; l++) begin
           logic [Frac+DEPTH_W:0] scaled;
-          scaled = ((Frac + DEPTH_W + 1)'(clamped_q5[k][l]) << DEPTH_W)
-                 - (Frac + DEPTH_W + 1)'(clamped_q5[k][l])
+          scaled = ((Frac + DEPTH_W + 1)'(clamped_q8[k][l]) << DEPTH_W)
+                 - (Frac + DEPTH_W + 1)'(clamped_q8[k][l])
                  + ((Frac + DEPTH_W + 1)'(1) << (Frac - 1));
-          depth_q6[k][l] <= DEPTH_W'(scaled >> Frac);
+          depth_q9[k][l] <= DEPTH_W'(scaled >> Frac);
         end
       end
     end
   end
 
-  assign valid_o = valid_q6;
-  assign in_range_o = range_q6;
-  assign depth_o = depth_q6;
+  assign valid_o = valid_q[Stages];
+  assign in_range_o = range_q9;
+  assign depth_o = depth_q9;
 
   // Checks
   `DM_ASSERT_KNOWN(a_valid_known, valid_i)
