@@ -255,10 +255,12 @@ fit the tile's bytes per pixel with those slots counted. The colour word address
 at most 32x16 and one with more than eight is 16x16, so the layer bits never meet quad index bits
 that are in use.
 
-Each word of each buffer has a fast-clear bit. The clear values are held per layer slot, the top
-two bits of a colour word address, so slot s holds the clear value of the target that owns layer
-s. Setting a buffer's clear latches the slot values and marks every word of the cleared slots
-(every depth word for depth). A read of a marked word returns the clear value in every lane, and
-the first write to it merges the written lanes with the clear value and unmarks it. A 4x pass
-whose layers go beyond four would share slots between layers, so fast clear covers passes with at
-most four colour layers at 4x.
+Each word of each buffer has a fast-clear bit. The clear values are held per clear slot, the top
+three bits of a colour word address, and each slot holds the clear value of the target that owns
+its layer. In a tile of at most 32x16 the slot of layer l is {l[1:0], l[2]}. A 32x32 tile has
+quad bit 5 in the slot's low bit, so slots 2l and 2l + 1 both belong to layer l. For example a
+4x pass in 32x16 tiles with RGBA16F targets in slots 0 and 1 keeps target 0 in layers 0 and 1
+(clear slots 0 and 2) and target 1 in layers 2 and 3 (clear slots 4 and 6). Setting a buffer's
+clear latches the slot values and marks every word of the cleared slots (every depth word for
+depth). A read of a marked word returns the clear value in every lane, and the first write to it
+merges the written lanes with the clear value and unmarks it.

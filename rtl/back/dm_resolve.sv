@@ -268,29 +268,36 @@ module dm_resolve
   assign store_queue_push = (prep_q == PREP_HAND) && store_queue_ready;
   assign cmd_pop = store_queue_push;
 
-  // Clear values and the attachments that start cleared. The tile buffer takes them per layer
-  // slot (the two top bits of a colour word address), so each slot gets the value of the target
-  // that owns that layer. A 4x pass with more than four layers would need more slots than the
-  // buffer has, and its later layers share the clear of slot (layer mod 4).
+  // Clear values and the attachments that start cleared. The tile buffer keeps a clear value per
+  // colour slot, the top three bits of a word address, which are {layer[1:0], layer[2]} in tiles
+  // up to 32x16. A 32x32 tile has quad bit 5 in place of layer bit 2, so its slots 2l and 2l + 1
+  // both hold layer l.
   always_ff @(posedge clk_i) begin
     if (prep_q == PREP_IDLE && cmd_valid && cmd.kind == TCMD_RENDER) begin
       clear_set_buffer_o <= cmd.tile.buffer;
-      for (int unsigned slot = 0; slot < MAX_TARGETS; slot++) begin
-        int unsigned owner;
+      for (int unsigned t = 0; t < MAX_TARGETS; t++) begin
+        clear_set_mask_o[t] <= cmd_pass.target[t].enable && !loads_target(cmd, cmd_pass, t);
+        clear_set_o.color[t] <= cmd_pass.target[t].clear_color;
+        clear_set_o.format[t] <= cmd_pass.target[t].format;
+      end
+      for (int unsigned slot = 0; slot < TB_CLEAR_SLOTS; slot++) begin
+        int unsigned layer;
         int unsigned base;
-        owner = slot;
+        logic [TARGET_IDX_W-1:0] owner;
+        layer = slot >> 1;
+        if (cmd.tile.tile_size != TILE_32X32) layer = layer | ((slot & 1) << 2);
+        owner = TARGET_IDX_W'(layer);
+        base  = 0;
         if (cmd.tile.msaa4) begin
-          base = 0;
           for (int unsigned t = 0; t < MAX_TARGETS; t++) begin
-            if (slot >= base) owner = t;
+            if (layer >= base) owner = TARGET_IDX_W'(t);
             base += (cmd_pass.target[t].format == FMT_RGBA16F) ? 2 : 1;
           end
+        end else begin
+          base = MAX_TARGETS;
         end
-        clear_set_mask_o[slot] <= cmd_pass.target[owner].enable && !loads_target(
-            cmd, cmd_pass, owner
-        );
-        clear_set_o.color[slot] <= cmd_pass.target[owner].clear_color;
-        clear_set_o.format[slot] <= cmd_pass.target[owner].format;
+        clear_set_o.slot_used[slot] <= (layer < base);
+        clear_set_o.slot_target[slot] <= owner;
       end
       clear_set_mask_o[MAX_TARGETS] <= !loads_depth(cmd, cmd_pass);
       clear_set_o.depth <= cmd_pass.depth.clear_depth;
@@ -1226,9 +1233,9 @@ module dm_resolve
   // Checks
   `DM_ASSERT_KNOWN(a_ctrl_known, {tcmd_valid_i, rd_rsp_valid_i, wr_rsp_valid_i})
   `DM_ASSERT_NEVER(
-      a_layers_fit_slots,
+      a_layers_fit_tile,
       prep_q == PREP_IDLE && cmd_valid && cmd.kind == TCMD_RENDER && cmd.tile.msaa4 && layers_used(
-      cmd_pass) > 4)
+      cmd_pass) > ((cmd.tile.tile_size == TILE_32X32) ? 4 : TB_CLEAR_SLOTS))
   `DM_ASSERT_STABLE_HS(a_rd_stable, rd_req_valid_o, rd_req_ready_i, rd_req_o)
   `DM_ASSERT_STABLE_HS(a_wr_stable, wr_req_valid_o, wr_req_ready_i, wr_req_o)
   `DM_ASSERT_NEVER(a_write_overflow, write_push && !write_in_ready)

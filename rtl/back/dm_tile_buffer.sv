@@ -54,38 +54,53 @@ module dm_tile_buffer
 
   localparam int unsigned ColorWords = 1 << TB_COLOR_ADDR_W;
   localparam int unsigned DepthWords = 1 << TB_DEPTH_ADDR_W;
+  localparam int unsigned FillRepeat = TB_WORD_W / COLOR_W;
 
-  // Clear values
-  tb_clear_t [NUM_TILE_BUFFERS-1:0] clear_q;
+  // Colour slots cleared by this request
+  logic [MAX_TARGETS-1:0] targets_cleared;
+  logic [TB_CLEAR_SLOTS-1:0] slots_cleared;
+
+  assign targets_cleared = clear_set_mask_i[MAX_TARGETS-1:0];
+  for (genvar j = 0; j < TB_CLEAR_SLOTS; j++) begin : gen_slot_cleared
+    assign slots_cleared[j] = clear_set_i.slot_used[j]
+        && targets_cleared[clear_set_i.slot_target[j]];
+  end
+
+  // Clear values: a 64-bit pattern per colour slot, which RGBA8 and RGB10A2 fill with two copies
+  logic [NUM_TILE_BUFFERS-1:0][TB_CLEAR_SLOTS-1:0][COLOR_W-1:0] slot_value_q;
+  logic [NUM_TILE_BUFFERS-1:0][STENCIL_W+DEPTH_W-1:0] depth_value_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      clear_q <= '0;
+      slot_value_q  <= '0;
+      depth_value_q <= '0;
     end else if (clear_set_valid_i) begin
-      for (int unsigned t = 0; t < MAX_TARGETS; t++) begin
-        if (clear_set_mask_i[t]) begin
-          clear_q[clear_set_buffer_i].color[t]  <= clear_set_i.color[t];
-          clear_q[clear_set_buffer_i].format[t] <= clear_set_i.format[t];
+      for (int unsigned j = 0; j < TB_CLEAR_SLOTS; j++) begin
+        if (slots_cleared[j]) begin
+          if (clear_set_i.format[clear_set_i.slot_target[j]] == FMT_RGBA16F) begin
+            slot_value_q[clear_set_buffer_i][j] <= clear_set_i.color[clear_set_i.slot_target[j]];
+          end else begin
+            slot_value_q[clear_set_buffer_i][j] <= {
+              2{clear_set_i.color[clear_set_i.slot_target[j]][TB_LANE_W-1:0]}
+            };
+          end
         end
       end
       if (clear_set_mask_i[MAX_TARGETS]) begin
-        clear_q[clear_set_buffer_i].depth   <= clear_set_i.depth;
-        clear_q[clear_set_buffer_i].stencil <= clear_set_i.stencil;
+        depth_value_q[clear_set_buffer_i] <= {clear_set_i.stencil, clear_set_i.depth};
       end
     end
   end
 
-  // Clear words, one per colour layer slot and one for depth
-  logic [NUM_TILE_BUFFERS-1:0][MAX_TARGETS-1:0][TB_WORD_W-1:0] color_fill;
-  logic [NUM_TILE_BUFFERS-1:0][TB_WORD_W-1:0] depth_fill;
+  // Clear words
+  logic [NUM_TILE_BUFFERS-1:0][TB_CLEAR_SLOTS-1:0][TB_WORD_W-1:0] color_fill;
+  logic [NUM_TILE_BUFFERS-1:0][TB_CLEAR_SLOTS-1:0][TB_WORD_W-1:0] depth_fill;
 
   for (genvar b = 0; b < NUM_TILE_BUFFERS; b++) begin : gen_fill
-    for (genvar t = 0; t < MAX_TARGETS; t++) begin : gen_target
-      assign color_fill[b][t] = (clear_q[b].format[t] == FMT_RGBA16F)
-          ? {(TB_WORD_W / COLOR_W) {clear_q[b].color[t]}}
-          : {TB_LANES{clear_q[b].color[t][TB_LANE_W-1:0]}};
+    for (genvar j = 0; j < TB_CLEAR_SLOTS; j++) begin : gen_slot
+      assign color_fill[b][j] = {FillRepeat{slot_value_q[b][j]}};
+      assign depth_fill[b][j] = {TB_LANES{depth_value_q[b]}};
     end
-    assign depth_fill[b] = {TB_LANES{clear_q[b].stencil, clear_q[b].depth}};
   end
 
   // Colour banks
@@ -107,17 +122,11 @@ module dm_tile_buffer
         .side_wr_valid_i(rs_cwr_valid_i[k]),
         .side_wr_gnt_o  (rs_cwr_gnt_o[k]),
         .side_wr_i      (rs_cwr_i[k]),
-        .clear_valid_i  (clear_set_valid_i && (|clear_set_mask_i[MAX_TARGETS-1:0])),
+        .clear_valid_i  (clear_set_valid_i && (|slots_cleared)),
         .clear_buffer_i (clear_set_buffer_i),
-        .clear_slots_i  (clear_set_mask_i[MAX_TARGETS-1:0]),
+        .clear_slots_i  (slots_cleared),
         .fill_i         (color_fill)
     );
-  end
-
-  // Depth words all take the one depth fill, whatever slot their address decodes to
-  logic [NUM_TILE_BUFFERS-1:0][MAX_TARGETS-1:0][TB_WORD_W-1:0] depth_fill_slots;
-  for (genvar b = 0; b < NUM_TILE_BUFFERS; b++) begin : gen_depth_slots
-    assign depth_fill_slots[b] = {MAX_TARGETS{depth_fill[b]}};
   end
 
   for (genvar k = 0; k < TB_BANKS; k++) begin : gen_depth
@@ -140,13 +149,14 @@ module dm_tile_buffer
         .side_wr_i      (rs_dwr_i[k]),
         .clear_valid_i  (clear_set_valid_i && clear_set_mask_i[MAX_TARGETS]),
         .clear_buffer_i (clear_set_buffer_i),
-        .clear_slots_i  ({MAX_TARGETS{1'b1}}),
-        .fill_i         (depth_fill_slots)
+        .clear_slots_i  ({TB_CLEAR_SLOTS{1'b1}}),
+        .fill_i         (depth_fill)
     );
   end
 
   // Checks
   `DM_ASSERT_KNOWN(a_clear_known, clear_set_valid_i)
   `DM_STATIC_ASSERT(gen_words_check, ColorWords == 256 && DepthWords == 64)
+  `DM_STATIC_ASSERT(gen_slots_check, TB_CLEAR_SLOTS == 8 && FillRepeat == 8)
 
 endmodule

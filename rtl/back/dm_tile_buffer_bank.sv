@@ -2,7 +2,7 @@
 //
 // The main port (depth or blend) always wins the port of the buffer it names; the side port
 // (resolve) is granted when the main port leaves that buffer's port free. A word's fast-clear
-// bit selects the fill word of its slot (the top two address bits) on a read and merges it into
+// bit selects the fill word of its slot (the top three address bits) on a read and merges it into
 // the lanes a write leaves out. A read in the cycle of a write to the same word sees the old
 // word.
 
@@ -32,12 +32,12 @@ module dm_tile_buffer_bank
 
     input logic                                                        clear_valid_i,
     input logic                                                        clear_buffer_i,
-    input logic [     MAX_TARGETS-1:0]                                 clear_slots_i,
-    input logic [NUM_TILE_BUFFERS-1:0][MAX_TARGETS-1:0][TB_WORD_W-1:0] fill_i
+    input logic [  TB_CLEAR_SLOTS-1:0]                                    clear_slots_i,
+    input logic [NUM_TILE_BUFFERS-1:0][TB_CLEAR_SLOTS-1:0][TB_WORD_W-1:0] fill_i
 );
 
   localparam int unsigned Words = 1 << WORD_ADDR_W;
-  localparam int unsigned SlotW = $clog2(MAX_TARGETS);
+  localparam int unsigned SlotW = $clog2(TB_CLEAR_SLOTS);
 
   function automatic logic [SlotW-1:0] slot_of(logic [WORD_ADDR_W-1:0] addr);
     return SlotW'(addr >> (WORD_ADDR_W - SlotW));

@@ -668,10 +668,15 @@ package dm_tbr_pkg;
     logic [TB_WORD_W-1:0] data;
   } tb_wr_req_t;
 
-  // Fast-clear values of one buffer, latched when its tile starts
+  // Fast-clear values of one buffer, latched when its tile starts. A colour word's clear slot is
+  // the top three bits of its address, and slot_target names the target whose layer sits there.
+  localparam int unsigned TB_CLEAR_SLOTS = 8;
+
   typedef struct packed {
     logic [MAX_TARGETS-1:0][COLOR_W-1:0] color;
     color_format_e [MAX_TARGETS-1:0] format;
+    logic [TB_CLEAR_SLOTS-1:0] slot_used;
+    logic [TB_CLEAR_SLOTS-1:0][TARGET_IDX_W-1:0] slot_target;
     logic [DEPTH_W-1:0] depth;
     logic [STENCIL_W-1:0] stencil;
   } tb_clear_t;

@@ -163,11 +163,14 @@ module tb_resolve;
   );
 
   int unsigned errors;
+  int unsigned errors_shown;
   int unsigned cycle;
 
+  // A few messages per scenario
   task automatic fail(string message);
     errors++;
-    if (errors < 20) $display("ERROR cycle %0d: %s", cycle, message);
+    errors_shown++;
+    if (errors_shown <= 8) $display("ERROR cycle %0d: %s", cycle, message);
   endtask
 
   // -----------------------------------------------------------------------------------------
@@ -197,6 +200,7 @@ module tb_resolve;
   int unsigned lines_written;
   int unsigned streamed_touched;
   int unsigned streamed_loaded;
+  int unsigned wide_passes;
 
   task automatic memory_edge();
     if (rd_req_valid && rd_req_ready) begin
@@ -284,14 +288,30 @@ module tb_resolve;
     return (format == FMT_RGBA16F) ? 8 : 4;
   endfunction
 
+  // Colour layers of a 4x pass up to its last enabled target
+  function automatic int layers_used();
+    int base;
+    int used;
+    base = 0;
+    used = 0;
+    for (int t = 0; t < MAX_TARGETS; t++) begin
+      base += (pass.target[t].format == FMT_RGBA16F) ? 2 : 1;
+      if (pass.target[t].enable) used = base;
+    end
+    return used;
+  endfunction
+
   // A streamed pass is 4x with a loaded, resolved first target, so that its empty tiles are
-  // resolved from memory
+  // resolved from memory. A wide pass is 4x with more than four colour layers.
   task automatic make_pass(bit streamed);
     int cfg[48];
     int bytes;
+    bit wide;
     pass = '0;
     pass.msaa4 = streamed || 1'($urandom);
+    wide = pass.msaa4 && !streamed && ($urandom_range(0, 1) == 0);
     pass.tile_size = streamed ? TILE_16X16 : tile_size_e'($urandom_range(0, 2));
+    if (wide) pass.tile_size = tile_size_e'($urandom_range(1, 2));
     pass.width = 13'($urandom_range(streamed ? 60 : 20, 90));
     pass.height = 13'($urandom_range(streamed ? 40 : 10, 70));
     tile_w = (pass.tile_size == TILE_16X16) ? 16 : 32;
@@ -299,15 +319,15 @@ module tb_resolve;
     tiles_x = (int'(pass.width) + tile_w - 1) / tile_w;
     tiles_y = (int'(pass.height) + tile_h - 1) / tile_h;
     bytes = 0;
-    for (int t = 0; t < 2; t++) begin
+    for (int t = 0; t < MAX_TARGETS; t++) begin
       target_cfg_t c;
       c = '0;
-      c.enable = (t == 0) || ($urandom_range(0, 1) == 0);
+      c.enable = (t == 0) || ($urandom_range(0, 1) == 0) || wide;
       c.format = color_format_e'($urandom_range(0, 2));
-      // RGBA16F resolves are outside the tested set, and the tile must hold the pass
-      if (pass.msaa4 && c.format == FMT_RGBA16F && t == 1) c.format = FMT_RGBA8;
+      if (wide && t == MAX_TARGETS - 1) c.format = FMT_RGBA16F;
       c.load_op  = load_op_e'($urandom_range(0, 2));
       c.store_op = store_op_e'($urandom_range(0, 3));
+      // RGBA16F resolves are outside the tested set
       if (pass.msaa4 && c.format == FMT_RGBA16F) c.store_op = STORE_SAMPLES;
       if (streamed && t == 0) begin
         c.format   = color_format_e'($urandom_range(0, 1));
@@ -321,13 +341,20 @@ module tb_resolve;
       c.clear_color = {$urandom, $urandom};
       pass.target[t] = c;
     end
+    // The tile must hold the pass's layers: drop targets from the top until it does
+    if (pass.msaa4) begin
+      for (int t = MAX_TARGETS - 1; t > 0; t--) begin
+        if (layers_used() > ((pass.tile_size == TILE_32X32) ? 4 : 8)) pass.target[t].enable = 1'b0;
+      end
+    end
+    if (wide && layers_used() > 4) wide_passes++;
     pass.depth.enable = 1'($urandom);
     pass.depth.load_op = load_op_e'($urandom_range(0, 2));
     pass.depth.store_op = depth_store_e'($urandom_range(0, 1));
     pass.depth.clear_depth = 24'($urandom);
     pass.depth.clear_stencil = 8'($urandom);
     pass.depth.base = 40'h80_0000;
-    pass.depth.ms_base = 40'h400_0000;
+    pass.depth.ms_base = 40'h800_0000;
     pass.depth.pitch = 20'(((int'(pass.width) * 4 + 63) / 64) * 64);
     cfg[0] = int'(pass.msaa4);
     cfg[1] = tile_w;
@@ -359,13 +386,13 @@ module tb_resolve;
   // An empty tile of the last render needs work for cleared, stored attachments, and at 4x for a
   // resolve store of samples that memory holds
   function automatic bit empty_needs_command(bit touched);
-    for (int t = 0; t < 2; t++) begin
+    for (int t = 0; t < MAX_TARGETS; t++) begin
       if (pass.msaa4 && pass.target[t].enable && (touched || pass.target[t].load_op == LOAD_LOAD)
           && (pass.target[t].store_op == STORE_RESOLVE || pass.target[t].store_op == STORE_BOTH))
         return 1;
     end
     if (touched) return 0;
-    for (int t = 0; t < 2; t++) begin
+    for (int t = 0; t < MAX_TARGETS; t++) begin
       if (pass.target[t].enable && pass.target[t].load_op == LOAD_CLEAR
           && pass.target[t].store_op != STORE_NONE)
         return 1;
@@ -500,7 +527,7 @@ module tb_resolve;
       sample_t smp;
       smp.slot = $urandom_range(0, 4);
       if (smp.slot == 4 && !pass.depth.enable) continue;
-      if (smp.slot < 4 && (smp.slot >= 2 || !pass.target[smp.slot].enable)) continue;
+      if (smp.slot < 4 && !pass.target[smp.slot].enable) continue;
       smp.x = int'(e.cmd.tile.tx) * tile_w + $urandom_range(0, tile_w - 1);
       smp.y = int'(e.cmd.tile.ty) * tile_h + $urandom_range(0, tile_h - 1);
       smp.s = pass.msaa4 ? $urandom_range(0, 3) : 0;
@@ -616,7 +643,9 @@ module tb_resolve;
 
   task automatic run_scenario(bit reset_midway, bit streamed);
     int limit;
+    int unsigned errors_before;
     bit pending_push;
+    errors_shown = 0;
     make_pass(streamed);
     make_jobs(streamed);
     limit = cycle + 400000;
@@ -647,7 +676,17 @@ module tb_resolve;
     if (int'(cycle) >= limit) fail("scenario did not finish");
     repeat (20) @(negedge clk);
     resolve_model_run();
+    errors_before = errors;
     check_memory();
+    if (errors != errors_before) begin
+      $display("  pass: msaa4 %0d tile %s area %0dx%0d", pass.msaa4, pass.tile_size.name(),
+               pass.width, pass.height);
+      for (int t = 0; t < MAX_TARGETS; t++) begin
+        $display("  target %0d: enable %0d %s %s %s", t, pass.target[t].enable,
+                 pass.target[t].format.name(), pass.target[t].load_op.name(),
+                 pass.target[t].store_op.name());
+      end
+    end
   endtask
 
   task automatic check_region(longint base, longint pitch, int rows);
@@ -667,7 +706,7 @@ module tb_resolve;
   task automatic check_memory();
     int rows;
     rows = int'(pass.height) + 2;
-    for (int t = 0; t < 2; t++) begin
+    for (int t = 0; t < MAX_TARGETS; t++) begin
       check_region(longint'(pass.target[t].base), longint'(pass.target[t].pitch), rows);
       if (pass.msaa4) begin
         check_region(longint'(pass.target[t].ms_base), 4 * longint'(pass.target[t].pitch), rows);
@@ -689,6 +728,7 @@ module tb_resolve;
     lines_written = 0;
     streamed_touched = 0;
     streamed_loaded = 0;
+    wide_passes = 0;
     rst_n = 1'b0;
     tcmd_valid = 1'b0;
     tcmd = '0;
@@ -710,13 +750,15 @@ module tb_resolve;
     void'($urandom(seed));
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    scenarios = 8;
+    scenarios = 12;
     for (int i = 0; i < scenarios; i++) run_scenario(i == 2, i >= scenarios - 2);
     if (lines_read == 0 || lines_written == 0) fail("no load or no store seen");
     if (streamed_touched == 0 || streamed_loaded == 0) fail("no empty tile resolved from memory");
+    if (wide_passes == 0) fail("no 4x pass with more than four colour layers");
     $display("resolve: %0d lines read, %0d lines written", lines_read, lines_written);
     $display("resolve: empty tiles resolved from memory, %0d touched and %0d loaded",
              streamed_touched, streamed_loaded);
+    $display("resolve: %0d passes at 4x with more than four colour layers", wide_passes);
     if (errors == 0) $display("tb_resolve PASS");
     else $display("tb_resolve FAIL (%0d errors)", errors);
     $finish(errors != 0);

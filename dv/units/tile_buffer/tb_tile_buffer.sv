@@ -82,21 +82,26 @@ module tb_tile_buffer;
   int unsigned checks = 0;
   int unsigned side_grants = 0;
   int unsigned side_refusals = 0;
+  int unsigned cleared_slots = 0;
   int unsigned cycle = 0;
 
   function automatic int words_of(int kind);
     return (kind == 0) ? 256 : 64;
   endfunction
 
+  // Colour clear values per slot (the word address bits 7:5), as the target that owns the slot
+  // gave them
+  logic [63:0] slot_values[NUM_TILE_BUFFERS][8];
+  color_format_e slot_formats[NUM_TILE_BUFFERS][8];
+
   function automatic logic [TB_WORD_W-1:0] fill_of(int kind, int buffer, int addr);
-    logic [TB_WORD_W-1:0] word;
     int slot;
     if (kind == 1) return {TB_LANES{values[buffer].stencil, values[buffer].depth}};
-    slot = addr >> 6;
-    if (values[buffer].format[slot] == FMT_RGBA16F) begin
-      return {(TB_WORD_W / COLOR_W) {values[buffer].color[slot]}};
+    slot = addr >> 5;
+    if (slot_formats[buffer][slot] == FMT_RGBA16F) begin
+      return {(TB_WORD_W / 64) {slot_values[buffer][slot]}};
     end
-    return {TB_LANES{values[buffer].color[slot][31:0]}};
+    return {TB_LANES{slot_values[buffer][slot][31:0]}};
   endfunction
 
   function automatic logic [TB_WORD_W-1:0] read_model(int kind, int buffer, int bank, int addr);
@@ -205,6 +210,24 @@ module tb_tile_buffer;
         clear.color[t]  = {$urandom, $urandom};
         clear.format[t] = color_format_e'($urandom_range(0, 2));
       end
+      // Owners as a 4x pass of up to eight layers lays them out (layer l in slot
+      // {l[1:0], l[2]}), or any owners at all
+      for (int j = 0; j < 8; j++) begin
+        clear.slot_used[j]   = ($urandom_range(0, 7) != 0);
+        clear.slot_target[j] = 2'($urandom);
+      end
+      if ($urandom_range(0, 1) == 0) begin
+        logic [2:0] layer;
+        layer = '0;
+        clear.slot_used = '0;
+        for (int t = 0; t < MAX_TARGETS; t++) begin
+          for (int h = 0; h < ((clear.format[t] == FMT_RGBA16F) ? 2 : 1); h++) begin
+            clear.slot_used[{layer[1:0], layer[2]}]   = 1'b1;
+            clear.slot_target[{layer[1:0], layer[2]}] = 2'(t);
+            layer++;
+          end
+        end
+      end
       clear.depth   = 24'($urandom);
       clear.stencil = 8'($urandom);
     end
@@ -267,12 +290,15 @@ module tb_tile_buffer;
       end
     end
     if (clear_valid) begin
-      for (int t = 0; t < MAX_TARGETS; t++) begin
-        if (clear_mask[t]) begin
-          values[clear_buffer].color[t]  = clear.color[t];
-          values[clear_buffer].format[t] = clear.format[t];
+      for (int j = 0; j < 8; j++) begin
+        int t;
+        t = int'(clear.slot_target[j]);
+        if (clear.slot_used[j] && clear_mask[t]) begin
+          slot_values[clear_buffer][j]  = clear.color[t];
+          slot_formats[clear_buffer][j] = clear.format[t];
+          cleared_slots++;
           for (int bank = 0; bank < TB_BANKS; bank++) begin
-            for (int addr = 64 * t; addr < 64 * (t + 1); addr++) begin
+            for (int addr = 32 * j; addr < 32 * (j + 1); addr++) begin
               marked[0][clear_buffer][bank][addr] = 1;
             end
           end
@@ -284,6 +310,16 @@ module tb_tile_buffer;
         for (int bank = 0; bank < TB_BANKS; bank++) begin
           for (int addr = 0; addr < 64; addr++) marked[1][clear_buffer][bank][addr] = 1;
         end
+      end
+    end
+  endtask
+
+  task automatic reset_values();
+    for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
+      values[b] = '0;
+      for (int j = 0; j < 8; j++) begin
+        slot_values[b][j]  = '0;
+        slot_formats[b][j] = FMT_RGBA16F;
       end
     end
   endtask
@@ -311,7 +347,7 @@ module tb_tile_buffer;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     idle_inputs();
-    for (int b = 0; b < NUM_TILE_BUFFERS; b++) values[b] = '0;
+    reset_values();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     initialize();
@@ -337,7 +373,7 @@ module tb_tile_buffer;
           for (int b = 0; b < NUM_TILE_BUFFERS; b++)
           for (int bank = 0; bank < TB_BANKS; bank++)
           for (int a = 0; a < 256; a++) marked[k][b][bank][a] = 0;
-          for (int b = 0; b < NUM_TILE_BUFFERS; b++) values[b] = '0;
+          reset_values();
           rst_n = 1'b1;
         end
       end
@@ -345,9 +381,9 @@ module tb_tile_buffer;
     @(negedge clk);
     idle_inputs();
     repeat (4) @(posedge clk);
-    if (checks < 1000 || side_grants == 0 || side_refusals == 0) begin
-      $display("ERROR: too little coverage (checks %0d grants %0d refusals %0d)", checks,
-               side_grants, side_refusals);
+    if (checks < 1000 || side_grants == 0 || side_refusals == 0 || cleared_slots < 100) begin
+      $display("ERROR: too little coverage (checks %0d grants %0d refusals %0d slots %0d)",
+               checks, side_grants, side_refusals, cleared_slots);
       errors++;
     end
     $display("tile_buffer: %0d reads checked, %0d side grants, %0d side refusals", checks,
