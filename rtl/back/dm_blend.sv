@@ -30,9 +30,11 @@ module dm_blend
     output logic busy_o
 );
 
-  // Read request, two cycles of read latency, three of arithmetic
+  // Read request, two cycles of read latency, ten of FP16 arithmetic; the normalized formats
+  // take three and wait for the rest
   localparam int unsigned ReadStages = 1 + TB_RD_LATENCY;
-  localparam int unsigned MathStages = 3;
+  localparam int unsigned MathStages = 10;
+  localparam int unsigned UnormStages = 3;
   localparam int unsigned Flight = ReadStages + MathStages;
   localparam int unsigned HalfLanes = TB_LANES / 2;
   localparam int unsigned HalfUnits = 16;
@@ -218,6 +220,7 @@ module dm_blend
   // Arithmetic on the returned words
   pass_t math_in;
   operands_t math_ops;
+  logic [TB_BANKS-1:0][TB_WORD_W-1:0] unorm_result;
   logic [TB_BANKS-1:0][TB_WORD_W-1:0] result;
 
   assign math_in  = flight_q[ReadStages-1];
@@ -235,10 +238,35 @@ module dm_blend
           .source_i  (math_ops.color[Pixel]),
           .constant_i(math_ops.constant),
           .stored_i  (tb_rd_data_i[k][TB_LANE_W*l+:TB_LANE_W]),
-          .result_o  (result[k][TB_LANE_W*l+:TB_LANE_W])
+          .result_o  (unorm_result[k][TB_LANE_W*l+:TB_LANE_W])
       );
     end
   end
+
+  // Normalized results wait for the FP16 latency
+  logic [MathStages-1:UnormStages][TB_BANKS-1:0][TB_WORD_W-1:0] unorm_delay_q;
+  logic [MathStages-1:0] unorm_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unorm_valid_q <= '0;
+    end else begin
+      unorm_valid_q <= {unorm_valid_q[MathStages-2:0], math_in.valid && !math_ops.half};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (unorm_valid_q[UnormStages-1]) begin
+      unorm_delay_q[UnormStages] <= unorm_result;
+    end
+    for (int unsigned f = UnormStages + 1; f < MathStages; f++) begin
+      if (unorm_valid_q[f-1]) begin
+        unorm_delay_q[f] <= unorm_delay_q[f-1];
+      end
+    end
+  end
+
+  assign result = unorm_delay_q[MathStages-1];
 
   // FP16 blends: at 1x unit u takes pixel u (the even half lanes of bank u / 4), at 4x it takes
   // half lane u mod 8 of bank u / 8 of the pass's bank pair

@@ -1,9 +1,10 @@
-// RGBA16F blend of one 64-bit sample in FP32 with round to nearest even, three pipeline stages.
+// RGBA16F blend of one 64-bit sample in FP32 with round to nearest even, ten pipeline stages.
 //
-// Stage one widens the FP16 operands and forms the factors (1 - X is an FP32 add), stage two
-// takes the two products and stage three their sum or difference, rounds it to FP16 and applies
-// the write mask. Operands come from FP16, so neither products nor sums can be subnormal in
-// FP32 and no flush is needed.
+// Each factor picks its FP16 operand first, so a single complement serves it. We form 1 - x in
+// fixed point with 24 fraction bits, where every FP16 value is exact, and round it to FP32 in
+// stages one to three. Stages four and five take the products, six to nine their sum or
+// difference, and stage ten rounds to FP16 and applies the write mask. Operands come from FP16,
+// so neither products nor sums can be subnormal in FP32 and no flush is needed.
 
 `include "dm_assert.svh"
 
@@ -23,7 +24,12 @@ module dm_blend_half
 );
 
   localparam int unsigned Channels = 4;
+  localparam int unsigned Factors = 2;
+  localparam int unsigned Stages = 10;
+  localparam int unsigned FixW = 41;
+  localparam int unsigned SumW = 28;
   localparam logic [FP32_W-1:0] FpOne = 32'h3F80_0000;
+  localparam logic [FP32_W-1:0] FpNan = 32'h7FC0_0000;
   localparam logic [FP16_W-1:0] HalfNan = 16'h7E00;
 
   typedef logic [FP32_W-1:0] fp32_t;
@@ -57,7 +63,495 @@ module dm_blend_half
     return {h[15], wide_exp - 8'd1, fraction[8:0], 14'd0};
   endfunction
 
-  // FP32 to FP16 with round to nearest even, subnormals and overflow to infinity
+  function automatic logic less(fp32_t a, fp32_t b);
+    if (is_nan(a[30:0]) || is_nan(b[30:0])) return 1'b0;
+    if (a[30:0] == '0 && b[30:0] == '0) return 1'b0;
+    if (a[31] != b[31]) return a[31];
+    if (a[31]) return a[30:0] > b[30:0];
+    return a[30:0] < b[30:0];
+  endfunction
+
+  // Things every stage carries
+  typedef struct packed {
+    blend_target_t state;
+    logic [COLOR_W-1:0] source;
+    logic [COLOR_W-1:0] stored;
+  } carry_t;
+
+  logic [Stages:1] valid_q;
+  carry_t [Stages-1:1] carry_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Stages-1:1], en_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      carry_q[1].state  <= state_i;
+      carry_q[1].source <= source_i;
+      carry_q[1].stored <= stored_i;
+    end
+    for (int unsigned i = 2; i < Stages; i++) begin
+      if (valid_q[i-1]) carry_q[i] <= carry_q[i-1];
+    end
+  end
+
+  // Stage one: factor operand and the exact complement
+  typedef struct packed {
+    logic zero;
+    logic one;
+    logic complement;
+    logic saturate;
+    fp16_t operand;
+  } pick_t;
+
+  typedef struct packed {
+    logic special;
+    fp32_t special_value;
+    logic negative;
+    logic [FixW-1:0] magnitude;
+  } fixed_t;
+
+  function automatic pick_t pick(blend_factor_e code, int unsigned c, logic [COLOR_W-1:0] source,
+                                 logic [COLOR_W-1:0] stored, logic [COLOR_W-1:0] constant);
+    pick_t p;
+    p = '0;
+    unique case (code)
+      BF_ONE: p.one = 1'b1;
+      BF_SRC_COLOR, BF_ONE_MINUS_SRC_COLOR: p.operand = source[FP16_W*c+:FP16_W];
+      BF_DST_COLOR, BF_ONE_MINUS_DST_COLOR: p.operand = stored[FP16_W*c+:FP16_W];
+      BF_SRC_ALPHA, BF_ONE_MINUS_SRC_ALPHA: p.operand = source[FP16_W*3+:FP16_W];
+      BF_DST_ALPHA, BF_ONE_MINUS_DST_ALPHA: p.operand = stored[FP16_W*3+:FP16_W];
+      BF_CONSTANT_COLOR, BF_ONE_MINUS_CONSTANT_COLOR: p.operand = constant[FP16_W*c+:FP16_W];
+      BF_CONSTANT_ALPHA, BF_ONE_MINUS_CONSTANT_ALPHA: p.operand = constant[FP16_W*3+:FP16_W];
+      BF_SRC_ALPHA_SATURATE: begin
+        p.one = (c == 3);
+        p.saturate = (c != 3);
+        p.operand = stored[FP16_W*3+:FP16_W];
+      end
+      default: p.zero = 1'b1;
+    endcase
+    p.complement = p.saturate || code inside {BF_ONE_MINUS_SRC_COLOR, BF_ONE_MINUS_DST_COLOR,
+        BF_ONE_MINUS_SRC_ALPHA, BF_ONE_MINUS_DST_ALPHA, BF_ONE_MINUS_CONSTANT_COLOR,
+        BF_ONE_MINUS_CONSTANT_ALPHA};
+    return p;
+  endfunction
+
+  // 1 - x in units of 2^-24, where a finite FP16 x needs at most 40 bits
+  function automatic fixed_t complement_of(fp16_t x);
+    fixed_t f;
+    logic [4:0] exponent;
+    logic [FixW-1:0] value;
+    logic [FixW-1:0] one;
+    f = '0;
+    exponent = x[14:10];
+    one = FixW'(1) << 24;
+    value = FixW'({exponent != '0, x[9:0]}) << ((exponent == '0) ? 5'd0 : exponent - 5'd1);
+    if (exponent == 5'd31) begin
+      f.special = 1'b1;
+      f.special_value = (x[9:0] != '0) ? FpNan : {~x[15], 8'hFF, 23'd0};
+    end else if (x[15]) begin
+      f.magnitude = one + value;
+    end else if (value > one) begin
+      f.negative  = 1'b1;
+      f.magnitude = value - one;
+    end else begin
+      f.magnitude = one - value;
+    end
+    return f;
+  endfunction
+
+  pick_t [Channels-1:0][Factors-1:0] pick_q1;
+  fixed_t [Channels-1:0][Factors-1:0] fixed_q1;
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      for (int unsigned c = 0; c < Channels; c++) begin
+        for (int unsigned i = 0; i < Factors; i++) begin
+          pick_t p;
+          blend_factor_e code;
+          if (i == 0) code = (c == 3) ? state_i.src_alpha : state_i.src_rgb;
+          else code = (c == 3) ? state_i.dst_alpha : state_i.dst_rgb;
+          p = pick(code, c, source_i, stored_i, constant_i);
+          pick_q1[c][i]  <= p;
+          fixed_q1[c][i] <= complement_of(p.operand);
+        end
+      end
+    end
+  end
+
+  // Stage two: complement normalized, its leading one at the top
+  typedef struct packed {
+    logic special;
+    fp32_t special_value;
+    logic negative;
+    logic [7:0] exponent;
+    logic [FixW-1:0] normal;
+  } scaled_t;
+
+  function automatic scaled_t normalize_fixed(fixed_t f);
+    scaled_t s;
+    logic [5:0] zeros;
+    s = '0;
+    s.special = f.special;
+    s.special_value = f.special_value;
+    s.negative = f.negative;
+    zeros = '0;
+    for (int i = 0; i < FixW; i++) begin
+      if (f.magnitude[i]) zeros = 6'(FixW - 1 - i);
+    end
+    if (!f.special && f.magnitude == '0) begin
+      s.special = 1'b1;
+      s.special_value = '0;
+    end
+    s.normal = f.magnitude << zeros;
+    // The leading one at bit 40 - zeros is worth 2^(16 - zeros)
+    s.exponent = 8'(143 - 32'(zeros));
+    return s;
+  endfunction
+
+  pick_t [Channels-1:0][Factors-1:0] pick_q2;
+  scaled_t [Channels-1:0][Factors-1:0] scaled_q2;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[1]) begin
+      pick_q2 <= pick_q1;
+      for (int unsigned c = 0; c < Channels; c++) begin
+        for (int unsigned i = 0; i < Factors; i++) begin
+          scaled_q2[c][i] <= normalize_fixed(fixed_q1[c][i]);
+        end
+      end
+    end
+  end
+
+  // Stage three: rounded complement, the saturate minimum and the factors
+  function automatic fp32_t round_fixed(scaled_t s);
+    logic [24:0] rounded;
+    logic [7:0] exponent;
+    logic guard;
+    logic sticky;
+    if (s.special) return s.special_value;
+    guard = s.normal[16];
+    sticky = s.normal[15:0] != '0;
+    rounded = {1'b0, s.normal[40:17]} + 25'(guard && (sticky || s.normal[17]));
+    exponent = s.exponent;
+    if (rounded[24]) begin
+      exponent = exponent + 8'd1;
+      rounded  = rounded >> 1;
+    end
+    return {s.negative, exponent, rounded[22:0]};
+  endfunction
+
+  fp32_t [Channels-1:0][Factors-1:0] factor_q3;
+  fp32_t [Channels-1:0] src_q3;
+  fp32_t [Channels-1:0] dst_q3;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[2]) begin
+      for (int unsigned c = 0; c < Channels; c++) begin
+        src_q3[c] <= widen(carry_q[2].source[FP16_W*c+:FP16_W]);
+        dst_q3[c] <= widen(carry_q[2].stored[FP16_W*c+:FP16_W]);
+        for (int unsigned i = 0; i < Factors; i++) begin
+          pick_t p;
+          fp32_t inverse;
+          fp32_t alpha;
+          p = pick_q2[c][i];
+          inverse = round_fixed(scaled_q2[c][i]);
+          alpha = widen(carry_q[2].source[FP16_W*3+:FP16_W]);
+          if (p.zero) factor_q3[c][i] <= '0;
+          else if (p.one) factor_q3[c][i] <= FpOne;
+          else if (p.saturate) factor_q3[c][i] <= less(alpha, inverse) ? alpha : inverse;
+          else if (p.complement) factor_q3[c][i] <= inverse;
+          else factor_q3[c][i] <= widen(p.operand);
+        end
+      end
+    end
+  end
+
+  // Stage four: significand products; the first operand is a widened FP16 value, so its low
+  // thirteen fraction bits are zero and an 11 x 24 multiply is exact
+  typedef struct packed {
+    logic special;
+    fp32_t special_value;
+    logic sign;
+    logic [9:0] exponent;
+    logic [34:0] product;
+  } product_t;
+
+  function automatic product_t product_of(fp32_t a, fp32_t b);
+    product_t p;
+    p = '0;
+    p.sign = a[31] ^ b[31];
+    p.exponent = 10'(a[30:23]) + 10'(b[30:23]) - 10'd127;
+    p.product = {1'b1, a[22:13]} * {1'b1, b[22:0]};
+    if (is_nan(a[30:0]) || is_nan(b[30:0])) begin
+      p.special = 1'b1;
+      p.special_value = FpNan;
+    end else if (is_inf(a[30:0]) || is_inf(b[30:0])) begin
+      p.special = 1'b1;
+      p.special_value = (a[30:0] == '0 || b[30:0] == '0) ? FpNan : {p.sign, 8'hFF, 23'd0};
+    end else if (a[30:0] == '0 || b[30:0] == '0) begin
+      p.special = 1'b1;
+      p.special_value = {p.sign, 31'd0};
+    end
+    return p;
+  endfunction
+
+  product_t [Channels-1:0][Factors-1:0] product_q4;
+  logic [Channels-1:0] src_less_q4;
+  logic [Channels-1:0] dst_less_q4;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[3]) begin
+      for (int unsigned c = 0; c < Channels; c++) begin
+        product_q4[c][0] <= product_of(src_q3[c], factor_q3[c][0]);
+        product_q4[c][1] <= product_of(dst_q3[c], factor_q3[c][1]);
+        src_less_q4[c]   <= less(src_q3[c], dst_q3[c]);
+        dst_less_q4[c]   <= less(dst_q3[c], src_q3[c]);
+      end
+    end
+  end
+
+  // Stage five: rounded products
+  function automatic fp32_t round_product(product_t p);
+    logic [9:0] exponent;
+    logic [23:0] kept;
+    logic guard;
+    logic sticky;
+    logic [24:0] rounded;
+    if (p.special) return p.special_value;
+    exponent = p.exponent;
+    if (p.product[34]) begin
+      exponent = exponent + 10'd1;
+      kept = p.product[34:11];
+      guard = p.product[10];
+      sticky = p.product[9:0] != '0;
+    end else begin
+      kept   = p.product[33:10];
+      guard  = p.product[9];
+      sticky = p.product[8:0] != '0;
+    end
+    rounded = {1'b0, kept} + 25'(guard && (sticky || kept[0]));
+    if (rounded[24]) begin
+      exponent = exponent + 10'd1;
+      rounded  = rounded >> 1;
+    end
+    if (exponent >= 10'd255) return {p.sign, 8'hFF, 23'd0};
+    return {p.sign, exponent[7:0], rounded[22:0]};
+  endfunction
+
+  fp32_t [Channels-1:0][Factors-1:0] product_q5;
+  logic [Channels-1:0] src_less_q5;
+  logic [Channels-1:0] dst_less_q5;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[4]) begin
+      src_less_q5 <= src_less_q4;
+      dst_less_q5 <= dst_less_q4;
+      for (int unsigned c = 0; c < Channels; c++) begin
+        for (int unsigned i = 0; i < Factors; i++) begin
+          product_q5[c][i] <= round_product(product_q4[c][i]);
+        end
+      end
+    end
+  end
+
+  // Stage six: equation operands ordered by magnitude, and the special sums
+  typedef struct packed {
+    logic special;
+    fp32_t special_value;
+    logic sign;
+    logic subtract;
+    logic [7:0] exponent;
+    logic [7:0] distance;
+    logic [22:0] major;
+    logic [22:0] minor;
+  } ordered_t;
+
+  function automatic ordered_t order(fp32_t a, fp32_t b);
+    ordered_t o;
+    fp32_t major;
+    fp32_t minor;
+    o = '0;
+    if (a[30:0] >= b[30:0]) begin
+      major = a;
+      minor = b;
+    end else begin
+      major = b;
+      minor = a;
+    end
+    o.sign = major[31];
+    o.subtract = major[31] != minor[31];
+    o.exponent = major[30:23];
+    o.distance = major[30:23] - minor[30:23];
+    o.major = major[22:0];
+    o.minor = minor[22:0];
+    o.special = 1'b1;
+    if (is_nan(a[30:0]) || is_nan(b[30:0])) o.special_value = FpNan;
+    else if (is_inf(a[30:0]) && is_inf(b[30:0]) && a[31] != b[31]) o.special_value = FpNan;
+    else if (is_inf(a[30:0])) o.special_value = a;
+    else if (is_inf(b[30:0])) o.special_value = b;
+    else if (a[30:0] == '0 && b[30:0] == '0) o.special_value = {a[31] & b[31], 31'd0};
+    else if (a[30:0] == '0) o.special_value = b;
+    else if (b[30:0] == '0) o.special_value = a;
+    else o.special = 1'b0;
+    return o;
+  endfunction
+
+  ordered_t [Channels-1:0] ordered_q6;
+  logic [Channels-1:0] src_less_q6;
+  logic [Channels-1:0] dst_less_q6;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[5]) begin
+      src_less_q6 <= src_less_q5;
+      dst_less_q6 <= dst_less_q5;
+      for (int unsigned c = 0; c < Channels; c++) begin
+        blend_eq_e eq;
+        fp32_t src_product;
+        fp32_t dst_product;
+        eq = (c == 3) ? carry_q[5].state.eq_alpha : carry_q[5].state.eq_rgb;
+        src_product = product_q5[c][0];
+        dst_product = product_q5[c][1];
+        unique case (eq)
+          BEQ_SUBTRACT: ordered_q6[c] <= order(src_product, {~dst_product[31], dst_product[30:0]});
+          BEQ_REVERSE_SUBTRACT:
+          ordered_q6[c] <= order(dst_product, {~src_product[31], src_product[30:0]});
+          default: ordered_q6[c] <= order(src_product, dst_product);
+        endcase
+      end
+    end
+  end
+
+  // Stage seven: aligned significands and their sum or difference, with three low bits
+  typedef struct packed {
+    logic special;
+    fp32_t special_value;
+    logic sign;
+    logic [7:0] exponent;
+    logic [SumW-1:0] total;
+  } sum_t;
+
+  function automatic sum_t sum_of(ordered_t o);
+    sum_t s;
+    logic [26:0] major_sig;
+    logic [26:0] minor_sig;
+    logic sticky;
+    s.special = o.special;
+    s.special_value = o.special_value;
+    s.sign = o.sign;
+    s.exponent = o.exponent;
+    major_sig = {1'b1, o.major, 3'd0};
+    minor_sig = {1'b1, o.minor, 3'd0};
+    if (o.distance >= 8'd27) begin
+      sticky = 1'b1;
+      minor_sig = '0;
+    end else begin
+      sticky = (minor_sig & ((27'(1) << o.distance) - 1)) != '0;
+      minor_sig = minor_sig >> o.distance;
+    end
+    minor_sig[0] = minor_sig[0] | sticky;
+    if (o.subtract) s.total = {1'b0, major_sig} - {1'b0, minor_sig};
+    else s.total = {1'b0, major_sig} + {1'b0, minor_sig};
+    if (!o.special && s.total == '0) begin
+      s.special = 1'b1;
+      s.special_value = '0;
+    end
+    return s;
+  endfunction
+
+  sum_t [Channels-1:0] sum_q7;
+  logic [Channels-1:0] src_less_q7;
+  logic [Channels-1:0] dst_less_q7;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[6]) begin
+      src_less_q7 <= src_less_q6;
+      dst_less_q7 <= dst_less_q6;
+      for (int unsigned c = 0; c < Channels; c++) begin
+        sum_q7[c] <= sum_of(ordered_q6[c]);
+      end
+    end
+  end
+
+  // Stage eight: normalized sum, the leading one at bit 26
+  typedef struct packed {
+    logic special;
+    fp32_t special_value;
+    logic sign;
+    logic [9:0] exponent;
+    logic [26:0] normal;
+  } normal_t;
+
+  function automatic normal_t normalize_sum(sum_t s);
+    normal_t n;
+    logic [4:0] zeros;
+    n.special = s.special;
+    n.special_value = s.special_value;
+    n.sign = s.sign;
+    if (s.total[27]) begin
+      n.exponent = 10'(s.exponent) + 10'd1;
+      n.normal   = {s.total[27:2], s.total[1] | s.total[0]};
+    end else begin
+      zeros = '0;
+      for (int i = 0; i < 27; i++) begin
+        if (s.total[i]) zeros = 5'(26 - i);
+      end
+      n.exponent = 10'(s.exponent) - 10'(zeros);
+      n.normal   = s.total[26:0] << zeros;
+    end
+    return n;
+  endfunction
+
+  normal_t [Channels-1:0] normal_q8;
+  logic [Channels-1:0] src_less_q8;
+  logic [Channels-1:0] dst_less_q8;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[7]) begin
+      src_less_q8 <= src_less_q7;
+      dst_less_q8 <= dst_less_q7;
+      for (int unsigned c = 0; c < Channels; c++) begin
+        normal_q8[c] <= normalize_sum(sum_q7[c]);
+      end
+    end
+  end
+
+  // Stage nine: rounded FP32 value of the equation
+  function automatic fp32_t round_sum(normal_t n);
+    logic [24:0] rounded;
+    logic [9:0] exponent;
+    if (n.special) return n.special_value;
+    exponent = n.exponent;
+    rounded = {1'b0, n.normal[26:3]} + 25'(n.normal[2] && (n.normal[1] || n.normal[0]
+        || n.normal[3]));
+    if (rounded[24]) begin
+      rounded  = rounded >> 1;
+      exponent = exponent + 10'd1;
+    end
+    if (exponent >= 10'd255) return {n.sign, 8'hFF, 23'd0};
+    return {n.sign, exponent[7:0], rounded[22:0]};
+  endfunction
+
+  fp32_t [Channels-1:0] value_q9;
+  logic [Channels-1:0] src_less_q9;
+  logic [Channels-1:0] dst_less_q9;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[8]) begin
+      src_less_q9 <= src_less_q8;
+      dst_less_q9 <= dst_less_q8;
+      for (int unsigned c = 0; c < Channels; c++) begin
+        value_q9[c] <= round_sum(normal_q8[c]);
+      end
+    end
+  end
+
+  // Stage ten: FP16 rounding and write mask
   function automatic fp16_t narrow(fp32_t x);
     logic [36:0] significand;
     int signed exponent;
@@ -91,279 +585,45 @@ module dm_blend_half
     return {x[31], 5'(exponent), rounded[9:0]};
   endfunction
 
-  // FP32 product with round to nearest even; operands are normal or zero
-  function automatic fp32_t multiply(fp32_t a, fp32_t b);
-    logic sign;
-    logic [47:0] product;
-    int signed exponent;
-    logic [23:0] kept;
-    logic guard;
-    logic sticky;
-    logic [24:0] rounded;
-    sign = a[31] ^ b[31];
-    if (is_nan(a[30:0]) || is_nan(b[30:0])) return {1'b0, 8'hFF, 23'h40_0000};
-    if (is_inf(a[30:0]) || is_inf(b[30:0])) begin
-      if (a[30:0] == '0 || b[30:0] == '0) return {1'b0, 8'hFF, 23'h40_0000};
-      return {sign, 8'hFF, 23'd0};
-    end
-    if (a[30:0] == '0 || b[30:0] == '0) return {sign, 31'd0};
-    product  = {1'b1, a[22:0]} * {1'b1, b[22:0]};
-    exponent = int'(a[30:23]) + int'(b[30:23]) - 127;
-    if (product[47]) begin
-      exponent = exponent + 1;
-      kept = product[47:24];
-      guard = product[23];
-      sticky = product[22:0] != '0;
-    end else begin
-      kept   = product[46:23];
-      guard  = product[22];
-      sticky = product[21:0] != '0;
-    end
-    rounded = {1'b0, kept} + 25'(guard && (sticky || kept[0]));
-    if (rounded[24]) begin
-      exponent = exponent + 1;
-      rounded  = rounded >> 1;
-    end
-    if (exponent >= 255) return {sign, 8'hFF, 23'd0};
-    return {sign, 8'(exponent), rounded[22:0]};
+  // A minimum or maximum is one of the FP16 operands, which rounds to itself unless it is a NaN
+  function automatic fp16_t chosen(fp16_t h);
+    return (h[14:10] == 5'd31 && h[9:0] != '0) ? HalfNan : h;
   endfunction
 
-  // FP32 sum with round to nearest even; results are never subnormal here
-  function automatic fp32_t add(fp32_t a, fp32_t b);
-    fp32_t major;
-    fp32_t minor;
-    int unsigned diff;
-    logic [26:0] major_sig;
-    logic [26:0] minor_sig;
-    logic [27:0] total;
-    logic sticky;
-    int signed exponent;
-    logic [24:0] rounded;
-    if (is_nan(a[30:0]) || is_nan(b[30:0])) return {1'b0, 8'hFF, 23'h40_0000};
-    if (is_inf(a[30:0]) && is_inf(b[30:0]) && a[31] != b[31]) return {1'b0, 8'hFF, 23'h40_0000};
-    if (is_inf(a[30:0])) return a;
-    if (is_inf(b[30:0])) return b;
-    if (a[30:0] == '0 && b[30:0] == '0) return {a[31] & b[31], 31'd0};
-    if (a[30:0] == '0) return b;
-    if (b[30:0] == '0) return a;
-    if (a[30:0] >= b[30:0]) begin
-      major = a;
-      minor = b;
-    end else begin
-      major = b;
-      minor = a;
-    end
-    diff = 32'(major[30:23]) - 32'(minor[30:23]);
-    major_sig = {1'b1, major[22:0], 3'd0};
-    minor_sig = {1'b1, minor[22:0], 3'd0};
-    if (diff >= 27) begin
-      sticky = 1'b1;
-      minor_sig = '0;
-    end else begin
-      sticky = (minor_sig & ((27'(1) << diff) - 1)) != '0;
-      minor_sig = minor_sig >> diff;
-    end
-    minor_sig[0] = minor_sig[0] | sticky;
-    exponent = int'(major[30:23]);
-    if (major[31] == minor[31]) begin
-      total = {1'b0, major_sig} + {1'b0, minor_sig};
-      if (total[27]) begin
-        total = {1'b0, total[27:2], total[1] | total[0]};
-        exponent = exponent + 1;
-      end
-    end else begin
-      total = {1'b0, major_sig} - {1'b0, minor_sig};
-      if (total == '0) return 32'd0;
-      for (int unsigned i = 0; i < 26; i++) begin
-        if (!total[26]) begin
-          total = total << 1;
-          exponent = exponent - 1;
-        end
-      end
-    end
-    rounded = {1'b0, total[26:3]} + 25'(total[2] && (total[1] || total[0] || total[3]));
-    if (rounded[24]) begin
-      rounded  = rounded >> 1;
-      exponent = exponent + 1;
-    end
-    if (exponent >= 255) return {major[31], 8'hFF, 23'd0};
-    return {major[31], 8'(exponent), rounded[22:0]};
-  endfunction
-
-  function automatic logic less(fp32_t a, fp32_t b);
-    if (is_nan(a[30:0]) || is_nan(b[30:0])) return 1'b0;
-    if (a[30:0] == '0 && b[30:0] == '0) return 1'b0;
-    if (a[31] != b[31]) return a[31];
-    if (a[31]) return a[30:0] > b[30:0];
-    return a[30:0] < b[30:0];
-  endfunction
-
-  function automatic fp32_t one_minus(fp32_t x);
-    return add(FpOne, {~x[31], x[30:0]});
-  endfunction
-
-  // Operands and their complements; the alpha ones are channel 3
-  fp32_t [Channels-1:0] src_w;
-  fp32_t [Channels-1:0] dst_w;
-  fp32_t [Channels-1:0] con_w;
-  fp32_t [Channels-1:0] src_inv;
-  fp32_t [Channels-1:0] dst_inv;
-  fp32_t [Channels-1:0] con_inv;
-  fp32_t saturate;
-
-  always_comb begin
-    for (int unsigned c = 0; c < Channels; c++) begin
-      src_w[c]   = widen(source_i[FP16_W*c+:FP16_W]);
-      dst_w[c]   = widen(stored_i[FP16_W*c+:FP16_W]);
-      con_w[c]   = widen(constant_i[FP16_W*c+:FP16_W]);
-      src_inv[c] = one_minus(src_w[c]);
-      dst_inv[c] = one_minus(dst_w[c]);
-      con_inv[c] = one_minus(con_w[c]);
-    end
-    saturate = less(src_w[3], dst_inv[3]) ? src_w[3] : dst_inv[3];
-  end
-
-  function automatic fp32_t factor(blend_factor_e code, int unsigned c, fp32_t [3:0] src,
-                                   fp32_t [3:0] dst, fp32_t [3:0] con, fp32_t [3:0] s_inv,
-                                   fp32_t [3:0] d_inv, fp32_t [3:0] c_inv, fp32_t sat);
-    unique case (code)
-      BF_ONE:                      return FpOne;
-      BF_SRC_COLOR:                return src[c];
-      BF_ONE_MINUS_SRC_COLOR:      return s_inv[c];
-      BF_DST_COLOR:                return dst[c];
-      BF_ONE_MINUS_DST_COLOR:      return d_inv[c];
-      BF_SRC_ALPHA:                return src[3];
-      BF_ONE_MINUS_SRC_ALPHA:      return s_inv[3];
-      BF_DST_ALPHA:                return dst[3];
-      BF_ONE_MINUS_DST_ALPHA:      return d_inv[3];
-      BF_CONSTANT_COLOR:           return con[c];
-      BF_ONE_MINUS_CONSTANT_COLOR: return c_inv[c];
-      BF_CONSTANT_ALPHA:           return con[3];
-      BF_ONE_MINUS_CONSTANT_ALPHA: return c_inv[3];
-      BF_SRC_ALPHA_SATURATE:       return (c == 3) ? FpOne : sat;
-      default:                     return '0;
-    endcase
-  endfunction
-
-  // Stage one: widened operands and factors
-  logic en_q1;
-  blend_target_t state_q1;
-  logic [COLOR_W-1:0] source_q1;
-  logic [COLOR_W-1:0] stored_q1;
-  fp32_t [Channels-1:0] src_q1;
-  fp32_t [Channels-1:0] dst_q1;
-  fp32_t [Channels-1:0] src_factor_q1;
-  fp32_t [Channels-1:0] dst_factor_q1;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      en_q1 <= 1'b0;
-    end else begin
-      en_q1 <= en_i;
-    end
-  end
+  logic [COLOR_W-1:0] result_q10;
 
   always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      state_q1 <= state_i;
-      source_q1 <= source_i;
-      stored_q1 <= stored_i;
-      src_q1 <= src_w;
-      dst_q1 <= dst_w;
-      for (int unsigned c = 0; c < Channels; c++) begin
-        src_factor_q1[c] <= factor(
-            (c == 3) ? state_i.src_alpha : state_i.src_rgb,
-            c,
-            src_w,
-            dst_w,
-            con_w,
-            src_inv,
-            dst_inv,
-            con_inv,
-            saturate
-        );
-        dst_factor_q1[c] <= factor(
-            (c == 3) ? state_i.dst_alpha : state_i.dst_rgb,
-            c,
-            src_w,
-            dst_w,
-            con_w,
-            src_inv,
-            dst_inv,
-            con_inv,
-            saturate
-        );
-      end
-    end
-  end
-
-  // Stage two: products
-  logic en_q2;
-  blend_target_t state_q2;
-  logic [COLOR_W-1:0] source_q2;
-  logic [COLOR_W-1:0] stored_q2;
-  fp32_t [Channels-1:0] src_q2;
-  fp32_t [Channels-1:0] dst_q2;
-  fp32_t [Channels-1:0] src_product_q2;
-  fp32_t [Channels-1:0] dst_product_q2;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      en_q2 <= 1'b0;
-    end else begin
-      en_q2 <= en_q1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (en_q1) begin
-      state_q2 <= state_q1;
-      source_q2 <= source_q1;
-      stored_q2 <= stored_q1;
-      src_q2 <= src_q1;
-      dst_q2 <= dst_q1;
-      for (int unsigned c = 0; c < Channels; c++) begin
-        src_product_q2[c] <= multiply(src_q1[c], src_factor_q1[c]);
-        dst_product_q2[c] <= multiply(dst_q1[c], dst_factor_q1[c]);
-      end
-    end
-  end
-
-  // Stage three: equation, rounding to FP16 and write mask
-  logic [COLOR_W-1:0] result_q3;
-
-  always_ff @(posedge clk_i) begin
-    if (en_q2) begin
+    if (valid_q[9]) begin
       for (int unsigned c = 0; c < Channels; c++) begin
         blend_eq_e eq;
-        fp32_t value;
-        eq = (c == 3) ? state_q2.eq_alpha : state_q2.eq_rgb;
+        fp16_t source;
+        fp16_t stored;
+        fp16_t value;
+        eq = (c == 3) ? carry_q[9].state.eq_alpha : carry_q[9].state.eq_rgb;
+        source = carry_q[9].source[FP16_W*c+:FP16_W];
+        stored = carry_q[9].stored[FP16_W*c+:FP16_W];
         unique case (eq)
-          BEQ_SUBTRACT:
-          value = add(src_product_q2[c], {~dst_product_q2[c][31], dst_product_q2[c][30:0]});
-          BEQ_REVERSE_SUBTRACT:
-          value = add(dst_product_q2[c], {~src_product_q2[c][31], src_product_q2[c][30:0]});
-          BEQ_MIN: value = less(src_q2[c], dst_q2[c]) ? src_q2[c] : dst_q2[c];
-          BEQ_MAX: value = less(dst_q2[c], src_q2[c]) ? src_q2[c] : dst_q2[c];
-          default: value = add(src_product_q2[c], dst_product_q2[c]);
+          BEQ_MIN: value = chosen(src_less_q9[c] ? source : stored);
+          BEQ_MAX: value = chosen(dst_less_q9[c] ? source : stored);
+          default: value = narrow(value_q9[c]);
         endcase
-        if (!state_q2.write_mask[c]) begin
-          result_q3[FP16_W*c+:FP16_W] <= stored_q2[FP16_W*c+:FP16_W];
-        end else if (!state_q2.enable) begin
-          result_q3[FP16_W*c+:FP16_W] <= source_q2[FP16_W*c+:FP16_W];
+        if (!carry_q[9].state.write_mask[c]) begin
+          result_q10[FP16_W*c+:FP16_W] <= stored;
+        end else if (!carry_q[9].state.enable) begin
+          result_q10[FP16_W*c+:FP16_W] <= source;
         end else begin
-          result_q3[FP16_W*c+:FP16_W] <= narrow(value);
+          result_q10[FP16_W*c+:FP16_W] <= value;
         end
       end
     end
   end
 
-  assign result_o = result_q3;
+  assign result_o = result_q10;
 
-  // Only the blend fields of the state are used here
+  // The last stage needs only the equations and masks of the state
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_state;
-  assign unused_state = ^state_q2;
+  logic unused_carry;
+  assign unused_carry = ^carry_q[Stages-1];
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Checks
