@@ -12,6 +12,9 @@ module tb_mem_switch;
   localparam int Watchdog = 400_000;
   localparam real ShareTolerance = 0.05;
   localparam int ReadsPerPort = 80;
+  // AR handshake to the last R beat, and the share of R cycles that round trip must still fill
+  localparam int RoundTrip = 150;
+  localparam real FullRate = 0.98;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -248,6 +251,11 @@ module tb_mem_switch;
   // Reads per port from the AR handshake until the client has the last beat
   int port_reads[Ports];
   int port_reads_peak;
+
+  // Reads per port from the AR handshake until the last R beat, and R beats per port
+  int axi_reads[Ports];
+  int axi_reads_peak[Ports];
+  longint r_beats[Ports];
   int fetch_both_lanes;
 
   task automatic check_read_beat(int c, mem_rd_rsp_t beat);
@@ -288,6 +296,7 @@ module tb_mem_switch;
       aw_order[p].delete();
       w_beat[p] = 0;
       port_reads[p] = 0;
+      axi_reads[p] = 0;
     end
     errors.delete();
     for (int c = 0; c < Clients; c++) for (int p = 0; p < Ports; p++) voq_order[c][p].delete();
@@ -401,6 +410,8 @@ module tb_mem_switch;
             if (port_reads[p] > ReadsPerPort)
               fail($sformatf("port %0d: %0d reads in flight", p, port_reads[p]));
             if (port_reads[p] > port_reads_peak) port_reads_peak = port_reads[p];
+            axi_reads[p]++;
+            if (axi_reads[p] > axi_reads_peak[p]) axi_reads_peak[p] = axi_reads[p];
           end
         end
 
@@ -471,6 +482,8 @@ module tb_mem_switch;
           c = int'(r[p].id[AXI_ID_W-1:MEM_TAG_W]);
           t = int'(r[p].id[MEM_TAG_W-1:0]);
           req[c][t].sent++;
+          r_beats[p]++;
+          if (r[p].last) axi_reads[p]--;
           if (r[p].resp[1] && !err_found) begin
             errors.push_back('{client_e'(c), r[p].resp, {req[c][t].line, 6'd0}, cycle + ErrorDelay
                              });
@@ -835,10 +848,32 @@ module tb_mem_switch;
     latency_min = 300;
     latency_max = 320;
     port_reads_peak = 0;
+    for (int p = 0; p < Ports; p++) axi_reads_peak[p] = 0;
     run_cycles(3000);
     drain("read limit");
     $display("reads in flight: peak %0d per port, limit %0d", port_reads_peak, ReadsPerPort);
-    if (port_reads_peak < ReadsPerPort - 4) fail("the read limit was never approached");
+    for (int p = 0; p < Ports; p++) begin
+      $display("port %0d: peak of %0d reads between AR and the last R beat", p, axi_reads_peak[p]);
+      if (axi_reads_peak[p] != ReadsPerPort)
+        fail($sformatf("port %0d never had %0d reads in flight on AXI", p, ReadsPerPort));
+    end
+
+    // The fetcher streams consecutive lines, which alternate between the ports, so only the read
+    // limit can leave R cycles idle at this round trip. The slave presents a read's first beat
+    // one cycle after it is due, so the due time is two cycles short of the round trip.
+    addr_mode[CLIENT_FETCH] = 1;
+    latency_min = RoundTrip - 2;
+    latency_max = RoundTrip - 2;
+    run_cycles(1000);
+    for (int p = 0; p < Ports; p++) r_beats[p] = 0;
+    run_cycles(4000);
+    for (int p = 0; p < Ports; p++) begin
+      real rate;
+      rate = real'(r_beats[p]) / 4000.0;
+      $display("port %0d: %.3f R beats per cycle at a %0d-cycle round trip", p, rate, RoundTrip);
+      if (rate < FullRate) fail($sformatf("port %0d: %.3f R beats per cycle", p, rate));
+    end
+    drain("round trip");
     latency_min = 1;
     latency_max = 200;
 
