@@ -101,13 +101,12 @@ Early and late tests
 A group is tested early unless its draw has ``may_discard`` set or an earlier late group is still
 pending at one of its quad locations (a quad position of its tile buffer). An early group is
 tested and written before it goes to the shader, and the group port shows the coverage that
-survived. A group whose coverage becomes empty does not go to the shader. A late group goes to
-the shader with the rasterizer's coverage less the samples outside the depth range (those that
-fail the ``clamp`` rule above), and is tested when its shaded beats retire. A late group left
-with no sample in range does not go to the shader either. Its coverage is then
-first reduced by the shader's discard mask (a discarded pixel loses all of its samples), then
-tested and written as above. The result is the coverage that blend uses for every beat of the
-group. A late group stays pending at its quad locations until its depth and stencil write is
+survived. A late group goes to the shader with the rasterizer's coverage less the samples
+outside the depth range (those that fail the ``clamp`` rule above), and is tested when its
+shaded beats retire. Its coverage is then first reduced by the shader's discard mask (a
+discarded pixel loses all of its samples), then tested and written as above. The result is the
+coverage that blend uses for every beat of the group. A group, early or late, whose coverage is
+empty when it would go to the shader does not go there. A late group stays pending at its quad locations until its depth and stencil write is
 done, so every later group at those locations is tested after it.
 
 The outcome does not depend on which groups are early or late: a test reads the values written
