@@ -44,45 +44,48 @@ module dm_depth_eval
     return magnitude[30:23] == 8'hFF && magnitude[22:0] != '0;
   endfunction
 
-  // FP32 to a fixed-point magnitude before rounding, round to nearest even below 2^-72,
-  // saturated at 2^15
+  // FP32 to fixed point, round to nearest even below 2^-72, saturated at 2^15. Stage one shifts
+  // and takes the ones' complement of a negative value, so stage two only adds the carry:
+  // -(m + r) is ~m + !r.
   typedef struct packed {
-    logic sign;
-    logic round_up;
-    logic [FixW-1:0] magnitude;
+    logic carry;
+    logic [FixW-1:0] value;
   } unrounded_t;
 
   function automatic unrounded_t to_unrounded(logic [FP32_W-1:0] v);
     unrounded_t result;
+    logic [FixW-1:0] magnitude;
+    logic round_up;
     logic [23:0] significand;
     int signed exponent;
     int signed shift;
     logic [23:0] remainder;
     logic [23:0] half;
-    result = '0;
-    result.sign = v[31];
+    magnitude = '0;
+    round_up = 1'b0;
     exponent = int'(v[30:23]);
     if (exponent >= SatExp) begin
-      result.magnitude = FixW'(1) << (Frac + 15);
+      magnitude = FixW'(1) << (Frac + 15);
     end else begin
       significand = {exponent != 0, v[22:0]};
       if (exponent == 0) exponent = 1;
       shift = exponent - 150 + int'(Frac);
       if (shift >= 0) begin
-        result.magnitude = FixW'(significand) << shift;
+        magnitude = FixW'(significand) << shift;
       end else if (shift >= -24) begin
-        result.magnitude = FixW'(significand >> (-shift));
+        magnitude = FixW'(significand >> (-shift));
         remainder = significand & ((24'(1) << (-shift)) - 1);
         half = 24'(1) << (-shift - 1);
-        result.round_up = remainder > half || (remainder == half && result.magnitude[0]);
+        round_up = remainder > half || (remainder == half && magnitude[0]);
       end
     end
+    result.value = magnitude ^ {FixW{v[31]}};
+    result.carry = v[31] ^ round_up;
     return result;
   endfunction
 
-  // Rounded and signed in one carry chain: -(m + r) is ~m + !r
   function automatic fix_t to_fix(unrounded_t u);
-    return $signed((u.magnitude ^ {FixW{u.sign}}) + FixW'(u.sign ^ u.round_up));
+    return $signed(u.value + FixW'(u.carry));
   endfunction
 
   // Valid bits of the nine stages
@@ -229,17 +232,32 @@ module dm_depth_eval
   logic [QUADS_PER_GROUP-1:0][1:0] qx_q5;
   logic [QUADS_PER_GROUP-1:0][1:0] qy_q5;
 
-  function automatic z_t times(fix_t value, int signed factor);
+  // Multiples of a slope as one sum or difference of two shifted copies: 256 c for the columns
+  // and rows, and 32 times the sample offsets (+-1 and +-3)
+  function automatic z_t column_multiple(fix_t value, int unsigned c);
     z_t wide;
-    z_t sum;
-    int unsigned magnitude;
     wide = ZW'(value);
-    sum = '0;
-    magnitude = (factor < 0) ? -factor : factor;
-    for (int unsigned b = 0; b < 12; b++) begin
-      if (magnitude[b]) sum = sum + (wide <<< b);
-    end
-    return (factor < 0) ? -sum : sum;
+    unique case (c)
+      0: return '0;
+      1: return wide <<< 8;
+      2: return wide <<< 9;
+      3: return (wide <<< 9) + (wide <<< 8);
+      4: return wide <<< 10;
+      5: return (wide <<< 10) + (wide <<< 8);
+      6: return (wide <<< 10) + (wide <<< 9);
+      default: return (wide <<< 11) - (wide <<< 8);
+    endcase
+  endfunction
+
+  function automatic z_t offset_multiple(fix_t value, int signed offset);
+    z_t wide;
+    wide = ZW'(value);
+    unique case (offset)
+      1: return wide <<< 5;
+      -1: return -(wide <<< 5);
+      3: return (wide <<< 7) - (wide <<< 5);
+      default: return (wide <<< 5) - (wide <<< 7);
+    endcase
   endfunction
 
   always_ff @(posedge clk_i) begin
@@ -249,12 +267,12 @@ module dm_depth_eval
       clamp_q5 <= clamp_q4;
       anchor_q5 <= z_q4 + px_q4 + py_q4;
       for (int c = 0; c < 8; c++) begin
-        column_q5[c] <= times(dx_q4, 256 * c);
-        row_q5[c] <= times(dy_q4, 256 * c);
+        column_q5[c] <= column_multiple(dx_q4, 32'(c));
+        row_q5[c] <= column_multiple(dy_q4, 32'(c));
       end
       for (int unsigned s = 0; s < SAMPLES_PER_PIXEL; s++) begin
-        sample_x_q5[s] <= times(dx_q4, 32 * OffX[s]);
-        sample_y_q5[s] <= times(dy_q4, 32 * OffY[s]);
+        sample_x_q5[s] <= offset_multiple(dx_q4, OffX[s]);
+        sample_y_q5[s] <= offset_multiple(dy_q4, OffY[s]);
       end
       qx_q5 <= qx_q4;
       qy_q5 <= qy_q4;
@@ -309,8 +327,10 @@ module dm_depth_eval
     end
   end
 
-  // Stage eight: sample values, range test and clamp
+  // Stage eight: sample values, range test and clamp; Z > 1 is the sign of Z - 1 - 2^-72, formed
+  // beside Z as a three-input sum, so the test needs no second carry chain
   localparam z_t One = z_t'(1) <<< Frac;
+  localparam z_t AboveOne = -(One + z_t'(1));
 
   logic [QUADS_PER_GROUP-1:0][SAMPLES_PER_QUAD-1:0] range_q8;
   logic [QUADS_PER_GROUP-1:0][SAMPLES_PER_QUAD-1:0][Frac:0] clamped_q8;
@@ -321,11 +341,13 @@ module dm_depth_eval
         for (int unsigned p = 0; p < PIXELS_PER_QUAD; p++) begin
           for (int unsigned s = 0; s < SAMPLES_PER_PIXEL; s++) begin
             z_t value;
-            value = pixel_q7[k][p] + sample_q7[s];
+            z_t excess;
+            value  = pixel_q7[k][p] + sample_q7[s];
+            excess = pixel_q7[k][p] + sample_q7[s] + AboveOne;
             if (value < 0) begin
               range_q8[k][4*p+s]   <= clamp_q7 && !nan_q7;
               clamped_q8[k][4*p+s] <= '0;
-            end else if (value > One) begin
+            end else if (excess >= 0) begin
               range_q8[k][4*p+s]   <= clamp_q7 && !nan_q7;
               clamped_q8[k][4*p+s] <= (Frac + 1)'(One);
             end else begin
