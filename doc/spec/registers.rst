@@ -160,6 +160,6 @@ Reset
 ^^^^^
 
 Reset returns every register to its reset value. While the block is in reset ``pready`` is low,
-so no transfer completes. A transfer that starts in the first cycle after ``rst_ni`` rises waits
-with ``pready`` low until the internal reset has been released, two clock edges after ``rst_ni``
-rises, and then completes normally.
+so no transfer completes. A transfer whose access phase begins in reset waits with ``pready`` low
+until the internal reset has been released, two clock edges after ``rst_ni`` rises, and completes
+in the first cycle after that edge with the reset values.

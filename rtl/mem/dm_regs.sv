@@ -2,8 +2,8 @@
 //
 // Read data and the error response are registered from the address and write data of every
 // cycle in which psel is high and no transfer completes, so a transfer completes in its first
-// access cycle. A write takes effect at the end of that cycle. Because pready comes from a
-// reset flop, a transfer that meets the reset simply waits until the reset has been released.
+// access cycle. A write takes effect at the end of that cycle. A transfer that meets the reset
+// waits with pready low and completes in the first cycle after the reset has been released.
 
 `include "dm_assert.svh"
 
@@ -115,13 +115,20 @@ module dm_regs
   logic ready_q;
   logic error_q;
   logic [APB_DATA_W-1:0] rdata_q;
+  logic live;
   logic complete;
   logic write;
 
-  assign complete  = psel_i && penable_i && ready_q;
+  // The reset gates pready directly. Flops released by it change one edge after the block has
+  // left reset, which is too late for a transfer that waited in its access phase.
+  /* verilator lint_off SYNCASYNCNET */
+  assign live = rst_ni;
+  /* verilator lint_on SYNCASYNCNET */
+
+  assign pready_o  = live && ready_q && psel_i && penable_i;
+  assign complete  = pready_o;
   assign write     = complete && pwrite_i && !error_q;
-  assign pready_o  = ready_q;
-  assign pslverr_o = error_q;
+  assign pslverr_o = pready_o && error_q;
   assign prdata_o  = rdata_q;
 
   // Byte-masked write data
@@ -281,20 +288,24 @@ module dm_regs
                  || (pwrite_i && share_hit && (share_total > ShareSumW'(ShareTotalMax)));
 
   // Transfer timing
+  // ready_q resets high, so a transfer that waits through the reset completes at once
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q <= 1'b0;
-      error_q <= 1'b0;
-      rdata_q <= '0;
+      ready_q <= 1'b1;
     end else begin
       ready_q <= psel_i && !complete;
-      if (psel_i && !complete) begin
-        error_q <= error_d;
-        rdata_q <= pwrite_i ? '0 : (mapped ? rdata_d : '0);
-      end else begin
-        error_q <= 1'b0;
-        rdata_q <= '0;
-      end
+    end
+  end
+
+  // Read data and error load in reset as well, from the registers' reset values, for a transfer
+  // that waits through it
+  always_ff @(posedge clk_i) begin
+    if (psel_i && !complete) begin
+      error_q <= error_d;
+      rdata_q <= pwrite_i ? '0 : (mapped ? rdata_d : '0);
+    end else begin
+      error_q <= 1'b0;
+      rdata_q <= '0;
     end
   end
 
@@ -492,7 +503,7 @@ module dm_regs
   // Checks
   `DM_ASSERT_KNOWN(a_apb_ctrl_known, {psel_i, penable_i})
   `DM_ASSERT_IMPL(a_enable_after_setup, psel_i && penable_i, $past(psel_i))
-  `DM_ASSERT_IMPL(a_ready_in_access, ready_q, psel_i)
+  `DM_ASSERT_IMPL(a_ready_in_access, psel_i && penable_i, pready_o)
   `DM_ASSERT(
       a_share_total,
       ({3'd0, share_q[0]} + {3'd0, share_q[1]} + {3'd0, share_q[2]} + {3'd0, share_q[3]} + {3'd0, share_q[4]}) <= ShareSumW'(ShareTotalMax))

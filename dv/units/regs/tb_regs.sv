@@ -175,6 +175,8 @@ module tb_regs;
     endfunction
 
     function bit [31:0] read(bit [11:0] addr, busy_t busy_bits, bit [31:0] rptr);
+      // An unmapped or unaligned address reads zero
+      if (!mapped(addr)) return 0;
       case (addr)
         12'h000: return 32'h444D5442;
         12'h004: return 32'h00010000;
@@ -399,6 +401,9 @@ module tb_regs;
       if (irq) irq_seen++;
 
       clear_now = 0;
+      // Every access cycle out of reset completes, also for a transfer that waited in reset
+      if (psel && penable && !pready) fail($sformatf("access to %03x without pready", paddr));
+
       // Completing transfer
       if (psel && penable && pready) begin
         completed++;
@@ -420,7 +425,13 @@ module tb_regs;
       // Random initial state can hide the first reset edge from the flops, so the first clock
       // edge is the earliest point where the level is guaranteed to have acted
       if (pready && $time > 10) fail("pready high in reset");
+      // A transfer waiting here reads the reset values once the reset is released
       expect_valid = 0;
+      if (psel) begin
+        expect_data  = model.read(paddr, busy, cmd_rptr);
+        expect_error = model.error(paddr, pwrite, pwdata, pstrb);
+        expect_valid = 1;
+      end
     end
   end
 
@@ -529,14 +540,20 @@ module tb_regs;
         apb(12'h050, 0, 0, 0);
       end
       if (count % 1500 == 1200) begin
-        // An access whose setup phase is the first cycle after the reset is released
+        // An access whose setup phase is one of the two cycles after rst_ni rises, so that it
+        // waits in reset, or the first cycle out of reset
+        int lead;
+        lead = $urandom_range(2);
         @(negedge clk);
         rst_n = 0;
         model.reset();
         repeat (2) @(negedge clk);
         rst_n = 1;
-        paddr = 12'h054;
-        pwrite = 0;
+        repeat (lead) @(negedge clk);
+        paddr = ($urandom_range(1) != 0) ? 12'h054 : 12'h028;
+        pwrite = $urandom_range(1);
+        pwdata = $urandom;
+        pstrb = pwrite ? 4'hF : 4'd0;
         psel = 1;
         penable = 0;
         @(negedge clk);
@@ -552,7 +569,9 @@ module tb_regs;
             break;
           end
         end
-        if (wait_cycles < 2) fail("access completed before the reset was released");
+        // Only a setup phase in the first cycle leaves an access cycle in reset
+        if (wait_cycles != ((lead == 0) ? 1 : 0))
+          fail($sformatf("access %0d cycles after rst_ni rose waited %0d cycles", lead, wait_cycles));
         @(negedge clk);
         psel = 0;
         penable = 0;
