@@ -141,6 +141,27 @@ module dm_tbr_sva
   logic in_reset;
   assign in_reset = !rst_ni || (edges_q != 2'd2);
 
+  // At power-up the flops only see the asynchronous reset at their first edge in simulation, so
+  // the reset checks start after one edge. This checker is testbench code and may be initialized.
+  logic powered_q;
+
+  initial powered_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    powered_q <= 1'b1;
+  end
+
+  // The switch raises rready and bready at the first edge after the block leaves reset
+  logic responses_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      responses_q <= 1'b0;
+    end else begin
+      responses_q <= !in_reset;
+    end
+  end
+
   // Nothing offered or accepted in reset
   logic any_handshake_output;
   assign any_handshake_output =
@@ -151,12 +172,12 @@ module dm_tbr_sva
 
   // verilator lint_off SYNCASYNCNET
   QuietInReset :
-  assert property (@(posedge clk_i) in_reset |-> !any_handshake_output)
+  assert property (@(posedge clk_i) (powered_q && in_reset) |-> !any_handshake_output)
   else $error("%m: a valid, ready or irq output is high while the block is in reset");
 
   // R and B are never back-pressured
   ResponsesAccepted :
-  assert property (@(posedge clk_i) !in_reset |->
+  assert property (@(posedge clk_i) responses_q |->
                    (m0_axi_bready_o && m0_axi_rready_o && m1_axi_bready_o && m1_axi_rready_o))
   else $error("%m: rready or bready low out of reset");
 
@@ -166,7 +187,8 @@ module dm_tbr_sva
   else $error("%m: APB access phase without pready");
 
   ApbErrorWithTransfer :
-  assert property (@(posedge clk_i) apb_pslverr_o |-> (apb_psel_i && apb_penable_i && apb_pready_o))
+  assert property (@(posedge clk_i) (powered_q && apb_pslverr_o) |->
+                   (apb_psel_i && apb_penable_i && apb_pready_o))
   else $error("%m: pslverr outside the completing cycle of a transfer");
   // verilator lint_on SYNCASYNCNET
 

@@ -8,13 +8,21 @@
 
 namespace tb {
 
-Env::Env(VerilatedContext* context, const EnvConfig& cfg)
+static VerilatedContext* make_context(int argc, char** argv) {
+  VerilatedContext* context = new VerilatedContext;
+  context->commandArgs(argc, argv);
+  context->fatalOnError(false);
+  context->errorLimit(100);
+  return context;
+}
+
+Env::Env(int argc, char** argv, const EnvConfig& cfg)
     : config(cfg),
       axi(memory, cfg.axi, cfg.seed * 0x100000001B3ull + 11),
       shader(cfg.shader, cfg.seed * 0x100000001B3ull + 23),
       vertices(cfg.seed * 0x100000001B3ull + 37),
-      context_(context),
-      top_(new Vdm_tbr(context, "dm_tbr")) {
+      context_(make_context(argc, argv)),
+      top_(new Vdm_tbr(context_.get(), "dm_tbr")) {
   vertices.gap = cfg.vertex_gap;
   // rst_ni starts high and falls, so the asynchronous reset sees an edge
   top_->clk_i = 0;
@@ -27,7 +35,11 @@ Env::Env(VerilatedContext* context, const EnvConfig& cfg)
   top_->eval();
 }
 
-Env::~Env() { top_->final(); }
+Env::~Env() {
+  top_->final();
+  if (context_->gotError()) Errors::report("the simulation reported an error");
+  top_.reset();
+}
 
 // Output sampling
 
@@ -169,7 +181,8 @@ void Env::step() {
   top_->clk_i = 0;
   top_->eval();
   sample_outputs();
-  if (!out_of_reset_) check_reset_outputs();
+  // At power-up the flops only see the asynchronous reset at their first edge in simulation
+  if (!out_of_reset_ && (reset_edges_ > 0 || rst_n_)) check_reset_outputs();
 
   if (out_of_reset_ && apb_in.psel && apb_in.penable && !apb_out.pready) {
     Errors::report("apb: access phase without pready out of reset (0x%03x)", apb_in.paddr);
@@ -179,7 +192,8 @@ void Env::step() {
 
   // Models see the handshakes of this cycle and choose the next inputs
   const uint64_t before = axi.handshakes() + shader.groups + shader.beats + vertices.beats;
-  axi.check_ready = out_of_reset_;
+  // The switch raises rready and bready at the first edge after the block leaves reset
+  axi.check_ready = out_of_reset_ && since_release_ >= 3;
   axi.clock(cycle_, axi_out, axi_in);
   shader.clock(cycle_, group_out, ret_ready, shader_in);
   vertices.clock(cycle_, vtx_ready, vertex_in);
@@ -194,7 +208,8 @@ void Env::step() {
   top_->eval();
   context_->timeInc(1);
 
-  if (rst_n_ && !out_of_reset_) {
+  if (!rst_n_) reset_edges_++;
+  if (rst_n_ && since_release_ < 3) {
     since_release_++;
     if (since_release_ >= 2) out_of_reset_ = true;
   }
@@ -235,6 +250,7 @@ void Env::assert_reset(bool models) {
   rst_n_ = false;
   out_of_reset_ = false;
   since_release_ = 0;
+  reset_edges_ = 0;
   irq_busy_ = false;
   irq_enable_ = 0;
   top_->rst_ni = 0;

@@ -59,7 +59,8 @@ struct EnvConfig {
 
 class Env {
  public:
-  Env(VerilatedContext* context, const EnvConfig& config);
+  // Each Env has a simulation context of its own, made from the command line's plusargs
+  Env(int argc, char** argv, const EnvConfig& config);
   ~Env();
 
   // One clock cycle: inputs as driven, outputs sampled before the rising edge, models updated
@@ -127,11 +128,12 @@ class Env {
   void check_reset_outputs();
   void service_irq();
 
-  VerilatedContext* context_;
+  std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vdm_tbr> top_;
   uint64_t cycle_ = 0;
   bool rst_n_ = false;
   unsigned since_release_ = 0;
+  unsigned reset_edges_ = 0;
   bool out_of_reset_ = false;
   uint64_t last_progress_ = 0;
   uint64_t progress_marker_ = 0;

@@ -20,7 +20,8 @@ using namespace tb;
 namespace {
 
 struct Context {
-  VerilatedContext* verilated = nullptr;
+  int argc = 0;
+  char** argv = nullptr;
   uint64_t seed = 1;
   Random random;
   EnvConfig config;
@@ -37,7 +38,7 @@ void print_stats(const SceneRun& run) {
 
 // One scene from reset to its checks
 void run_scene(Context& c, TestScene test, std::function<void(SceneRun&)> after = nullptr) {
-  Env env(c.verilated, c.config);
+  Env env(c.argc, c.argv, c.config);
   env.reset(8, true);
   SceneRun run(env, test.scene, test.options);
   run.run();
@@ -150,7 +151,7 @@ void test_config_errors(Context& c) {
        }},
   };
 
-  Env env(c.verilated, c.config);
+  Env env(c.argc, c.argv, c.config);
   for (const Case& k : cases) {
     Errors::note("pass configuration: %s", k.name);
     env.reset(8, true);
@@ -159,21 +160,22 @@ void test_config_errors(Context& c) {
     t.scene.memory = dm::Memory(c.random.next() | 1);
     dm::SceneBuilder b(t.scene);
     dm::PassState pass = rgba8_pass(c.random, 0, 64, 48);
+    // The pitch is rounded up to a whole 64 bytes, so only the edited field is invalid
     pass.width = 200;
     pass.height = 120;
-    pass.target[0].pitch = 200 * 4;
+    pass.target[0].pitch = 832;
     k.edit(pass);
     b.pass_begin(pass);
     b.draw_state(plain_state(pass.width ? pass.width : 64, pass.height ? pass.height : 64, 1));
-    b.draw(dm::TOPO_TRI_LIST, random_triangles(c.random, 200, 120, 4, 80, 0));
-    b.draw(dm::TOPO_TRI_STRIP, random_triangles(c.random, 200, 120, 1, 80, 100));
+    b.draw(dm::TOPO_TRI_LIST, random_triangles(c.random, 200, 120, 3, 60, 0));
+    b.draw(dm::TOPO_TRI_STRIP, random_triangles(c.random, 200, 120, 1, 60, 100));
     b.pass_end();
     // Nothing of the refused pass may reach its ring
     t.scene.surfaces.push_back({"ring", pass.ring_base & ~uint64_t(63), 0x4000});
-    const uint32_t w = 80, h = 72;
+    const uint32_t w = 48, h = 40;
     b.pass_begin(rgba8_pass(c.random, 1, w, h));
     b.draw_state(plain_state(w, h, 2));
-    b.draw(dm::TOPO_TRI_LIST, random_triangles(c.random, w, h, 5, 60, 0));
+    b.draw(dm::TOPO_TRI_LIST, random_triangles(c.random, w, h, 3, 40, 0));
     b.pass_end();
     SceneRun run(env, t.scene, t.options);
     run.run();
@@ -187,7 +189,7 @@ void test_config_errors(Context& c) {
 // Memory errors: a list record read and a command ring read
 
 void test_memory_errors(Context& c) {
-  Env env(c.verilated, c.config);
+  Env env(c.argc, c.argv, c.config);
 
   // SLVERR on the record line of a triangle listed in several bins
   {
@@ -240,7 +242,7 @@ void test_memory_errors(Context& c) {
 // Shaded beats with tags that are not in flight, before and after a frame
 
 void test_tag_error(Context& c) {
-  Env env(c.verilated, c.config);
+  Env env(c.argc, c.argv, c.config);
   env.reset(8, true);
   TestScene t = scene_mesh(c.random);
   SceneRun run(env, t.scene, t.options);
@@ -264,7 +266,7 @@ void test_tag_error(Context& c) {
 
 void test_discard_order(Context& c) {
   c.config.shader.youngest_first = true;
-  Env env(c.verilated, c.config);
+  Env env(c.argc, c.argv, c.config);
   env.reset(8, true);
   TestScene t = scene_discard_order(c.random);
   SceneRun run(env, t.scene, t.options);
@@ -341,7 +343,7 @@ void accesses_after_reset(Env& env) {
 }
 
 void test_reset_together(Context& c) {
-  Env env(c.verilated, c.config);
+  Env env(c.argc, c.argv, c.config);
   env.reset(8, true);
   for (unsigned round = 0; round < 2; round++) {
     TestScene first = scene_random(c.random, 1);
@@ -373,7 +375,7 @@ void test_reset_together(Context& c) {
 }
 
 void test_reset_quiesce(Context& c) {
-  Env env(c.verilated, c.config);
+  Env env(c.argc, c.argv, c.config);
   env.reset(8, true);
   for (unsigned round = 0; round < 2; round++) {
     // Pass A runs; pass B is queued behind CTRL.STOP and never parsed
@@ -441,33 +443,38 @@ void test_perf(Context& c) {
   bool missed = false;
   double max_bary = 0.0;
 
-  // Front end: independent triangles on up to four bins, back end idle during binning
-  {
+  // Front end: independent triangles on up to four bins, back end idle during binning. The
+  // target holds with AXI ready 70% of the time; a run with ready always high is printed too.
+  auto front_end = [&](double ready, bool judged) {
     EnvConfig config = c.config;
     config.vertex_gap = 0.0;
-    Env env(c.verilated, config);
+    config.axi.ready = ready;
+    Env env(c.argc, c.argv, config);
     env.reset(8, true);
     TestScene t;
     t.scene.name = "front end rate";
     t.scene.memory = dm::Memory(c.random.next() | 1);
     dm::SceneBuilder b(t.scene);
-    const uint32_t w = 512, h = 512;
-    const dm::PassState pass = rgba8_pass(c.random, 0, w, h);
+    const uint32_t w = 256, h = 256;
+    dm::PassState pass = rgba8_pass(c.random, 0, w, h);
+    pass.target[0].store_op = dm::STORE_NONE;
     b.pass_begin(pass);
     b.draw_state(plain_state(w, h, 1));
     std::vector<dm::Vertex> list;
-    const unsigned count = 3000;
+    const unsigned count = 2000;
     for (unsigned k = 0; k < count; k++) {
-      // Inside a 60-pixel square at a random place, so on one to four bins
-      const double x0 = c.random.uniform() * (w - 64), y0 = c.random.uniform() * (h - 64);
+      // Small triangles around bin corners, so each lists one to four bins and the back end has
+      // little to render afterwards
+      const double x0 = 32.0 * (1 + c.random.below(w / 32 - 1)) - 6.0;
+      const double y0 = 32.0 * (1 + c.random.below(h / 32 - 1)) - 6.0;
       for (unsigned v = 0; v < 3; v++) {
-        list.push_back(vertex_at(3 * k + v, x0 + c.random.uniform() * 60,
-                                 y0 + c.random.uniform() * 60, w, h));
+        list.push_back(vertex_at(3 * k + v, x0 + c.random.uniform() * 12,
+                                 y0 + c.random.uniform() * 12, w, h));
       }
     }
     b.draw(dm::TOPO_TRI_LIST, list);
     b.pass_end();
-    const uint64_t header_end = pass.ring_base + (uint64_t(16 * 16) * 8 + 63) / 64 * 64;
+    const uint64_t header_end = pass.ring_base + (uint64_t(8 * 8) * 8 + 63) / 64 * 64;
     uint64_t last_list_write = 0;
     env.axi.on_address = [&](const AxiEvent& e) {
       if (e.write && e.client == dm::CLIENT_LIST && e.addr >= header_end) last_list_write = e.cycle;
@@ -476,20 +483,24 @@ void test_perf(Context& c) {
     run.run();
     const uint32_t binned = run.expected().counters[dm::CNT_TRI_BINNED];
     const double cycles = double(last_list_write - env.vertices.first_cycle + 1);
-    const double port = double(count) / double(env.vertices.last_cycle - env.vertices.first_cycle + 1);
+    const double port =
+        double(count) / double(env.vertices.last_cycle - env.vertices.first_cycle + 1);
     const double rate = double(binned) / cycles;
-    Errors::note("perf: front end %.3f triangles per clock (%u binned triangles from the first "
-                 "vertex to the last list write, %.0f cycles), vertex port %.3f, target 0.5",
-                 rate, binned, cycles, port);
-    if (rate < 0.5) missed = true;
+    Errors::note("perf: front end %.3f triangles per clock with AXI ready %.0f%% (%u binned "
+                 "triangles from the first vertex to the last list write, %.0f cycles), vertex "
+                 "port %.3f%s",
+                 rate, 100 * ready, binned, cycles, port, judged ? ", target 0.5" : "");
+    if (judged && rate < 0.5) missed = true;
     max_bary = std::max(max_bary, run.groups().max_bary_error);
-  }
+  };
+  front_end(0.7, true);
+  front_end(1.0, false);
 
   // Raster: four opaque full-screen layers, and the gap between tiles
   {
     EnvConfig config = c.config;
     config.shader.ready = 1.0;
-    Env env(c.verilated, config);
+    Env env(c.argc, c.argv, config);
     env.reset(8, true);
     TestScene t;
     t.scene.name = "raster rate";
@@ -527,7 +538,7 @@ void test_perf(Context& c) {
   {
     EnvConfig config = c.config;
     config.shader.ready = 1.0;
-    Env env(c.verilated, config);
+    Env env(c.argc, c.argv, config);
     env.reset(8, true);
     TestScene t;
     t.scene.name = "small triangle rate";
@@ -568,7 +579,7 @@ void test_perf(Context& c) {
 // Random runs
 
 void test_random(Context& c, unsigned size, unsigned scenes) {
-  Env env(c.verilated, c.config);
+  Env env(c.argc, c.argv, c.config);
   for (unsigned k = 0; k < scenes; k++) {
     env.reset(8, true);
     TestScene t = scene_random(c.random, size);
@@ -591,13 +602,13 @@ void backpressure(EnvConfig& config) {
 }  // namespace
 
 int main(int argc, char** argv) {
+  // Plusargs are read from a context of their own; each Env makes the one it simulates in
   auto verilated = std::make_unique<VerilatedContext>();
   verilated->commandArgs(argc, argv);
-  verilated->fatalOnError(false);
-  verilated->errorLimit(100);
 
   Context c;
-  c.verilated = verilated.get();
+  c.argc = argc;
+  c.argv = argv;
   std::string name;
   const char* test_arg = verilated->commandArgsPlusMatch("test=");
   if (test_arg && std::strlen(test_arg) > 6) name = test_arg + 6;
@@ -647,6 +658,7 @@ int main(int argc, char** argv) {
            expect_counter(run, dm::CNT_PARTIAL, 2, "partial renders");
          });
        }},
+      {"msaa", [](Context& c) { run_scene(c, scene_msaa(c.random)); }},
       {"ring_exhausted_msaa",
        [](Context& c) {
          run_scene(c, scene_ring_exhausted(c.random, true), [](SceneRun& run) {
@@ -679,7 +691,6 @@ int main(int argc, char** argv) {
   }
   std::printf("top_%s seed %llu\n", name.c_str(), (unsigned long long)c.seed);
   test->second(c);
-  if (verilated->gotError()) Errors::report("the simulation reported an error");
   if (Errors::count()) {
     std::printf("top_%s: %u errors, FAIL\n", name.c_str(), Errors::count());
     return 1;

@@ -4,6 +4,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstring>
+#include <map>
 #include <memory>
 
 #include "dm_packets.h"
@@ -65,6 +66,31 @@ SceneRun::SceneRun(Env& env, const dm::Scene& scene, const CheckOptions& options
 SceneRun::~SceneRun() {
   env_.shader.on_group = nullptr;
   env_.on_irq = nullptr;
+  env_.on_cycle = nullptr;
+}
+
+// STATUS read in traffic: IDLE is the NOR of the busy bits, and BUSY_SHADER and BUSY_MEMORY are
+// set when the shader model held a group, or the AXI memory a transaction, through the read
+void SceneRun::probe_status() {
+  probing_ = true;
+  probe_shader_min_ = env_.shader.pending();
+  probe_axi_min_ = env_.axi.in_flight();
+  env_.post_read(reg::kStatus, [this](uint32_t status, bool) {
+    probing_ = false;
+    const bool busy = (status >> 8) & 0x3F;
+    std::string problem;
+    if (bool(status & reg::kStatusIdle) == busy) {
+      problem = "IDLE is not the NOR of bits 13:8";
+    } else if (probe_shader_min_ > 0 && !(status & (1u << 12))) {
+      problem = strprintf("BUSY_SHADER low with %zu or more groups at the shader", probe_shader_min_);
+    } else if (probe_axi_min_ > 0 && !(status & (1u << 13))) {
+      problem = strprintf("BUSY_MEMORY low with %zu or more AXI transactions in flight",
+                          probe_axi_min_);
+    }
+    if (!problem.empty() && ++status_errors_ <= 3) {
+      Errors::report("STATUS reads 0x%08x in traffic: %s", status, problem.c_str());
+    }
+  });
 }
 
 void SceneRun::prepare() {
@@ -125,6 +151,11 @@ void SceneRun::start() {
   env_.write_reg(reg::kCmdWptr, scene_.cmd_wptr());
   env_.write_reg(reg::kCtrl, reg::kCtrlEnable);
   start_cycle = env_.cycle();
+  groups_at_start_ = env_.shader.groups;
+  env_.on_cycle = [this] {
+    probe_shader_min_ = std::min(probe_shader_min_, env_.shader.pending());
+    probe_axi_min_ = std::min(probe_axi_min_, env_.axi.in_flight());
+  };
 }
 
 bool SceneRun::run_to_idle() {
@@ -144,6 +175,7 @@ bool SceneRun::run_to_idle() {
       end_cycle = env_.cycle();
       return false;
     }
+    if (!probing_ && !polling && env_.cycle() % 1024 == 512) probe_status();
     if (polling || env_.cycle() % 128 != 0) continue;
     if (env_.vertices.taken() < expected_.vertices_consumed) continue;
     if (!env_.shader.idle() || !env_.axi.idle() || !env_.apb.idle()) {
@@ -453,9 +485,10 @@ void SceneRun::check_registers() {
                      expected_.counters[n], expected_.counters_max[n]);
     }
   }
-  if (env_.shader.groups != env_.read_reg(uint16_t(reg::kCounter0 + 4 * dm::CNT_GROUPS))) {
+  const uint64_t taken = env_.shader.groups - groups_at_start_;
+  if (taken != env_.read_reg(uint16_t(reg::kCounter0 + 4 * dm::CNT_GROUPS))) {
     Errors::report("CNT_GROUPS differs from the %llu groups the shader took",
-                   (unsigned long long)env_.shader.groups);
+                   (unsigned long long)taken);
   }
 
   // Causes seen by the interrupt service plus those still pending, without IRQ_TAG_ERROR
@@ -474,12 +507,101 @@ void SceneRun::check_registers() {
 void SceneRun::check_image() {
   for (const dm::SurfaceRange& range : scene_.surfaces) {
     std::string diff;
-    if (!model_memory_.equal_range(env_.memory, range.addr, range.bytes, &diff)) {
-      const size_t count = model_memory_.count_diff(env_.memory, range.addr, range.bytes);
-      Errors::report("surface %s (0x%010llx, %llu bytes): %zu bytes differ from the model, first "
-                     "%s",
-                     range.name.c_str(), (unsigned long long)range.addr,
-                     (unsigned long long)range.bytes, count, diff.c_str());
+    if (model_memory_.equal_range(env_.memory, range.addr, range.bytes, &diff)) continue;
+    const size_t count = model_memory_.count_diff(env_.memory, range.addr, range.bytes);
+    Errors::report("surface %s (0x%010llx, %llu bytes): %zu bytes differ from the model, first %s",
+                   range.name.c_str(), (unsigned long long)range.addr,
+                   (unsigned long long)range.bytes, count, diff.c_str());
+    describe_image_diff(range);
+  }
+}
+
+// Which bins of a resolved colour target differ, and what the model's jobs did with them
+void SceneRun::describe_image_diff(const dm::SurfaceRange& range) {
+  for (const dm::PassResult& pass : expected_.passes) {
+    const dm::PassState& p = pass.state;
+    for (unsigned t = 0; t < dm::kMaxTargets; t++) {
+      const dm::TargetConfig& target = p.target[t];
+      if (!pass.valid || !target.enable || target.base != range.addr) continue;
+      const unsigned bytes = dm::format_bytes(target.format);
+      const uint32_t bins_x = (p.width + 31) / 32;
+      std::map<uint32_t, unsigned> bins;
+      for (uint32_t y = 0; y < p.height; y++) {
+        for (uint32_t x = 0; x < p.width; x++) {
+          const uint64_t addr = target.base + uint64_t(y) * target.pitch + uint64_t(x) * bytes;
+          if (!model_memory_.equal_range(env_.memory, addr, bytes, nullptr)) {
+            bins[(y / 32) * bins_x + x / 32]++;
+          }
+        }
+      }
+      std::string text;
+      unsigned shown = 0;
+      for (const auto& bin : bins) {
+        if (shown++ == 8) {
+          text += " ...";
+          break;
+        }
+        const uint32_t bx = bin.first % bins_x, by = bin.first / bins_x;
+        std::string jobs;
+        for (size_t j = 0; j < pass.jobs.size(); j++) {
+          for (const dm::BinList& list : pass.jobs[j].bins) {
+            if (list.bx == bx && list.by == by && !list.entries.empty()) {
+              jobs += strprintf(" %zu%s", j, pass.jobs[j].partial ? "p" : "");
+            }
+          }
+        }
+        text += strprintf(" (%u,%u) %u pixels, listed in jobs [%s ]", bx, by, bin.second,
+                          jobs.c_str());
+      }
+      Errors::note("  %zu bins differ:%s", bins.size(), text.c_str());
+    }
+  }
+}
+
+// Where both resolved and sample surfaces of an RGBA8 target are stored in a 4x pass, each
+// stored pixel must be the box resolve of its stored samples, in the block's memory and the
+// model's alike
+void SceneRun::check_resolve() {
+  for (const dm::PassResult& pass : expected_.passes) {
+    const dm::PassState& p = pass.state;
+    if (!pass.valid || !p.msaa4) continue;
+    for (unsigned t = 0; t < dm::kMaxTargets; t++) {
+      const dm::TargetConfig& target = p.target[t];
+      if (!target.enable || target.format != dm::FMT_RGBA8 || target.store_op != dm::STORE_BOTH) {
+        continue;
+      }
+      const dm::Memory* memories[2] = {&env_.memory, &model_memory_};
+      const char* names[2] = {"block", "model"};
+      for (unsigned m = 0; m < 2; m++) {
+        uint64_t wrong = 0;
+        std::string first;
+        for (uint32_t y = 0; y < p.height; y++) {
+          for (uint32_t x = 0; x < p.width; x++) {
+            const uint32_t stored = memories[m]->read32(target.base + uint64_t(y) * target.pitch + 4 * x);
+            uint32_t resolved = 0;
+            for (unsigned c = 0; c < 4; c++) {
+              unsigned sum = 2;
+              for (unsigned s = 0; s < 4; s++) {
+                const uint32_t sample = memories[m]->read32(
+                    target.ms_base + uint64_t(y) * 4 * target.pitch + 16ull * x + 4 * s);
+                sum += (sample >> (8 * c)) & 0xFF;
+              }
+              resolved |= (sum / 4) << (8 * c);
+            }
+            if (resolved != stored) {
+              if (wrong++ == 0) {
+                first = strprintf("pixel (%u,%u) holds 0x%08x, its samples resolve to 0x%08x", x,
+                                  y, stored, resolved);
+              }
+            }
+          }
+        }
+        if (wrong) {
+          Errors::report("%s memory: %llu resolved pixels of target %u differ from the resolve of "
+                         "their stored samples; first %s",
+                         names[m], (unsigned long long)wrong, t, first.c_str());
+        }
+      }
     }
   }
 }
@@ -508,7 +630,10 @@ void SceneRun::check() {
     }
   }
   if (options_.registers) check_registers();
-  if (options_.image) check_image();
+  if (options_.image) {
+    check_image();
+    check_resolve();
+  }
   if (options_.groups) check_coverage();
 }
 

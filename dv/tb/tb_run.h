@@ -79,7 +79,10 @@ class SceneRun {
   void check_lists_now(size_t pass, size_t job, const char* when);
   void check_registers();
   void check_image();
+  void describe_image_diff(const dm::SurfaceRange& range);
   void check_coverage();
+  void check_resolve();
+  void probe_status();
 
   Env& env_;
   dm::Scene scene_;
@@ -100,6 +103,12 @@ class SceneRun {
   uint64_t previous_group_cycle_ = 0;
   GroupStats stats_;
   unsigned group_errors_ = 0;
+  uint64_t groups_at_start_ = 0;
+  // Fewest groups with the shader and AXI transactions in flight since the last STATUS probe
+  size_t probe_shader_min_ = 0;
+  size_t probe_axi_min_ = 0;
+  bool probing_ = false;
+  unsigned status_errors_ = 0;
 };
 
 // Packets of a command stream decoded back, for the harness's own bookkeeping

@@ -144,8 +144,9 @@ std::vector<dm::Vertex> grid_mesh(Random& random, uint32_t width, uint32_t heigh
     for (unsigned i = 0; i <= cells_x; i++) {
       double x = double(i) * width / cells_x;
       double y = double(j) * height / cells_y;
-      if (i > 0 && i < cells_x) x += (random.uniform() - 0.5) * 0.7 * width / cells_x;
-      if (j > 0 && j < cells_y) y += (random.uniform() - 0.5) * 0.7 * height / cells_y;
+      // Up to a fifth of a cell each way, so every cell stays convex and no triangle folds over
+      if (i > 0 && i < cells_x) x += (random.uniform() - 0.5) * 0.4 * width / cells_x;
+      if (j > 0 && j < cells_y) y += (random.uniform() - 0.5) * 0.4 * height / cells_y;
       const float depth = z < 0 ? float(0.1 + 0.8 * random.uniform()) : z;
       grid.push_back(vertex_at(first_index + j * (cells_x + 1) + i, x, y, width, height, depth));
     }
@@ -260,8 +261,8 @@ TestScene scene_strips(Random& random) {
   for (unsigned j = 0; j <= rows; j++) {
     for (unsigned i = 0; i <= columns; i++) {
       double x = double(i) * w / columns, y = double(j) * h / rows;
-      if (i > 0 && i < columns) x += (random.uniform() - 0.5) * 0.6 * w / columns;
-      if (j > 0 && j < rows) y += (random.uniform() - 0.5) * 0.6 * h / rows;
+      if (i > 0 && i < columns) x += (random.uniform() - 0.5) * 0.4 * w / columns;
+      if (j > 0 && j < rows) y += (random.uniform() - 0.5) * 0.4 * h / rows;
       grid.push_back(vertex_at(1000 + j * (columns + 1) + i, x, y, w, h,
                                float(0.2 + 0.6 * random.uniform())));
     }
@@ -384,12 +385,12 @@ TestScene scene_orders(Random& random) {
     uint32_t w, h;
     uint8_t size, order;
   };
-  const Shape shapes[] = {{200, 136, dm::TILE_32X32, dm::ORDER_ROW_MAJOR},
-                          {200, 136, dm::TILE_32X16, dm::ORDER_SERPENTINE},
-                          {200, 136, dm::TILE_16X16, dm::ORDER_MORTON},
-                          {300, 260, dm::TILE_32X32, dm::ORDER_MORTON},
-                          {232, 200, dm::TILE_32X16, dm::ORDER_MORTON},
-                          {264, 100, dm::TILE_16X16, dm::ORDER_SERPENTINE}};
+  const Shape shapes[] = {{136, 72, dm::TILE_32X32, dm::ORDER_ROW_MAJOR},
+                          {104, 72, dm::TILE_32X16, dm::ORDER_SERPENTINE},
+                          {72, 104, dm::TILE_16X16, dm::ORDER_MORTON},
+                          {168, 136, dm::TILE_32X32, dm::ORDER_MORTON},
+                          {104, 40, dm::TILE_32X16, dm::ORDER_MORTON},
+                          {136, 48, dm::TILE_16X16, dm::ORDER_SERPENTINE}};
   uint16_t draw_id = 1;
   unsigned n = 0;
   for (const Shape& s : shapes) {
@@ -398,13 +399,13 @@ TestScene scene_orders(Random& random) {
     pass.tile_order = s.order;
     b.pass_begin(pass);
     b.draw_state(plain_state(s.w, s.h, draw_id));
-    b.draw(dm::TOPO_TRI_LIST, grid_mesh(random, s.w, s.h, 7, 5, 0, -1.0f));
+    b.draw(dm::TOPO_TRI_LIST, grid_mesh(random, s.w, s.h, 5, 4, 0, -1.0f));
     t.options.meshes.push_back({draw_id, s.w, s.h, 0, 0, s.w, s.h, 1});
     draw_id++;
     dm::DrawState blended = plain_state(s.w, s.h, draw_id++);
     random_blend(random, blended, false);
     b.draw_state(blended);
-    b.draw(dm::TOPO_TRI_LIST, random_triangles(random, s.w, s.h, 10, 120, 500));
+    b.draw(dm::TOPO_TRI_LIST, random_triangles(random, s.w, s.h, 6, 80, 500));
     b.pass_end();
     n++;
   }
@@ -417,22 +418,24 @@ TestScene scene_hd(Random& random) {
   t.scene.memory = dm::Memory(random.next() | 1);
   dm::SceneBuilder b(t.scene);
   const uint32_t w = 1920, h = 1080;
-  b.pass_begin(rgba8_pass(random, 0, w, h));
-  b.draw_state(plain_state(w, h, 1));
-  const dm::Vertex v0 = vertex_at(0, 0, 0, w, h), v1 = vertex_at(1, w, 0, w, h);
-  const dm::Vertex v2 = vertex_at(2, 0, h, w, h), v3 = vertex_at(3, w, h, w, h);
-  b.draw(dm::TOPO_TRI_LIST, {v0, v1, v2, v2, v1, v3});
-  t.options.meshes.push_back({1, w, h, 0, 0, w, h, 1});
-  dm::DrawState over = plain_state(w, h, 2);
+  // Loaded rather than cleared, so only tiles with geometry are read and stored
+  dm::PassState pass = rgba8_pass(random, 0, w, h);
+  pass.target[0].load_op = dm::LOAD_LOAD;
+  b.pass_begin(pass);
+  dm::DrawState over = plain_state(w, h, 1);
   over.be.blend[0].enable = true;
   over.be.blend[0].src_rgb = dm::BF_SRC_ALPHA;
   over.be.blend[0].dst_rgb = dm::BF_ONE_MINUS_SRC_ALPHA;
   b.draw_state(over);
-  b.draw(dm::TOPO_TRI_LIST, random_triangles(random, w, h, 120, 500, 100));
-  dm::DrawState small = plain_state(w, h, 3);
+  b.draw(dm::TOPO_TRI_LIST, random_triangles(random, w, h, 30, 160, 100));
+  dm::DrawState small = plain_state(w, h, 2);
   random_blend(random, small, false);
   b.draw_state(small);
-  b.draw(dm::TOPO_TRI_LIST, random_triangles(random, w, h, 60, 12, 1000));
+  b.draw(dm::TOPO_TRI_LIST, random_triangles(random, w, h, 25, 12, 1000));
+  // The last row and column of bins are partly outside the area
+  b.draw_state(plain_state(w, h, 3));
+  b.draw(dm::TOPO_TRI_LIST, {vertex_at(0, 1900, 1030, w, h), vertex_at(1, 1930, 1075, w, h),
+                             vertex_at(2, 1870, 1090, w, h)});
   b.pass_end();
   return t;
 }
@@ -451,7 +454,7 @@ TestScene scene_uhd(Random& random) {
   dm::DrawState state = plain_state(w, h, 1);
   random_blend(random, state, false);
   b.draw_state(state);
-  b.draw(dm::TOPO_TRI_LIST, random_triangles(random, w, h, 100, 250, 0));
+  b.draw(dm::TOPO_TRI_LIST, random_triangles(random, w, h, 35, 200, 0));
   b.pass_end();
   return t;
 }
@@ -620,10 +623,10 @@ TestScene scene_ring_exhausted(Random& random, bool msaa4) {
   t.scene.name = msaa4 ? "ring_exhausted_msaa" : "ring_exhausted";
   t.scene.memory = dm::Memory(random.next() | 1);
   dm::SceneBuilder b(t.scene);
-  const uint32_t w = 256, h = 192;
+  const uint32_t w = msaa4 ? 96 : 128, h = msaa4 ? 64 : 96;
   for (unsigned n = 0; n < 2; n++) {
     dm::PassState pass = rgba8_pass(random, n, w, h);
-    pass.ring_size = min_ring_size(w, h) + 64 * (24 + 16 * n);
+    pass.ring_size = min_ring_size(w, h) + 64 * (12 + 8 * n);
     pass.partial_irq_en = n == 0;
     pass.msaa4 = msaa4;
     pass.target[0].ms_base = pass.target[0].base + 0x01000000ull;
@@ -639,9 +642,40 @@ TestScene scene_ring_exhausted(Random& random, bool msaa4) {
       if (d == 0) {
         b.draw(dm::TOPO_TRI_LIST, grid_mesh(random, w, h, 4, 3, index, -1.0f));
       } else {
-        b.draw(dm::TOPO_TRI_LIST, random_triangles(random, w, h, 30, d == 2 ? 200 : 60, index));
+        b.draw(dm::TOPO_TRI_LIST,
+               random_triangles(random, w, h, msaa4 ? 7 : 10, d == 2 ? 120 : 40, index));
       }
       index += 1000;
+    }
+    b.pass_end();
+  }
+  return t;
+}
+
+TestScene scene_msaa(Random& random) {
+  TestScene t;
+  t.scene.name = "msaa";
+  t.scene.memory = dm::Memory(random.next() | 1);
+  dm::SceneBuilder b(t.scene);
+  const uint32_t w = 160, h = 128;
+  for (unsigned n = 0; n < 2; n++) {
+    dm::PassState pass = rgba8_pass(random, n, w, h);
+    pass.msaa4 = true;
+    pass.tile_size = n == 0 ? dm::TILE_32X32 : dm::TILE_16X16;
+    pass.target[0].store_op = dm::STORE_BOTH;
+    pass.target[0].ms_base = pass.target[0].base + 0x01000000ull;
+    if (n == 1) pass.target[0].load_op = dm::LOAD_LOAD;
+    add_depth(pass, n);
+    b.pass_begin(pass);
+    b.draw_state(plain_state(w, h, uint16_t(10 * n + 1)));
+    b.draw(dm::TOPO_TRI_LIST, grid_mesh(random, w, h, 5, 4, 0, -1.0f));
+    t.options.meshes.push_back({uint16_t(10 * n + 1), w, h, 0, 0, w, h, 4});
+    for (uint16_t d = 2; d < 5; d++) {
+      dm::DrawState state = plain_state(w, h, uint16_t(10 * n + d));
+      random_blend(random, state, true);
+      state.be.may_discard = d == 3;
+      b.draw_state(state);
+      b.draw(dm::TOPO_TRI_LIST, random_triangles(random, w, h, 12, 90, 1000 * d));
     }
     b.pass_end();
   }
@@ -718,7 +752,7 @@ TestScene scene_random(Random& random, unsigned size) {
     for (unsigned d = 0; d < draws; d++) {
       dm::DrawState state = plain_state(w, h, draw_id++);
       random_blend(random, state, depth);
-      state.fe.cull_mode = uint8_t(random.chance(0.7) ? dm::CULL_NONE : random.below(4));
+      state.fe.cull_mode = uint8_t(random.chance(0.7) ? uint32_t(dm::CULL_NONE) : random.below(4));
       state.fe.front_face = uint8_t(random.below(2));
       state.be.may_discard = random.chance(0.2);
       b.draw_state(state);

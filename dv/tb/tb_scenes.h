@@ -57,6 +57,8 @@ TestScene scene_w_zero(Random& random);
 TestScene scene_behind_eye(Random& random);
 TestScene scene_nan(Random& random);
 TestScene scene_ring_exhausted(Random& random, bool msaa4);
+// 4x MSAA with resolved and sample surfaces stored, cleared and loaded
+TestScene scene_msaa(Random& random);
 // Random passes, draws, states and topologies; size 0 small to 2 large
 TestScene scene_random(Random& random, unsigned size);
 

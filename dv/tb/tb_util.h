@@ -30,8 +30,9 @@ class Random {
   uint64_t state_;
 };
 
-// Every check of the harness reports through here. The first messages are printed with the
-// cycle; the run fails when any error was reported.
+// Every check of the harness reports through here, and the run fails when any error was
+// reported. The first few messages of each check are printed with the cycle, so that one check
+// failing in every cycle does not hide the others.
 class Errors {
  public:
   static void report(const char* format, ...) __attribute__((format(printf, 1, 2)));
@@ -43,6 +44,7 @@ class Errors {
 
  private:
   static unsigned count_;
+  static unsigned printed_;
   static unsigned limit_;
   static uint64_t cycle_;
 };

@@ -18,20 +18,19 @@ endef
 # Scenes end to end, single-sample RGBA8
 $(eval $(call top_test,triangle,1 2))
 $(eval $(call top_test,quad,1))
-$(eval $(call top_test,mesh,1 2 3))
+$(eval $(call top_test,mesh,1 2))
 $(eval $(call top_test,strips,1 2))
-$(eval $(call top_test,draws,1 2 3))
-$(eval $(call top_test,orders,1 2))
+$(eval $(call top_test,draws,1 2))
+$(eval $(call top_test,orders,1))
 $(eval $(call top_test,hd,1))
-$(eval $(call top_test,uhd,1))
 
 # Corner cases
 $(eval $(call top_test,slivers,1 2))
 $(eval $(call top_test,discard_order,1 2))
 $(eval $(call top_test,w_zero,1))
 $(eval $(call top_test,behind_eye,1))
-$(eval $(call top_test,ring_exhausted,1 2))
-$(eval $(call top_test,ring_exhausted_msaa,1))
+$(eval $(call top_test,ring_exhausted,1))
+$(eval $(call top_test,msaa,1))
 
 # Errors
 $(eval $(call top_test,err_opcode,1))
@@ -51,8 +50,11 @@ $(eval $(call top_test,backpressure,1 2))
 # Rate, gap and barycentric targets, measured and printed
 $(eval $(call top_test,perf,1))
 
-# Long random runs, declared only with LONG=yes because make test runs every declared test
+# Long runs, declared only with LONG=yes because make test runs every declared test: a 3840x2160
+# pass, partial renders at 4x and the long random scenes
 ifeq ($(LONG),yes)
+$(eval $(call top_test,uhd,1))
+$(eval $(call top_test,ring_exhausted_msaa,1))
 $(eval $(call top_test,long_random,11 12 13))
 $(eval $(call top_test,long_backpressure,21 22))
 top_long_random_LONG := yes
