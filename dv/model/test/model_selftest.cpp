@@ -1313,6 +1313,45 @@ static void test_shared_ring() {
         "second pass lists");
 }
 
+// Bin orders and tile skipping from the examples of the list and tile sections
+
+static void test_bin_order() {
+  PassState pass = basic_pass(100, 40);
+  pass.tile_order = ORDER_MORTON;
+  const std::vector<std::pair<uint32_t, uint32_t>> morton = {{0, 0}, {1, 0}, {0, 1}, {1, 1},
+                                                             {2, 0}, {3, 0}, {2, 1}, {3, 1}};
+  CHECK(bin_grid(pass).order == morton, "Morton order of a 100x40 area");
+
+  pass.tile_order = ORDER_SERPENTINE;
+  const std::vector<std::pair<uint32_t, uint32_t>> serpentine = {{0, 0}, {1, 0}, {2, 0}, {3, 0},
+                                                                 {3, 1}, {2, 1}, {1, 1}, {0, 1}};
+  CHECK(bin_grid(pass).order == serpentine, "serpentine order of a 100x40 area");
+
+  // 4x4 super-tiles of a 160x96 area (5 x 3 bins): the second super-tile holds only x = 4
+  pass = basic_pass(160, 96);
+  pass.tile_order = ORDER_MORTON;
+  const BinGrid grid = bin_grid(pass);
+  CHECK(grid.order.size() == 15 && grid.order[12] == std::make_pair(4u, 0u) &&
+            grid.order[13] == std::make_pair(4u, 1u) && grid.order[14] == std::make_pair(4u, 2u),
+        "Morton order skips bins outside the grid");
+
+  // A 40x40 area in 16x16 tiles has 3 x 3 tiles, bin (1, 1) only tile (2, 2)
+  Scene scene;
+  SceneBuilder b(scene);
+  pass = basic_pass(40, 40);
+  pass.tile_size = TILE_16X16;
+  b.pass_begin(pass);
+  b.draw_state(basic_state(40, 40, 1));
+  b.draw(TOPO_TRI_LIST, {at_pixel(0, 0, 0, 40, 40), at_pixel(1, 200, 0, 40, 40),
+                         at_pixel(2, 0, 200, 40, 40)});
+  b.pass_end();
+  Memory mem;
+  Model model(mem);
+  const RunResult r = model.run(scene);
+  CHECK(r.counters[CNT_TILES] == 9, "tiles of a 40x40 area in 16x16 tiles: %u",
+        r.counters[CNT_TILES]);
+}
+
 int main() {
   test_fp32();
   test_packing();
@@ -1330,6 +1369,7 @@ int main() {
   test_group_count();
   test_fetch_errors();
   test_shared_ring();
+  test_bin_order();
   test_far_plane();
   test_errors();
   test_partial();
