@@ -1352,6 +1352,82 @@ static void test_bin_order() {
         r.counters[CNT_TILES]);
 }
 
+// Empty tiles of the last render, by the decision table of the tile section: tile 1 of a
+// 64x32 area gets no primitive
+
+static void test_empty_tiles() {
+  const uint32_t width = 64;
+  const uint32_t height = 32;
+  auto run = [&](bool msaa4, uint8_t load_op, Memory* mem, PassState* used) {
+    Scene scene;
+    scene.memory = Memory(77);
+    SceneBuilder b(scene);
+    PassState pass = basic_pass(width, height);
+    pass.msaa4 = msaa4;
+    pass.target[0].load_op = load_op;
+    pass.target[0].ms_base = 0x20000000;
+    pass.depth.enable = true;
+    pass.depth.load_op = LOAD_CLEAR;
+    pass.depth.store_op = DEPTH_STORE_STORE;
+    pass.depth.clear_depth = 0x123456;
+    pass.depth.clear_stencil = 0x78;
+    pass.depth.base = 0x30000000;
+    pass.depth.ms_base = 0x38000000;
+    pass.depth.pitch = 256;
+    b.pass_begin(pass);
+    b.draw_state(basic_state(width, height, 1));
+    b.draw(TOPO_TRI_LIST, {at_pixel(0, 2, 2, width, height), at_pixel(1, 20, 2, width, height),
+                           at_pixel(2, 2, 20, width, height)});
+    b.pass_end();
+    Model model(*mem);
+    model.run(scene);
+    *used = pass;
+  };
+  const Memory initial(77);
+  auto count_tile1 = [&](const Memory& mem, const PassState& pass, auto expected) {
+    unsigned wrong = 0;
+    for (uint32_t y = 0; y < height; y++) {
+      for (uint32_t x = 32; x < width; x++) {
+        const uint64_t addr = pass.target[0].base + y * pass.target[0].pitch + 4 * x;
+        wrong += mem.read32(addr) != expected(x, y) ? 1 : 0;
+      }
+    }
+    return wrong;
+  };
+
+  Memory mem;
+  PassState pass;
+  run(false, LOAD_CLEAR, &mem, &pass);
+  CHECK(count_tile1(mem, pass, [](uint32_t, uint32_t) { return 0x11223344u; }) == 0,
+        "cleared empty tile stores its clear colour");
+  CHECK(mem.read32(pass.depth.base + 5 * 256 + 4 * 40) == 0x78123456u, "and its clear depth");
+
+  mem = Memory();
+  run(false, LOAD_LOAD, &mem, &pass);
+  CHECK(count_tile1(mem, pass, [&](uint32_t x, uint32_t y) {
+          return initial.read32(pass.target[0].base + y * pass.target[0].pitch + 4 * x);
+        }) == 0,
+        "loaded single-sample empty tile is left alone");
+
+  // 4x with a loaded target: each pixel is the rounded mean of its four stored samples
+  mem = Memory();
+  run(true, LOAD_LOAD, &mem, &pass);
+  CHECK(count_tile1(mem, pass, [&](uint32_t x, uint32_t y) {
+          uint32_t out = 0;
+          for (unsigned c = 0; c < 4; c++) {
+            uint32_t sum = 2;
+            for (unsigned k = 0; k < 4; k++) {
+              const uint64_t addr =
+                  pass.target[0].ms_base + y * 4 * pass.target[0].pitch + 16 * x + 4 * k;
+              sum += (initial.read32(addr) >> (8 * c)) & 0xFF;
+            }
+            out |= (sum / 4) << (8 * c);
+          }
+          return out;
+        }) == 0,
+        "4x empty tile resolves its loaded samples");
+}
+
 int main() {
   test_fp32();
   test_packing();
@@ -1370,6 +1446,7 @@ int main() {
   test_fetch_errors();
   test_shared_ring();
   test_bin_order();
+  test_empty_tiles();
   test_far_plane();
   test_errors();
   test_partial();
