@@ -31,10 +31,10 @@ module dm_blend
 );
 
   // Read request, two cycles of read latency, ten of FP16 arithmetic; the normalized formats
-  // take three and wait for the rest
+  // take seven and wait for the rest
   localparam int unsigned ReadStages = 1 + TB_RD_LATENCY;
   localparam int unsigned MathStages = 10;
-  localparam int unsigned UnormStages = 3;
+  localparam int unsigned UnormStages = 7;
   localparam int unsigned Flight = ReadStages + MathStages;
   localparam int unsigned HalfLanes = TB_LANES / 2;
   localparam int unsigned HalfUnits = 16;

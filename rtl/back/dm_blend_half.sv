@@ -78,14 +78,14 @@ module dm_blend_half
     logic [COLOR_W-1:0] stored;
   } carry_t;
 
-  logic [Stages:1] valid_q;
+  logic [Stages-1:1] valid_q;
   carry_t [Stages-1:1] carry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[Stages-1:1], en_i};
+      valid_q <= {valid_q[Stages-2:1], en_i};
     end
   end
 
