@@ -68,13 +68,50 @@ module dm_pa
       .out_data_o (cmd)
   );
 
+  // Vertex port credit. The port only takes vertices of draws that came in on the command
+  // port, so it never runs ahead into a draw that is not parsed, and it is closed in reset.
+  // Both counts wrap; the port is open while they differ.
+  localparam int unsigned CreditW = CountW + 2;
+
+  logic vtx_skid_ready;
+  logic port_open;
+  logic port_take;
+  logic [1:0] port_lanes;
+  logic draw_in_q;
+  logic [CountW-1:0] draw_count_q;
+  logic [CreditW-1:0] granted_q;
+  logic [CreditW-1:0] taken_q;
+
+  assign port_open   = (granted_q != taken_q);
+  assign vtx_ready_o = vtx_skid_ready && port_open;
+  assign port_take   = vtx_valid_i && vtx_ready_o;
+  assign port_lanes  = 2'(vtx_lane_valid_i[0]) + 2'(vtx_lane_valid_i[1]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      draw_in_q    <= 1'b0;
+      draw_count_q <= '0;
+      granted_q    <= '0;
+      taken_q      <= '0;
+    end else begin
+      draw_in_q    <= cmd_valid_i && cmd_ready_o && (cmd_i.kind == FE_TRI);
+      draw_count_q <= cmd_i.draw.vertex_count;
+      if (draw_in_q) begin
+        granted_q <= granted_q + CreditW'(draw_count_q);
+      end
+      if (port_take) begin
+        taken_q <= taken_q + CreditW'(port_lanes);
+      end
+    end
+  end
+
   dm_skid #(
       .T(vtx_beat_t)
   ) u_vtx_in (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (vtx_valid_i),
-      .in_ready_o (vtx_ready_o),
+      .in_valid_i (vtx_valid_i && port_open),
+      .in_ready_o (vtx_skid_ready),
       .in_data_i  (vtx_in),
       .out_valid_o(vtx_valid),
       .out_ready_i(vtx_ready),
@@ -285,6 +322,7 @@ module dm_pa
 
   // Checks
   `DM_ASSERT_IMPL(a_lanes_in_order, vtx_valid, vtx.lane_valid != 2'b10)
+  `DM_ASSERT_IMPL(a_port_credit, port_take, (granted_q - taken_q) >= CreditW'(port_lanes))
   `DM_ASSERT_IMPL(a_beat_within_draw, take_vtx, remaining_q >= CountW'(lane_count))
   `DM_ASSERT(a_xform_count, xform_count_q <= 6'(32))
   `DM_COVER(c_drop_beat, take_vtx && drop_q)

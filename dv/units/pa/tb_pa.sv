@@ -414,6 +414,26 @@ module tb_pa;
   // Checks
   // -------------------------------------------------------------------------------------------
 
+  // The vertex port is closed in reset and never takes more vertices than the draws that came
+  // in on the command port, even though the driver offers beats ahead of their draws
+  longint vertices_given;
+  longint vertices_taken;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (vtx_ready) fail("vertex port ready in reset");
+      vertices_given = 0;
+      vertices_taken = 0;
+    end else begin
+      if (cmd_valid && cmd_ready && cmd.kind == FE_TRI)
+        vertices_given += longint'(cmd.draw.vertex_count);
+      if (vtx_valid && vtx_ready) vertices_taken += $countones(vtx_lane_valid);
+      if (vertices_taken > vertices_given)
+        fail($sformatf("vertex port took %0d vertices of draws totalling %0d", vertices_taken,
+                       vertices_given));
+    end
+  end
+
   longint stat_count[6];
   int triangles_out;
   int tokens_out;
