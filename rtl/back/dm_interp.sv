@@ -34,7 +34,7 @@ module dm_interp
 
   // Stage at which each result is registered, counted from the input
   localparam int unsigned EdgeStage = 6;
-  localparam int unsigned DepthStage = 9;
+  localparam int unsigned DepthStage = 10;
   localparam int unsigned WeightStage = EdgeStage + MulLatency;
   localparam int unsigned PartialStage = WeightStage + AddLatency;
   localparam int unsigned SumStage = PartialStage + AddLatency;

@@ -2,8 +2,9 @@
 // rounded once to FP32.
 //
 // Each FP32 coefficient becomes a signed 25-bit significand and a left shift into a frame with
-// 72 fraction bits; bits below 2^-72 are truncated and magnitudes of 2^32 and up saturate. The
-// slope terms are formed per column and per row of the block and summed per pixel. All stages
+// 72 fraction bits; bits below 2^-72 are truncated and magnitudes of 2^32 and up saturate. We
+// multiply each slope once by the offset of the block's first column (or row) and add the small
+// multiple for the column of each quad half, so the per-pixel sums need no selection. All stages
 // move together on en_i.
 
 `include "dm_assert.svh"
@@ -24,15 +25,16 @@ module dm_interp_depth
 
   localparam int unsigned FixW = 132;
   localparam int unsigned OffW = 26;
-  localparam int unsigned HalfW = 13;
   localparam int unsigned SigW = 25;
   localparam int unsigned SatShift = DEPTH_FIX_FRAC + 32;
-  localparam int unsigned Cols = BLOCK_PX;
+  localparam int unsigned Quads = QUADS_PER_GROUP;
+  localparam int unsigned PieceW = 9;
 
   typedef logic signed [FixW-1:0] fix_t;
   typedef logic signed [OffW-1:0] off_t;
   typedef logic signed [SigW-1:0] sig_t;
-  typedef logic signed [SigW+HalfW:0] part_t;
+  typedef logic signed [SigW+PieceW:0] part_t;
+  typedef logic signed [SigW+3:0] mult_t;
   typedef logic signed [SigW+OffW-1:0] prod_t;
 
   // Coefficient as sig * 2^(shift - 72), or saturated
@@ -63,86 +65,90 @@ module dm_interp_depth
     return d;
   endfunction
 
-  // Pixel column and row inside the block
-  logic [PIXELS_PER_GROUP-1:0][2:0] in_col;
-  logic [PIXELS_PER_GROUP-1:0][2:0] in_row;
-
-  for (genvar px = 0; px < PIXELS_PER_GROUP; px++) begin : gen_pos
-    assign in_col[px] = {group_i.quad[px/4].qx, 1'(px % 2)};
-    assign in_row[px] = {group_i.quad[px/4].qy, 1'((px % 4) / 2)};
-  end
-
-  // Stage 1: coefficients, offsets of the block's columns and rows from the reference vertex
+  // Stage 1: coefficients, offsets of column 0 and row 0 from the reference vertex
   coef_t s1_x_q;
   coef_t s1_y_q;
   coef_t s1_z_q;
   logic s1_clamp_q;
-  off_t s1_dx_q[Cols];
-  off_t s1_dy_q[Cols];
-  logic [PIXELS_PER_GROUP-1:0][2:0] s1_col_idx_q;
-  logic [PIXELS_PER_GROUP-1:0][2:0] s1_row_idx_q;
+  off_t s1_dx_q;
+  off_t s1_dy_q;
+  logic [Quads-1:0][1:0] s1_qx_q;
+  logic [Quads-1:0][1:0] s1_qy_q;
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
-      s1_x_q       <= decode(group_i.plane.dzdx);
-      s1_y_q       <= decode(group_i.plane.dzdy);
-      s1_z_q       <= decode(group_i.plane.z_ref);
-      s1_clamp_q   <= group_i.plane.clamp;
-      s1_col_idx_q <= in_col;
-      s1_row_idx_q <= in_row;
-      for (int c = 0; c < Cols; c++) begin
-        s1_dx_q[c] <= off_t'({group_i.block_x, 11'd0}) + off_t'(256 * c + 128) - off_t'($signed(
-            group_i.plane.x_ref
-        ));
-        s1_dy_q[c] <= off_t'({group_i.block_y, 11'd0}) + off_t'(256 * c + 128) - off_t'($signed(
-            group_i.plane.y_ref
-        ));
+      s1_x_q <= decode(group_i.plane.dzdx);
+      s1_y_q <= decode(group_i.plane.dzdy);
+      s1_z_q <= decode(group_i.plane.z_ref);
+      s1_clamp_q <= group_i.plane.clamp;
+      s1_dx_q <= off_t'({group_i.block_x, 11'd0}) + off_t'(128) - off_t'($signed(
+          group_i.plane.x_ref
+      ));
+      s1_dy_q <= off_t'({group_i.block_y, 11'd0}) + off_t'(128) - off_t'($signed(
+          group_i.plane.y_ref
+      ));
+      for (int q = 0; q < Quads; q++) begin
+        s1_qx_q[q] <= group_i.quad[q].qx;
+        s1_qy_q[q] <= group_i.quad[q].qy;
       end
     end
   end
 
-  // Stage 2: partial products
+  // Stage 2: partial products of the slopes and the base offsets, and the column and row
+  // multiples of the slopes. Every term is kept per quad and half (column 2 * qx + k, row
+  // 2 * qy + k), so the pixel sums later need no selection.
   coef_t s2_x_q;
   coef_t s2_y_q;
   coef_t s2_z_q;
   logic s2_clamp_q;
-  off_t s2_dx_q[Cols];
-  off_t s2_dy_q[Cols];
-  part_t s2_px_hi_q[Cols];
-  part_t s2_px_lo_q[Cols];
-  part_t s2_py_hi_q[Cols];
-  part_t s2_py_lo_q[Cols];
-  logic [PIXELS_PER_GROUP-1:0][2:0] s2_col_idx_q;
-  logic [PIXELS_PER_GROUP-1:0][2:0] s2_row_idx_q;
+  part_t s2_px_q[3];
+  part_t s2_py_q[3];
+  mult_t s2_mx_q[Quads][2];
+  mult_t s2_my_q[Quads][2];
+  off_t s2_dx_q[Quads][2];
+  off_t s2_dy_q[Quads][2];
 
-  function automatic part_t mul_lo(sig_t s, logic [HalfW-1:0] d);
+  function automatic part_t mul_piece(sig_t s, logic [PieceW-1:0] d);
     return part_t'(s) * part_t'({1'b0, d});
   endfunction
 
-  function automatic part_t mul_hi(sig_t s, logic signed [OffW-HalfW-1:0] d);
+  function automatic part_t mul_top(sig_t s, logic signed [OffW-2*PieceW-1:0] d);
     return part_t'(s) * part_t'(d);
+  endfunction
+
+  function automatic mult_t mul_index(sig_t s, logic [2:0] index);
+    return mult_t'(s) * mult_t'({1'b0, index});
   endfunction
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
-      s2_x_q       <= s1_x_q;
-      s2_y_q       <= s1_y_q;
-      s2_z_q       <= s1_z_q;
-      s2_clamp_q   <= s1_clamp_q;
-      s2_col_idx_q <= s1_col_idx_q;
-      s2_row_idx_q <= s1_row_idx_q;
-      for (int c = 0; c < Cols; c++) begin
-        s2_dx_q[c]    <= s1_dx_q[c];
-        s2_dy_q[c]    <= s1_dy_q[c];
-        s2_px_hi_q[c] <= mul_hi(s1_x_q.sig, s1_dx_q[c][OffW-1:HalfW]);
-        s2_px_lo_q[c] <= mul_lo(s1_x_q.sig, s1_dx_q[c][HalfW-1:0]);
-        s2_py_hi_q[c] <= mul_hi(s1_y_q.sig, s1_dy_q[c][OffW-1:HalfW]);
-        s2_py_lo_q[c] <= mul_lo(s1_y_q.sig, s1_dy_q[c][HalfW-1:0]);
+      s2_x_q <= s1_x_q;
+      s2_y_q <= s1_y_q;
+      s2_z_q <= s1_z_q;
+      s2_clamp_q <= s1_clamp_q;
+      s2_px_q[0] <= mul_piece(s1_x_q.sig, s1_dx_q[PieceW-1:0]);
+      s2_px_q[1] <= mul_piece(s1_x_q.sig, s1_dx_q[2*PieceW-1:PieceW]);
+      s2_px_q[2] <= mul_top(s1_x_q.sig, s1_dx_q[OffW-1:2*PieceW]);
+      s2_py_q[0] <= mul_piece(s1_y_q.sig, s1_dy_q[PieceW-1:0]);
+      s2_py_q[1] <= mul_piece(s1_y_q.sig, s1_dy_q[2*PieceW-1:PieceW]);
+      s2_py_q[2] <= mul_top(s1_y_q.sig, s1_dy_q[OffW-1:2*PieceW]);
+      for (int q = 0; q < Quads; q++) begin
+        for (int k = 0; k < 2; k++) begin
+          s2_mx_q[q][k] <= mul_index(s1_x_q.sig, {s1_qx_q[q], 1'(k)});
+          s2_my_q[q][k] <= mul_index(s1_y_q.sig, {s1_qy_q[q], 1'(k)});
+          s2_dx_q[q][k] <= s1_dx_q + off_t'({s1_qx_q[q], 1'(k), 8'd0});
+          s2_dy_q[q][k] <= s1_dy_q + off_t'({s1_qy_q[q], 1'(k), 8'd0});
+        end
       end
     end
   end
 
-  // Stage 3: products
+  // Stage 3: products, slope * (base offset + 256 * index)
+  function automatic prod_t slope_product(part_t low, part_t middle, part_t top, mult_t index_term);
+    return (prod_t'(top) <<< (2 * PieceW)) + (prod_t'(middle) <<< PieceW) + prod_t'(low) +
+        (prod_t'(index_term) <<< 8);
+  endfunction
+
   // The slope significands are used up by the products
   /* verilator lint_off UNUSEDSIGNAL */
   coef_t s3_x_q;
@@ -150,26 +156,24 @@ module dm_interp_depth
   /* verilator lint_on UNUSEDSIGNAL */
   coef_t s3_z_q;
   logic s3_clamp_q;
-  off_t s3_dx_q[Cols];
-  off_t s3_dy_q[Cols];
-  prod_t s3_px_q[Cols];
-  prod_t s3_py_q[Cols];
-  logic [PIXELS_PER_GROUP-1:0][2:0] s3_col_idx_q;
-  logic [PIXELS_PER_GROUP-1:0][2:0] s3_row_idx_q;
+  off_t s3_dx_q[Quads][2];
+  off_t s3_dy_q[Quads][2];
+  prod_t s3_px_q[Quads][2];
+  prod_t s3_py_q[Quads][2];
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
-      s3_x_q       <= s2_x_q;
-      s3_y_q       <= s2_y_q;
-      s3_z_q       <= s2_z_q;
-      s3_clamp_q   <= s2_clamp_q;
-      s3_col_idx_q <= s2_col_idx_q;
-      s3_row_idx_q <= s2_row_idx_q;
-      for (int c = 0; c < Cols; c++) begin
-        s3_dx_q[c] <= s2_dx_q[c];
-        s3_dy_q[c] <= s2_dy_q[c];
-        s3_px_q[c] <= (prod_t'(s2_px_hi_q[c]) <<< HalfW) + prod_t'(s2_px_lo_q[c]);
-        s3_py_q[c] <= (prod_t'(s2_py_hi_q[c]) <<< HalfW) + prod_t'(s2_py_lo_q[c]);
+      s3_x_q <= s2_x_q;
+      s3_y_q <= s2_y_q;
+      s3_z_q <= s2_z_q;
+      s3_clamp_q <= s2_clamp_q;
+      for (int q = 0; q < Quads; q++) begin
+        for (int k = 0; k < 2; k++) begin
+          s3_dx_q[q][k] <= s2_dx_q[q][k];
+          s3_dy_q[q][k] <= s2_dy_q[q][k];
+          s3_px_q[q][k] <= slope_product(s2_px_q[0], s2_px_q[1], s2_px_q[2], s2_mx_q[q][k]);
+          s3_py_q[q][k] <= slope_product(s2_py_q[0], s2_py_q[1], s2_py_q[2], s2_my_q[q][k]);
+        end
       end
     end
   end
@@ -177,84 +181,113 @@ module dm_interp_depth
   // Stage 4: terms in the fixed-point frame
   function automatic fix_t slope_term(logic sat, logic neg, logic [6:0] shift, prod_t product,
                                       off_t offset);
-    fix_t saturated;
-    saturated = (fix_t'(offset) <<< SatShift) - fix_t'(offset);
-    if (sat) return neg ? -saturated : saturated;
+    logic signed [OffW:0] signed_offset;
+    signed_offset = neg ? -(OffW + 1)'(offset) : (OffW + 1)'(offset);
+    if (sat) return (fix_t'(signed_offset) <<< SatShift) - fix_t'(signed_offset);
     return fix_t'(product) <<< shift;
   endfunction
 
   fix_t s4_z_q;
-  fix_t s4_xt_q[Cols];
-  fix_t s4_yt_q[Cols];
+  fix_t s4_xt_q[Quads][2];
+  fix_t s4_yt_q[Quads][2];
   logic s4_clamp_q;
-  logic [PIXELS_PER_GROUP-1:0][2:0] s4_col_idx_q;
-  logic [PIXELS_PER_GROUP-1:0][2:0] s4_row_idx_q;
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
-      s4_clamp_q   <= s3_clamp_q;
-      s4_col_idx_q <= s3_col_idx_q;
-      s4_row_idx_q <= s3_row_idx_q;
+      s4_clamp_q <= s3_clamp_q;
       if (s3_z_q.sat) begin
         s4_z_q <= s3_z_q.neg ? -((fix_t'(1) <<< SatShift) - 1) : (fix_t'(1) <<< SatShift) - 1;
       end else begin
         s4_z_q <= fix_t'(s3_z_q.sig) <<< s3_z_q.shift;
       end
-      for (int c = 0; c < Cols; c++) begin
-        s4_xt_q[c] <= slope_term(s3_x_q.sat, s3_x_q.neg, s3_x_q.shift, s3_px_q[c], s3_dx_q[c]);
-        s4_yt_q[c] <= slope_term(s3_y_q.sat, s3_y_q.neg, s3_y_q.shift, s3_py_q[c], s3_dy_q[c]);
+      for (int q = 0; q < Quads; q++) begin
+        for (int k = 0; k < 2; k++) begin
+          s4_xt_q[q][k] <= slope_term(
+              s3_x_q.sat, s3_x_q.neg, s3_x_q.shift, s3_px_q[q][k], s3_dx_q[q][k]
+          );
+          s4_yt_q[q][k] <= slope_term(
+              s3_y_q.sat, s3_y_q.neg, s3_y_q.shift, s3_py_q[q][k], s3_dy_q[q][k]
+          );
+        end
       end
     end
   end
 
-  // Stage 5: constant plus column term
-  fix_t s5_col_q[Cols];
-  fix_t s5_yt_q[Cols];
+  // The pixel sums are carry-save added and then resolved in three carry-propagate slices, one
+  // per stage. Synthesis builds every carry-propagate adder as a ripple chain, so no slice may
+  // be much longer than 44 bits.
+  localparam int unsigned Slice0W = 40;
+  localparam int unsigned Slice1W = 46;
+  localparam int unsigned Upper0W = FixW - Slice0W;
+  localparam int unsigned Upper1W = FixW - Slice0W - Slice1W;
+
+  // Stage 5: carry-save sum of the constant, column and row terms, low slice
+  logic [Slice0W-1:0] s5_low_q[PIXELS_PER_GROUP];
+  logic s5_carry_q[PIXELS_PER_GROUP];
+  logic [Upper0W-1:0] s5_sum_q[PIXELS_PER_GROUP];
+  logic [Upper0W-1:0] s5_cry_q[PIXELS_PER_GROUP];
   logic s5_clamp_q;
-  logic [PIXELS_PER_GROUP-1:0][2:0] s5_col_idx_q;
-  logic [PIXELS_PER_GROUP-1:0][2:0] s5_row_idx_q;
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
-      s5_clamp_q   <= s4_clamp_q;
-      s5_col_idx_q <= s4_col_idx_q;
-      s5_row_idx_q <= s4_row_idx_q;
-      for (int c = 0; c < Cols; c++) begin
-        s5_col_q[c] <= s4_z_q + s4_xt_q[c];
-        s5_yt_q[c]  <= s4_yt_q[c];
+      s5_clamp_q <= s4_clamp_q;
+      for (int px = 0; px < PIXELS_PER_GROUP; px++) begin
+        logic [ FixW-1:0] column;
+        logic [ FixW-1:0] row;
+        logic [ FixW-1:0] sum;
+        logic [ FixW-1:0] cry;
+        logic [Slice0W:0] low;
+        column = s4_xt_q[px/4][px%2];
+        row = s4_yt_q[px/4][(px%4)/2];
+        sum = s4_z_q ^ column ^ row;
+        cry = ((s4_z_q & column) | (s4_z_q & row) | (column & row)) << 1;
+        low = (Slice0W + 1)'(sum[Slice0W-1:0]) + (Slice0W + 1)'(cry[Slice0W-1:0]);
+        s5_low_q[px]   <= low[Slice0W-1:0];
+        s5_carry_q[px] <= low[Slice0W];
+        s5_sum_q[px]   <= sum[FixW-1:Slice0W];
+        s5_cry_q[px]   <= cry[FixW-1:Slice0W];
       end
     end
   end
 
-  // Stage 6: value at each pixel
-  fix_t s6_value_q [PIXELS_PER_GROUP];
+  // Stage 6: middle slice
+  logic [Slice0W+Slice1W-1:0] s6_low_q[PIXELS_PER_GROUP];
+  logic s6_carry_q[PIXELS_PER_GROUP];
+  logic [Upper1W-1:0] s6_sum_q[PIXELS_PER_GROUP];
+  logic [Upper1W-1:0] s6_cry_q[PIXELS_PER_GROUP];
   logic s6_clamp_q;
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
       s6_clamp_q <= s5_clamp_q;
       for (int px = 0; px < PIXELS_PER_GROUP; px++) begin
-        s6_value_q[px] <= s5_col_q[s5_col_idx_q[px]] + s5_yt_q[s5_row_idx_q[px]];
+        logic [Slice1W:0] middle;
+        middle = (Slice1W + 1)'(s5_sum_q[px][Slice1W-1:0]) +
+            (Slice1W + 1)'(s5_cry_q[px][Slice1W-1:0]) + (Slice1W + 1)'(s5_carry_q[px]);
+        s6_low_q[px]   <= {middle[Slice1W-1:0], s5_low_q[px]};
+        s6_carry_q[px] <= middle[Slice1W];
+        s6_sum_q[px]   <= s5_sum_q[px][Upper0W-1:Slice1W];
+        s6_cry_q[px]   <= s5_cry_q[px][Upper0W-1:Slice1W];
       end
     end
   end
 
-  // Stage 7: sign and magnitude
-  logic s7_sign_q[PIXELS_PER_GROUP];
-  logic [FixW-1:0] s7_mag_q[PIXELS_PER_GROUP];
+  // Stage 7: high slice, value at each pixel
+  logic [FixW-1:0] s7_value_q[PIXELS_PER_GROUP];
   logic s7_clamp_q;
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
       s7_clamp_q <= s6_clamp_q;
       for (int px = 0; px < PIXELS_PER_GROUP; px++) begin
-        s7_sign_q[px] <= s6_value_q[px][FixW-1];
-        s7_mag_q[px]  <= s6_value_q[px][FixW-1] ? FixW'(-s6_value_q[px]) : FixW'(s6_value_q[px]);
+        s7_value_q[px] <= {s6_sum_q[px] + s6_cry_q[px] + Upper1W'(s6_carry_q[px]), s6_low_q[px]};
       end
     end
   end
 
-  // Stage 8: normalization
+  // Stage 8: leading sign bits. We never negate the value: a negative value v is normalized as
+  // its complement ~v = |v| - 1 with ones shifted in, and the missing one is added back when
+  // rounding, which saves a 132-bit carry chain.
   function automatic logic [7:0] leading_zeros(logic [FixW-1:0] x);
     logic [7:0] n;
     n = 8'(FixW);
@@ -266,44 +299,72 @@ module dm_interp_depth
 
   logic s8_sign_q[PIXELS_PER_GROUP];
   logic s8_zero_q[PIXELS_PER_GROUP];
-  logic [FixW-1:0] s8_norm_q[PIXELS_PER_GROUP];
-  logic [7:0] s8_exp_q[PIXELS_PER_GROUP];
+  logic [FixW-1:0] s8_value_q[PIXELS_PER_GROUP];
+  logic [7:0] s8_lz_q[PIXELS_PER_GROUP];
   logic s8_clamp_q;
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
       s8_clamp_q <= s7_clamp_q;
       for (int px = 0; px < PIXELS_PER_GROUP; px++) begin
-        logic [7:0] lz;
-        lz = leading_zeros(s7_mag_q[px]);
-        s8_sign_q[px] <= s7_sign_q[px];
-        s8_zero_q[px] <= (s7_mag_q[px] == '0);
-        s8_norm_q[px] <= s7_mag_q[px] << lz;
-        s8_exp_q[px]  <= 8'(127 + FixW - 1 - DEPTH_FIX_FRAC) - lz;
+        logic sign;
+        sign = s7_value_q[px][FixW-1];
+        s8_sign_q[px] <= sign;
+        s8_zero_q[px] <= (s7_value_q[px] == '0);
+        s8_value_q[px] <= s7_value_q[px];
+        s8_lz_q[px] <= leading_zeros(s7_value_q[px] ^ {FixW{sign}});
       end
     end
   end
 
-  // Stage 9: round to nearest even, clamp
+  // Stage 9: normalization; for a negative value this is ~|v| shifted with ones coming in
+  logic s9_sign_q[PIXELS_PER_GROUP];
+  logic s9_zero_q[PIXELS_PER_GROUP];
+  logic [FixW-1:0] s9_norm_q[PIXELS_PER_GROUP];
+  logic [7:0] s9_exp_q[PIXELS_PER_GROUP];
+  logic s9_clamp_q;
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      s9_clamp_q <= s8_clamp_q;
+      for (int px = 0; px < PIXELS_PER_GROUP; px++) begin
+        s9_sign_q[px] <= s8_sign_q[px];
+        s9_zero_q[px] <= s8_zero_q[px];
+        s9_norm_q[px] <= (s8_value_q[px] << s8_lz_q[px]) ^ {FixW{s8_sign_q[px]}};
+        s9_exp_q[px]  <= 8'(127 + FixW - 1 - DEPTH_FIX_FRAC) - s8_lz_q[px];
+      end
+    end
+  end
+
+  // Stage 10: round to nearest even, clamp. For a negative value the magnitude is norm + 1: the
+  // one carries out of the low bits only when they are all ones, then through the guard bit.
   localparam logic [FP32_W-1:0] One = 32'h3F80_0000;
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
       for (int px = 0; px < PIXELS_PER_GROUP; px++) begin
         logic [24:0] mant;
+        logic low_ones;
+        logic low_any;
+        logic low_carry;
         logic guard;
+        logic guard_carry;
         logic sticky;
         logic [7:0] exp;
         logic [FP32_W-1:0] value;
-        mant   = {1'b0, s8_norm_q[px][FixW-1-:24]};
-        guard  = s8_norm_q[px][FixW-25];
-        sticky = |s8_norm_q[px][FixW-26:0];
-        mant   = mant + 25'(guard && (sticky || mant[0]));
-        exp    = s8_exp_q[px] + 8'(mant[24]);
-        value  = s8_zero_q[px] ? '0 : {s8_sign_q[px], exp, mant[24] ? 23'd0 : mant[22:0]};
-        if (s8_clamp_q && value[31]) begin
+        low_ones = &s9_norm_q[px][FixW-26:0];
+        low_any = |s9_norm_q[px][FixW-26:0];
+        low_carry = s9_sign_q[px] && low_ones;
+        guard = s9_norm_q[px][FixW-25] ^ low_carry;
+        guard_carry = s9_norm_q[px][FixW-25] && low_carry;
+        sticky = s9_sign_q[px] ? !low_ones : low_any;
+        mant = {1'b0, s9_norm_q[px][FixW-1-:24]};
+        mant = mant + 25'(guard_carry || (guard && (sticky || mant[0])));
+        exp = s9_exp_q[px] + 8'(mant[24]);
+        value = s9_zero_q[px] ? '0 : {s9_sign_q[px], exp, mant[24] ? 23'd0 : mant[22:0]};
+        if (s9_clamp_q && value[31]) begin
           value = '0;
-        end else if (s8_clamp_q && (value > One)) begin
+        end else if (s9_clamp_q && (value > One)) begin
           value = One;
         end
         depth_o[px] <= value;

@@ -1,7 +1,7 @@
 // Interpolator edge values: the exact edge value at each pixel centre of a group, rounded to FP32.
 //
-// A pixel's value is the block value plus a column and a row term, so the column sums are shared
-// by the pixels of a column. The rounding to nearest even takes three stages: magnitude,
+// A pixel's value is the block value plus a column and a row step, added in carry-save form and
+// resolved over two stages. The rounding to nearest even takes three more: leading sign bits,
 // normalization, rounding. All stages move together on en_i.
 
 `include "dm_assert.svh"
@@ -24,8 +24,12 @@ module dm_interp_edge
   localparam int unsigned EdgeW = EDGE_E_W;
   localparam int unsigned AbW = EDGE_AB_W;
   localparam int unsigned Cols = BLOCK_PX;
+  localparam int unsigned HalfW = 29;
 
   typedef logic signed [EdgeW-1:0] edge_t;
+  localparam int unsigned StepW = AbW + 4;
+
+  typedef logic signed [StepW-1:0] step_t;
 
   // Pixel column and row inside the block
   logic [PIXELS_PER_GROUP-1:0][2:0] in_col;
@@ -36,15 +40,10 @@ module dm_interp_edge
     assign in_row[px] = {group_i.quad[px/4].qy, 1'((px % 4) / 2)};
   end
 
-  // Explicit sign extension of the packed group fields
-  function automatic edge_t widen_ab(logic [AbW-1:0] value);
-    return {{(EdgeW - AbW) {value[AbW-1]}}, value};
-  endfunction
-
   // Stage 1: block value, column and row multiples
   edge_t s1_edge_q[3];
-  edge_t s1_col_q[3][Cols];
-  edge_t s1_row_q[3][Cols];
+  step_t s1_col_q[3][Cols];
+  step_t s1_row_q[3][Cols];
   logic [PIXELS_PER_GROUP-1:0][2:0] s1_col_idx_q;
   logic [PIXELS_PER_GROUP-1:0][2:0] s1_row_idx_q;
 
@@ -55,62 +54,65 @@ module dm_interp_edge
       for (int e = 0; e < 3; e++) begin
         s1_edge_q[e] <= edge_t'(group_i.edge_at_block[e]);
         for (int c = 0; c < Cols; c++) begin
-          s1_col_q[e][c] <= widen_ab(group_i.edge_a[e]) * edge_t'(c);
-          s1_row_q[e][c] <= widen_ab(group_i.edge_b[e]) * edge_t'(c);
+          s1_col_q[e][c] <= step_t'($signed(group_i.edge_a[e])) * step_t'(c);
+          s1_row_q[e][c] <= step_t'($signed(group_i.edge_b[e])) * step_t'(c);
         end
       end
     end
   end
 
-  // Stage 2: value at each column
-  edge_t s2_col_q[3][Cols];
-  edge_t s2_row_q[3][Cols];
-  logic [PIXELS_PER_GROUP-1:0][2:0] s2_col_idx_q;
-  logic [PIXELS_PER_GROUP-1:0][2:0] s2_row_idx_q;
+  // A step of one pixel is 256 in edge units
+  function automatic logic [EdgeW-1:0] step_at(step_t step);
+    return {{(EdgeW - StepW - 8) {step[StepW-1]}}, step, 8'd0};
+  endfunction
 
-  always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      s2_col_idx_q <= s1_col_idx_q;
-      s2_row_idx_q <= s1_row_idx_q;
-      for (int e = 0; e < 3; e++) begin
-        for (int c = 0; c < Cols; c++) begin
-          s2_col_q[e][c] <= s1_edge_q[e] + (s1_col_q[e][c] <<< 8);
-          s2_row_q[e][c] <= s1_row_q[e][c] <<< 8;
-        end
-      end
-    end
-  end
-
-  // Stage 3: value at each pixel
-  edge_t s3_value_q[PIXELS_PER_GROUP][3];
+  // Stage 2: carry-save sum of the block value and the two steps, low half. Synthesis builds
+  // carry-propagate adders as ripple chains, so the 58-bit sum is resolved over two stages.
+  logic [HalfW-1:0] s2_low_q[PIXELS_PER_GROUP][3];
+  logic s2_carry_q[PIXELS_PER_GROUP][3];
+  logic [EdgeW-HalfW-1:0] s2_sum_q[PIXELS_PER_GROUP][3];
+  logic [EdgeW-HalfW-1:0] s2_cry_q[PIXELS_PER_GROUP][3];
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
       for (int px = 0; px < PIXELS_PER_GROUP; px++) begin
         for (int e = 0; e < 3; e++) begin
-          s3_value_q[px][e] <= s2_col_q[e][s2_col_idx_q[px]] + s2_row_q[e][s2_row_idx_q[px]];
+          logic [EdgeW-1:0] column;
+          logic [EdgeW-1:0] row;
+          logic [EdgeW-1:0] sum;
+          logic [EdgeW-1:0] cry;
+          logic [  HalfW:0] low;
+          column = step_at(s1_col_q[e][s1_col_idx_q[px]]);
+          row = step_at(s1_row_q[e][s1_row_idx_q[px]]);
+          sum = s1_edge_q[e] ^ column ^ row;
+          cry = ((s1_edge_q[e] & column) | (s1_edge_q[e] & row) | (column & row)) << 1;
+          low = (HalfW + 1)'(sum[HalfW-1:0]) + (HalfW + 1)'(cry[HalfW-1:0]);
+          s2_low_q[px][e]   <= low[HalfW-1:0];
+          s2_carry_q[px][e] <= low[HalfW];
+          s2_sum_q[px][e]   <= sum[EdgeW-1:HalfW];
+          s2_cry_q[px][e]   <= cry[EdgeW-1:HalfW];
         end
       end
     end
   end
 
-  // Stage 4: sign and magnitude
-  logic s4_sign_q[PIXELS_PER_GROUP][3];
-  logic [EdgeW-1:0] s4_mag_q[PIXELS_PER_GROUP][3];
+  // Stage 3: high half, value at each pixel
+  logic [EdgeW-1:0] s3_value_q[PIXELS_PER_GROUP][3];
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
       for (int px = 0; px < PIXELS_PER_GROUP; px++) begin
         for (int e = 0; e < 3; e++) begin
-          s4_sign_q[px][e] <= s3_value_q[px][e][EdgeW-1];
-          s4_mag_q[px][e]  <= s3_value_q[px][e][EdgeW-1] ? EdgeW'(-s3_value_q[px][e]) :
-                                                             EdgeW'(s3_value_q[px][e]);
+          s3_value_q[px][e] <= {
+            s2_sum_q[px][e] + s2_cry_q[px][e] + (EdgeW - HalfW)'(s2_carry_q[px][e]), s2_low_q[px][e]
+          };
         end
       end
     end
   end
 
-  // Stage 5: normalization
+  // Stage 4: leading sign bits. A negative value v is normalized as ~v = |v| - 1 with ones
+  // shifted in, and the missing one is added back when rounding, so no negation is needed.
   function automatic logic [5:0] leading_zeros(logic [EdgeW-1:0] x);
     logic [5:0] n;
     n = 6'(EdgeW);
@@ -120,6 +122,27 @@ module dm_interp_edge
     return n;
   endfunction
 
+  logic s4_sign_q[PIXELS_PER_GROUP][3];
+  logic s4_zero_q[PIXELS_PER_GROUP][3];
+  logic [EdgeW-1:0] s4_value_q[PIXELS_PER_GROUP][3];
+  logic [5:0] s4_lz_q[PIXELS_PER_GROUP][3];
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      for (int px = 0; px < PIXELS_PER_GROUP; px++) begin
+        for (int e = 0; e < 3; e++) begin
+          logic sign;
+          sign = s3_value_q[px][e][EdgeW-1];
+          s4_sign_q[px][e] <= sign;
+          s4_zero_q[px][e] <= (s3_value_q[px][e] == '0);
+          s4_value_q[px][e] <= s3_value_q[px][e];
+          s4_lz_q[px][e] <= leading_zeros(s3_value_q[px][e] ^ {EdgeW{sign}});
+        end
+      end
+    end
+  end
+
+  // Stage 5: normalization
   logic s5_sign_q[PIXELS_PER_GROUP][3];
   logic s5_zero_q[PIXELS_PER_GROUP][3];
   logic [EdgeW-1:0] s5_norm_q[PIXELS_PER_GROUP][3];
@@ -129,31 +152,37 @@ module dm_interp_edge
     if (en_i) begin
       for (int px = 0; px < PIXELS_PER_GROUP; px++) begin
         for (int e = 0; e < 3; e++) begin
-          logic [5:0] lz;
-          lz = leading_zeros(s4_mag_q[px][e]);
           s5_sign_q[px][e] <= s4_sign_q[px][e];
-          s5_zero_q[px][e] <= (s4_mag_q[px][e] == '0);
-          s5_norm_q[px][e] <= s4_mag_q[px][e] << lz;
-          s5_exp_q[px][e]  <= 8'(127 + EdgeW - 1) - 8'(lz);
+          s5_zero_q[px][e] <= s4_zero_q[px][e];
+          s5_norm_q[px][e] <= (s4_value_q[px][e] << s4_lz_q[px][e]) ^ {EdgeW{s4_sign_q[px][e]}};
+          s5_exp_q[px][e]  <= 8'(127 + EdgeW - 1) - 8'(s4_lz_q[px][e]);
         end
       end
     end
   end
 
-  // Stage 6: round to nearest even
+  // Stage 6: round to nearest even; a negative magnitude is norm + 1
   always_ff @(posedge clk_i) begin
     if (en_i) begin
       for (int px = 0; px < PIXELS_PER_GROUP; px++) begin
         for (int e = 0; e < 3; e++) begin
           logic [24:0] mant;
+          logic low_ones;
+          logic low_any;
+          logic low_carry;
           logic guard;
+          logic guard_carry;
           logic sticky;
           logic [7:0] exp;
-          mant   = {1'b0, s5_norm_q[px][e][EdgeW-1-:24]};
-          guard  = s5_norm_q[px][e][EdgeW-25];
-          sticky = |s5_norm_q[px][e][EdgeW-26:0];
-          mant   = mant + 25'(guard && (sticky || mant[0]));
-          exp    = s5_exp_q[px][e] + 8'(mant[24]);
+          low_ones = &s5_norm_q[px][e][EdgeW-26:0];
+          low_any = |s5_norm_q[px][e][EdgeW-26:0];
+          low_carry = s5_sign_q[px][e] && low_ones;
+          guard = s5_norm_q[px][e][EdgeW-25] ^ low_carry;
+          guard_carry = s5_norm_q[px][e][EdgeW-25] && low_carry;
+          sticky = s5_sign_q[px][e] ? !low_ones : low_any;
+          mant = {1'b0, s5_norm_q[px][e][EdgeW-1-:24]};
+          mant = mant + 25'(guard_carry || (guard && (sticky || mant[0])));
+          exp = s5_exp_q[px][e] + 8'(mant[24]);
           if (s5_zero_q[px][e]) begin
             value_o[px][e] <= '0;
           end else begin
