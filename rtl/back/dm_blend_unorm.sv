@@ -185,8 +185,8 @@ module dm_blend_unorm
     if (valid_q[2]) begin
       rgb10_q3 <= rgb10_q2;
       state_q3 <= state_q2;
-      src_q3 <= src_q2;
-      dst_q3 <= dst_q2;
+      src_q3   <= src_q2;
+      dst_q3   <= dst_q2;
       for (int unsigned c = 0; c < Channels; c++) begin
         chan_t max;
         chan_t src_a;
@@ -200,10 +200,12 @@ module dm_blend_unorm
         dst_a = (c == 3) ? dst_q2[3] : dst_alpha_q2;
         src_code = (c == 3) ? state_q2.src_alpha : state_q2.src_rgb;
         dst_code = (c == 3) ? state_q2.dst_alpha : state_q2.dst_rgb;
-        src_factor_q3[c] <= factor(src_code, c, max, src_q2[c], dst_q2[c], con_q2[c], src_a,
-                                   dst_a, con_a);
-        dst_factor_q3[c] <= factor(dst_code, c, max, src_q2[c], dst_q2[c], con_q2[c], src_a,
-                                   dst_a, con_a);
+        src_factor_q3[c] <= factor(
+            src_code, c, max, src_q2[c], dst_q2[c], con_q2[c], src_a, dst_a, con_a
+        );
+        dst_factor_q3[c] <= factor(
+            dst_code, c, max, src_q2[c], dst_q2[c], con_q2[c], src_a, dst_a, con_a
+        );
       end
     end
   end
@@ -221,7 +223,7 @@ module dm_blend_unorm
     if (valid_q[3]) begin
       rgb10_q4 <= rgb10_q3;
       state_q4 <= state_q3;
-      dst_q4 <= dst_q3;
+      dst_q4   <= dst_q3;
       for (int unsigned c = 0; c < Channels; c++) begin
         blend_eq_e eq;
         eq = (c == 3) ? state_q3.eq_alpha : state_q3.eq_rgb;

@@ -62,8 +62,8 @@ module dm_depth_eval
     logic [23:0] remainder;
     logic [23:0] half;
     magnitude = '0;
-    round_up = 1'b0;
-    exponent = int'(v[30:23]);
+    round_up  = 1'b0;
+    exponent  = int'(v[30:23]);
     if (exponent >= SatExp) begin
       magnitude = FixW'(1) << (Frac + 15);
     end else begin
@@ -290,7 +290,7 @@ module dm_depth_eval
 
   always_ff @(posedge clk_i) begin
     if (valid_q[5]) begin
-      nan_q6 <= nan_q5;
+      nan_q6   <= nan_q5;
       clamp_q6 <= clamp_q5;
       for (int c = 0; c < 8; c++) begin
         corner_q6[c] <= anchor_q5 + column_q5[c];
