@@ -24,6 +24,11 @@ Env::Env(int argc, char** argv, const EnvConfig& cfg)
       context_(make_context(argc, argv)),
       top_(new Vdm_tbr(context_.get(), "dm_tbr")) {
   vertices.gap = cfg.vertex_gap;
+  // Assertions stay off until the first clock edge in reset. The simulator models an
+  // asynchronous reset as an edge, so a flop behind the reset synchronizer keeps its random
+  // power-up value until that clock edge, where silicon would already hold it in reset.
+  context_->assertOn(false);
+
   // rst_ni starts high and falls, so the asynchronous reset sees an edge
   top_->clk_i = 0;
   top_->rst_ni = 1;
@@ -209,6 +214,10 @@ void Env::step() {
   context_->timeInc(1);
 
   if (!rst_n_) reset_edges_++;
+  if (!powered_ && !rst_n_) {
+    powered_ = true;
+    context_->assertOn(true);
+  }
   if (rst_n_ && since_release_ < 3) {
     since_release_++;
     if (since_release_ >= 2) out_of_reset_ = true;

@@ -134,6 +134,7 @@ class Env {
   bool rst_n_ = false;
   unsigned since_release_ = 0;
   unsigned reset_edges_ = 0;
+  bool powered_ = false;
   bool out_of_reset_ = false;
   uint64_t last_progress_ = 0;
   uint64_t progress_marker_ = 0;
