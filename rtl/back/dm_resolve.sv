@@ -822,6 +822,9 @@ module dm_resolve
   assign clear_line = store_line.kind == LINE_CLEAR;
   assign stream_line = store_line.kind == LINE_STREAM;
 
+  // Slots with RGBA16F resolves in flight
+  logic [Assembly-1:0] half_slot_busy;
+
   // A completed slot has priority for the write FIFO
   logic complete_any;
   logic complete_slot;
@@ -829,7 +832,7 @@ module dm_resolve
     complete_any  = 1'b0;
     complete_slot = 1'b0;
     for (int signed z = Assembly - 1; z >= 0; z--) begin
-      if (asm_valid_q[z] && asm_issued_q[z] && asm_pending_q[z] == '0) begin
+      if (asm_valid_q[z] && asm_issued_q[z] && asm_pending_q[z] == '0 && !half_slot_busy[z]) begin
         complete_any  = 1'b1;
         complete_slot = 1'(z);
       end
@@ -893,6 +896,7 @@ module dm_resolve
       int unsigned upper;
       source_t src;
       lane_pixel(cur_line_q.surface, cur_line_q.half, l, pixel, sample, upper);
+      if (cur_line_q.surface == SURF_RESOLVE && cur_line_q.half) sample = 2 * 32'(cur_step_q[0]);
       src = locate(cur_line_q, 32'(cur_line_q.x) + pixel, sample, upper);
       if (step_owns(cur_line_q, src, 32'(cur_step_q))) begin
         cur_banks[src.bank]   = 1'b1;
@@ -958,11 +962,12 @@ module dm_resolve
   endfunction
 
   // Capture of returned words into the assembly slots
+  logic [Assembly-1:0][LINE_W-1:0] asm_data_capture;
   logic [Assembly-1:0][LINE_W-1:0] asm_data_next;
   logic [Assembly-1:0][5:0] asm_returns;
 
   always_comb begin
-    asm_data_next = asm_data_q;
+    asm_data_capture = asm_data_q;
     asm_returns   = '0;
     for (int unsigned k = 0; k < TB_BANKS; k++) begin
       return_t ret;
@@ -982,19 +987,81 @@ module dm_resolve
         source_t src;
         lane_pixel(line.surface, line.half, l, pixel, sample, upper);
         src = locate(line, 32'(line.x) + pixel, sample, upper);
-        if (ret.valid && 32'(src.bank) == k && step_owns(line, src, 32'(ret.step))) begin
+        if (ret.valid && 32'(src.bank) == k && step_owns(line, src, 32'(ret.step))
+            && !(line.surface == SURF_RESOLVE && line.half)) begin
           if (line.surface == SURF_RESOLVE) begin
-            asm_data_next[ret.slot][TB_LANE_W*l+:TB_LANE_W] = resolve(
+            asm_data_capture[ret.slot][TB_LANE_W*l+:TB_LANE_W] = resolve(
               word[TB_LANE_W*32'(src.lane)+:4*TB_LANE_W],
               store_pass.target[line.target].format == FMT_RGB10A2
             );
           end else begin
-            asm_data_next[ret.slot][TB_LANE_W*l+:TB_LANE_W] = word[TB_LANE_W*src.lane+:TB_LANE_W];
+            asm_data_capture[ret.slot][TB_LANE_W*l+:TB_LANE_W] = word[TB_LANE_W*src.lane+:TB_LANE_W];
           end
         end
       end
     end
   end
+
+  // RGBA16F resolve. Layer 0 of a quad pair holds samples 0 and 1 and is read one step before
+  // layer 1 with samples 2 and 3, so we keep the first half of each of the pair's four pixels and
+  // start the resolve when the second arrives. Results enter the slot RESOLVE_HALF_LATENCY clocks
+  // later, and the slot is not complete while any is in flight.
+  localparam int unsigned HalfLanes = 4;
+  localparam int unsigned HalfSampleW = 2 * COLOR_W;
+
+  typedef struct packed {
+    logic [HalfLanes-1:0] valid;
+    logic stream;
+    logic slot;
+    logic [1:0] part;
+  } half_tag_t;
+
+  logic [HalfLanes-1:0][HalfSampleW-1:0] half_hold_q;
+  logic [HalfLanes-1:0][HalfSampleW-1:0] half_hold_next;
+  logic [HalfLanes-1:0] store_half_valid;
+  logic [HalfLanes-1:0][3:0][COLOR_W-1:0] store_half_samples;
+  logic store_half_slot;
+  logic store_half_part;
+
+  always_comb begin
+    half_hold_next = half_hold_q;
+    store_half_valid = '0;
+    store_half_samples = '0;
+    store_half_slot = 1'b0;
+    store_half_part = 1'b0;
+    for (int unsigned k = 0; k < TB_BANKS; k++) begin
+      return_t ret;
+      line_t line;
+      ret  = return_q[TB_RD_LATENCY-1][k];
+      line = asm_line_q[ret.slot];
+      for (int unsigned i = 0; i < 2 * HalfLanes; i++) begin
+        source_t src;
+        src = locate(line, 32'(line.x) + i, 2 * 32'(ret.step[0]), 0);
+        if (ret.valid && line.surface == SURF_RESOLVE && line.half && 32'(src.bank) == k
+            && step_owns(line, src, 32'(ret.step))) begin
+          if (!ret.step[0]) begin
+            half_hold_next[i%HalfLanes] = crd_data_i[k][TB_LANE_W*src.lane+:HalfSampleW];
+          end else begin
+            store_half_valid[i%HalfLanes] = 1'b1;
+            store_half_samples[i%HalfLanes] = {
+              crd_data_i[k][TB_LANE_W*src.lane+:HalfSampleW], half_hold_q[i%HalfLanes]
+            };
+            store_half_slot = ret.slot;
+            store_half_part = 1'(i / HalfLanes);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    half_hold_q <= half_hold_next;
+  end
+
+  // Resolve results as they leave the lanes
+  logic [HalfLanes-1:0][COLOR_W-1:0] half_result;
+  half_tag_t half_out;
+  logic half_stream_busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -1126,7 +1193,8 @@ module dm_resolve
       .rd_data_o   (stream_ram_data)
   );
 
-  assign stream_read = stream_reading_q || (stream_head_ready && !stream_full_q && !stream_got_q);
+  assign stream_read = stream_reading_q
+      || (stream_head_ready && !stream_full_q && !stream_got_q && !half_stream_busy);
   assign stream_done = stream_full_q && !complete_any && !(accept_line && clear_line);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -1170,7 +1238,13 @@ module dm_resolve
       end
       stream_got_q <= stream_read;
       stream_got_part_q <= stream_read_part_q;
-      if (stream_got_q && stream_got_part_q == 2'(StreamParts - 1)) stream_full_q <= 1'b1;
+      if (stream_got_q && stream_got_part_q == 2'(StreamParts - 1)
+          && !stream_line_q[stream_head_q].half) begin
+        stream_full_q <= 1'b1;
+      end
+      if (half_out.stream && half_out.valid != '0 && half_out.part == 2'(StreamParts - 1)) begin
+        stream_full_q <= 1'b1;
+      end
       if (stream_done) begin
         stream_full_q <= 1'b0;
         stream_valid_q[stream_head_q] <= 1'b0;
@@ -1181,12 +1255,94 @@ module dm_resolve
 
   always_ff @(posedge clk_i) begin
     if (accept_line && stream_line) stream_line_q[stream_tail_q] <= store_line;
-    if (stream_got_q) begin
+    if (half_out.stream) begin
+      for (int unsigned j = 0; j < 2; j++) begin
+        if (half_out.valid[j]) begin
+          stream_data_q[COLOR_W*(2*32'(half_out.part)+j)+:COLOR_W] <= half_result[j];
+        end
+      end
+    end
+    if (stream_got_q && !stream_line_q[stream_head_q].half) begin
       for (int unsigned p = 0; p < StreamParts; p++) begin
         stream_data_q[TB_LANE_W*(4*32'(stream_got_part_q)+p)+:TB_LANE_W] <= resolve(
             stream_ram_data[4*TB_LANE_W*p+:4*TB_LANE_W],
             store_pass.target[stream_line_q[stream_head_q].target].format == FMT_RGB10A2
         );
+      end
+    end
+  end
+
+  // The RGBA16F resolve lanes, shared by stores and streamed resolves, which never overlap. A
+  // streamed part holds two pixels of four samples each.
+  logic [HalfLanes-1:0] stream_half_valid;
+  logic [HalfLanes-1:0][3:0][COLOR_W-1:0] stream_half_samples;
+
+  always_comb begin
+    stream_half_valid = '0;
+    stream_half_samples = '0;
+    for (int unsigned j = 0; j < 2; j++) begin
+      stream_half_valid[j] = stream_got_q && stream_line_q[stream_head_q].half;
+      stream_half_samples[j] = stream_ram_data[4*COLOR_W*j+:4*COLOR_W];
+    end
+  end
+  half_tag_t half_tag_in;
+  half_tag_t [RESOLVE_HALF_LATENCY-1:0] half_tag_q;
+  logic [HalfLanes-1:0] half_result_valid;
+
+  always_comb begin
+    half_tag_in = '0;
+    if (store_half_valid != '0) begin
+      half_tag_in.valid = store_half_valid;
+      half_tag_in.slot  = store_half_slot;
+      half_tag_in.part  = {1'b0, store_half_part};
+    end else begin
+      half_tag_in.valid  = stream_half_valid;
+      half_tag_in.stream = 1'b1;
+      half_tag_in.part   = stream_got_part_q;
+    end
+  end
+
+  for (genvar j = 0; j < HalfLanes; j++) begin : gen_half
+    dm_resolve_half u_resolve_half (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .valid_i  (half_tag_in.valid[j]),
+        .samples_i(store_half_valid[j] ? store_half_samples[j] : stream_half_samples[j]),
+        .valid_o  (half_result_valid[j]),
+        .result_o (half_result[j])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      half_tag_q <= '0;
+    end else begin
+      half_tag_q <= {half_tag_q[RESOLVE_HALF_LATENCY-2:0], half_tag_in};
+    end
+  end
+
+  assign half_out = half_tag_q[RESOLVE_HALF_LATENCY-1];
+
+  always_comb begin
+    half_slot_busy   = '0;
+    half_stream_busy = 1'b0;
+    for (int unsigned d = 0; d < RESOLVE_HALF_LATENCY; d++) begin
+      if (half_tag_q[d].valid != '0) begin
+        if (half_tag_q[d].stream) half_stream_busy = 1'b1;
+        else half_slot_busy[half_tag_q[d].slot] = 1'b1;
+      end
+    end
+  end
+
+  // Store results into their slot
+  always_comb begin
+    asm_data_next = asm_data_capture;
+    if (!half_out.stream) begin
+      for (int unsigned j = 0; j < HalfLanes; j++) begin
+        if (half_out.valid[j]) begin
+          asm_data_next[half_out.slot][COLOR_W*(HalfLanes*32'(half_out.part[0])+j)+:COLOR_W] =
+              half_result[j];
+        end
       end
     end
   end
@@ -1242,11 +1398,9 @@ module dm_resolve
   `DM_ASSERT_NEVER(a_done_overflow, load_rsp && rd_rsp_i.last && !done_in_ready)
   `DM_ASSERT_IMPL(a_rsp_tag_busy, load_rsp, tag_busy_q[rsp_tag])
   `DM_ASSERT_IMPL(a_rsp_beat_order, load_rsp && rd_rsp_i.last, tag_half_q[rsp_tag])
-  `DM_ASSERT_NEVER(a_half_stream, accept_line && stream_line && store_line.half)
   `DM_ASSERT_NEVER(a_stream_overflow, stream_rsp && stream_beats_q[stream_rsp_entry] == '1)
   `DM_ASSERT_NEVER(a_wr_rsp_unexpected, wr_rsp_valid_i && writes_q == '0)
-  `DM_ASSERT_NEVER(
-      a_half_resolve,
-      store_line_valid && store_line.surface == SURF_RESOLVE && store_line.kind == LINE_STORE && store_line.half)
+  `DM_ASSERT_NEVER(a_half_lanes_shared, store_half_valid != '0 && stream_half_valid != '0)
+  `DM_ASSERT(a_half_lanes_in_step, half_result_valid == half_out.valid)
 
 endmodule

@@ -9,6 +9,9 @@ package dm_resolve_pkg;
   localparam int unsigned DEPTH_SLOT = 2 * MAX_TARGETS;
   localparam int unsigned LINE_LANES = LINE_W / TB_LANE_W;
 
+  // Clocks from samples to result of an FP16 channel resolve
+  localparam int unsigned RESOLVE_HALF_LATENCY = 11;
+
   typedef enum logic [2:0] {
     SURF_COLOR,
     SURF_SAMPLES,

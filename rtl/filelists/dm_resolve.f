@@ -2,4 +2,5 @@
 +incdir+rtl/common
 rtl/back/dm_resolve_pkg.sv
 rtl/back/dm_resolve_lines.sv
+rtl/back/dm_resolve_half.sv
 rtl/back/dm_resolve.sv

@@ -62,6 +62,7 @@ rtl/back/dm_blend_half.sv
 rtl/back/dm_blend.sv
 rtl/back/dm_resolve_pkg.sv
 rtl/back/dm_resolve_lines.sv
+rtl/back/dm_resolve_half.sv
 rtl/back/dm_resolve.sv
 rtl/mem/dm_ms_slots.sv
 rtl/mem/dm_ms_sched.sv

@@ -76,7 +76,36 @@ uint64_t sample_address(int slot, int x, int y, int s, bool samples) {
   return t.base + uint64_t(y) * t.pitch + uint64_t(x) * b;
 }
 
+// RGBA16F in host arithmetic: FP16 to float is exact, float sums round to nearest even and the
+// compiler's _Float16 conversion rounds the mean to nearest even
+uint16_t resolve_half(const uint16_t x[4]) {
+  float value[4];
+  for (int s = 0; s < 4; s++) {
+    _Float16 h;
+    std::memcpy(&h, &x[s], 2);
+    value[s] = float(h);
+  }
+  volatile float pair0 = value[0] + value[1];
+  volatile float pair1 = value[2] + value[3];
+  volatile float total = pair0 + pair1;
+  const float mean = total * 0.25f;
+  if (mean != mean) return 0x7E00;
+  const _Float16 result = _Float16(mean);
+  uint16_t out;
+  std::memcpy(&out, &result, 2);
+  return out;
+}
+
 uint64_t resolve(const uint64_t v[4], int format) {
+  if (format == 2) {
+    uint64_t out = 0;
+    for (int c = 0; c < 4; c++) {
+      uint16_t x[4];
+      for (int s = 0; s < 4; s++) x[s] = uint16_t(v[s] >> (16 * c));
+      out |= uint64_t(resolve_half(x)) << (16 * c);
+    }
+    return out;
+  }
   if (format == 0) {
     uint32_t out = 0;
     for (int c = 0; c < 4; c++) {
@@ -205,7 +234,10 @@ void run_command(const Command &c) {
         if (own)
           for (int s = 0; s < samples; s++)
             write_bytes(sample_address(slot, x, y, s, pass.msaa4), b, t.clear);
-        if (resolved) write_bytes(sample_address(slot, x, y, 0, false), b, t.clear);
+        if (resolved) {
+          const uint64_t v[4] = {t.clear, t.clear, t.clear, t.clear};
+          write_bytes(sample_address(slot, x, y, 0, false), b, resolve(v, t.format));
+        }
       }
     }
   }

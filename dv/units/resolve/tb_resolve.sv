@@ -201,6 +201,9 @@ module tb_resolve;
   int unsigned streamed_touched;
   int unsigned streamed_loaded;
   int unsigned wide_passes;
+  int unsigned streamed_passes;
+  int unsigned half_resolves;
+  int unsigned half_streams;
 
   task automatic memory_edge();
     if (rd_req_valid && rd_req_ready) begin
@@ -288,6 +291,19 @@ module tb_resolve;
     return (format == FMT_RGBA16F) ? 8 : 4;
   endfunction
 
+  // FP16 values with a fair share of small, huge, infinite and NaN ones
+  function automatic logic [15:0] half_value();
+    logic [15:0] v;
+    unique case ($urandom_range(0, 7))
+      0: v = 16'($urandom_range(0, 16'h07FF));
+      1: v = 16'h7C00 | 16'($urandom_range(0, 3));
+      2: v = 16'h7800 | 16'($urandom_range(0, 16'h03FF));
+      default: v = 16'h3800 | 16'($urandom_range(0, 16'h07FF));
+    endcase
+    v[15] = ($urandom_range(0, 3) == 0);
+    return v;
+  endfunction
+
   // Colour layers of a 4x pass up to its last enabled target
   function automatic int layers_used();
     int base;
@@ -327,10 +343,8 @@ module tb_resolve;
       if (wide && t == MAX_TARGETS - 1) c.format = FMT_RGBA16F;
       c.load_op  = load_op_e'($urandom_range(0, 2));
       c.store_op = store_op_e'($urandom_range(0, 3));
-      // RGBA16F resolves are outside the tested set
-      if (pass.msaa4 && c.format == FMT_RGBA16F) c.store_op = STORE_SAMPLES;
       if (streamed && t == 0) begin
-        c.format   = color_format_e'($urandom_range(0, 1));
+        c.format   = (streamed_passes % 2 == 1) ? FMT_RGBA16F : color_format_e'($urandom_range(0, 1));
         c.load_op  = LOAD_LOAD;
         c.store_op = ($urandom_range(0, 1) == 0) ? STORE_RESOLVE : STORE_BOTH;
       end
@@ -339,6 +353,9 @@ module tb_resolve;
       c.pitch =
           20'(((int'(pass.width) * size_of(c.format) + 63) / 64) * 64 + 64 * $urandom_range(0, 1));
       c.clear_color = {$urandom, $urandom};
+      if (c.format == FMT_RGBA16F && $urandom_range(0, 3) == 0) begin
+        for (int k = 0; k < 4; k++) c.clear_color[16*k+:16] = half_value();
+      end
       pass.target[t] = c;
     end
     // The tile must hold the pass's layers: drop targets from the top until it does
@@ -348,6 +365,15 @@ module tb_resolve;
       end
     end
     if (wide && layers_used() > 4) wide_passes++;
+    if (streamed) streamed_passes++;
+    for (int t = 0; t < MAX_TARGETS; t++) begin
+      if (pass.msaa4 && pass.target[t].enable && pass.target[t].format == FMT_RGBA16F
+          && (pass.target[t].store_op == STORE_RESOLVE || pass.target[t].store_op == STORE_BOTH))
+      begin
+        half_resolves++;
+        if (streamed && t == 0) half_streams++;
+      end
+    end
     pass.depth.enable = 1'($urandom);
     pass.depth.load_op = load_op_e'($urandom_range(0, 2));
     pass.depth.store_op = depth_store_e'($urandom_range(0, 1));
@@ -420,7 +446,7 @@ module tb_resolve;
         entry_t e;
         tx = n % tiles_x;
         ty = n / tiles_x;
-        render = (n == last_tile) || ($urandom_range(0, 2) != 0);
+        render = (n == last_tile) || ($urandom_range(0, streamed ? 1 : 2) != 0);
         tile_touched = touched.exists(n);
         if (!render) begin
           if (partial || !empty_needs_command(tile_touched)) continue;
@@ -532,6 +558,10 @@ module tb_resolve;
       smp.y = int'(e.cmd.tile.ty) * tile_h + $urandom_range(0, tile_h - 1);
       smp.s = pass.msaa4 ? $urandom_range(0, 3) : 0;
       smp.value = {$urandom, $urandom};
+      if (smp.slot < 4 && pass.target[smp.slot].format == FMT_RGBA16F && $urandom_range(0, 1) == 0)
+      begin
+        for (int k = 0; k < 4; k++) smp.value[16*k+:16] = half_value();
+      end
       if (smp.slot == 4 || pass.target[smp.slot].format != FMT_RGBA16F) smp.value[63:32] = '0;
       render_samples[b].push_back(smp);
       resolve_model_sample(e.model, smp.slot, smp.x, smp.y, smp.s, longint'(smp.value));
@@ -729,6 +759,9 @@ module tb_resolve;
     streamed_touched = 0;
     streamed_loaded = 0;
     wide_passes = 0;
+    streamed_passes = 0;
+    half_resolves = 0;
+    half_streams = 0;
     rst_n = 1'b0;
     tcmd_valid = 1'b0;
     tcmd = '0;
@@ -755,10 +788,13 @@ module tb_resolve;
     if (lines_read == 0 || lines_written == 0) fail("no load or no store seen");
     if (streamed_touched == 0 || streamed_loaded == 0) fail("no empty tile resolved from memory");
     if (wide_passes == 0) fail("no 4x pass with more than four colour layers");
+    if (half_resolves == 0 || half_streams == 0) fail("no RGBA16F resolve stored or streamed");
     $display("resolve: %0d lines read, %0d lines written", lines_read, lines_written);
     $display("resolve: empty tiles resolved from memory, %0d touched and %0d loaded",
              streamed_touched, streamed_loaded);
     $display("resolve: %0d passes at 4x with more than four colour layers", wide_passes);
+    $display("resolve: %0d RGBA16F targets resolved, %0d of them streamed", half_resolves,
+             half_streams);
     if (errors == 0) $display("tb_resolve PASS");
     else $display("tb_resolve FAIL (%0d errors)", errors);
     $finish(errors != 0);

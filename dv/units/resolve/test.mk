@@ -8,3 +8,12 @@ resolve_SEEDS := 1 2 3
 # samples the reset it drives on the clock
 resolve_VFLAGS := -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-SYNCASYNCNET
 resolve_TIMEOUT := 120
+UNIT_TESTS += resolve_half
+resolve_half_TOP := tb_resolve_half
+resolve_half_FILES := -f rtl/filelists/dm_resolve.f dv/units/resolve/tb_resolve_half.sv
+resolve_half_CPP := dv/units/resolve/resolve_half_ref.cpp
+resolve_half_ARGS :=
+resolve_half_SEEDS := 1 2 3
+# The resolve package's other parameters have no user in this build
+resolve_half_VFLAGS := -Wno-UNUSEDPARAM
+resolve_half_TIMEOUT := 120
