@@ -52,7 +52,12 @@ module dm_setup_det
 
   logic signed [COORD_W-1:0] x[3];
   logic signed [COORD_W-1:0] y[3];
+  logic signed [COORD_W-1:0] delta[4];
   logic signed [COORD_W-1:0] delta_q[4];
+  logic signed [COORD_W-1:0] plus_a_q;
+  logic signed [COORD_W-1:0] plus_b_q;
+  logic signed [COORD_W-1:0] minus_a_q;
+  logic signed [COORD_W-1:0] minus_b_q;
   logic det_positive_q;
 
   for (genvar i = 0; i < 3; i++) begin : gen_vertices
@@ -60,13 +65,20 @@ module dm_setup_det
     assign y[i] = y_i[i];
   end
 
+  assign delta[0] = x[1] - x[0];
+  assign delta[1] = y[1] - y[0];
+  assign delta[2] = x[2] - x[0];
+  assign delta[3] = y[2] - y[0];
+
+  // The cross-product operands are swapped here, so the orientation bit drives no multiplier
   always_ff @(posedge clk_i) begin
     if (en_i) begin
-      delta_q[0] <= x[1] - x[0];
-      delta_q[1] <= y[1] - y[0];
-      delta_q[2] <= x[2] - x[0];
-      delta_q[3] <= y[2] - y[0];
+      delta_q <= delta;
       det_positive_q <= det_positive_i;
+      plus_a_q <= det_positive_i ? delta[0] : delta[2];
+      plus_b_q <= det_positive_i ? delta[3] : delta[1];
+      minus_a_q <= det_positive_i ? delta[2] : delta[0];
+      minus_b_q <= det_positive_i ? delta[1] : delta[3];
     end
   end
 
@@ -81,8 +93,8 @@ module dm_setup_det
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .en_i     (en_i),
-      .a_i      (det_positive_q ? delta_q[0] : delta_q[2]),
-      .b_i      (det_positive_q ? delta_q[3] : delta_q[1]),
+      .a_i      (plus_a_q),
+      .b_i      (plus_b_q),
       .product_o(plus_product)
   );
 
@@ -90,8 +102,8 @@ module dm_setup_det
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .en_i     (en_i),
-      .a_i      (det_positive_q ? delta_q[2] : delta_q[0]),
-      .b_i      (det_positive_q ? delta_q[1] : delta_q[3]),
+      .a_i      (minus_a_q),
+      .b_i      (minus_b_q),
       .product_o(minus_product)
   );
 

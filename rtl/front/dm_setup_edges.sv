@@ -79,9 +79,18 @@ module dm_setup_edges
     end
   end
 
-  // Constant-term products; operands swap with the orientation
+  // Constant-term products x[j] * y[k] and x[k] * y[j]. They swap with the orientation only
+  // in stage 4, because the orientation bit has too many loads to select the operands ahead of
+  // the multipliers.
   logic [2:0][ProductW-1:0] plus_product;
   logic [2:0][ProductW-1:0] minus_product;
+  logic [2:0] det_positive_q;
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      det_positive_q <= {det_positive_q[1:0], det_positive_i};
+    end
+  end
 
   for (genvar i = 0; i < 3; i++) begin : gen_products
     localparam int J = (i + 1) % 3;
@@ -91,8 +100,8 @@ module dm_setup_edges
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .en_i     (en_i),
-        .a_i      (det_positive_i ? x[J] : x[K]),
-        .b_i      (det_positive_i ? y[K] : y[J]),
+        .a_i      (x[J]),
+        .b_i      (y[K]),
         .product_o(plus_product[i])
     );
 
@@ -100,8 +109,8 @@ module dm_setup_edges
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .en_i     (en_i),
-        .a_i      (det_positive_i ? x[K] : x[J]),
-        .b_i      (det_positive_i ? y[J] : y[K]),
+        .a_i      (x[K]),
+        .b_i      (y[J]),
         .product_o(minus_product[i])
     );
   end
@@ -192,9 +201,19 @@ module dm_setup_edges
       box_x1_q <= (px_high_q > PixW'(width_last3_q)) ? PixW'(width_last3_q) : px_high_q;
       box_y1_q <= (py_high_q > PixW'(height_last3_q)) ? PixW'(height_last3_q) : py_high_q;
       for (int i = 0; i < 3; i++) begin
-        c_low_q[i] <= {1'b0, plus_product[i][HalfW-1:0]} - {1'b0, minus_product[i][HalfW-1:0]};
-        plus_high_q[i] <= plus_product[i][ProductW-1:HalfW];
-        minus_high_q[i] <= minus_product[i][ProductW-1:HalfW];
+        logic [HalfW:0] low_forward;
+        logic [HalfW:0] low_reverse;
+        low_forward = {1'b0, plus_product[i][HalfW-1:0]} - {1'b0, minus_product[i][HalfW-1:0]};
+        low_reverse = {1'b0, minus_product[i][HalfW-1:0]} - {1'b0, plus_product[i][HalfW-1:0]};
+        if (det_positive_q[2]) begin
+          c_low_q[i] <= low_forward;
+          plus_high_q[i] <= plus_product[i][ProductW-1:HalfW];
+          minus_high_q[i] <= minus_product[i][ProductW-1:HalfW];
+        end else begin
+          c_low_q[i] <= low_reverse;
+          plus_high_q[i] <= minus_product[i][ProductW-1:HalfW];
+          minus_high_q[i] <= plus_product[i][ProductW-1:HalfW];
+        end
       end
     end
   end
