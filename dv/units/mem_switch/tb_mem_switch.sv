@@ -873,6 +873,18 @@ module tb_mem_switch;
       $display("port %0d: %.3f R beats per cycle at a %0d-cycle round trip", p, rate, RoundTrip);
       if (rate < FullRate) fail($sformatf("port %0d: %.3f R beats per cycle", p, rate));
     end
+
+    // The same round trip with random lines from the fetcher and the tile loads, for the record
+    addr_mode[CLIENT_FETCH] = 0;
+    issue_pct[CLIENT_LOAD] = 100;
+    addr_mode[CLIENT_LOAD] = 0;
+    run_cycles(1000);
+    for (int p = 0; p < Ports; p++) r_beats[p] = 0;
+    run_cycles(4000);
+    for (int p = 0; p < Ports; p++) begin
+      $display("port %0d: %.3f R beats per cycle at a %0d-cycle round trip with random lines", p,
+               real'(r_beats[p]) / 4000.0, RoundTrip);
+    end
     drain("round trip");
     latency_min = 1;
     latency_max = 200;
