@@ -225,7 +225,7 @@ COVERAGE_FLAGS      := --coverage-line --coverage-user
 COVERAGE_MIN        ?= 90
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 TEST_PLAN           := doc/verification.rst
-COVERAGE_TESTS      := $(foreach name,$(sort $(TESTS)),$(if $(strip $($(name)_TOP)),$(name)))
+COVERAGE_TESTS      := $(foreach name,$(sort $(TESTS)),$(if $(strip $($(name)_TOP)$($($(name)_SHARE)_TOP)),$(name)))
 
 coverage:
 	@mkdir -p $(COVERAGE_DIR)/data
@@ -247,7 +247,8 @@ coverage:
 
 FORMAL_DIR     := $(BUILD)/formal
 FORMAL_PROOFS  := $(sort $(wildcard dv/formal/*/*.sby))
-FORMAL_TIMEOUT ?= 3600
+FORMAL_TIMEOUT ?= 1800
+FORMAL_JOBS    ?= 3
 FORMAL_SIMS    :=
 include $(sort $(wildcard dv/formal/*/sim.mk))
 
@@ -256,7 +257,7 @@ $(foreach name,$(sort $(FORMAL_SIMS)),$(eval $(call test_rules,$(name))) \
 
 formal: $(addprefix check-test-,$(sort $(FORMAL_SIMS)))
 	@status=0; \
-	$(PYTHON) $(SCRIPTS)/formal.py --out $(FORMAL_DIR) --timeout $(FORMAL_TIMEOUT) --jobs $(NPROC) \
+	$(PYTHON) $(SCRIPTS)/formal.py --out $(FORMAL_DIR) --timeout $(FORMAL_TIMEOUT) --jobs $(FORMAL_JOBS) \
 	  $(FORMAL_PROOFS) || status=1; \
 	$(PYTHON) $(SCRIPTS)/testrun.py summary --dir $(TEST_DIR) --known $(KNOWN_ISSUES) \
 	  --declared "$(UNIT_TESTS) $(FORMAL_SIMS)" \
