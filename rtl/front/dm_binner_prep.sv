@@ -54,7 +54,7 @@ module dm_binner_prep
   } token_t;
 
   // ---------------------------------------------------------------------------------------------
-  // Stage 1: bin range, magnitudes, first-bin products
+  // Stage 1: bin range, magnitudes
   // ---------------------------------------------------------------------------------------------
 
   logic valid1_q;
@@ -69,8 +69,6 @@ module dm_binner_prep
   logic signed [AbW-1:0] b1_q[3];
   logic [AbW-1:0] a_mag1_q[3];
   logic [AbW-1:0] b_mag1_q[3];
-  logic signed [ProductW-1:0] a_bx1_q[3];
-  logic signed [ProductW-1:0] b_by1_q[3];
   logic signed [CW-1:0] c1_q[3];
   logic [2:0] tie1_q;
 
@@ -110,8 +108,6 @@ module dm_binner_prep
         b1_q[i] <= b_in[i];
         a_mag1_q[i] <= a_in[i][AbW-1] ? AbW'(-a_in[i]) : AbW'(a_in[i]);
         b_mag1_q[i] <= b_in[i][AbW-1] ? AbW'(-b_in[i]) : AbW'(b_in[i]);
-        a_bx1_q[i] <= a_in[i] * $signed({1'b0, token_i.bbox.x0[PIX_W-2:BIN_SHIFT]});
-        b_by1_q[i] <= b_in[i] * $signed({1'b0, token_i.bbox.y0[PIX_W-2:BIN_SHIFT]});
         c1_q[i] <= CW'(token_i.edges[i].c);
         tie1_q[i] <= token_i.edges[i].tie;
       end
@@ -119,7 +115,7 @@ module dm_binner_prep
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Stage 2: step counts, sums of magnitudes and products
+  // Stage 2: step counts, sums of magnitudes, first-bin products
   // ---------------------------------------------------------------------------------------------
 
   logic valid2_q;
@@ -136,7 +132,8 @@ module dm_binner_prep
   logic signed [AbW-1:0] b2_q[3];
   logic signed [AbW-1:0] ab2_q[3];
   logic [AbW:0] mag_sum2_q[3];
-  logic signed [ProductW:0] product_sum2_q[3];
+  logic signed [ProductW-1:0] a_bx2_q[3];
+  logic signed [ProductW-1:0] b_by2_q[3];
   logic signed [AbW:0] positive_sum2_q[3];
   logic signed [CW-1:0] c2_q[3];
   logic [2:0] tie2_q;
@@ -171,7 +168,8 @@ module dm_binner_prep
         b2_q[i] <= b1_q[i];
         ab2_q[i] <= a1_q[i] + b1_q[i];
         mag_sum2_q[i] <= (AbW + 1)'(a_mag1_q[i]) + (AbW + 1)'(b_mag1_q[i]);
-        product_sum2_q[i] <= (ProductW + 1)'(a_bx1_q[i]) + (ProductW + 1)'(b_by1_q[i]);
+        a_bx2_q[i] <= a1_q[i] * $signed({1'b0, bx_low1_q});
+        b_by2_q[i] <= b1_q[i] * $signed({1'b0, by_low1_q});
         positive_sum2_q[i] <= ((a1_q[i] > 0) ? (AbW + 1)'(a1_q[i]) : '0) +
             ((b1_q[i] > 0) ? (AbW + 1)'(b1_q[i]) : '0);
         c2_q[i] <= c1_q[i];
@@ -181,7 +179,7 @@ module dm_binner_prep
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Stage 3: low half of R = c - s * (|a| + |b|), H sum of products
+  // Stage 3: low half of R = c - s * (|a| + |b|), sum of products
   // ---------------------------------------------------------------------------------------------
 
   logic valid3_q;
@@ -199,7 +197,8 @@ module dm_binner_prep
   logic [HalfW:0] r_low3_q[3];
   logic [RW-HalfW-1:0] c_high3_q[3];
   logic [RW-HalfW-1:0] offset_high3_q[3];
-  logic signed [HW-1:0] h_sum3_q[3];
+  logic signed [ProductW:0] product_sum3_q[3];
+  logic signed [AbW:0] positive_sum3_q[3];
   logic [2:0] tie3_q;
 
   // s = 128 - m: 128 at one sample, 32 at four
@@ -236,14 +235,15 @@ module dm_binner_prep
         r_low3_q[i] <= {1'b0, c2_q[i][HalfW-1:0]} - {1'b0, offset[i][HalfW-1:0]};
         c_high3_q[i] <= c_extended[i][RW-1:HalfW];
         offset_high3_q[i] <= offset[i][RW-1:HalfW];
-        h_sum3_q[i] <= HW'(product_sum2_q[i]) + HW'(positive_sum2_q[i]);
+        product_sum3_q[i] <= (ProductW + 1)'(a_bx2_q[i]) + (ProductW + 1)'(b_by2_q[i]);
+        positive_sum3_q[i] <= positive_sum2_q[i];
         tie3_q[i] <= tie2_q[i];
       end
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Stage 4: high half of R, exact-zero flag
+  // Stage 4: high half of R, exact-zero flag, H sum
   // ---------------------------------------------------------------------------------------------
 
   logic valid4_q;
@@ -288,7 +288,7 @@ module dm_binner_prep
           c_high3_q[i] - offset_high3_q[i] - (RW - HalfW)'(r_low3_q[i][HalfW]),
           r_low3_q[i][HalfW-1:0]
         };
-        h_sum4_q[i] <= h_sum3_q[i];
+        h_sum4_q[i] <= HW'(product_sum3_q[i]) + HW'(positive_sum3_q[i]);
         zero_excluded4_q[i] <= (r_low3_q[i][StepShift-1:0] == '0) && !tie3_q[i];
       end
     end
