@@ -194,6 +194,36 @@ module tb_resolve;
     int due;
     mem_wr_req_t req;
   } write_t;
+  // Rate measurement per tile of a rate pass: clocks from the first to the last request of its
+  // loads and of its stores
+  bit rate_mode;
+  int unsigned span_first[2][4];
+  int unsigned span_last[2][4];
+  int unsigned span_lines[2][4];
+
+  task automatic rate_note(int kind, longint addr);
+    longint offset;
+    longint row_bytes;
+    int x;
+    int y;
+    int tile;
+    if (!rate_mode) return;
+    if (kind == 0 && pass.msaa4) begin
+      offset = addr - longint'(pass.target[0].ms_base);
+      row_bytes = 4 * longint'(pass.target[0].pitch);
+      x = int'((offset % row_bytes) / 16);
+    end else begin
+      offset = addr - longint'(pass.target[0].base);
+      row_bytes = longint'(pass.target[0].pitch);
+      x = int'((offset % row_bytes) / 4);
+    end
+    y = int'(offset / row_bytes);
+    tile = (y / 32) * 2 + x / 32;
+    if (span_lines[kind][tile] == 0) span_first[kind][tile] = cycle;
+    span_last[kind][tile] = cycle;
+    span_lines[kind][tile]++;
+  endtask
+
   read_t reads[$];
   write_t writes[$];
   int unsigned lines_read;
@@ -217,6 +247,7 @@ module tb_resolve;
       foreach (reads[i]) if (reads[i].tag == r.tag) fail("read tag reused while in flight");
       reads.push_back(r);
       lines_read++;
+      rate_note(0, base);
     end
     if (wr_req_valid && wr_req_ready) begin
       write_t w;
@@ -224,6 +255,7 @@ module tb_resolve;
       w.req = wr_req;
       writes.push_back(w);
       lines_written++;
+      rate_note(1, longint'(wr_req.line) << LINE_SHIFT);
     end
   endtask
 
@@ -232,11 +264,11 @@ module tb_resolve;
     rd_rsp = '0;
     wr_rsp_valid = 1'b0;
     wr_rsp = '0;
-    rd_req_ready = ($urandom_range(0, 99) < ReadyRate);
-    wr_req_ready = ($urandom_range(0, 99) < ReadyRate);
+    rd_req_ready = rate_mode || ($urandom_range(0, 99) < ReadyRate);
+    wr_req_ready = rate_mode || ($urandom_range(0, 99) < ReadyRate);
     // One read beat per cycle, any due tag
     for (int i = 0; i < reads.size(); i++) begin
-      if (reads[i].due <= int'(cycle) && $urandom_range(0, 3) != 0) begin
+      if (reads[i].due <= int'(cycle) && (rate_mode || $urandom_range(0, 3) != 0)) begin
         rd_rsp_valid = 1'b1;
         rd_rsp.tag = reads[i].tag;
         rd_rsp.resp = AXI_OKAY;
@@ -249,7 +281,7 @@ module tb_resolve;
       end
     end
     for (int i = 0; i < writes.size(); i++) begin
-      if (writes[i].due <= int'(cycle) && $urandom_range(0, 3) != 0) begin
+      if (writes[i].due <= int'(cycle) && (rate_mode || $urandom_range(0, 3) != 0)) begin
         longint base;
         base = longint'(writes[i].req.line) << LINE_SHIFT;
         for (int b = 0; b < LINE_BYTES; b++) begin
@@ -319,7 +351,7 @@ module tb_resolve;
 
   // A streamed pass is 4x with a loaded, resolved first target, so that its empty tiles are
   // resolved from memory. A wide pass is 4x with more than four colour layers.
-  task automatic make_pass(bit streamed);
+  task automatic make_pass(bit streamed, int rate_case);
     int cfg[48];
     int bytes;
     bit wide;
@@ -364,6 +396,22 @@ module tb_resolve;
         if (layers_used() > ((pass.tile_size == TILE_32X32) ? 4 : 8)) pass.target[t].enable = 1'b0;
       end
     end
+    // A rate pass loads one RGBA8 target and stores its samples (1x) or its resolve (4x)
+    if (rate_case != 0) begin
+      pass.msaa4 = (rate_case == 2);
+      pass.tile_size = TILE_32X32;
+      pass.width = 13'(64);
+      pass.height = 13'(64);
+      tile_w = 32;
+      tile_h = 32;
+      tiles_x = 2;
+      tiles_y = 2;
+      for (int t = 0; t < MAX_TARGETS; t++) pass.target[t].enable = (t == 0);
+      pass.target[0].format = FMT_RGBA8;
+      pass.target[0].load_op = LOAD_LOAD;
+      pass.target[0].store_op = pass.msaa4 ? STORE_RESOLVE : STORE_SAMPLES;
+      pass.target[0].pitch = 20'(256);
+    end
     if (wide && layers_used() > 4) wide_passes++;
     if (streamed) streamed_passes++;
     for (int t = 0; t < MAX_TARGETS; t++) begin
@@ -374,7 +422,7 @@ module tb_resolve;
         if (streamed && t == 0) half_streams++;
       end
     end
-    pass.depth.enable = 1'($urandom);
+    pass.depth.enable = (rate_case == 0) && 1'($urandom);
     pass.depth.load_op = load_op_e'($urandom_range(0, 2));
     pass.depth.store_op = depth_store_e'($urandom_range(0, 1));
     pass.depth.clear_depth = 24'($urandom);
@@ -432,7 +480,7 @@ module tb_resolve;
     bit touched[int];
     int count;
     entries.delete();
-    jobs = streamed ? 2 : $urandom_range(1, 3);
+    jobs = streamed ? 2 : (rate_mode ? 1 : $urandom_range(1, 3));
     for (int j = 0; j < jobs; j++) begin
       bit partial;
       int last_tile;
@@ -446,7 +494,7 @@ module tb_resolve;
         entry_t e;
         tx = n % tiles_x;
         ty = n / tiles_x;
-        render = (n == last_tile) || ($urandom_range(0, streamed ? 1 : 2) != 0);
+        render = (n == last_tile) || rate_mode || ($urandom_range(0, streamed ? 1 : 2) != 0);
         tile_touched = touched.exists(n);
         if (!render) begin
           if (partial || !empty_needs_command(tile_touched)) continue;
@@ -548,7 +596,7 @@ module tb_resolve;
     e = entries[render_queue[b].pop_front()];
     render_entry[b] = e.model;
     render_samples[b].delete();
-    count = $urandom_range(0, 200);
+    count = rate_mode ? 0 : $urandom_range(0, 200);
     for (int i = 0; i < count; i++) begin
       sample_t smp;
       smp.slot = $urandom_range(0, 4);
@@ -580,6 +628,7 @@ module tb_resolve;
         if (render_samples[b].size() == 0) begin
           tile_issued[b]  = 1'b1;
           render_state[b] = R_DRAIN;
+          if (rate_mode) block_busy[b] = '0;
         end else if (!(bl_wr_valid != '0 || dp_wr_valid != '0) && $urandom_range(0, 1) == 0) begin
           sample_t smp;
           int bank;
@@ -621,6 +670,7 @@ module tb_resolve;
 
   bit cmd_taken;
 
+
   task automatic edge_events();
     cmd_taken = tcmd_valid && tcmd_ready;
     memory_edge();
@@ -656,7 +706,7 @@ module tb_resolve;
       // A job's slot is reused only after the job two back was stored
       if (e.job >= 2 && jobs_stored < e.job - 1) return;
       if (e.cmd.kind == TCMD_RENDER && buffer_busy[next_buffer]) return;
-      if ($urandom_range(0, 3) == 0) return;
+      if (!rate_mode && $urandom_range(0, 3) == 0) return;
       job_table[e.job%2].pass = pass;
       job_table[e.job%2].partial = (e.job != jobs - 1);
       job_table[e.job%2].job_id = 32'(e.job);
@@ -671,12 +721,12 @@ module tb_resolve;
     end
   endtask
 
-  task automatic run_scenario(bit reset_midway, bit streamed);
+  task automatic run_scenario(bit reset_midway, bit streamed, int rate_case);
     int limit;
     int unsigned errors_before;
     bit pending_push;
     errors_shown = 0;
-    make_pass(streamed);
+    make_pass(streamed, rate_case);
     make_jobs(streamed);
     limit = cycle + 400000;
     while ((jobs_stored < jobs || busy) && int'(cycle) < limit) begin
@@ -716,6 +766,37 @@ module tb_resolve;
                  pass.target[t].format.name(), pass.target[t].load_op.name(),
                  pass.target[t].store_op.name());
       end
+    end
+  endtask
+
+  // Each rate pass is four 32x32 tiles of one RGBA8 target, loaded and stored with a memory that
+  // is always ready, and a tile's rate counts from its first to its last request. A tile's store
+  // of 4 KB resolved RGBA8 must take 128 clocks (32 B/clk).
+  task automatic run_rates();
+    string names[3] = '{"", "1x RGBA8 samples", "4x RGBA8 resolve"};
+    real load_rate[3];
+    real store_rate[3];
+    for (int rate_case = 1; rate_case <= 2; rate_case++) begin
+      int unsigned lines[2];
+      int unsigned clocks[2];
+      span_lines = '{default: 0};
+      run_scenario(0, 0, rate_case);
+      for (int kind = 0; kind < 2; kind++) begin
+        lines[kind]  = 0;
+        clocks[kind] = 0;
+        for (int tile = 0; tile < 4; tile++) begin
+          lines[kind] += span_lines[kind][tile];
+          clocks[kind] += span_last[kind][tile] - span_first[kind][tile] + 1;
+        end
+      end
+      load_rate[rate_case]  = 64.0 * real'(lines[0]) / real'(clocks[0]);
+      store_rate[rate_case] = 64.0 * real'(lines[1]) / real'(clocks[1]);
+      $display("resolve rate: %s, load %0.1f B/clk (%0d lines in %0d clocks), store %0.1f B/clk (%0d lines in %0d clocks)",
+               names[rate_case], load_rate[rate_case], lines[0], clocks[0], store_rate[rate_case],
+               lines[1], clocks[1]);
+    end
+    if (store_rate[2] < 32.0) begin
+      fail($sformatf("resolved RGBA8 stores at %0.1f B/clk, below 32 B/clk", store_rate[2]));
     end
   endtask
 
@@ -783,12 +864,19 @@ module tb_resolve;
     void'($urandom(seed));
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    scenarios = 12;
-    for (int i = 0; i < scenarios; i++) run_scenario(i == 2, i >= scenarios - 2);
+    rate_mode = $test$plusargs("rate");
+    if (rate_mode) begin
+      run_rates();
+    end else begin
+      scenarios = 12;
+      for (int i = 0; i < scenarios; i++) run_scenario(i == 2, i >= scenarios - 2, 0);
+    end
     if (lines_read == 0 || lines_written == 0) fail("no load or no store seen");
-    if (streamed_touched == 0 || streamed_loaded == 0) fail("no empty tile resolved from memory");
-    if (wide_passes == 0) fail("no 4x pass with more than four colour layers");
-    if (half_resolves == 0 || half_streams == 0) fail("no RGBA16F resolve stored or streamed");
+    if (!rate_mode) begin
+      if (streamed_touched == 0 || streamed_loaded == 0) fail("no empty tile resolved from memory");
+      if (wide_passes == 0) fail("no 4x pass with more than four colour layers");
+      if (half_resolves == 0 || half_streams == 0) fail("no RGBA16F resolve stored or streamed");
+    end
     $display("resolve: %0d lines read, %0d lines written", lines_read, lines_written);
     $display("resolve: empty tiles resolved from memory, %0d touched and %0d loaded",
              streamed_touched, streamed_loaded);

@@ -17,3 +17,14 @@ resolve_half_SEEDS := 1 2 3
 # The resolve package's other parameters have no user in this build
 resolve_half_VFLAGS := -Wno-UNUSEDPARAM
 resolve_half_TIMEOUT := 120
+
+# The rate scenario measures load and store bandwidth and checks the resolved store rate
+UNIT_TESTS += resolve_rate
+resolve_rate_TOP := $(resolve_TOP)
+resolve_rate_FILES := $(resolve_FILES)
+resolve_rate_CPP := $(resolve_CPP)
+resolve_rate_ARGS := +rate
+resolve_rate_SEEDS := 1
+resolve_rate_VFLAGS := $(resolve_VFLAGS)
+resolve_rate_TIMEOUT := 120
+resolve_rate_SHARE := resolve
