@@ -43,7 +43,6 @@ module dm_binner_prep
   localparam int unsigned CW = EDGE_C_W;
   localparam int unsigned HalfW = 32;
   localparam int unsigned RW = CW + 1;
-  localparam int unsigned ProductW = AbW + BIN_COORD_W + 1;
   localparam int unsigned StepShift = BIN_SHIFT + SUBPIX_BITS;
 
   typedef struct packed {
@@ -115,7 +114,7 @@ module dm_binner_prep
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Stage 2: step counts, sums of magnitudes, first-bin products
+  // Stage 2: step counts, sums of magnitudes, first-bin H in carry-save form
   // ---------------------------------------------------------------------------------------------
 
   logic valid2_q;
@@ -132,9 +131,8 @@ module dm_binner_prep
   logic signed [AbW-1:0] b2_q[3];
   logic signed [AbW-1:0] ab2_q[3];
   logic [AbW:0] mag_sum2_q[3];
-  logic signed [ProductW-1:0] a_bx2_q[3];
-  logic signed [ProductW-1:0] b_by2_q[3];
-  logic signed [AbW:0] positive_sum2_q[3];
+  logic [HW-1:0] h_sum2_q[3];
+  logic [HW-1:0] h_carry2_q[3];
   logic signed [CW-1:0] c2_q[3];
   logic [2:0] tie2_q;
 
@@ -143,6 +141,52 @@ module dm_binner_prep
 
   assign bin_width  = bx_high1_q - bx_low1_q;
   assign bin_height = by_high1_q - by_low1_q;
+
+  // H at the first bin corner before the R term: a * bx + b * by + max(a, 0) + max(b, 0). The
+  // shifted operands of both products and the two positive parts are reduced to two vectors by
+  // carry-save adders, because a multiplier's own final adder did not fit in the stage.
+  localparam int unsigned Terms = 2 * BIN_COORD_W + 2;
+
+  function automatic logic [HW-1:0] widen(logic signed [AbW-1:0] value);
+    return {{(HW - AbW) {value[AbW-1]}}, value};
+  endfunction
+
+  function automatic logic [2*HW-1:0] first_corner(
+      logic signed [AbW-1:0] a, logic signed [AbW-1:0] b, logic [BIN_COORD_W-1:0] bx,
+      logic [BIN_COORD_W-1:0] by);
+    logic [HW-1:0] terms[Terms];
+    logic [HW-1:0] next[Terms];
+    int unsigned count;
+    int unsigned groups;
+    for (int k = 0; k < BIN_COORD_W; k++) begin
+      terms[k] = bx[k] ? widen(a) << k : '0;
+      terms[BIN_COORD_W+k] = by[k] ? widen(b) << k : '0;
+    end
+    terms[2*BIN_COORD_W] = (a > 0) ? widen(a) : '0;
+    terms[2*BIN_COORD_W+1] = (b > 0) ? widen(b) : '0;
+    count = Terms;
+    while (count > 2) begin
+      groups = count / 3;
+      for (int i = 0; i < Terms; i++) begin
+        next[i] = '0;
+      end
+      for (int g = 0; g < Terms / 3; g++) begin
+        if (g < groups) begin
+          next[2*g] = terms[3*g] ^ terms[3*g+1] ^ terms[3*g+2];
+          next[2*g+1] = ((terms[3*g] & terms[3*g+1]) | (terms[3*g] & terms[3*g+2]) |
+                         (terms[3*g+1] & terms[3*g+2])) << 1;
+        end
+      end
+      for (int r = 0; r < 2; r++) begin
+        if (r < count - 3 * groups) begin
+          next[2*groups+r] = terms[3*groups+r];
+        end
+      end
+      count = 2 * groups + count - 3 * groups;
+      terms = next;
+    end
+    return {terms[1], terms[0]};
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -168,10 +212,7 @@ module dm_binner_prep
         b2_q[i] <= b1_q[i];
         ab2_q[i] <= a1_q[i] + b1_q[i];
         mag_sum2_q[i] <= (AbW + 1)'(a_mag1_q[i]) + (AbW + 1)'(b_mag1_q[i]);
-        a_bx2_q[i] <= a1_q[i] * $signed({1'b0, bx_low1_q});
-        b_by2_q[i] <= b1_q[i] * $signed({1'b0, by_low1_q});
-        positive_sum2_q[i] <= ((a1_q[i] > 0) ? (AbW + 1)'(a1_q[i]) : '0) +
-            ((b1_q[i] > 0) ? (AbW + 1)'(b1_q[i]) : '0);
+        {h_carry2_q[i], h_sum2_q[i]} <= first_corner(a1_q[i], b1_q[i], bx_low1_q, by_low1_q);
         c2_q[i] <= c1_q[i];
         tie2_q[i] <= tie1_q[i];
       end
@@ -179,7 +220,7 @@ module dm_binner_prep
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Stage 3: low half of R = c - s * (|a| + |b|), sum of products
+  // Stage 3: low half of R = c - s * (|a| + |b|)
   // ---------------------------------------------------------------------------------------------
 
   logic valid3_q;
@@ -197,8 +238,8 @@ module dm_binner_prep
   logic [HalfW:0] r_low3_q[3];
   logic [RW-HalfW-1:0] c_high3_q[3];
   logic [RW-HalfW-1:0] offset_high3_q[3];
-  logic signed [ProductW:0] product_sum3_q[3];
-  logic signed [AbW:0] positive_sum3_q[3];
+  logic [HW-1:0] h_sum3_q[3];
+  logic [HW-1:0] h_carry3_q[3];
   logic [2:0] tie3_q;
 
   // s = 128 - m: 128 at one sample, 32 at four
@@ -235,8 +276,8 @@ module dm_binner_prep
         r_low3_q[i] <= {1'b0, c2_q[i][HalfW-1:0]} - {1'b0, offset[i][HalfW-1:0]};
         c_high3_q[i] <= c_extended[i][RW-1:HalfW];
         offset_high3_q[i] <= offset[i][RW-1:HalfW];
-        product_sum3_q[i] <= (ProductW + 1)'(a_bx2_q[i]) + (ProductW + 1)'(b_by2_q[i]);
-        positive_sum3_q[i] <= positive_sum2_q[i];
+        h_sum3_q[i] <= h_sum2_q[i];
+        h_carry3_q[i] <= h_carry2_q[i];
         tie3_q[i] <= tie2_q[i];
       end
     end
@@ -288,7 +329,7 @@ module dm_binner_prep
           c_high3_q[i] - offset_high3_q[i] - (RW - HalfW)'(r_low3_q[i][HalfW]),
           r_low3_q[i][HalfW-1:0]
         };
-        h_sum4_q[i] <= HW'(product_sum3_q[i]) + HW'(positive_sum3_q[i]);
+        h_sum4_q[i] <= h_sum3_q[i] + h_carry3_q[i];
         zero_excluded4_q[i] <= (r_low3_q[i][StepShift-1:0] == '0) && !tie3_q[i];
       end
     end
