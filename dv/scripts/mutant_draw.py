@@ -218,6 +218,14 @@ def pick_fault(seed, path, number, code, line):
     return None
 
 
+def copy_number(path, number):
+    """Which of the lines that read like this one it is, counted from the top of the file."""
+    with open(path, encoding="utf-8") as handle:
+        lines = handle.read().split("\n")
+    text = mutants.spaced(lines[number - 1])
+    return sum(1 for line in lines[:number] if mutants.spaced(line) == text)
+
+
 def unit_sources(unit):
     common = "rtl/filelists/dm_common.f"
     if unit == "common":
@@ -263,7 +271,14 @@ def main():
         tests[unit] = test
 
     rows = mutants.read_table(args.table) if os.path.exists(args.table) else []
-    taken = {(row["file"], int(row["line"])) for row in rows}
+    # A line that already holds a row is not drawn again, wherever it has moved to
+    taken = set()
+    for row in rows:
+        if os.path.isfile(row["file"]):
+            with open(row["file"], encoding="utf-8") as handle:
+                index, _ = mutants.locate(row, handle.read().split("\n"))
+            if index is not None:
+                taken.add((row["file"], index + 1))
     numbers = [int(m.group(1)) for m in (re.fullmatch(r"M(\d+)", row["id"]) for row in rows) if m]
     next_number = max(numbers, default=0) + 1
 
@@ -287,8 +302,10 @@ def main():
                 if not fault:
                     continue
                 operator, old, new = fault
+                if "\t" in line:
+                    continue
                 new_rows.append([f"M{next_number:03d}", unit, path, str(number), operator, old, new,
-                                 kind, tests[unit], "kill"])
+                                 kind, tests[unit], "kill", str(copy_number(path, number)), line.strip()])
                 next_number += 1
     short = args.count - len(new_rows)
     if short:

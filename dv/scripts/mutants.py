@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import importlib.util
 import json
 import math
 import os
@@ -10,11 +11,12 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import testrun  # noqa: E402
 
-COLUMNS = ["id", "unit", "file", "line", "operator", "old", "new", "kind", "test", "status"]
+COLUMNS = ["id", "unit", "file", "line", "operator", "old", "new", "kind", "test", "status", "copy", "source"]
 MAX_WAIVED = 2
 
 # A mutant's run may take this many times its clean run (at least MIN_TIMEOUT
@@ -48,9 +50,15 @@ def read_table(path):
                 raise TableError(f"{row['where']}: kind must be control or data")
             if not row["old"] or not row["test"] or not row["file"].startswith("rtl/"):
                 raise TableError(f"{row['where']}: old text, test and an rtl/ file are required")
+            if not row["copy"].isdigit() or int(row["copy"]) < 1:
+                raise TableError(f"{row['where']}: bad copy number {row['copy']!r}")
+            if len(fragments(row["source"], row["old"])) != 1:
+                raise TableError(f"{row['where']}: the old text must occur once in the source line")
             if any(other["id"] == row["id"] for other in rows):
                 raise TableError(f"{row['where']}: id {row['id']} is used twice")
             row["status"] = row["status"].strip()
+            if row["status"] != "kill" and not row["status"].startswith(("waived", "equivalent")):
+                raise TableError(f"{row['where']}: status must be kill, waived or equivalent")
             for word in ("waived", "equivalent"):
                 if row["status"].startswith(word) and not re.fullmatch(rf"{word}:\s*\S.*", row["status"]):
                     raise TableError(f"{row['where']}: '{word}' needs a reason ('{word}: reason')")
@@ -77,24 +85,69 @@ def make_tree(directory):
     shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(directory, "rtl"), symlinks=True)
 
 
+def spaced(text):
+    return " ".join(text.split())
+
+
+def staged(text):
+    """A line with the stage numbers in its register names blanked out."""
+    return re.sub(r"\b([A-Za-z]+)\d+_", r"\1#_", spaced(text))
+
+
+def fragments(line, old):
+    """Spans of the old text in a line, where any run of blanks matches any other."""
+    words = old.split()
+    pattern = r"\s+".join(re.escape(word) for word in words)
+    if old[:1].isspace():
+        pattern = r"\s+" + pattern
+    if old[-1:].isspace():
+        pattern += r"\s+"
+    return [match.span() for match in re.finditer(pattern, line)]
+
+
+def locate(row, lines):
+    """Index of the row's source line.
+
+    Lines are compared with their blanks collapsed, so realignment does not lose a row. Where
+    several lines read the same, the row's copy number picks one in file order.
+    """
+    source = spaced(row["source"])
+    holders = [i for i, text in enumerate(lines) if spaced(text) == source]
+    copy = int(row["copy"])
+    renumbered = ""
+    if not holders:
+        # A re-pipelined stage renames its registers (s8_zero_q to s9_zero_q), and the row
+        # follows such a line when exactly one line reads like it
+        source = staged(row["source"])
+        holders = [i for i, text in enumerate(lines) if staged(text) == source]
+        if len(holders) != 1 or copy != 1:
+            return None, "its line is gone"
+        renumbered = ", with its stage numbers changed"
+    if not holders:
+        return None, "its line is gone"
+    if copy > len(holders):
+        return None, f"its line is gone, {len(holders)} copies are left and the row names copy {copy}"
+    index = holders[copy - 1]
+    if index + 1 == int(row["line"]) and not renumbered:
+        return index, ""
+    return index, f"moved to line {index + 1}{renumbered}"
+
+
 def apply(row, directory):
-    """Replace the old text on the row's line; a unique match elsewhere means the line moved."""
+    """Replace the old text on the row's source line, wherever that line now is."""
     path = os.path.join(directory, row["file"])
     if not os.path.isfile(path):
         return f"{row['file']} is gone"
     with open(path, encoding="utf-8") as handle:
         lines = handle.read().split("\n")
-    index = int(row["line"]) - 1
-    note = ""
-    if index >= len(lines) or row["old"] not in lines[index]:
-        holders = [i for i, text in enumerate(lines) if row["old"] in text]
-        if len(holders) != 1:
-            return f"line {row['line']} no longer holds the old text"
-        index = holders[0]
-        note = f"moved to line {index + 1}"
-    if lines[index].count(row["old"]) != 1:
-        return f"old text occurs {lines[index].count(row['old'])} times on line {index + 1}"
-    lines[index] = lines[index].replace(row["old"], row["new"])
+    index, note = locate(row, lines)
+    if index is None:
+        return note
+    spans = fragments(lines[index], row["old"])
+    if len(spans) != 1:
+        return f"old text occurs {len(spans)} times on line {index + 1}"
+    start, end = spans[0]
+    lines[index] = lines[index][:start] + row["new"] + lines[index][end:]
     with open(path, "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines))
     row["note"] = note
@@ -145,17 +198,32 @@ def clean_seconds(base, test):
     return longest
 
 
-def mutate(row, out, limits):
+def load_prover():
+    path = os.path.join(ROOT, "dv", "mutants", "eqy", "prove.py")
+    spec = importlib.util.spec_from_file_location("prove", path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+def mutate(row, out, limits, prover):
+    start = time.monotonic()
+    if row["status"].startswith("equivalent"):
+        # The proof stands in for the test, and anything short of a proof is a failure
+        if prover is None:
+            return row, "unproved", "the equivalence prover could not be loaded", time.monotonic() - start
+        proved, detail = prover.prove(dict(row), os.path.join(out, "eqy"), 1)
+        return row, "proved" if proved else "unproved", detail, time.monotonic() - start
     directory = os.path.join(out, row["id"])
     make_tree(directory)
     problem = apply(row, directory)
     if problem:
-        return row, "not applied", problem
+        return row, "not applied", problem, time.monotonic() - start
     status, detail = run_test(directory, row["test"], os.path.join(directory, "make.log"),
                               timeout=limits[row["test"]])
     if status not in ("pass", "fail"):
         detail += f" (tree {os.path.relpath(directory, ROOT)})"
-    return row, status, detail
+    return row, status, detail, time.monotonic() - start
 
 
 def main():
@@ -166,6 +234,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
     out = os.path.abspath(args.build)
+    began = time.monotonic()
 
     active = read_active(args.active)
     if active is None:
@@ -191,9 +260,9 @@ def main():
     base = os.path.join(out, "base")
     broken = {}
     limits = {}
-    if chosen:
+    if any(not row["status"].startswith("equivalent") for row in chosen):
         make_tree(base)
-        tests = sorted({row["test"] for row in chosen})
+        tests = sorted({row["test"] for row in chosen if not row["status"].startswith("equivalent")})
         jobs = max(1, args.jobs // len(tests))
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
             outcomes = pool.map(lambda t: run_test(base, t, os.path.join(base, f"make_{t}.log"), jobs), tests)
@@ -205,35 +274,52 @@ def main():
                     limits[test] = max(MIN_TIMEOUT, math.ceil(TIMEOUT_FACTOR * clean_seconds(base, test)))
 
     passed, failed = [], []
-    runnable = [row for row in chosen if row["test"] not in broken]
+    tally = {"killed": 0, "proved equivalent": 0, "waived": 0}
+    runnable = [row for row in chosen if row["test"] not in broken or row["status"].startswith("equivalent")]
     for row in chosen:
-        if row["test"] in broken:
+        if row not in runnable:
             failed.append(row["id"])
             print(f"{row['id']}: not run, {broken[row['test']]}")
+    prover = None
+    if any(row["status"].startswith("equivalent") for row in runnable):
+        try:
+            prover = load_prover()
+        except (OSError, ImportError, SyntaxError) as error:
+            print(f"mutants: the equivalence prover does not load: {error}")
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for row, status, detail in pool.map(lambda r: mutate(r, out, limits), runnable):
+        for row, status, detail, seconds in pool.map(lambda r: mutate(r, out, limits, prover), runnable):
             label = f"{row['id']} ({row['unit']} {row['file']}:{row['line']} {row['operator']}, {row['test']})"
             note = f" [{row['note']}]" if row.get("note") else ""
+            took = f" ({seconds:.0f} s)"
             expected = row["status"].split(":", 1)[0]
-            if status == "fail":
-                if expected in ("waived", "equivalent"):
+            if status == "proved":
+                passed.append(row["id"])
+                tally["proved equivalent"] += 1
+                print(f"{label}: {detail}{took}")
+            elif status == "unproved":
+                failed.append(row["id"])
+                print(f"{label}: NOT PROVED equivalent, {detail}{took}")
+            elif status == "fail":
+                if expected == "waived":
                     failed.append(row["id"])
-                    print(f"{label}: killed, but the table says {expected}; correct its status{note}")
+                    print(f"{label}: killed, but the table says waived; correct its status{note}{took}")
                 else:
                     passed.append(row["id"])
-                    print(f"{label}: killed{note}")
+                    tally["killed"] += 1
+                    print(f"{label}: killed{note}{took}")
             elif status == "pass":
-                if expected in ("waived", "equivalent"):
+                if expected == "waived":
                     passed.append(row["id"])
-                    print(f"{label}: survived, {row['status']}{note}")
+                    tally["waived"] += 1
+                    print(f"{label}: survived, {row['status']}{note}{took}")
                 else:
                     failed.append(row["id"])
-                    print(f"{label}: SURVIVED{note}")
+                    print(f"{label}: SURVIVED{note}{took}")
             else:
                 failed.append(row["id"])
                 word = {"build": "does not build (no kill)", "timeout": "timed out (no kill)",
                         "missing": "left no result (no kill)", "not applied": "not applied"}[status]
-                print(f"{label}: {word}, {detail}{note}")
+                print(f"{label}: {word}, {detail}{note}{took}")
 
     for problem in problems:
         print(f"mutants: error: {problem}")
@@ -241,6 +327,8 @@ def main():
     print(f"mutants: {len(chosen)} rows of active units run, {skipped} rows of other units not run")
     for name in failed:
         print(f"FAILED: {name}")
+    print("mutants: " + ", ".join(f"{count} {word}" for word, count in tally.items()) +
+          f", {len(failed)} failed, {time.monotonic() - began:.0f} s in all")
     print(f"{len(passed)} passed, {len(failed)} failed")
     return 1 if failed or problems else 0
 
