@@ -34,7 +34,7 @@ module dm_interp
 
   // Stage at which each result is registered, counted from the input
   localparam int unsigned EdgeStage = 6;
-  localparam int unsigned DepthStage = 10;
+  localparam int unsigned DepthStage = 11;
   localparam int unsigned WeightStage = EdgeStage + MulLatency;
   localparam int unsigned PartialStage = WeightStage + AddLatency;
   localparam int unsigned SumStage = PartialStage + AddLatency;
@@ -128,7 +128,8 @@ module dm_interp
 
   // Edge values and barycentric scales
   logic [Pixels-1:0][2:0][FP32_W-1:0] edge_value;
-  logic [2:0][FP32_W-1:0] scale_q[EdgeStage];
+  logic [2:0][FP32_W-1:0] scale_q[EdgeStage-1];
+  logic [2:0][FP32_W-1:0] pixel_scale_q[Pixels];
 
   dm_interp_edge u_edge (
       .clk_i  (clk_i),
@@ -140,8 +141,12 @@ module dm_interp
   always_ff @(posedge clk_i) begin
     if (en) begin
       scale_q[0] <= in_i.bary_scale;
-      for (int s = 1; s < EdgeStage; s++) begin
+      for (int s = 1; s < EdgeStage - 1; s++) begin
         scale_q[s] <= scale_q[s-1];
+      end
+      // One copy per pixel, because a shared copy drives all 48 multipliers
+      for (int p = 0; p < Pixels; p++) begin
+        pixel_scale_q[p] <= scale_q[EdgeStage-2];
       end
     end
   end
@@ -169,7 +174,7 @@ module dm_interp
           .en_i    (en),
           .valid_i (valid_q[EdgeStage]),
           .a_i     (edge_value[p][e]),
-          .b_i     (scale_q[EdgeStage-1][e]),
+          .b_i     (pixel_scale_q[p][e]),
           .valid_o (weight_valid[p][e]),
           .result_o(weight[p][e])
       );

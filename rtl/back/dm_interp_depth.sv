@@ -27,6 +27,9 @@ module dm_interp_depth
   localparam int unsigned OffW = 26;
   localparam int unsigned SigW = 25;
   localparam int unsigned SatShift = DEPTH_FIX_FRAC + 32;
+  localparam int unsigned ProdW = SigW + OffW;
+  localparam int unsigned ProdLowW = 26;
+  localparam int unsigned ProdHighW = ProdW - ProdLowW;
   localparam int unsigned Quads = QUADS_PER_GROUP;
   localparam int unsigned PieceW = 9;
 
@@ -35,7 +38,7 @@ module dm_interp_depth
   typedef logic signed [SigW-1:0] sig_t;
   typedef logic signed [SigW+PieceW:0] part_t;
   typedef logic signed [SigW+3:0] mult_t;
-  typedef logic signed [SigW+OffW-1:0] prod_t;
+  typedef logic signed [ProdW-1:0] prod_t;
 
   // Coefficient as sig * 2^(shift - 72), or saturated
   typedef struct packed {
@@ -143,10 +146,38 @@ module dm_interp_depth
     end
   end
 
-  // Stage 3: products, slope * (base offset + 256 * index)
-  function automatic prod_t slope_product(part_t low, part_t middle, part_t top, mult_t index_term);
-    return (prod_t'(top) <<< (2 * PieceW)) + (prod_t'(middle) <<< PieceW) + prod_t'(low) +
-        (prod_t'(index_term) <<< 8);
+  // Stage 3: the four terms of slope * (base offset + 256 * index), compressed to two, and the
+  // low part of their sum. The high part is added in the next stage, ahead of the shift.
+  typedef struct packed {
+    logic [ProdHighW-1:0] sum;
+    logic [ProdHighW-1:0] cry;
+    logic carry;
+    logic [ProdLowW-1:0] low;
+  } split_t;
+
+  function automatic split_t slope_product(part_t low, part_t middle, part_t top,
+                                           mult_t index_term);
+    prod_t term[4];
+    logic [ProdW-1:0] sum;
+    logic [ProdW-1:0] cry;
+    logic [ProdW-1:0] sum2;
+    logic [ProdW-1:0] cry2;
+    logic [ProdLowW:0] low_sum;
+    split_t split;
+    term[0] = prod_t'(top) <<< (2 * PieceW);
+    term[1] = prod_t'(middle) <<< PieceW;
+    term[2] = prod_t'(low);
+    term[3] = prod_t'(index_term) <<< 8;
+    sum = term[0] ^ term[1] ^ term[2];
+    cry = ((term[0] & term[1]) | (term[0] & term[2]) | (term[1] & term[2])) << 1;
+    sum2 = sum ^ cry ^ term[3];
+    cry2 = ((sum & cry) | (sum & term[3]) | (cry & term[3])) << 1;
+    low_sum = (ProdLowW + 1)'(sum2[ProdLowW-1:0]) + (ProdLowW + 1)'(cry2[ProdLowW-1:0]);
+    split.sum = sum2[ProdW-1:ProdLowW];
+    split.cry = cry2[ProdW-1:ProdLowW];
+    split.carry = low_sum[ProdLowW];
+    split.low = low_sum[ProdLowW-1:0];
+    return split;
   endfunction
 
   // The slope significands are used up by the products
@@ -158,8 +189,8 @@ module dm_interp_depth
   logic s3_clamp_q;
   off_t s3_dx_q[Quads][2];
   off_t s3_dy_q[Quads][2];
-  prod_t s3_px_q[Quads][2];
-  prod_t s3_py_q[Quads][2];
+  split_t s3_px_q[Quads][2];
+  split_t s3_py_q[Quads][2];
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
@@ -178,11 +209,13 @@ module dm_interp_depth
     end
   end
 
-  // Stage 4: terms in the fixed-point frame
-  function automatic fix_t slope_term(logic sat, logic neg, logic [6:0] shift, prod_t product,
+  // Stage 4: products, terms in the fixed-point frame
+  function automatic fix_t slope_term(logic sat, logic neg, logic [6:0] shift, split_t split,
                                       off_t offset);
     logic signed [OffW:0] signed_offset;
+    prod_t product;
     signed_offset = neg ? -(OffW + 1)'(offset) : (OffW + 1)'(offset);
+    product = {split.sum + split.cry + ProdHighW'(split.carry), split.low};
     if (sat) return (fix_t'(signed_offset) <<< SatShift) - fix_t'(signed_offset);
     return fix_t'(product) <<< shift;
   endfunction
@@ -213,130 +246,162 @@ module dm_interp_depth
     end
   end
 
-  // The pixel sums are carry-save added and then resolved in three carry-propagate slices, one
-  // per stage. Synthesis builds every carry-propagate adder as a ripple chain, so no slice may
-  // be much longer than 44 bits.
-  localparam int unsigned Slice0W = 40;
-  localparam int unsigned Slice1W = 46;
-  localparam int unsigned Upper0W = FixW - Slice0W;
-  localparam int unsigned Upper1W = FixW - Slice0W - Slice1W;
+  // The pixel sums are carry-save added and then resolved in four carry-propagate slices, one
+  // per stage. Synthesis builds every carry-propagate adder as a ripple chain, so a slice is
+  // kept to about 33 bits.
+  localparam int unsigned SliceW = FixW / 4;
 
-  // Stage 5: carry-save sum of the constant, column and row terms, low slice
-  logic [Slice0W-1:0] s5_low_q[PIXELS_PER_GROUP];
+  // Stage 5: carry-save sum of the constant, column and row terms, first slice
+  logic [SliceW-1:0] s5_low_q[PIXELS_PER_GROUP];
   logic s5_carry_q[PIXELS_PER_GROUP];
-  logic [Upper0W-1:0] s5_sum_q[PIXELS_PER_GROUP];
-  logic [Upper0W-1:0] s5_cry_q[PIXELS_PER_GROUP];
+  logic [FixW-SliceW-1:0] s5_sum_q[PIXELS_PER_GROUP];
+  logic [FixW-SliceW-1:0] s5_cry_q[PIXELS_PER_GROUP];
   logic s5_clamp_q;
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
       s5_clamp_q <= s4_clamp_q;
       for (int px = 0; px < PIXELS_PER_GROUP; px++) begin
-        logic [ FixW-1:0] column;
-        logic [ FixW-1:0] row;
-        logic [ FixW-1:0] sum;
-        logic [ FixW-1:0] cry;
-        logic [Slice0W:0] low;
+        logic [FixW-1:0] column;
+        logic [FixW-1:0] row;
+        logic [FixW-1:0] sum;
+        logic [FixW-1:0] cry;
+        logic [SliceW:0] slice;
         column = s4_xt_q[px/4][px%2];
         row = s4_yt_q[px/4][(px%4)/2];
         sum = s4_z_q ^ column ^ row;
         cry = ((s4_z_q & column) | (s4_z_q & row) | (column & row)) << 1;
-        low = (Slice0W + 1)'(sum[Slice0W-1:0]) + (Slice0W + 1)'(cry[Slice0W-1:0]);
-        s5_low_q[px]   <= low[Slice0W-1:0];
-        s5_carry_q[px] <= low[Slice0W];
-        s5_sum_q[px]   <= sum[FixW-1:Slice0W];
-        s5_cry_q[px]   <= cry[FixW-1:Slice0W];
+        slice = (SliceW + 1)'(sum[SliceW-1:0]) + (SliceW + 1)'(cry[SliceW-1:0]);
+        s5_low_q[px]   <= slice[SliceW-1:0];
+        s5_carry_q[px] <= slice[SliceW];
+        s5_sum_q[px]   <= sum[FixW-1:SliceW];
+        s5_cry_q[px]   <= cry[FixW-1:SliceW];
       end
     end
   end
 
-  // Stage 6: middle slice
-  logic [Slice0W+Slice1W-1:0] s6_low_q[PIXELS_PER_GROUP];
+  // Stage 6: second slice
+  logic [2*SliceW-1:0] s6_low_q[PIXELS_PER_GROUP];
   logic s6_carry_q[PIXELS_PER_GROUP];
-  logic [Upper1W-1:0] s6_sum_q[PIXELS_PER_GROUP];
-  logic [Upper1W-1:0] s6_cry_q[PIXELS_PER_GROUP];
+  logic [FixW-2*SliceW-1:0] s6_sum_q[PIXELS_PER_GROUP];
+  logic [FixW-2*SliceW-1:0] s6_cry_q[PIXELS_PER_GROUP];
   logic s6_clamp_q;
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
       s6_clamp_q <= s5_clamp_q;
       for (int px = 0; px < PIXELS_PER_GROUP; px++) begin
-        logic [Slice1W:0] middle;
-        middle = (Slice1W + 1)'(s5_sum_q[px][Slice1W-1:0]) +
-            (Slice1W + 1)'(s5_cry_q[px][Slice1W-1:0]) + (Slice1W + 1)'(s5_carry_q[px]);
-        s6_low_q[px]   <= {middle[Slice1W-1:0], s5_low_q[px]};
-        s6_carry_q[px] <= middle[Slice1W];
-        s6_sum_q[px]   <= s5_sum_q[px][Upper0W-1:Slice1W];
-        s6_cry_q[px]   <= s5_cry_q[px][Upper0W-1:Slice1W];
+        logic [SliceW:0] slice;
+        slice = (SliceW + 1)'(s5_sum_q[px][SliceW-1:0]) + (SliceW + 1)'(s5_cry_q[px][SliceW-1:0]) +
+            (SliceW + 1)'(s5_carry_q[px]);
+        s6_low_q[px]   <= {slice[SliceW-1:0], s5_low_q[px]};
+        s6_carry_q[px] <= slice[SliceW];
+        s6_sum_q[px]   <= s5_sum_q[px][FixW-SliceW-1:SliceW];
+        s6_cry_q[px]   <= s5_cry_q[px][FixW-SliceW-1:SliceW];
       end
     end
   end
 
-  // Stage 7: high slice, value at each pixel
-  logic [FixW-1:0] s7_value_q[PIXELS_PER_GROUP];
+  // Stage 7: third slice
+  logic [3*SliceW-1:0] s7_low_q[PIXELS_PER_GROUP];
+  logic s7_carry_q[PIXELS_PER_GROUP];
+  logic [SliceW-1:0] s7_sum_q[PIXELS_PER_GROUP];
+  logic [SliceW-1:0] s7_cry_q[PIXELS_PER_GROUP];
   logic s7_clamp_q;
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
       s7_clamp_q <= s6_clamp_q;
       for (int px = 0; px < PIXELS_PER_GROUP; px++) begin
-        s7_value_q[px] <= {s6_sum_q[px] + s6_cry_q[px] + Upper1W'(s6_carry_q[px]), s6_low_q[px]};
+        logic [SliceW:0] slice;
+        slice = (SliceW + 1)'(s6_sum_q[px][SliceW-1:0]) + (SliceW + 1)'(s6_cry_q[px][SliceW-1:0]) +
+            (SliceW + 1)'(s6_carry_q[px]);
+        s7_low_q[px]   <= {slice[SliceW-1:0], s6_low_q[px]};
+        s7_carry_q[px] <= slice[SliceW];
+        s7_sum_q[px]   <= s6_sum_q[px][2*SliceW-1:SliceW];
+        s7_cry_q[px]   <= s6_cry_q[px][2*SliceW-1:SliceW];
       end
     end
   end
 
-  // Stage 8: leading sign bits. We never negate the value: a negative value v is normalized as
-  // its complement ~v = |v| - 1 with ones shifted in, and the missing one is added back when
-  // rounding, which saves a 132-bit carry chain.
-  function automatic logic [7:0] leading_zeros(logic [FixW-1:0] x);
-    logic [7:0] n;
-    n = 8'(FixW);
-    for (int i = 0; i < FixW; i++) begin
-      if (x[i]) n = 8'(FixW - 1 - i);
-    end
-    return n;
-  endfunction
-
-  logic s8_sign_q[PIXELS_PER_GROUP];
-  logic s8_zero_q[PIXELS_PER_GROUP];
+  // Stage 8: last slice, value at each pixel
   logic [FixW-1:0] s8_value_q[PIXELS_PER_GROUP];
-  logic [7:0] s8_lz_q[PIXELS_PER_GROUP];
   logic s8_clamp_q;
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
       s8_clamp_q <= s7_clamp_q;
       for (int px = 0; px < PIXELS_PER_GROUP; px++) begin
-        logic sign;
-        sign = s7_value_q[px][FixW-1];
-        s8_sign_q[px] <= sign;
-        s8_zero_q[px] <= (s7_value_q[px] == '0);
-        s8_value_q[px] <= s7_value_q[px];
-        s8_lz_q[px] <= leading_zeros(s7_value_q[px] ^ {FixW{sign}});
+        s8_value_q[px] <= {s7_sum_q[px] + s7_cry_q[px] + SliceW'(s7_carry_q[px]), s7_low_q[px]};
       end
     end
   end
 
-  // Stage 9: normalization; for a negative value this is ~|v| shifted with ones coming in
+  // Stage 9: leading sign bits, counted in groups of 12. We never negate the value: a negative
+  // value v is normalized as its complement ~v = |v| - 1 with ones shifted in, and the missing
+  // one is added back when rounding, which saves a 132-bit carry chain. The count compares
+  // neighbouring bits, so the sign bit does not fan out to every bit.
+  localparam int unsigned GroupW = 12;
+  localparam int unsigned Groups = FixW / GroupW;
+
+  function automatic logic [3:0] group_zeros(logic [GroupW-1:0] x);
+    logic [3:0] n;
+    n = 4'(GroupW);
+    for (int i = 0; i < GroupW; i++) begin
+      if (x[i]) n = 4'(GroupW - 1 - i);
+    end
+    return n;
+  endfunction
+
   logic s9_sign_q[PIXELS_PER_GROUP];
   logic s9_zero_q[PIXELS_PER_GROUP];
-  logic [FixW-1:0] s9_norm_q[PIXELS_PER_GROUP];
-  logic [7:0] s9_exp_q[PIXELS_PER_GROUP];
+  logic [FixW-1:0] s9_value_q[PIXELS_PER_GROUP];
+  logic [Groups-1:0] s9_group_any_q[PIXELS_PER_GROUP];
+  logic [3:0] s9_group_zeros_q[PIXELS_PER_GROUP][Groups];
   logic s9_clamp_q;
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
       s9_clamp_q <= s8_clamp_q;
       for (int px = 0; px < PIXELS_PER_GROUP; px++) begin
-        s9_sign_q[px] <= s8_sign_q[px];
-        s9_zero_q[px] <= s8_zero_q[px];
-        s9_norm_q[px] <= (s8_value_q[px] << s8_lz_q[px]) ^ {FixW{s8_sign_q[px]}};
-        s9_exp_q[px]  <= 8'(127 + FixW - 1 - DEPTH_FIX_FRAC) - s8_lz_q[px];
+        logic [FixW-1:0] change;
+        change = {1'b0, s8_value_q[px][FixW-1:1] ^ s8_value_q[px][FixW-2:0]};
+        s9_sign_q[px]  <= s8_value_q[px][FixW-1];
+        s9_zero_q[px]  <= (s8_value_q[px] == '0);
+        s9_value_q[px] <= s8_value_q[px];
+        for (int g = 0; g < Groups; g++) begin
+          s9_group_any_q[px][g]   <= |change[FixW-1-g*GroupW-:GroupW];
+          s9_group_zeros_q[px][g] <= group_zeros(change[FixW-1-g*GroupW-:GroupW]);
+        end
       end
     end
   end
 
-  // Stage 10: round to nearest even, clamp. For a negative value the magnitude is norm + 1: the
+  // Stage 10: normalization; for a negative value this is ~|v| shifted with ones coming in
+  logic s10_sign_q[PIXELS_PER_GROUP];
+  logic s10_zero_q[PIXELS_PER_GROUP];
+  logic [FixW-1:0] s10_norm_q[PIXELS_PER_GROUP];
+  logic [7:0] s10_exp_q[PIXELS_PER_GROUP];
+  logic s10_clamp_q;
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      s10_clamp_q <= s9_clamp_q;
+      for (int px = 0; px < PIXELS_PER_GROUP; px++) begin
+        logic [7:0] lz;
+        lz = 8'(FixW);
+        for (int g = Groups - 1; g >= 0; g--) begin
+          if (s9_group_any_q[px][g]) lz = 8'(g * GroupW) + 8'(s9_group_zeros_q[px][g]);
+        end
+        s10_sign_q[px] <= s9_sign_q[px];
+        s10_zero_q[px] <= s9_zero_q[px];
+        s10_norm_q[px] <= (s9_value_q[px] << lz) ^ {FixW{s9_sign_q[px]}};
+        s10_exp_q[px]  <= 8'(127 + FixW - 1 - DEPTH_FIX_FRAC) - lz;
+      end
+    end
+  end
+
+  // Stage 11: round to nearest even, clamp. For a negative value the magnitude is norm + 1: the
   // one carries out of the low bits only when they are all ones, then through the guard bit.
   localparam logic [FP32_W-1:0] One = 32'h3F80_0000;
 
@@ -352,19 +417,19 @@ module dm_interp_depth
         logic sticky;
         logic [7:0] exp;
         logic [FP32_W-1:0] value;
-        low_ones = &s9_norm_q[px][FixW-26:0];
-        low_any = |s9_norm_q[px][FixW-26:0];
-        low_carry = s9_sign_q[px] && low_ones;
-        guard = s9_norm_q[px][FixW-25] ^ low_carry;
-        guard_carry = s9_norm_q[px][FixW-25] && low_carry;
-        sticky = s9_sign_q[px] ? !low_ones : low_any;
-        mant = {1'b0, s9_norm_q[px][FixW-1-:24]};
+        low_ones = &s10_norm_q[px][FixW-26:0];
+        low_any = |s10_norm_q[px][FixW-26:0];
+        low_carry = s10_sign_q[px] && low_ones;
+        guard = s10_norm_q[px][FixW-25] ^ low_carry;
+        guard_carry = s10_norm_q[px][FixW-25] && low_carry;
+        sticky = s10_sign_q[px] ? !low_ones : low_any;
+        mant = {1'b0, s10_norm_q[px][FixW-1-:24]};
         mant = mant + 25'(guard_carry || (guard && (sticky || mant[0])));
-        exp = s9_exp_q[px] + 8'(mant[24]);
-        value = s9_zero_q[px] ? '0 : {s9_sign_q[px], exp, mant[24] ? 23'd0 : mant[22:0]};
-        if (s9_clamp_q && value[31]) begin
+        exp = s10_exp_q[px] + 8'(mant[24]);
+        value = s10_zero_q[px] ? '0 : {s10_sign_q[px], exp, mant[24] ? 23'd0 : mant[22:0]};
+        if (s10_clamp_q && value[31]) begin
           value = '0;
-        end else if (s9_clamp_q && (value > One)) begin
+        end else if (s10_clamp_q && (value > One)) begin
           value = One;
         end
         depth_o[px] <= value;

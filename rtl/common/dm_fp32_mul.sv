@@ -67,8 +67,10 @@ module dm_fp32_mul (
   assign b_inf  = (b_i[30:23] == 8'hFF) && (b_i[22:0] == '0);
   assign a_nan  = (a_i[30:23] == 8'hFF) && (a_i[22:0] != '0);
   assign b_nan  = (b_i[30:23] == 8'hFF) && (b_i[22:0] != '0);
-  assign a_sig  = a_zero ? '0 : {1'b1, a_i[22:0]};
-  assign b_sig  = b_zero ? '0 : {1'b1, b_i[22:0]};
+  // A zero operand forces the result in the last stage, so its significand is not cleared here,
+  // which keeps the zero test off the multiplier inputs
+  assign a_sig  = {1'b1, a_i[22:0]};
+  assign b_sig  = {1'b1, b_i[22:0]};
 
   always_ff @(posedge clk_i) begin
     if (en_i && valid_i) begin
