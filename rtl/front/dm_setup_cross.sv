@@ -84,9 +84,10 @@ module dm_setup_cross
   // det = Xi a + Yi b + Wi c
   logic [2:0][HCOORD_W-1:0] vertex_i_late;
 
+  // One clock early, since the sum of products registers its own copies
   dm_setup_delay #(
       .T    (logic [2:0][HCOORD_W-1:0]),
-      .DEPTH(EDGE_LATENCY)
+      .DEPTH(EDGE_LATENCY - 1)
   ) u_vertex_delay (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -96,10 +97,11 @@ module dm_setup_cross
   );
 
   dm_setup_sop #(
-      .N    (3),
-      .A_W  (HCOORD_W),
-      .B_W  (CROSS_W),
-      .OUT_W(DET_W)
+      .N      (3),
+      .A_W    (HCOORD_W),
+      .B_W    (CROSS_W),
+      .OUT_W  (DET_W),
+      .EARLY_A(1'b1)
   ) u_det (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),

@@ -113,9 +113,10 @@ module dm_setup_hbeat
   logic signed [COORD_W-1:0] y_ref;
   logic [RefW-1:0] ref_value;
 
+  // One clock early, since the sum of products registers its own copies
   dm_setup_delay #(
       .T    (logic [2*COORD_W-1:0]),
-      .DEPTH(EDGE_STAGE)
+      .DEPTH(EDGE_STAGE - 1)
   ) u_ref_delay (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -126,10 +127,11 @@ module dm_setup_hbeat
 
   // E at the anchor = a x_ref + b y_ref + c
   dm_setup_sop #(
-      .N    (2),
-      .A_W  (CrossW),
-      .B_W  (COORD_W),
-      .OUT_W(RefW)
+      .N      (2),
+      .A_W    (CrossW),
+      .B_W    (COORD_W),
+      .OUT_W  (RefW),
+      .EARLY_B(1'b1)
   ) u_ref (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),

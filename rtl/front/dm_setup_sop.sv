@@ -2,6 +2,9 @@
 // path. Operands are cut into 16-bit limbs whose products are registered first. One stage of
 // carry-save adders then reduces every partial product to two vectors, and the carry-propagate
 // add runs over the following stages, 32 bits per stage. The latency is 2 + ceil(OUT_W / 32).
+// An operand that comes from a delay line can be taken one clock early (EARLY_A, EARLY_B), so
+// that every partial product registers its own copy of the limb and no operand bit drives
+// several multipliers.
 //
 // A subtracted product enters as the ones' complement of its partial products, and the missing
 // ones are added back as one constant term. The result is exact whenever it fits OUT_W bits.
@@ -13,7 +16,9 @@ module dm_setup_sop #(
     parameter int unsigned A_W = 42,
     parameter int unsigned B_W = 42,
     parameter int unsigned OUT_W = 84,
-    parameter logic [N-1:0] NEGATE = '0
+    parameter logic [N-1:0] NEGATE = '0,
+    parameter bit EARLY_A = 1'b0,
+    parameter bit EARLY_B = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -73,24 +78,45 @@ module dm_setup_sop #(
     return $signed({1'b0, wide[index*LimbW+:LimbW]});
   endfunction
 
-  // Partial products
-  logic signed [PartialW-1:0] partial_q[Partials];
-  logic [OUT_W-1:0] addend_q;
+  // Limbs of each partial product. An operand marked early arrives one clock ahead and each
+  // partial product gets its own registered copy of its limb.
+  logic signed [LimbW:0] limb_left [Partials];
+  logic signed [LimbW:0] limb_right[Partials];
 
-  for (genvar p = 0; p < N; p++) begin : gen_product
+  for (genvar p = 0; p < N; p++) begin : gen_limbs
     for (genvar u = 0; u < LimbsA; u++) begin : gen_a
       for (genvar v = 0; v < LimbsB; v++) begin : gen_b
-        always_ff @(posedge clk_i) begin
-          if (en_i) begin
-            partial_q[(p*LimbsA+u)*LimbsB+v] <= limb_a(a_i[p], u) * limb_b(b_i[p], v);
+        if (EARLY_A) begin : gen_left_copy
+          always_ff @(posedge clk_i) begin
+            if (en_i) begin
+              limb_left[(p*LimbsA+u)*LimbsB+v] <= limb_a(a_i[p], u);
+            end
           end
+        end else begin : gen_left
+          assign limb_left[(p*LimbsA+u)*LimbsB+v] = limb_a(a_i[p], u);
+        end
+        if (EARLY_B) begin : gen_right_copy
+          always_ff @(posedge clk_i) begin
+            if (en_i) begin
+              limb_right[(p*LimbsA+u)*LimbsB+v] <= limb_b(b_i[p], v);
+            end
+          end
+        end else begin : gen_right
+          assign limb_right[(p*LimbsA+u)*LimbsB+v] = limb_b(b_i[p], v);
         end
       end
     end
   end
 
+  // Partial products
+  logic signed [PartialW-1:0] partial_q[Partials];
+  logic [OUT_W-1:0] addend_q;
+
   always_ff @(posedge clk_i) begin
     if (en_i) begin
+      for (int unsigned i = 0; i < Partials; i++) begin
+        partial_q[i] <= limb_left[i] * limb_right[i];
+      end
       addend_q <= addend_i;
     end
   end
