@@ -344,7 +344,24 @@ module dm_blend
   assign unused_fields = ^{math_in, write_pass, s0_q};
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A word being written was read by no younger pass still in flight
+  logic stale_read;
+
+  always_comb begin
+    stale_read = 1'b0;
+    for (int unsigned f = 0; f < Flight - 1; f++) begin
+      for (int unsigned k = 0; k < TB_BANKS; k++) begin
+        if (write_pass.valid && write_pass.bank_en[k] && flight_q[f].valid
+            && flight_q[f].bank_en[k] && flight_q[f].buffer == write_pass.buffer
+            && flight_q[f].addr[k] == write_pass.addr[k]) begin
+          stale_read = 1'b1;
+        end
+      end
+    end
+  end
+
   // Checks
+  `DM_ASSERT_NEVER(a_no_stale_read, stale_read)
   `DM_ASSERT_KNOWN(a_in_valid_known, in_valid_i)
   `DM_ASSERT_STABLE_HS(a_in_stable, in_valid_i, in_ready_o, in_i)
   `DM_ASSERT_IMPL(a_layer_range, s0_valid_q && s0_q.group.msaa4, 32'(s0_layer) < 16)
