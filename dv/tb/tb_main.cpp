@@ -346,6 +346,8 @@ void test_reset_together(Context& c) {
   Env env(c.argc, c.argv, c.config);
   env.reset(8, true);
   for (unsigned round = 0; round < 2; round++) {
+    // Each round starts from reset, so the command pointers are at zero
+    if (round > 0) env.reset(8, true);
     TestScene first = scene_random(c.random, 1);
     auto interrupted = std::make_unique<SceneRun>(env, first.scene, first.options);
     interrupted->prepare();
@@ -378,6 +380,8 @@ void test_reset_quiesce(Context& c) {
   Env env(c.argc, c.argv, c.config);
   env.reset(8, true);
   for (unsigned round = 0; round < 2; round++) {
+    // Each round starts from reset, so the command pointers are at zero
+    if (round > 0) env.reset(8, true);
     // Pass A runs; pass B is queued behind CTRL.STOP and never parsed
     TestScene first = scene_random(c.random, 1);
     dm::Scene queued;
@@ -438,6 +442,10 @@ void test_reset_quiesce(Context& c) {
 }
 
 // Targets
+
+// The raster scenes give the shader a short latency, so that the 128 tags in flight never limit
+// the group rate and the figures are those of the block
+constexpr unsigned kRasterShaderLatency = 40;
 
 void test_perf(Context& c) {
   bool missed = false;
@@ -500,6 +508,7 @@ void test_perf(Context& c) {
   {
     EnvConfig config = c.config;
     config.shader.ready = 1.0;
+    config.shader.mean_latency = kRasterShaderLatency;
     Env env(c.argc, c.argv, config);
     env.reset(8, true);
     TestScene t;
@@ -523,8 +532,9 @@ void test_perf(Context& c) {
     const double cycles = double(g.last_cycle - g.first_cycle + 1);
     const double rate = double(g.pixels) / cycles;
     Errors::note("perf: raster %.2f pixels per clock on large opaque triangles (%.1f%% of 16, "
-                 "target 90%%), %llu pixels in %.0f cycles",
-                 rate, 100.0 * rate / 16.0, (unsigned long long)g.pixels, cycles);
+                 "target 90%%), %llu pixels in %.0f cycles, shader latency %u",
+                 rate, 100.0 * rate / 16.0, (unsigned long long)g.pixels, cycles,
+                 kRasterShaderLatency);
     Errors::note("perf: gap between non-empty tiles at most %llu cycles, mean %.1f over %llu "
                  "changes, %llu above 16 (target at most 16)",
                  (unsigned long long)g.max_tile_gap,
@@ -538,6 +548,7 @@ void test_perf(Context& c) {
   {
     EnvConfig config = c.config;
     config.shader.ready = 1.0;
+    config.shader.mean_latency = kRasterShaderLatency;
     Env env(c.argc, c.argv, config);
     env.reset(8, true);
     TestScene t;

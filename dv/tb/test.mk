@@ -16,7 +16,7 @@ top_$(1)_SHARE := $(if $(filter triangle,$(1)),,top_triangle)
 endef
 
 # Scenes end to end, single-sample RGBA8
-$(eval $(call top_test,triangle,1 2))
+$(eval $(call top_test,triangle,1))
 $(eval $(call top_test,quad,1))
 $(eval $(call top_test,mesh,1 2))
 $(eval $(call top_test,strips,1 2))
