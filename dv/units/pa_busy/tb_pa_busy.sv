@@ -250,10 +250,14 @@ module tb_pa_busy;
     send_beat(corner[2], corner[2], 0);
     wait_idle("slow draw");
 
-    // A vertex beat that arrives before its draw waits in the unit
-    send_beat(corner[0], corner[1], 1);
-    repeat (30) @(negedge clk);
-    send_cmd(list_draw(3));
+    // A vertex beat offered before its draw waits at the closed vertex port
+    fork
+      send_beat(corner[0], corner[1], 1);
+      begin
+        repeat (30) @(negedge clk);
+        send_cmd(list_draw(3));
+      end
+    join
     repeat (10) @(negedge clk);
     send_beat(corner[2], corner[2], 0);
     wait_idle("early vertices");
