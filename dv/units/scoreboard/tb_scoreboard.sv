@@ -4,6 +4,8 @@ module tb_scoreboard;
   import dm_tbr_pkg::*;
 
   localparam int unsigned Watchdog = 400000;
+  // One group per clock, less an allowance for the random return order
+  localparam real IssueRateMin = 0.95;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -639,6 +641,30 @@ module tb_scoreboard;
              retired_groups - late_retired, issued_groups - issued_before);
     depth_enable = 1'b0;
     wait_drained(20000, "late groups");
+
+    // Issue rate with one target per group, a shader that returns at once and retire always ready
+    begin
+      int unsigned base_count;
+      hold_returns = 1'b0;
+      forced_targets = 1;
+      marker_rate = 0;
+      free_rate = 0;
+      bogus_rate = 0;
+      issue_rate = 100;
+      return_rate = 100;
+      retire_rate = 100;
+      depth_enable = 1'b1;
+      repeat (500) @(posedge clk);
+      base_count = issued_groups;
+      repeat (4000) @(posedge clk);
+      $display("issue rate: %.3f groups per clock", real'(issued_groups - base_count) / 4000.0);
+      if (real'(issued_groups - base_count) < IssueRateMin * 4000.0) begin
+        $display("ERROR: fewer than %.2f groups per clock issued", IssueRateMin);
+        errors++;
+      end
+      depth_enable = 1'b0;
+      wait_drained(20000, "issue rate");
+    end
 
     // Two groups at one pixel returned out of order, the older one discarded
     force_same_loc = 1'b1;
