@@ -27,7 +27,7 @@ import mutants  # noqa: E402
 
 TABLE = "dv/mutants/mutants.tsv"
 MACRO_LIST = "rtl/filelists/dm_sim_macros.f"
-TIMEOUT = 1800
+TIMEOUT = 900
 
 
 def source_list(tree, unit):
