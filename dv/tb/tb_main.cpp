@@ -682,7 +682,7 @@ int main(int argc, char** argv) {
       {"backpressure",
        [](Context& c) {
          backpressure(c.config);
-         test_random(c, 1, 2);
+         test_random(c, 0, 3);
        }},
       {"perf", test_perf},
       {"long_random", [](Context& c) { test_random(c, 2, 12); }},

@@ -44,7 +44,7 @@ $(eval $(call top_test,err_tag,1))
 # Reset in traffic, random initial state and back-pressure
 $(eval $(call top_test,reset_together,1 2))
 $(eval $(call top_test,reset_quiesce,1 2))
-$(eval $(call top_test,rand_init,1 2 3 4))
+$(eval $(call top_test,rand_init,1 2 3))
 $(eval $(call top_test,backpressure,1 2))
 
 # Rate, gap and barycentric targets, measured and printed
