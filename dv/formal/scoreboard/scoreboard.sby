@@ -1,4 +1,4 @@
-# Scoreboard proofs at small sizes. The order tables (three tags, two blocks per tile) and the
+# Scoreboard proofs at small sizes. The order tables (four tags, two blocks per tile) and the
 # free list (four indices) are proved for every depth. The whole scoreboard (four tags, four
 # holding slots, two blocks per tile) is checked to depth 15 with every input free. The cover
 # tasks show that each harness reaches its deep cases, and that a retire behind a waiting group
@@ -35,7 +35,7 @@ retire: abc bmc3
 cover: smtbmc yices
 
 [script]
-order_tables: read_slang -DSYNTHESIS dm_tbr_pkg.sv dm_scoreboard_order.sv fv_scoreboard_order_check.sv fv_scoreboard_order.sv --top fv_scoreboard_order -G TAGS=3
+order_tables: read_slang -DSYNTHESIS dm_tbr_pkg.sv dm_scoreboard_order.sv fv_scoreboard_order_check.sv fv_scoreboard_order.sv --top fv_scoreboard_order -G TAGS=4
 free_list: read_slang -DSYNTHESIS dm_scoreboard_freelist.sv fv_freelist_check.sv fv_scoreboard_freelist.sv --top fv_scoreboard_freelist
 whole: read_slang -DSYNTHESIS --ignore-initial dm_tbr_pkg.sv dm_model_regfile.sv fakeregfile_32x46.sv dm_fifo.sv dm_ram_1r1w.sv dm_rr_arb.sv dm_scoreboard_freelist.sv dm_scoreboard_order.sv dm_scoreboard.sv fv_scoreboard_check.sv fv_scoreboard.sv --top fv_scoreboard
 prep -auto-top
