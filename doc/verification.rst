@@ -1,0 +1,419 @@
+Dormouse-TBR verification plan
+==============================
+
+We check the block at three levels. Every unit has its own testbench, most of them driven and
+judged by a C++ reference model through DPI. The whole block runs in a C++ harness around the
+same reference model, which draws scenes end to end and compares lists, groups, registers and
+memory images. Formal proofs at small sizes cover the two places where random simulation is
+weakest, the scoreboard's per-location ordering and the memory switch's bounded wait. Line,
+branch and cover-point coverage of the RTL is measured over all of these simulations.
+
+Every test runs under the open simulator with ``--assert``, random initial state
+(``--x-initial unique``, ``+verilator+rand+reset+2``) and a fixed list of seeds, so a failure is
+reproduced by its test name and seed. The assertions written in the RTL (``DM_ASSERT`` and its
+variants in ``rtl/common/dm_assert.svh``) are live in every simulation.
+
+Testbench structure
+-------------------
+
+A unit testbench is a SystemVerilog top (``dv/units/<unit>/tb_*.sv``) that drives the unit's
+ports with random legal traffic, back-pressure and gaps, and compares what comes out against a
+model. Where the unit's job is arithmetic or geometry, the model is C++ behind DPI and shares
+code with the reference model. Where the job is bookkeeping (FIFOs, the switch, the register
+file, the scoreboard) the model is written in the testbench. Each unit declares its tests in
+its ``test.mk`` (see ``dv/units/README``). A run passes when the simulator exits cleanly, a line
+ends in ``PASS`` and no line holds ``FAIL`` or ``%Error``.
+
+The top-level harness (``dv/tb``) instantiates ``dm_tbr`` with ``dm_tbr_sva`` bound to it. The
+port checker holds the AXI, APB, vertex and group handshake rules and the reset behaviour. The
+C++ side models the two AXI slaves (150-cycle latency with jitter, so responses come out of
+order, and random ready), the vertex source and the shader. The shader answers each group after
+a random latency with its beats in random target order, and in some scenes holds groups back
+and returns overlapping ones newest first. One binary holds every scene, and ``+test=NAME``
+picks one.
+
+Reference model
+---------------
+
+The reference model (``dv/model``) is a C++ implementation of the specification, written
+apart from the RTL. It decodes the command ring, assembles and sets up primitives, bins them,
+writes the lists exactly as the memory format prescribes, rasterizes, runs depth, stencil,
+blend and resolve per sample, and produces the final memory image. The harness feeds it the
+same ring and vertices as the block and takes from it the expected lists per job, the groups
+per triangle and block, the register values and the surfaces. The model has its own self-test
+(``model_selftest``), which needs no RTL.
+
+Invariants
+----------
+
+Three rules must hold whatever the traffic. The table gives where each is checked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Invariant
+     - Checked by
+   * - Two triangles sharing an edge cover each sample exactly once.
+     - ``raster`` pairs random triangles across a shared edge and fails on a sample covered
+       by both. It compares every triangle's coverage with the model, so a sample that neither
+       covers shows as a mismatch. The top-level harness fails any group that covers a sample a second
+       time for one triangle, and compares each triangle's coverage per block with the model
+       (``top_slivers`` puts shared edges on tile edges, through pixel centres and along
+       one-subpixel slivers).
+   * - Every tile a primitive covers lists it exactly once, in submission order.
+     - ``binner`` checks every listed bin once, in walk order and inside the box, and every bin
+       with a covered sample. ``list_writer`` compares the rings with its model at every job.
+       ``tile_fetch`` and ``tile_sched`` compare the primitive stream with a reference walk of
+       the lists. The top-level harness decodes the lists from memory at every partial render
+       and at the end of each pass and compares them with the model.
+   * - Each pixel's blends happen in submission order.
+     - The scoreboard's order proofs (below), ``sva_scoreboard`` and ``scoreboard``, which
+       fails any retire out of issue order at a quad location. ``depth`` and ``blend`` check
+       the late tests and blends against the model in retire order. At the top level
+       ``top_orders``, ``top_discard_order`` and every image comparison would show a blend out
+       of order as a wrong pixel.
+
+Unit tests
+----------
+
+``make test TESTS="name ..."`` runs a subset, and ``make test`` runs every declared test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Test
+     - Seeds
+     - Checks
+   * - ``cmd``
+     - 1 2 3
+     - Random packet streams in the ring behind a memory with random latency and out-of-order
+       responses, stops, disables, every command error, reset in traffic, parse rate at
+       150-cycle latency
+   * - ``pa``
+     - 1 2 3
+     - Every topology and cull mode with NaN, Inf, w <= 0, guard-band edges and restarts
+       against the model, dropped draws, reset in traffic, triangle rate
+   * - ``pa_busy``
+     - 1
+     - The busy output against the work the unit holds, in sparse directed traffic
+   * - ``setup``, ``setup_homog``
+     - 1 2 3
+     - Edge equations, tie bits, box, depth plane and record field by field against the model,
+       screen-path and homogeneous triangles, rate
+   * - ``binner``
+     - 1 2 3
+     - Listed bins against the model, walk order, coverage scans, rate
+   * - ``list_writer``
+     - 1 2 3 5 6 7 8 10
+     - The seed picks a scenario (random, partial render, reset, errors). Rings against the
+       model at every job
+   * - ``list_writer_perf``
+     - 4 9
+     - Bytes per triangle on the bus against the 72-byte budget
+   * - ``tile_sched``
+     - 1 2 3
+     - Scheduler and fetcher behind a 150-cycle memory, tile commands, touched bits and
+       primitive streams against a reference walk, gap between non-empty tiles
+   * - ``tile_fetch``, ``tile_fetch_rate``
+     - 1 2 3, 1
+     - Primitive stream against a reference walk of random rings, errors, read-done order,
+       reset, throughput
+   * - ``raster``
+     - 1 2 3
+     - Coverage and groups against the model, shared edges, homogeneous records, reset, rate
+   * - ``interp``
+     - 1 2 3
+     - Depth exactly and barycentrics within the bound against a double-precision model,
+       back-pressure, reset
+   * - ``depth``
+     - 1 2 3
+     - Early and late tests, hierarchical Z, a tag pool, a shader with random delays and
+       discards, against the model
+   * - ``scoreboard``
+     - 1 2 3
+     - Retire order per quad location, beats and data, tag errors, block counts, with random
+       depth, shader, blend and resolve models
+   * - ``blend``
+     - 1 2 3
+     - Retired beats into blend and the tile buffer against the model
+   * - ``tile_buffer``
+     - 1 2 3
+     - Every port under random traffic against an array model
+   * - ``resolve``
+     - 1 2 3
+     - Jobs of tile commands against the model's memory, behind a 150-cycle memory at 70% ready
+   * - ``mem_switch``
+     - 1 2 3
+     - Five random clients and two AXI slaves, every transaction and response, errors,
+       bandwidth shares, bounded wait, reset in traffic
+   * - ``regs``
+     - 1 2 3
+     - Random APB traffic and status events against a model of the register map
+   * - ``common_fifo``, ``common_skid``, ``common_ram``, ``common_misc``, ``common_fp32``
+     - 1 2
+     - FIFOs, skid buffer, RAM wrappers (flop and macro builds), arbiter and reset
+       synchronizer, FP32 adder, multiplier and reciprocal (the reciprocal over every
+       significand)
+
+Top-level tests
+---------------
+
+Each top-level test is ``top_NAME`` and runs scene ``NAME`` in the harness. As the scene asks,
+the harness checks every group on the group port (triangle, facing, targets, block, coverage,
+depth and barycentrics), the lists in memory, the registers and interrupts, and the final image
+and resolved surfaces against the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Tests
+     - Scenes
+   * - ``triangle``, ``quad``, ``mesh``, ``strips``, ``draws``, ``orders``, ``hd``, ``uhd``
+     - Scenes end to end at one sample per pixel, from one triangle to closed meshes, strips
+       and fans with restarts, several draws and state changes, every bin order, and full
+       1920x1080 and 3840x2160 areas loaded rather than cleared
+   * - ``slivers``, ``discard_order``, ``w_zero``, ``behind_eye``, ``msaa``
+     - Shared edges on tile edges and pixel centres, overlapping groups returned out of order
+       with discards, w = 0 and vertices behind the eye, 4x MSAA
+   * - ``ring_exhausted``, ``ring_exhausted_msaa``
+     - Partial renders when the list ring runs out mid-pass, at one and four samples
+   * - ``err_opcode``, ``err_length``, ``err_sequence``, ``err_config``, ``err_nan``,
+       ``err_memory``, ``err_tag``
+     - Each error report, its register and interrupt, and the halt that follows
+   * - ``reset_together``, ``reset_quiesce``, ``rand_init``, ``backpressure``
+     - Reset in traffic both ways the interface specification allows, random initial state,
+       back-pressure on every output
+   * - ``perf``
+     - Rate, gap and barycentric figures, measured and printed
+   * - ``long_random``, ``long_backpressure``
+     - Long random runs, declared only with ``LONG=yes``
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Reached by
+   * - Edge through sample centres, on a tile edge, zero-area and one-subpixel slivers
+     - ``raster``, ``top_slivers``
+   * - w = 0, w < 0, triangles spanning the guard band
+     - ``pa``, ``setup_homog``, ``interp``, ``top_w_zero``, ``top_behind_eye``
+   * - NaN and Inf in positions
+     - ``pa``, ``top_err_nan``
+   * - List ring exhausted mid-pass, partial render and resume
+     - ``list_writer``, ``top_ring_exhausted``, ``top_ring_exhausted_msaa``
+   * - Every tag and holding slot in use, groups returned out of order, stray returns
+     - ``scoreboard``, ``sva_scoreboard``, the scoreboard proofs
+   * - Two groups at one pixel returned in reverse order, the older discarded
+     - ``scoreboard``, ``top_discard_order``
+   * - A client with no share of the schedule, every client saturating
+     - ``mem_switch``, the switch proof
+   * - Reset in traffic, random power-up contents of tables and RAMs
+     - ``cmd``, ``pa``, ``list_writer``, ``mem_switch``, ``top_reset_together``,
+       ``top_reset_quiesce``, ``top_rand_init``
+
+Formal proofs
+-------------
+
+``make formal`` runs every task of every ``dv/formal/*/*.sby`` and the simulations that run the
+same properties as concurrent assertions, three tasks at a time (``FORMAL_JOBS``). A task
+passes only when the tool reports a pass, and a time-out (``FORMAL_TIMEOUT``, 1800 seconds) or
+an undecided result fails. The proofs use small sizes set by parameters of the
+units, which exist for this purpose only. A proof by k-induction holds for every depth.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 22 18
+
+   * - Task
+     - Property
+     - Size
+     - Scope
+   * - ``scoreboard.sby order``
+     - A group waits exactly while an older group in flight shares one of its quad locations
+     - 4 tags, 2 blocks per tile
+     - every depth (k-induction, 2 steps)
+   * - ``scoreboard.sby order_cover``
+     - A group issued behind two older groups at its locations (step 4)
+     - as ``order``
+     - traces within depth 12
+   * - ``scoreboard.sby freelist``
+     - No index is handed out while in use, and one given back is offered within a clock
+     - 4 indices
+     - every depth (PDR)
+   * - ``scoreboard.sby freelist_cover``
+     - Every index handed out (step 7), two given back while one is taken
+     - as ``freelist``
+     - traces within depth 12
+   * - ``scoreboard.sby retire``
+     - Tags, reservations, returns, retire beats and data, retire order per location, wait of
+       an eligible group
+     - 4 tags, 4 holding slots, 2 blocks per tile
+     - bounded, depth 15
+   * - ``scoreboard.sby cover``
+     - Every tag taken, slots exhausted, a group issued behind two, a tag error, a retire
+       behind a waiting group (step 13)
+     - as ``retire``
+     - traces within depth 24
+   * - ``ms_sched.sby reads``, ``writes``
+     - Bounded wait of the matcher, with its rank and pipeline invariants
+     - 16 slots, 3 read or 2 write clients
+     - every depth (k-induction, 2 steps)
+   * - ``ms_sched.sby reads_small``, ``writes_small``
+     - As above
+     - 4 slots
+     - every depth (k-induction, 2 steps)
+
+The scoreboard's ordering is proved in parts. The order tables are proved on their own for
+every depth: a group waits exactly while an older group in flight shares one of its quad
+locations. The free list is proved on its own: no index is handed out twice, and an index
+given back is offered again. The whole scoreboard is then checked to a bounded depth with
+every input free, which covers tags, reservations, returns, retire beats and data, and retire
+order per location. The depth is long enough for two groups at one location to be issued,
+returned and retired one after the other, and the cover task shows such traces.
+
+Note that the bounded task cannot break the wait bound of an eligible group. At four tags the
+bound is 18 ready cycles, which does not fit in 15 steps after reset, so that property is
+checked only in simulation (``sva_scoreboard``, at 514 cycles for 128 tags).
+
+The switch's proof is the matcher's bounded wait. A client with a share of the slot table and
+an untaken line for a port with room is matched within 2 x (16 - share) + (clients with a
+share) cycles, where share is the number of slots the client owns. The rank that each waiting
+cycle lowers is asserted as well, so the induction closes in two steps.
+
+The scoreboard's properties also run as concurrent assertions in simulation at the package
+sizes. ``sva_scoreboard`` (seeds 1 2 3) drives ``dm_scoreboard`` with random legal traffic and
+stray returns and connects the scoreboard, order-table and free-list checkers of the proofs to
+it. The switch's bound is also the RTL's own concurrent ``a_bounded_wait``, which is live in
+``mem_switch``, in every top-level test and in ``sva_ms_sched`` (seeds 1 to 6). That test runs
+the switch's proof harness at full size with a random slot table per seed, in which one client
+may own no slot, and random traffic and port room. The harness's own checks are immediate
+assertions in clocked blocks.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds one-line faults drawn at random across the units. ``make
+mutants`` applies each row of an active unit to a copy of the RTL and runs the row's test,
+which must fail. Rows judged equivalent are proved so by equivalence checking instead of being
+run. ``dv/mutants/README`` gives the format and the waived rows.
+
+Coverage
+--------
+
+``make coverage`` builds every declared simulation again with line and user coverage, runs its
+seeds, merges the data of the passing runs and checks the RTL under ``rtl/``. Lines and
+branches must each reach 90% over the whole RTL. A run of a test listed in
+``dv/known_issues.txt`` that fails is left out, and any other failed run fails the target.
+Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its reason. The target also
+fails when a file of a unit list is never simulated, when a cover point of the RTL is missing
+from the list below, or when a listed cover point is never reached.
+
+Each seed writes its own data file. A test with its own C++ main must write the coverage data
+before it exits (``contextp->coveragep()->write()`` when ``VM_COVERAGE`` is set), because a
+passing run without data fails the target. Files of only instances and assignments have nothing
+the simulator counts and are not required to appear in the data.
+
+The cover points of the RTL are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover point
+     - Reached when
+   * - ``dm_cmd_fetch.c_all_slots_used``
+     - Every read slot of the ring fetcher in use
+   * - ``dm_cmd_fetch.c_partial_line``
+     - A read that ends at the write pointer inside a line
+   * - ``dm_cmd_parse.c_long_nop``
+     - A NOP packet longer than a pass packet
+   * - ``dm_cmd_pass.c_drop_draw``
+     - A draw outside an open pass, dropped
+   * - ``dm_cmd_pass.c_pass_rejected``
+     - A pass refused by configuration checks
+   * - ``dm_pa.c_drop_beat``
+     - A vertex beat taken while its draw is dropped
+   * - ``dm_pa.c_single_lane``
+     - A vertex beat with one lane valid
+   * - ``dm_pa_assemble.c_two_triangles``
+     - Two triangles made from one vertex beat
+   * - ``dm_pa_assemble.c_restart``
+     - A restart index taken in lane 0
+   * - ``dm_pa_classify.c_homogeneous_out``
+     - A triangle sent down the homogeneous path
+   * - ``dm_setup.c_homogeneous_out``
+     - A homogeneous triangle leaving setup
+   * - ``dm_setup.c_empty_box``
+     - A triangle whose bounding box is empty
+   * - ``dm_setup.c_stall``
+     - Setup output held by back-pressure
+   * - ``dm_binner.c_skipped_step``
+     - A step of the bin walk that hits no bin, with more to come
+   * - ``dm_binner.c_close_on_empty_step``
+     - The last step of a walk that hits no bin
+   * - ``dm_list_writer.c_partial_push``
+     - A job pushed by a partial render
+   * - ``dm_lw_combine.c_link_merged``
+     - A chunk link merged into an open line
+   * - ``dm_lw_combine.c_link_direct``
+     - A chunk link written on its own
+   * - ``dm_lw_combine.c_full_line``
+     - A full line of entries merged
+   * - ``dm_lw_dump.c_tail_line``
+     - A partly filled last line of the header dump
+   * - ``dm_lw_hits.c_partial``
+     - An allocation failure with other primitives in the job, so a partial render
+   * - ``dm_lw_hits.c_ring_error``
+     - An allocation failure with no other primitive in the job, so a ring error
+   * - ``dm_lw_hits.c_forward_s4``
+     - A tail entry forwarded between neighbouring pipeline stages
+   * - ``dm_lw_issue.c_replay``
+     - A partial render that replays more than one buffered beat
+   * - ``dm_lw_out.c_tag_stall``
+     - A write held for lack of a memory tag
+   * - ``dm_lw_records.c_homog``
+     - The second record line of a homogeneous triangle
+   * - ``dm_lw_records.c_state``
+     - A state record line
+   * - ``dm_raster.c_prim_fifo_deep``
+     - More than eight primitives queued in the rasterizer
+   * - ``dm_regs.c_slverr``
+     - An APB access answered with an error
+   * - ``dm_regs.c_w1c_with_set``
+     - An interrupt cleared in the cycle it is set again
+   * - ``dm_fifo.c_full``
+     - A flop FIFO full
+   * - ``dm_fifo.c_push_pop``
+     - A flop FIFO pushed and popped in one clock
+   * - ``dm_fifo_ram.c_full``
+     - A RAM FIFO full
+   * - ``dm_fifo_ram.c_stream``
+     - A RAM FIFO streaming through its RAM
+   * - ``dm_skid.c_skid_used``
+     - A skid buffer drained while taking a new beat
+
+Status
+------
+
+``make formal`` passes every task listed above and both simulations. On three jobs of a
+machine shared with other work, the whole target took six and a half minutes, including the
+two simulation builds. The tasks took 7 minutes of run time in all, and the slowest
+(``ms_sched.sby reads``) took two.
+
+``make coverage`` was run on the unit tests only, because the top-level tests were not yet
+passing. In that run ``interp`` and ``pa_busy`` failed on RTL that was being changed at the
+time, so their data was not counted and the target failed. Over the passing runs the RTL
+reached 97.1% of its lines (6218 of 6405) and 96.1% of its branches (2020 of 2102), above the
+target. By unit, ``blend`` (84.5% of lines, 80.5% of branches) and ``tile_buffer`` (86.0% of
+branches) are below 90%, and ``dm_lw_combine.c_link_direct`` and ``dm_lw_out.c_tag_stall``
+were never reached. The tests ``ms_busy``, ``resolve_half`` and ``resolve_rate`` were declared
+after that run and are not in it.
+
+The top-level tests have not been measured, and ``make mutants`` was not part of these runs.
