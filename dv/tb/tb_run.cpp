@@ -526,11 +526,17 @@ void SceneRun::describe_image_diff(const dm::SurfaceRange& range) {
       const unsigned bytes = dm::format_bytes(target.format);
       const uint32_t bins_x = (p.width + 31) / 32;
       std::map<uint32_t, unsigned> bins;
+      std::string pixels;
+      unsigned listed = 0;
       for (uint32_t y = 0; y < p.height; y++) {
         for (uint32_t x = 0; x < p.width; x++) {
           const uint64_t addr = target.base + uint64_t(y) * target.pitch + uint64_t(x) * bytes;
           if (!model_memory_.equal_range(env_.memory, addr, bytes, nullptr)) {
             bins[(y / 32) * bins_x + x / 32]++;
+            if (listed++ < 6 && bytes == 4) {
+              pixels += strprintf(" (%u,%u) 0x%08x for 0x%08x", x, y, env_.memory.read32(addr),
+                                  model_memory_.read32(addr));
+            }
           }
         }
       }
@@ -554,6 +560,7 @@ void SceneRun::describe_image_diff(const dm::SurfaceRange& range) {
                           jobs.c_str());
       }
       Errors::note("  %zu bins differ:%s", bins.size(), text.c_str());
+      if (!pixels.empty()) Errors::note("  first pixels, block for model:%s", pixels.c_str());
     }
   }
 }
