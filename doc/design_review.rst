@@ -3,9 +3,9 @@ Design review
 
 The plan was reviewed before any RTL was written, by reviewers who had only the requirements and
 the plan. A second reading of the plan later found six more cases. Every finding that held is
-listed here with the fix that went into the plan and the test or run that covers it. "Planned"
-in the last column means that the test is in the test plan but does not run yet. The known-issues
-list in the README says which of these are still open.
+listed here with the fix that went into the plan and the test or run that covers it. The
+known-issues list (``dv/known_issues.txt``) says which of these tests still fail or miss a
+target.
 
 First review
 ------------
@@ -27,9 +27,10 @@ First review
      - A touched bit per tile across a pass's renders chooses between a load from the spill
        surfaces and the pass's load operation. The last render loads, resolves and stores
        touched empty tiles, and cleared empty tiles get clear values on every stored attachment.
-     - Planned: top-level ring exhausted mid-pass at 4x MSAA with resolve, tiles covered only
-       before and only after the flush; zero-draw pass with depth clear and store.
-       Tile-scheduler unit test of the touched decisions.
+     - Top-level tests top_ring_exhausted (two partial renders in each of two passes) and
+       top_ring_exhausted_msaa (the same at 4x with resolve, run with ``LONG=yes``).
+       Tile-scheduler unit test of the touched decisions, including a pass with no draws that
+       clears and stores depth. Resolve unit test of touched and loaded empty tiles.
    * - R2
      - The bin tail table relied on an epoch field. From random power-up contents, or after 2^k
        jobs, stale entries read as live and lists were appended into reused memory.
@@ -43,17 +44,18 @@ First review
      - High
      - The ring is reset only after the data of every read of the partial job has returned, and
        the state-record cache is invalidated at every job start.
-     - List-writer unit test of partial renders with a delayed read-done signal; planned
-       top-level partial render whose first draw covers every tile with a state change across
-       the flush.
+     - List-writer unit test of partial renders with a delayed read-done signal. Top-level
+       top_ring_exhausted, whose first draw covers every tile and whose later draws change state
+       across the flushes.
    * - R4
      - A reset in the middle of a write burst left the AXI slave waiting for the second beat,
        and stale read data filled reissued tags.
      - High
      - The specification allows two ways: quiesce, then reset the block alone, or reset the AXI
        fabric and the shader with the block.
-     - Planned: top-level reset in mid-traffic both ways, with an APB and a vertex access in the
-       first cycle after reset and a full frame checked afterwards.
+     - Top-level top_reset_together and top_reset_quiesce: a reset in mid-traffic each way,
+       an APB and a vertex access in the first cycle after reset, and a full frame checked
+       afterwards. Register unit test of accesses 0, 1 and 2 cycles after reset.
    * - R5
      - A 2912x2880 area (91x90 bins) needs 2070 entries in one tail-table bank of 2048, so lists
        merge.
@@ -76,8 +78,8 @@ First review
      - High
      - Groups carry their buffer, the next tile starts once the current tile's last group is
        issued, and the store runs block by block as blocks drain.
-     - Planned: raster throughput and inter-tile gap on two- and four-layer opaque tiles with a
-       120-cycle shader round trip.
+     - Top-level top_perf: raster rate and the gap between non-empty tiles on four opaque
+       full-screen layers. The rate target is missed, as the known-issues list says.
    * - R8
      - Hierarchical Z rejected blocks whose samples fail depth and so skipped their stencil
        depth-fail operation.
@@ -99,15 +101,17 @@ First review
      - High
      - 128 combining lines in a 1R1W RAM indexed by bin, at most 72 bytes per triangle, and the
        target measured with the back end idle.
-     - List-writer unit test: bytes written per triangle on a sweeping strip and on scattered
-       triangles; planned top-level front-end throughput.
+     - List-writer unit test list_writer_perf: bytes written per triangle on a sweeping strip
+       and on scattered triangles. Top-level top_perf: front-end rate at 70% AXI ready. Both
+       figures miss their targets, as the known-issues list says.
    * - R11
      - Two iSLIP iterations in one clock took about 3.0 ns before clock-to-Q and setup.
      - Medium
      - The iterations are pipelined: the second works a cycle later on what the first left
        unmatched.
-     - Switch unit test of the bounded wait in simulation; planned synthesis timing of the switch
-       at 320 MHz.
+     - Switch unit test of the bounded wait in simulation, and the bounded-wait proof of the
+       pipelined scheduler (``make formal``). Synthesis of the switch alone at 3.125 ns
+       (``make synth SYNTH_TOP=dm_mem_switch``) meets timing.
    * - R12
      - The holding buffer was sized at 128 x 1 KB although a beat is 128 bytes.
      - Low
@@ -165,11 +169,13 @@ Second review
      - High
      - A stop finishes every started draw, and idle requires no group in the shader and no
        started draw with vertices left, besides no AXI transaction.
-     - Register unit test of the idle bits; planned top-level stop, idle and reset in traffic.
+     - Register unit test of the idle bits. Assembly unit test that the vertex port takes only
+       vertices of draws taken from the command port. Top-level top_reset_quiesce: stop, wait
+       for idle and reset in traffic.
    * - S6
      - A block's in-flight count fell at retire, so the resolve unit could store the block before
        its last retired group reached the tile buffer.
      - High
      - The count falls when the blend unit commits the group's writes, or drops the group.
-     - Scoreboard unit test of block counts against commits; planned top-level store check with
-       random shader latency.
+     - Scoreboard unit test of block counts against commits. Every top-level scene stores its
+       tiles under random shader latency and compares memory with the model.

@@ -99,7 +99,7 @@ mN_axi_wdata_o         out   256   Write data
 mN_axi_wstrb_o         out   32    Byte strobes
 mN_axi_wlast_o         out   1     Second beat of the burst
 mN_axi_bvalid_i        in    1     Write response valid
-mN_axi_bready_o        out   1     High whenever the block is out of reset
+mN_axi_bready_o        out   1     High from the edge after leaving reset
 mN_axi_bid_i           in    11    Write response ID
 mN_axi_bresp_i         in    2     Write response
 mN_axi_arvalid_o       out   1     Read address valid
@@ -112,7 +112,7 @@ mN_axi_arburst_o       out   2     Always INCR
 mN_axi_arcache_o       out   4     From ``AXI_ATTR``
 mN_axi_arprot_o        out   3     From ``AXI_ATTR``
 mN_axi_rvalid_i        in    1     Read data valid
-mN_axi_rready_o        out   1     High whenever the block is out of reset
+mN_axi_rready_o        out   1     High from the edge after leaving reset
 mN_axi_rid_i           in    11    Read data ID
 mN_axi_rdata_i         in    256   Read data
 mN_axi_rresp_i         in    2     Read response
