@@ -134,7 +134,8 @@ at most one refusal, and each client can refuse once more.
 Responses
 ^^^^^^^^^
 
-The ``rready`` and ``bready`` outputs rise at the first clock edge after the block leaves reset and stay high.
+The ``rready`` and ``bready`` outputs rise at the first clock edge after the block leaves reset
+and stay high.
 Each port keeps its read beats and write responses in arrival order and hands each one to the
 client in bits 10:8 of its ID, with the tag from bits 7:0. Read beats keep their data, ``resp``
 and ``last``. A beat reaches its client at the earliest two cycles after its AXI handshake. When
