@@ -2,7 +2,7 @@
 
 import re
 
-ENTRY_RE = re.compile(r"^(test|target|feature)\s+(\S.*?)\s*:\s+(\S.*)$")
+ENTRY_RE = re.compile(r"^(test|target|feature|weakness)\s+(\S.*?)\s*:\s+(\S.*)$")
 
 
 class KnownIssuesError(Exception):
@@ -10,8 +10,8 @@ class KnownIssuesError(Exception):
 
 
 def load(path):
-    """Return {"test": {name: reason}, "target": [...], "feature": [...]}."""
-    issues = {"test": {}, "target": [], "feature": []}
+    """Return {"test": {name: reason}, "target": [...], "feature": [...], "weakness": [...]}."""
+    issues = {"test": {}, "target": [], "feature": [], "weakness": []}
     try:
         handle = open(path, encoding="utf-8")
     except OSError as error:
@@ -23,7 +23,7 @@ def load(path):
                 continue
             match = ENTRY_RE.match(text)
             if not match:
-                raise KnownIssuesError(f"{path}:{number}: not of the form 'test|target|feature WHAT: reason': {text}")
+                raise KnownIssuesError(f"{path}:{number}: not of the form 'test|target|feature|weakness WHAT: reason': {text}")
             kind, what, reason = match.groups()
             if kind == "test":
                 if " " in what:
