@@ -124,6 +124,7 @@ Bin tail table                 8192 entries in 4 banks           1R1W
 Scoreboard holding buffer      128 beats of 128 bytes            1R1W
 Fetch reorder and record buffer about 20 KB                      1R1W
 Write-combining lines          128 x 64 bytes                    1R1W
+Resolve load lines             128 x 64 bytes                    1R1W
 Touched bits                   32768 bits, one per tile          1R1W
 Small FIFOs and skid buffers   under 4096 bits each              flops
 ============================== ================================= =========================

@@ -67,9 +67,9 @@ module dm_resolve
     output logic                        busy_o
 );
 
-  localparam int unsigned LoadTags = 32;
+  localparam int unsigned LoadTags = 128;
   localparam int unsigned LoadTagW = $clog2(LoadTags);
-  localparam int unsigned WriteDepth = 4;
+  localparam int unsigned WriteDepth = 6;
   localparam int unsigned WriteCountW = $clog2(WriteDepth + 1);
   localparam int unsigned MaxWrites = 128;
   localparam int unsigned SeqW = 2;
@@ -435,7 +435,7 @@ module dm_resolve
   );
 
   logic done_in_ready;
-  dm_fifo #(
+  dm_fifo_ram #(
       .T    (logic [LoadTagW-1:0]),
       .DEPTH(LoadTags)
   ) u_done_fifo (
@@ -451,14 +451,18 @@ module dm_resolve
       .count_o    (done_count)
   );
 
-  // Scatter: one step writes the lanes of up to two quads of one layer
-  typedef enum logic [1:0] {
-    SCAT_IDLE,
-    SCAT_READ,
-    SCAT_WRITE
-  } scatter_e;
-
-  scatter_e scatter_q;
+  // Scatter: one step writes the lanes of up to two quads of one layer. A completed line is read
+  // from the line RAM into a waiting register while the line before it is still being written,
+  // so a line of one step leaves every other clock.
+  logic read_pending_q;
+  logic [LoadTagW-1:0] read_tag_q;
+  logic ahead_valid_q;
+  logic [LoadTagW-1:0] ahead_tag_q;
+  line_t ahead_line_q;
+  logic [LINE_W-1:0] ahead_data_q;
+  logic ahead_move;
+  logic scatter_valid_q;
+  logic scatter_last;
   logic [LoadTagW-1:0] scatter_tag_q;
   line_t scatter_line_q;
   logic [LINE_W-1:0] scatter_data_q;
@@ -470,7 +474,8 @@ module dm_resolve
   logic [TB_BANKS-1:0] scatter_gnt;
   logic scatter_step_done;
 
-  assign done_ready   = (scatter_q == SCAT_IDLE);
+  assign ahead_move   = ahead_valid_q && (!scatter_valid_q || scatter_last);
+  assign done_ready   = !read_pending_q && (!ahead_valid_q || ahead_move);
   assign scatter_read = done_valid && done_ready;
   assign scatter_tag  = done_tag;
 
@@ -530,9 +535,9 @@ module dm_resolve
       || (scatter_line_q.surface == SURF_DEPTH_SAMPLES);
 
   for (genvar k = 0; k < TB_BANKS; k++) begin : gen_scatter_port
-    assign cwr_valid_o[k] = (scatter_q == SCAT_WRITE) && !scatter_depth && scatter_banks[k]
+    assign cwr_valid_o[k] = scatter_valid_q && !scatter_depth && scatter_banks[k]
         && !scatter_done_q[k];
-    assign dwr_valid_o[k] = (scatter_q == SCAT_WRITE) && scatter_depth && scatter_banks[k]
+    assign dwr_valid_o[k] = scatter_valid_q && scatter_depth && scatter_banks[k]
         && !scatter_done_q[k];
     assign cwr_o[k] = scatter_wr[k];
     assign dwr_o[k] = scatter_wr[k];
@@ -542,45 +547,56 @@ module dm_resolve
   assign scatter_step_done = ((scatter_done_q | (scatter_gnt & (cwr_valid_o | dwr_valid_o)))
                               & scatter_banks) == scatter_banks;
 
+  assign scatter_last = scatter_valid_q && scatter_step_done
+      && (scatter_step_q + 1'b1 >= scatter_steps);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scatter_q <= SCAT_IDLE;
+      read_pending_q <= 1'b0;
+      ahead_valid_q <= 1'b0;
+      scatter_valid_q <= 1'b0;
       scatter_step_q <= '0;
       scatter_done_q <= '0;
     end else begin
-      unique case (scatter_q)
-        SCAT_IDLE: begin
-          if (scatter_read) scatter_q <= SCAT_READ;
-          scatter_step_q <= '0;
+      read_pending_q <= scatter_read;
+      if (read_pending_q) ahead_valid_q <= 1'b1;
+      else if (ahead_move) ahead_valid_q <= 1'b0;
+
+      if (ahead_move) begin
+        scatter_valid_q <= 1'b1;
+        scatter_step_q <= '0;
+        scatter_done_q <= '0;
+      end else if (scatter_last) begin
+        scatter_valid_q <= 1'b0;
+      end else if (scatter_valid_q) begin
+        if (scatter_step_done) begin
           scatter_done_q <= '0;
+          scatter_step_q <= scatter_step_q + 1'b1;
+        end else begin
+          scatter_done_q <= scatter_done_q | (scatter_gnt & (cwr_valid_o | dwr_valid_o));
         end
-        SCAT_READ: scatter_q <= SCAT_WRITE;
-        SCAT_WRITE: begin
-          if (scatter_step_done) begin
-            scatter_done_q <= '0;
-            if (scatter_step_q + 1'b1 >= scatter_steps) scatter_q <= SCAT_IDLE;
-            else scatter_step_q <= scatter_step_q + 1'b1;
-          end else begin
-            scatter_done_q <= scatter_done_q | (scatter_gnt & (cwr_valid_o | dwr_valid_o));
-          end
-        end
-        default:   scatter_q <= SCAT_IDLE;
-      endcase
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (scatter_read) scatter_tag_q <= done_tag;
-    if (scatter_q == SCAT_READ) begin
-      scatter_data_q <= line_ram_data;
-      scatter_line_q <= tag_line;
+    if (scatter_read) read_tag_q <= done_tag;
+    if (read_pending_q) begin
+      ahead_tag_q  <= read_tag_q;
+      ahead_data_q <= line_ram_data;
+      ahead_line_q <= tag_line;
+    end
+    if (ahead_move) begin
+      scatter_tag_q  <= ahead_tag_q;
+      scatter_data_q <= ahead_data_q;
+      scatter_line_q <= ahead_line_q;
     end
   end
 
-  assign tag_release = (scatter_q == SCAT_WRITE) && scatter_step_done
-      && (scatter_step_q + 1'b1 >= scatter_steps);
+  assign tag_release = scatter_last;
   assign release_tag = scatter_tag_q;
-  assign load_idle = (tag_busy_q == '0) && (scatter_q == SCAT_IDLE) && !rd_req_valid_o;
+  assign load_idle = (tag_busy_q == '0) && !read_pending_q && !ahead_valid_q && !scatter_valid_q
+      && !rd_req_valid_o;
 
   // ---------------------------------------------------------------------------------------------
   // Store stage
@@ -782,10 +798,11 @@ module dm_resolve
 
   // ---------------------------------------------------------------------------------------------
   // Store lines: clear lines are built directly, stored lines are read from the buffer into one
-  // of two assembly slots
+  // of four assembly slots
   // ---------------------------------------------------------------------------------------------
 
-  localparam int unsigned Assembly = 2;
+  localparam int unsigned Assembly = 6;
+  localparam int unsigned AsmW = $clog2(Assembly);
 
   logic [WriteCountW-1:0] reserved_q;
   logic write_push;
@@ -796,17 +813,26 @@ module dm_resolve
 
   logic cur_valid_q;
   line_t cur_line_q;
-  logic cur_slot_q;
+  logic [AsmW-1:0] cur_slot_q;
+  logic cur_twin_q;
+  logic [AsmW-1:0] cur_twin_slot_q;
   logic [3:0] cur_step_q;
   logic [TB_BANKS-1:0] cur_done_q;
+  logic next_valid_q;
+  line_t next_line_q;
+  logic [AsmW-1:0] next_slot_q;
+  logic next_twin_q;
+  logic [AsmW-1:0] next_twin_slot_q;
   logic [Assembly-1:0] asm_valid_q;
   logic [Assembly-1:0] asm_issued_q;
+  logic [Assembly-1:0] asm_open_q;
   line_t asm_line_q[Assembly];
   logic [Assembly-1:0][LINE_W-1:0] asm_data_q;
   logic [Assembly-1:0][5:0] asm_pending_q;
 
-  logic free_slot_any;
-  logic free_slot;
+  logic [1:0] free_count;
+  logic [AsmW-1:0] free_slot;
+  logic [AsmW-1:0] twin_slot;
   logic clear_line;
   logic stream_line;
   logic stream_room;
@@ -817,31 +843,96 @@ module dm_resolve
   line_t stream_line_q[4];
   logic accept_line;
 
-  assign free_slot_any = !(&asm_valid_q);
-  assign free_slot = asm_valid_q[0] ? 1'b1 : 1'b0;
   assign clear_line = store_line.kind == LINE_CLEAR;
   assign stream_line = store_line.kind == LINE_STREAM;
+
+  // The two lowest free slots
+  always_comb begin
+    free_count = '0;
+    free_slot  = '0;
+    twin_slot  = '0;
+    for (int signed z = Assembly - 1; z >= 0; z--) begin
+      if (!asm_valid_q[z]) begin
+        twin_slot = free_slot;
+        free_slot = AsmW'(z);
+        if (free_count != 2'd2) free_count = free_count + 1'b1;
+      end
+    end
+  end
+
+  // A word read for a line in the top row of a quad also holds the row below. When the line
+  // spans the whole stored width, the walker's next line is that row, so we open a second slot
+  // for it and fill both from the same reads. The opened slot waits for the walker's line, which
+  // claims it, and is closed unused when another line comes first.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic twinnable(line_t line);
+    return !line.half && !line.y[0]
+        && (line.surface == SURF_COLOR || line.surface == SURF_RESOLVE
+            || line.surface == SURF_DEPTH);
+  endfunction
+
+  function automatic logic same_place(line_t a, line_t b);
+    return a.surface == b.surface && a.target == b.target && a.buffer == b.buffer && a.x == b.x
+        && a.y == b.y;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic read_line;
+  logic claim_any;
+  logic [AsmW-1:0] claim_slot;
+  logic [Assembly-1:0] close_open;
+  logic take_read;
+  logic take_twin;
+  logic [Assembly-1:0] slot_done;
+
+  assign read_line = !clear_line && !stream_line;
+
+  always_comb begin
+    claim_any  = 1'b0;
+    claim_slot = '0;
+    for (int unsigned z = 0; z < Assembly; z++) begin
+      if (asm_open_q[z] && same_place(asm_line_q[z], store_line)) begin
+        claim_any  = read_line;
+        claim_slot = AsmW'(z);
+      end
+    end
+  end
+
+  for (genvar z = 0; z < Assembly; z++) begin : gen_close
+    assign close_open[z] = asm_open_q[z] && slot_done[z]
+        && (store_line_valid ? !(read_line && same_place(asm_line_q[z], store_line))
+                             : !store_lines_busy);
+  end
+
+  assign take_read = read_line && !claim_any && (!cur_valid_q || !next_valid_q)
+      && (free_count != '0);
+  assign take_twin = twinnable(store_line) && (free_count == 2'd2);
 
   // Slots with RGBA16F resolves in flight
   logic [Assembly-1:0] half_slot_busy;
 
   // A completed slot has priority for the write FIFO
   logic complete_any;
-  logic complete_slot;
+  logic [AsmW-1:0] complete_slot;
+
+  for (genvar z = 0; z < Assembly; z++) begin : gen_slot_done
+    assign slot_done[z] = asm_valid_q[z] && asm_issued_q[z] && asm_pending_q[z] == '0
+        && !half_slot_busy[z];
+  end
+
   always_comb begin
     complete_any  = 1'b0;
-    complete_slot = 1'b0;
+    complete_slot = '0;
     for (int signed z = Assembly - 1; z >= 0; z--) begin
-      if (asm_valid_q[z] && asm_issued_q[z] && asm_pending_q[z] == '0 && !half_slot_busy[z]) begin
+      if (slot_done[z] && !asm_open_q[z]) begin
         complete_any  = 1'b1;
-        complete_slot = 1'(z);
+        complete_slot = AsmW'(z);
       end
     end
   end
 
   assign store_line_ready = (reserved_q < WriteCountW'(WriteDepth))
-      && (clear_line ? !complete_any : (stream_line ? stream_room
-                                                    : (!cur_valid_q && free_slot_any)));
+      && (clear_line ? !complete_any : (stream_line ? stream_room : (claim_any || take_read)));
   assign accept_line = store_line_valid && store_line_ready;
 
   // Clear line data
@@ -919,7 +1010,9 @@ module dm_resolve
   // Returns two cycles after the grant
   typedef struct packed {
     logic valid;
-    logic slot;
+    logic [AsmW-1:0] slot;
+    logic twin;
+    logic [AsmW-1:0] twin_slot;
     logic [3:0] step;
   } return_t;
 
@@ -932,6 +1025,8 @@ module dm_resolve
       for (int unsigned k = 0; k < TB_BANKS; k++) begin
         return_q[0][k].valid <= cur_granted[k];
         return_q[0][k].slot  <= cur_slot_q;
+        return_q[0][k].twin  <= cur_twin_q;
+        return_q[0][k].twin_slot <= cur_twin_slot_q;
         return_q[0][k].step  <= cur_step_q;
       end
       for (int unsigned d = 1; d < TB_RD_LATENCY; d++) return_q[d] <= return_q[d-1];
@@ -961,6 +1056,18 @@ module dm_resolve
     return result;
   endfunction
 
+  // One lane of a stored line from a returned word
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [TB_LANE_W-1:0] capture_lane(line_t line, logic [TB_WORD_W-1:0] word,
+                                                        logic [3:0] lane);
+    if (line.surface == SURF_RESOLVE) begin
+      return resolve(word[TB_LANE_W*32'(lane)+:4*TB_LANE_W],
+                     store_pass.target[line.target].format == FMT_RGB10A2);
+    end
+    return word[TB_LANE_W*lane+:TB_LANE_W];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Capture of returned words into the assembly slots
   logic [Assembly-1:0][LINE_W-1:0] asm_data_capture;
   logic [Assembly-1:0][LINE_W-1:0] asm_data_next;
@@ -972,31 +1079,37 @@ module dm_resolve
     for (int unsigned k = 0; k < TB_BANKS; k++) begin
       return_t ret;
       line_t line;
+      line_t twin;
       logic [TB_WORD_W-1:0] word;
       ret = return_q[TB_RD_LATENCY-1][k];
       line = asm_line_q[ret.slot];
+      twin = asm_line_q[ret.twin_slot];
       word = ((line.surface == SURF_DEPTH) || (line.surface == SURF_DEPTH_SAMPLES))
           ? drd_data_i[k] : crd_data_i[k];
       if (ret.valid) begin
         asm_returns[ret.slot] = asm_returns[ret.slot] + 1'b1;
+        if (ret.twin) asm_returns[ret.twin_slot] = asm_returns[ret.twin_slot] + 1'b1;
       end
       for (int unsigned l = 0; l < LINE_LANES; l++) begin
         int unsigned pixel;
         int unsigned sample;
         int unsigned upper;
         source_t src;
+        source_t twin_src;
         lane_pixel(line.surface, line.half, l, pixel, sample, upper);
         src = locate(line, 32'(line.x) + pixel, sample, upper);
+        twin_src = locate(twin, 32'(twin.x) + pixel, sample, upper);
         if (ret.valid && 32'(src.bank) == k && step_owns(line, src, 32'(ret.step))
             && !(line.surface == SURF_RESOLVE && line.half)) begin
-          if (line.surface == SURF_RESOLVE) begin
-            asm_data_capture[ret.slot][TB_LANE_W*l+:TB_LANE_W] = resolve(
-              word[TB_LANE_W*32'(src.lane)+:4*TB_LANE_W],
-              store_pass.target[line.target].format == FMT_RGB10A2
-            );
-          end else begin
-            asm_data_capture[ret.slot][TB_LANE_W*l+:TB_LANE_W] = word[TB_LANE_W*src.lane+:TB_LANE_W];
-          end
+          asm_data_capture[ret.slot][TB_LANE_W*l+:TB_LANE_W] = capture_lane(
+              line, word, src.lane
+          );
+        end
+        if (ret.valid && ret.twin && 32'(twin_src.bank) == k
+            && step_owns(twin, twin_src, 32'(ret.step))) begin
+          asm_data_capture[ret.twin_slot][TB_LANE_W*l+:TB_LANE_W] = capture_lane(
+              twin, word, twin_src.lane
+          );
         end
       end
     end
@@ -1012,7 +1125,7 @@ module dm_resolve
   typedef struct packed {
     logic [HalfLanes-1:0] valid;
     logic stream;
-    logic slot;
+    logic [AsmW-1:0] slot;
     logic [1:0] part;
   } half_tag_t;
 
@@ -1020,18 +1133,21 @@ module dm_resolve
   logic [HalfLanes-1:0][HalfSampleW-1:0] half_hold_next;
   logic [HalfLanes-1:0] store_half_valid;
   logic [HalfLanes-1:0][3:0][COLOR_W-1:0] store_half_samples;
-  logic store_half_slot;
+  logic [AsmW-1:0] store_half_slot;
   logic store_half_part;
 
   always_comb begin
     half_hold_next = half_hold_q;
     store_half_valid = '0;
     store_half_samples = '0;
-    store_half_slot = 1'b0;
+    store_half_slot = '0;
     store_half_part = 1'b0;
+    // The twin fields do not apply to RGBA16F lines
+    /* verilator lint_off UNUSEDSIGNAL */
     for (int unsigned k = 0; k < TB_BANKS; k++) begin
       return_t ret;
       line_t line;
+    /* verilator lint_on UNUSEDSIGNAL */
       ret  = return_q[TB_RD_LATENCY-1][k];
       line = asm_line_q[ret.slot];
       for (int unsigned i = 0; i < 2 * HalfLanes; i++) begin
@@ -1063,13 +1179,24 @@ module dm_resolve
   half_tag_t half_out;
   logic half_stream_busy;
 
+  // A read line goes to the current slot's reader, or waits in the next one while it is busy
+  logic cur_last;
+  logic cur_load;
+
+  assign cur_last = cur_step_done && (cur_step_q + 1'b1 >= cur_steps);
+  assign cur_load = !cur_valid_q || cur_last;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_valid_q <= 1'b0;
+      cur_twin_q <= 1'b0;
       cur_step_q <= '0;
       cur_done_q <= '0;
+      next_valid_q <= 1'b0;
+      next_twin_q <= 1'b0;
       asm_valid_q <= '0;
       asm_issued_q <= '0;
+      asm_open_q <= '0;
       asm_pending_q <= '0;
       reserved_q <= '0;
     end else begin
@@ -1080,7 +1207,10 @@ module dm_resolve
       for (int unsigned z = 0; z < Assembly; z++) begin
         logic [5:0] pending;
         pending = asm_pending_q[z] - asm_returns[z];
-        if (cur_valid_q && cur_slot_q == 1'(z)) pending = pending + 6'($countones(cur_granted));
+        if (cur_valid_q && (cur_slot_q == AsmW'(z) || (cur_twin_q && cur_twin_slot_q == AsmW'(z))))
+        begin
+          pending = pending + 6'($countones(cur_granted));
+        end
         asm_pending_q[z] <= pending;
       end
 
@@ -1088,38 +1218,86 @@ module dm_resolve
         asm_valid_q[complete_slot]  <= 1'b0;
         asm_issued_q[complete_slot] <= 1'b0;
       end
+      for (int unsigned z = 0; z < Assembly; z++) begin
+        if (close_open[z]) begin
+          asm_valid_q[z]  <= 1'b0;
+          asm_issued_q[z] <= 1'b0;
+          asm_open_q[z]   <= 1'b0;
+        end
+      end
+      if (accept_line && claim_any) asm_open_q[claim_slot] <= 1'b0;
 
+      // Steps of the current line
       if (cur_valid_q) begin
         if (cur_step_done) begin
           cur_done_q <= '0;
-          if (cur_step_q + 1'b1 >= cur_steps) begin
+          if (cur_last) begin
             cur_valid_q <= 1'b0;
             asm_issued_q[cur_slot_q] <= 1'b1;
+            if (cur_twin_q) asm_issued_q[cur_twin_slot_q] <= 1'b1;
           end else begin
             cur_step_q <= cur_step_q + 1'b1;
           end
         end else begin
           cur_done_q <= cur_done_q | cur_granted;
         end
-      end else if (accept_line && !clear_line && !stream_line) begin
+      end
+
+      // The waiting line moves up, and an accepted read line takes its slots
+      if (cur_load && next_valid_q) begin
         cur_valid_q <= 1'b1;
+        cur_twin_q <= next_twin_q;
         cur_step_q <= '0;
         cur_done_q <= '0;
+        next_valid_q <= 1'b0;
+      end
+      if (accept_line && take_read) begin
+        if (cur_load && !next_valid_q) begin
+          cur_valid_q <= 1'b1;
+          cur_twin_q <= take_twin;
+          cur_step_q <= '0;
+          cur_done_q <= '0;
+        end else begin
+          next_valid_q <= 1'b1;
+          next_twin_q  <= take_twin;
+        end
         asm_valid_q[free_slot] <= 1'b1;
+        if (take_twin) begin
+          asm_valid_q[twin_slot] <= 1'b1;
+          asm_open_q[twin_slot]  <= 1'b1;
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
+    line_t below;
+    below   = store_line;
+    below.y = store_line.y + 1'b1;
     asm_data_q <= asm_data_next;
-    if (!cur_valid_q && accept_line && !clear_line && !stream_line) begin
-      cur_line_q <= store_line;
-      cur_slot_q <= free_slot;
-      asm_line_q[free_slot] <= store_line;
+    if (cur_load && next_valid_q) begin
+      cur_line_q <= next_line_q;
+      cur_slot_q <= next_slot_q;
+      cur_twin_slot_q <= next_twin_slot_q;
     end
+    if (accept_line && take_read) begin
+      if (cur_load && !next_valid_q) begin
+        cur_line_q <= store_line;
+        cur_slot_q <= free_slot;
+        cur_twin_slot_q <= twin_slot;
+      end else begin
+        next_line_q <= store_line;
+        next_slot_q <= free_slot;
+        next_twin_slot_q <= twin_slot;
+      end
+      asm_line_q[free_slot] <= store_line;
+      if (take_twin) asm_line_q[twin_slot] <= below;
+    end
+    if (accept_line && claim_any) asm_line_q[claim_slot] <= store_line;
   end
 
-  assign reader_idle = !cur_valid_q && (asm_valid_q == '0) && !store_line_valid && stream_idle;
+  assign reader_idle = !cur_valid_q && !next_valid_q && (asm_valid_q == '0) && !store_line_valid
+      && stream_idle;
 
   // ---------------------------------------------------------------------------------------------
   // Streamed resolves of empty tiles: a target line is resolved from the four multisample lines

@@ -194,12 +194,15 @@ module tb_resolve;
     int due;
     mem_wr_req_t req;
   } write_t;
-  // Rate measurement per tile of a rate pass: clocks from the first to the last request of its
-  // loads and of its stores
+  // Rate measurement per tile of a rate pass: clocks from its first load response to
+  // tile_loaded, which leaves out the memory latency, and from its first to its last store request
   bit rate_mode;
+  bit force_wide;
   int unsigned span_first[2][4];
   int unsigned span_last[2][4];
   int unsigned span_lines[2][4];
+  int load_tile;
+  bit load_open;
 
   task automatic rate_note(int kind, longint addr);
     longint offset;
@@ -219,9 +222,10 @@ module tb_resolve;
     end
     y = int'(offset / row_bytes);
     tile = (y / 32) * 2 + x / 32;
-    if (span_lines[kind][tile] == 0) span_first[kind][tile] = cycle;
+    if (kind == 1 && span_lines[kind][tile] == 0) span_first[kind][tile] = cycle;
     span_last[kind][tile] = cycle;
     span_lines[kind][tile]++;
+    if (kind == 0) load_tile = tile;
   endtask
 
   read_t reads[$];
@@ -275,6 +279,10 @@ module tb_resolve;
         rd_rsp.last = reads[i].second;
         rd_rsp.data = reads[i].second ? reads[i].data[LINE_W-1:AXI_DATA_W]
                                       : reads[i].data[AXI_DATA_W-1:0];
+        if (rate_mode && !load_open) begin
+          load_open = 1;
+          span_first[0][load_tile] = cycle;
+        end
         if (reads[i].second) reads.delete(i);
         else reads[i].second = 1;
         break;
@@ -356,8 +364,8 @@ module tb_resolve;
     int bytes;
     bit wide;
     pass = '0;
-    pass.msaa4 = streamed || 1'($urandom);
-    wide = pass.msaa4 && !streamed && ($urandom_range(0, 1) == 0);
+    pass.msaa4 = streamed || force_wide || 1'($urandom);
+    wide = pass.msaa4 && !streamed && (force_wide || $urandom_range(0, 1) == 0);
     pass.tile_size = streamed ? TILE_16X16 : tile_size_e'($urandom_range(0, 2));
     if (wide) pass.tile_size = tile_size_e'($urandom_range(1, 2));
     pass.width = 13'($urandom_range(streamed ? 60 : 20, 90));
@@ -376,7 +384,8 @@ module tb_resolve;
       c.load_op  = load_op_e'($urandom_range(0, 2));
       c.store_op = store_op_e'($urandom_range(0, 3));
       if (streamed && t == 0) begin
-        c.format   = (streamed_passes % 2 == 1) ? FMT_RGBA16F : color_format_e'($urandom_range(0, 1));
+        c.format = color_format_e'($urandom_range(0, 1));
+        if (streamed_passes % 2 == 1) c.format = FMT_RGBA16F;
         c.load_op  = LOAD_LOAD;
         c.store_op = ($urandom_range(0, 1) == 0) ? STORE_RESOLVE : STORE_BOTH;
       end
@@ -678,6 +687,8 @@ module tb_resolve;
     if (cmd_taken) next_entry++;
     for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
       if (tile_loaded[b]) begin
+        if (rate_mode) span_last[0][load_tile] = cycle;
+        load_open = 0;
         if (render_queue[b].size() == 0) fail("tile loaded without a command");
         else start_render(b);
       end
@@ -744,6 +755,8 @@ module tb_resolve;
         rst_n = 1'b0;
         reads.delete();
         writes.delete();
+        rd_rsp_valid = 1'b0;
+        wr_rsp_valid = 1'b0;
         tcmd_valid   = 1'b0;
         tile_issued  = '0;
         block_busy   = '0;
@@ -770,8 +783,8 @@ module tb_resolve;
   endtask
 
   // Each rate pass is four 32x32 tiles of one RGBA8 target, loaded and stored with a memory that
-  // is always ready, and a tile's rate counts from its first to its last request. A tile's store
-  // of 4 KB resolved RGBA8 must take 128 clocks (32 B/clk).
+  // is always ready. A tile's store of 4 KB resolved RGBA8 must take 128 clocks (32 B/clk), and
+  // loads must also run at 32 B/clk.
   task automatic run_rates();
     string names[3] = '{"", "1x RGBA8 samples", "4x RGBA8 resolve"};
     real load_rate[3];
@@ -791,12 +804,19 @@ module tb_resolve;
       end
       load_rate[rate_case]  = 64.0 * real'(lines[0]) / real'(clocks[0]);
       store_rate[rate_case] = 64.0 * real'(lines[1]) / real'(clocks[1]);
-      $display("resolve rate: %s, load %0.1f B/clk (%0d lines in %0d clocks), store %0.1f B/clk (%0d lines in %0d clocks)",
-               names[rate_case], load_rate[rate_case], lines[0], clocks[0], store_rate[rate_case],
-               lines[1], clocks[1]);
+      $display("resolve rate: %s, load %0.1f B/clk (%0d lines in %0d clocks), %s", names[rate_case],
+               load_rate[rate_case], lines[0], clocks[0],
+               $sformatf("store %0.1f B/clk (%0d lines in %0d clocks)", store_rate[rate_case],
+                         lines[1], clocks[1]));
     end
     if (store_rate[2] < 32.0) begin
       fail($sformatf("resolved RGBA8 stores at %0.1f B/clk, below 32 B/clk", store_rate[2]));
+    end
+    for (int rate_case = 1; rate_case <= 2; rate_case++) begin
+      if (load_rate[rate_case] < 32.0) begin
+        fail($sformatf("%s loads at %0.1f B/clk, below 32 B/clk", names[rate_case],
+                       load_rate[rate_case]));
+      end
     end
   endtask
 
@@ -869,7 +889,10 @@ module tb_resolve;
       run_rates();
     end else begin
       scenarios = 12;
-      for (int i = 0; i < scenarios; i++) run_scenario(i == 2, i >= scenarios - 2, 0);
+      for (int i = 0; i < scenarios; i++) begin
+        force_wide = (i == 1);
+        run_scenario(i == 2, i >= scenarios - 2, 0);
+      end
     end
     if (lines_read == 0 || lines_written == 0) fail("no load or no store seen");
     if (!rate_mode) begin

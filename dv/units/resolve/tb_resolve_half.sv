@@ -86,7 +86,8 @@ module tb_resolve_half;
       end
       default: begin
         for (int s = 0; s < 4; s++) begin
-          channel[s] = ($urandom_range(0, 2) == 0) ? edge_value() : 16'($urandom_range(0, 16'h3FFF));
+          channel[s] = 16'($urandom_range(0, 16'h3FFF));
+          if ($urandom_range(0, 2) == 0) channel[s] = edge_value();
           if ($urandom_range(0, 1) == 0) channel[s][15] = 1'b1;
         end
       end
@@ -148,8 +149,8 @@ module tb_resolve_half;
       errors++;
       $display("ERROR: too little coverage");
     end
-    $display("resolve_half: %0d pixels, channels with %0d NaN, %0d infinite, %0d zero, %0d subnormal", checks,
-             nan_results, inf_results, zero_results, subnormal_results);
+    $display("resolve_half: %0d pixels, channels with %0d NaN, %0d infinite, %0d zero, %0d subnormal",
+             checks, nan_results, inf_results, zero_results, subnormal_results);
     if (errors == 0) $display("tb_resolve_half PASS");
     else $display("tb_resolve_half FAIL (%0d errors)", errors);
     $finish(errors != 0);
