@@ -1,4 +1,5 @@
-// Switch busy test: busy_o against the work the switch holds, in sparse directed traffic.
+// Switch busy test: busy_o against the work the switch holds, and every error report against the
+// request it names, in sparse directed traffic.
 
 module tb_ms_busy;
   import dm_tbr_pkg::*;
@@ -117,7 +118,8 @@ module tb_ms_busy;
   // -------------------------------------------------------------------------------------------
 
   // Each burst answers after a random delay, with the response this test chose for the
-  // request. Reads carry the chosen response on their last beat only.
+  // request. Reads carry the chosen response on their last beat only. Once a request has been
+  // taken, its port keeps the tag and gets a new line, which no table of the switch may take.
   axi_resp_e planned_resp;
 
   typedef struct {
@@ -220,6 +222,23 @@ module tb_ms_busy;
   // A request stays until its last response beat has reached the client, and a clock with an
   // error response taken from memory stays until the switch has reported it. The register on busy_o is allowed
   // for by checking only when the switch has held work for two clocks in a row.
+  typedef struct packed {
+    client_e client;
+    axi_resp_e resp;
+    logic [ADDR_W-1:0] addr;
+  } report_t;
+
+  logic [LINE_ADDR_W-1:0] line_of[NUM_CLIENTS][1 << MEM_TAG_W];
+  report_t reports[$];
+
+  function automatic report_t report_of(logic [AXI_ID_W-1:0] id, axi_resp_e resp);
+    report_t e;
+    e.client = client_e'(id[AXI_ID_W-1:MEM_TAG_W]);
+    e.resp = resp;
+    e.addr = {line_of[id[AXI_ID_W-1:MEM_TAG_W]][id[MEM_TAG_W-1:0]], LINE_SHIFT'(0)};
+    return e;
+  endfunction
+
   longint reads_in;
   longint reads_out;
   longint writes_in;
@@ -255,16 +274,47 @@ module tb_ms_busy;
       idle_run = holding ? 0 : idle_run + 1;
       if (idle_run > IdleLimit && busy) fail("busy high with nothing held");
 
-      if (rd_valid && rd_ready) reads_in++;
-      if (rd_rsp_valid && rd_rsp.last) reads_out++;
-      if (wr_valid && wr_ready) writes_in++;
-      if (wr_rsp_valid) writes_out++;
-      // The switch reports at most one error per clock
-      if ((r_valid & r_ready & {r[1].resp[1], r[0].resp[1]}) != '0 ||
-          (b_valid & b_ready & {b[1].resp[1], b[0].resp[1]}) != '0) begin
-        errors_taken++;
+      if (rd_valid && rd_ready) begin
+        reads_in++;
+        line_of[CLIENT_CMD][rd_req.tag] = rd_req.line;
       end
-      if (axi_error_valid) errors_reported++;
+      if (rd_rsp_valid && rd_rsp.last) reads_out++;
+      if (wr_valid && wr_ready) begin
+        writes_in++;
+        line_of[CLIENT_LIST][wr_req.tag] = wr_req.line;
+      end
+      if (wr_rsp_valid) writes_out++;
+
+      // The switch reports at most one error per clock, the first of R0, B0, R1 and B1
+      begin
+        bit found;
+        found = 0;
+        for (int p = 0; p < AXI_PORTS; p++) begin
+          if (!found && r_valid[p] && r_ready[p] && r[p].resp[1]) begin
+            reports.push_back(report_of(r[p].id, r[p].resp));
+            found = 1;
+          end
+          if (!found && b_valid[p] && b_ready[p] && b[p].resp[1]) begin
+            reports.push_back(report_of(b[p].id, b[p].resp));
+            found = 1;
+          end
+        end
+        if (found) errors_taken++;
+      end
+      if (axi_error_valid) begin
+        errors_reported++;
+        if (reports.size() == 0) begin
+          fail("error report with no error response");
+        end else begin
+          report_t want;
+          want = reports.pop_front();
+          if (axi_error != want) begin
+            fail($sformatf("error report client %0d resp %0d address %h, want %0d %0d %h",
+                           axi_error.client, axi_error.resp, axi_error.addr, want.client,
+                           want.resp, want.addr));
+          end
+        end
+      end
       if (reads_out > reads_in || writes_out > writes_in) fail("more responses than requests");
       if (errors_reported > errors_taken) fail("more error reports than error responses");
     end
@@ -284,6 +334,7 @@ module tb_ms_busy;
     do @(posedge clk); while (!rd_ready);
     @(negedge clk);
     rd_valid = 0;
+    rd_req.line = LINE_ADDR_W'({$urandom(), $urandom()});
   endtask
 
   task automatic send_write();
@@ -296,6 +347,7 @@ module tb_ms_busy;
     do @(posedge clk); while (!wr_ready);
     @(negedge clk);
     wr_valid = 0;
+    wr_req.line = LINE_ADDR_W'({$urandom(), $urandom()});
   endtask
 
   task automatic wait_idle();
