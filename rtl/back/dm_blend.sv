@@ -4,7 +4,8 @@
 // passes of two banks, so sixteen FP16 blends serve both sample counts. A pass reads a word from
 // each of its banks, blends every enabled lane and writes the lanes back. Blend does not forward:
 // a pass waits in the input stage while a pass still in the pipeline will write one of its
-// words, so its read always sees the earlier write.
+// words, so its read always sees the earlier write. A pass whose result does not depend on the
+// stored word (blending off, every channel written) neither reads nor waits.
 
 `include "dm_assert.svh"
 
@@ -46,6 +47,7 @@ module dm_blend
     logic [TB_BANKS-1:0][TB_COLOR_ADDR_W-1:0] addr;
     logic [TB_BANKS-1:0][TB_LANES-1:0] lanes;
     logic write;
+    logic reads;
     logic commit;
     logic [BLOCK_IN_TILE_W-1:0] block;
   } pass_t;
@@ -103,6 +105,7 @@ module dm_blend
     s0_work.valid = s0_valid_q;
     s0_work.buffer = s0_q.group.buffer;
     s0_work.write = (s0_state.write_mask != '0);
+    s0_work.reads = s0_state.enable || s0_state.write_mask != '1;
     s0_work.commit = s0_q.last && s0_last_pass;
     s0_work.block = s0_q.group.block_in_tile;
     for (int unsigned k = 0; k < TB_BANKS; k++) begin
@@ -149,7 +152,7 @@ module dm_blend
     s0_hazard = 1'b0;
     for (int unsigned f = 0; f < Flight - 1; f++) begin
       for (int unsigned k = 0; k < TB_BANKS; k++) begin
-        if (flight_q[f].valid && flight_q[f].bank_en[k] && s0_work.bank_en[k]
+        if (flight_q[f].valid && flight_q[f].bank_en[k] && s0_work.reads && s0_work.bank_en[k]
             && flight_q[f].buffer == s0_work.buffer && flight_q[f].addr[k] == s0_work.addr[k])
         begin
           s0_hazard = 1'b1;
@@ -212,7 +215,7 @@ module dm_blend
 
   // Reads from the first flight stage
   for (genvar k = 0; k < TB_BANKS; k++) begin : gen_read
-    assign tb_rd_valid_o[k]  = flight_q[0].valid && flight_q[0].bank_en[k];
+    assign tb_rd_valid_o[k]  = flight_q[0].valid && flight_q[0].reads && flight_q[0].bank_en[k];
     assign tb_rd_o[k].buffer = flight_q[0].buffer;
     assign tb_rd_o[k].addr   = flight_q[0].addr[k];
   end
@@ -351,7 +354,7 @@ module dm_blend
     stale_read = 1'b0;
     for (int unsigned f = 0; f < Flight - 1; f++) begin
       for (int unsigned k = 0; k < TB_BANKS; k++) begin
-        if (write_pass.valid && write_pass.bank_en[k] && flight_q[f].valid
+        if (write_pass.valid && write_pass.bank_en[k] && flight_q[f].valid && flight_q[f].reads
             && flight_q[f].bank_en[k] && flight_q[f].buffer == write_pass.buffer
             && flight_q[f].addr[k] == write_pass.addr[k]) begin
           stale_read = 1'b1;
