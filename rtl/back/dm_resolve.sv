@@ -217,6 +217,7 @@ module dm_resolve
   logic [SeqW-1:0] stored_seq_q;
   pass_state_t cmd_pass;
   logic load_lines_busy;
+  logic load_line_valid;
   logic load_idle;
   logic load_start;
   logic store_queue_ready;
@@ -250,7 +251,7 @@ module dm_resolve
         end
         PREP_LOAD: prep_q <= PREP_DRAIN;
         PREP_DRAIN: begin
-          if (!load_lines_busy && load_idle) prep_q <= PREP_HAND;
+          if (!load_lines_busy && !load_line_valid && load_idle) prep_q <= PREP_HAND;
         end
         PREP_HAND: begin
           if (store_queue_ready) begin
@@ -309,7 +310,6 @@ module dm_resolve
   // Loads: lines are read with tags, land in a line RAM and are scattered into the buffer
   // ---------------------------------------------------------------------------------------------
 
-  logic  load_line_valid;
   logic  load_line_ready;
   line_t load_line;
 

@@ -144,9 +144,24 @@ module dm_resolve_lines
     end
   end
 
-  assign line_valid_o = active_q && in_area;
-  assign line_o = line;
-  assign step = active_q && (!in_area || line_ready_i);
+  // The address arithmetic is long, so lines leave through a skid buffer, and a walk may start
+  // while its predecessor's last lines still wait there
+  logic skid_ready;
+
+  dm_skid #(
+      .T(line_t)
+  ) u_out_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (active_q && in_area),
+      .in_ready_o (skid_ready),
+      .in_data_i  (line),
+      .out_valid_o(line_valid_o),
+      .out_ready_i(line_ready_i),
+      .out_data_o (line_o)
+  );
+
+  assign step = active_q && (!in_area || skid_ready);
   assign busy_o = active_q;
 
   function automatic logic [SLOT_W-1:0] first_slot(logic [SLOTS-1:0] slots);
