@@ -977,9 +977,16 @@ module dm_resolve
       || (cur_line_q.surface == SURF_DEPTH_SAMPLES);
   assign cur_steps = 4'(line_steps(cur_line_q));
 
+  // Where each lane of the line comes from, worked out as the read is issued so that the return
+  // path only selects lanes
+  logic [TB_BANKS-1:0][LINE_LANES-1:0] cur_hit;
+  logic [LINE_LANES-1:0][3:0] cur_word_lane;
+
   always_comb begin
     cur_banks = '0;
     cur_rd = '0;
+    cur_hit = '0;
+    cur_word_lane = '0;
     for (int unsigned k = 0; k < TB_BANKS; k++) cur_rd[k].buffer = cur_line_q.buffer;
     for (int unsigned l = 0; l < LINE_LANES; l++) begin
       int unsigned pixel;
@@ -989,9 +996,11 @@ module dm_resolve
       lane_pixel(cur_line_q.surface, cur_line_q.half, l, pixel, sample, upper);
       if (cur_line_q.surface == SURF_RESOLVE && cur_line_q.half) sample = 2 * 32'(cur_step_q[0]);
       src = locate(cur_line_q, 32'(cur_line_q.x) + pixel, sample, upper);
+      cur_word_lane[l] = src.lane;
       if (step_owns(cur_line_q, src, 32'(cur_step_q))) begin
         cur_banks[src.bank]   = 1'b1;
         cur_rd[src.bank].addr = src.addr;
+        cur_hit[src.bank][l]  = !(cur_line_q.surface == SURF_RESOLVE && cur_line_q.half);
       end
     end
   end
@@ -1014,6 +1023,11 @@ module dm_resolve
     logic twin;
     logic [AsmW-1:0] twin_slot;
     logic [3:0] step;
+    logic depth;
+    logic resolve;
+    logic rgb10;
+    logic [LINE_LANES-1:0] hit;
+    logic [LINE_LANES-1:0][3:0] word_lane;
   } return_t;
 
   return_t [TB_RD_LATENCY-1:0][TB_BANKS-1:0] return_q;
@@ -1028,6 +1042,11 @@ module dm_resolve
         return_q[0][k].twin  <= cur_twin_q;
         return_q[0][k].twin_slot <= cur_twin_slot_q;
         return_q[0][k].step  <= cur_step_q;
+        return_q[0][k].depth <= cur_depth;
+        return_q[0][k].resolve <= (cur_line_q.surface == SURF_RESOLVE);
+        return_q[0][k].rgb10 <= (store_pass.target[cur_line_q.target].format == FMT_RGB10A2);
+        return_q[0][k].hit <= cur_hit[k];
+        return_q[0][k].word_lane <= cur_word_lane;
       end
       for (int unsigned d = 1; d < TB_RD_LATENCY; d++) return_q[d] <= return_q[d-1];
     end
@@ -1057,16 +1076,12 @@ module dm_resolve
   endfunction
 
   // One lane of a stored line from a returned word
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [TB_LANE_W-1:0] capture_lane(line_t line, logic [TB_WORD_W-1:0] word,
+  function automatic logic [TB_LANE_W-1:0] capture_lane(logic resolved, logic rgb10,
+                                                        logic [TB_WORD_W-1:0] word,
                                                         logic [3:0] lane);
-    if (line.surface == SURF_RESOLVE) begin
-      return resolve(word[TB_LANE_W*32'(lane)+:4*TB_LANE_W],
-                     store_pass.target[line.target].format == FMT_RGB10A2);
-    end
+    if (resolved) return resolve(word[TB_LANE_W*32'(lane)+:4*TB_LANE_W], rgb10);
     return word[TB_LANE_W*lane+:TB_LANE_W];
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Capture of returned words into the assembly slots
   logic [Assembly-1:0][LINE_W-1:0] asm_data_capture;
@@ -1077,39 +1092,28 @@ module dm_resolve
     asm_data_capture = asm_data_q;
     asm_returns   = '0;
     for (int unsigned k = 0; k < TB_BANKS; k++) begin
+      // The step matters to RGBA16F lines only
+      /* verilator lint_off UNUSEDSIGNAL */
       return_t ret;
-      line_t line;
-      line_t twin;
+      /* verilator lint_on UNUSEDSIGNAL */
       logic [TB_WORD_W-1:0] word;
-      ret = return_q[TB_RD_LATENCY-1][k];
-      line = asm_line_q[ret.slot];
-      twin = asm_line_q[ret.twin_slot];
-      word = ((line.surface == SURF_DEPTH) || (line.surface == SURF_DEPTH_SAMPLES))
-          ? drd_data_i[k] : crd_data_i[k];
+      ret  = return_q[TB_RD_LATENCY-1][k];
+      word = ret.depth ? drd_data_i[k] : crd_data_i[k];
       if (ret.valid) begin
         asm_returns[ret.slot] = asm_returns[ret.slot] + 1'b1;
         if (ret.twin) asm_returns[ret.twin_slot] = asm_returns[ret.twin_slot] + 1'b1;
       end
+      // The row below sits two pixels, eight word lanes, further on
       for (int unsigned l = 0; l < LINE_LANES; l++) begin
-        int unsigned pixel;
-        int unsigned sample;
-        int unsigned upper;
-        source_t src;
-        source_t twin_src;
-        lane_pixel(line.surface, line.half, l, pixel, sample, upper);
-        src = locate(line, 32'(line.x) + pixel, sample, upper);
-        twin_src = locate(twin, 32'(twin.x) + pixel, sample, upper);
-        if (ret.valid && 32'(src.bank) == k && step_owns(line, src, 32'(ret.step))
-            && !(line.surface == SURF_RESOLVE && line.half)) begin
+        if (ret.valid && ret.hit[l]) begin
           asm_data_capture[ret.slot][TB_LANE_W*l+:TB_LANE_W] = capture_lane(
-              line, word, src.lane
+              ret.resolve, ret.rgb10, word, ret.word_lane[l]
           );
-        end
-        if (ret.valid && ret.twin && 32'(twin_src.bank) == k
-            && step_owns(twin, twin_src, 32'(ret.step))) begin
-          asm_data_capture[ret.twin_slot][TB_LANE_W*l+:TB_LANE_W] = capture_lane(
-              twin, word, twin_src.lane
-          );
+          if (ret.twin) begin
+            asm_data_capture[ret.twin_slot][TB_LANE_W*l+:TB_LANE_W] = capture_lane(
+                ret.resolve, ret.rgb10, word, ret.word_lane[l] + 4'd8
+            );
+          end
         end
       end
     end
