@@ -408,12 +408,46 @@ two simulation builds. The tasks took 7 minutes of run time in all, and the slow
 (``ms_sched.sby reads``) took two.
 
 ``make coverage`` was run on the unit tests only, because the top-level tests were not yet
-passing. In that run ``interp`` and ``pa_busy`` failed on RTL that was being changed at the
-time, so their data was not counted and the target failed. Over the passing runs the RTL
-reached 97.1% of its lines (6218 of 6405) and 96.1% of its branches (2020 of 2102), above the
-target. By unit, ``blend`` (84.5% of lines, 80.5% of branches) and ``tile_buffer`` (86.0% of
-branches) are below 90%, and ``dm_lw_combine.c_link_direct`` and ``dm_lw_out.c_tag_stall``
-were never reached. The tests ``ms_busy``, ``resolve_half`` and ``resolve_rate`` were declared
-after that run and are not in it.
+passing. Over the passing runs the RTL reached 97.4% of its lines (6761 of 6941) and 96.8% of
+its branches (2117 of 2186), above the target. The target still failed for two reasons. At
+the measured revision ``pa_busy`` failed on its watchdog, in the plain build as well (its
+testbench was corrected afterwards), so its data was not counted. The cover points
+``dm_lw_combine.c_link_direct`` and ``dm_lw_out.c_tag_stall`` were never reached. The failing
+runs of ``list_writer_perf`` and ``resolve_rate`` are known issues and were left out.
+
+By unit, only ``blend`` is below 90% (91.6% of lines, 86.9% of branches). The files below 90%
+in lines or branches are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - File
+     - Lines
+     - Branches
+   * - ``rtl/back/dm_blend_half.sv``
+     - 93.2% (329 of 353)
+     - 83.0% (93 of 112)
+   * - ``rtl/back/dm_blend_unorm.sv``
+     - 84.7% (149 of 176)
+     - 87.9% (51 of 58)
+   * - ``rtl/back/dm_depth_test.sv``
+     - 87.9% (102 of 116)
+     - 100% (28 of 28)
+   * - ``rtl/back/dm_resolve_half.sv``
+     - 97.3% (108 of 111)
+     - 85.0% (17 of 20)
+   * - ``rtl/common/dm_ram_sp.sv``
+     - 48.4% (15 of 31)
+     - 75.0% (6 of 8)
+   * - ``rtl/front/dm_list_writer.sv``
+     - 93.0% (159 of 171)
+     - 88.9% (48 of 54)
+   * - ``rtl/front/dm_setup_homog.sv``
+     - 93.4% (57 of 61)
+     - 89.3% (25 of 28)
+   * - ``rtl/front/dm_setup_sop.sv``
+     - 86.5% (83 of 96)
+     - 86.4% (19 of 22)
 
 The top-level tests have not been measured, and ``make mutants`` was not part of these runs.
