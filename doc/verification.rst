@@ -144,15 +144,22 @@ Unit tests
    * - ``resolve``
      - 1 2 3
      - Jobs of tile commands against the model's memory, behind a 150-cycle memory at 70% ready
+   * - ``resolve_half``, ``resolve_rate``
+     - 1 2 3, 1
+     - RGBA16F pixel resolve against host arithmetic, and load and store bandwidth per tile
+       with the resolved store rate
    * - ``mem_switch``
      - 1 2 3
      - Five random clients and two AXI slaves, every transaction and response, errors,
        bandwidth shares, bounded wait, reset in traffic
+   * - ``ms_busy``
+     - 1 2
+     - The busy output against the work the switch holds, in sparse directed traffic
    * - ``regs``
      - 1 2 3
      - Random APB traffic and status events against a model of the register map
    * - ``common_fifo``, ``common_skid``, ``common_ram``, ``common_misc``, ``common_fp32``
-     - 1 2
+     - 1 2 (``common_fp32`` 1)
      - FIFOs, skid buffer, RAM wrappers (flop and macro builds), arbiter and reset
        synchronizer, FP32 adder, multiplier and reciprocal (the reciprocal over every
        significand)
