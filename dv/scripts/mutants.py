@@ -20,8 +20,9 @@ COLUMNS = ["id", "unit", "file", "line", "operator", "old", "new", "kind", "test
 MAX_WAIVED = 2
 
 # A mutant's run may take this many times its clean run (at least MIN_TIMEOUT
-# seconds) before it counts as timed out, which is no kill.
-TIMEOUT_FACTOR = 10
+# seconds) before it counts as timed out, which is no kill. A fault that stalls a unit
+# leaves the testbench to count out its cycle limits, which takes far longer than a clean run.
+TIMEOUT_FACTOR = 30
 MIN_TIMEOUT = 30
 ROOT = os.getcwd()
 
