@@ -41,7 +41,9 @@ def collect_runs(args, issues):
             except (OSError, ValueError):
                 pass
             if status == "pass" and os.path.isfile(data):
+                # A harness that simulates several environments in one run adds a file for each
                 files.append(data)
+                files.extend(sorted(glob.glob(glob.escape(data) + ".*")))
             elif status == "pass":
                 problems.append(f"{name} seed {seed} passed but wrote no coverage data")
             elif known:
@@ -311,6 +313,10 @@ def main():
             problems.append(f"{source} ({unit}) has no coverage data: no test simulates it")
 
     # Cover points
+    # A cover point that no test reaches yet may stand in the known-issues list as
+    # "target cover NAME: reason"; it is then reported, not failed
+    known_covers = {what[len("cover "):].strip(): reason for what, reason in issues["target"]
+                    if what.startswith("cover ")}
     for name in sorted(written_covers):
         source, line = written_covers[name]
         if excluded_by(rules, source, line, "cover"):
@@ -318,8 +324,14 @@ def main():
         if name not in planned:
             problems.append(f"cover point {name} ({source}:{line}) is not in the test plan")
         if covers.get(name, 0) == 0:
-            problems.append(f"cover point {name} ({source}:{line}) was "
-                            + ("never reached" if name in covers else "not simulated"))
+            state = "never reached" if name in covers else "not simulated"
+            if name in known_covers:
+                notes.append(f"cover point {name} ({source}:{line}) was {state}, a known issue "
+                             f"({known_covers[name]})")
+            else:
+                problems.append(f"cover point {name} ({source}:{line}) was {state}")
+        elif name in known_covers:
+            problems.append(f"cover point {name} is reached now, so its known-issues line must go")
     for name in sorted(planned - set(written_covers)):
         problems.append(f"the test plan names cover point {name}, which the RTL does not have")
     reached = sum(1 for name in written_covers if covers.get(name, 0) > 0)

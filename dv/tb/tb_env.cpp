@@ -2,6 +2,7 @@
 #include "tb_env.h"
 
 #include <cstring>
+#include <string>
 
 #include "Vdm_tbr.h"
 #include "verilated.h"
@@ -43,6 +44,14 @@ Env::Env(int argc, char** argv, const EnvConfig& cfg)
 Env::~Env() {
   top_->final();
   if (context_->gotError()) Errors::report("the simulation reported an error");
+#if VM_COVERAGE
+  // Every environment keeps counters of its own, so the first writes the run's file and each
+  // later one a numbered file beside it
+  static unsigned environments = 0;
+  const std::string file = context_->coverageFilename();
+  context_->coveragep()->write(environments ? file + "." + std::to_string(environments) : file);
+  environments++;
+#endif
   top_.reset();
 }
 
