@@ -205,7 +205,7 @@ MUTANT_JOBS   ?= $(NPROC)
 
 mutants:
 	@$(PYTHON) $(SCRIPTS)/mutants.py --table $(MUTANT_TABLE) --active $(MUTANT_ACTIVE) \
-	  --jobs $(MUTANT_JOBS) --build $(BUILD)/mutants
+	  --jobs $(MUTANT_JOBS) --build $(BUILD)/mutants --known $(KNOWN_ISSUES)
 
 # Synthesis, elaboration and layout
 

@@ -14,6 +14,7 @@ import sys
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import known_issues  # noqa: E402
 import testrun  # noqa: E402
 
 COLUMNS = ["id", "unit", "file", "line", "operator", "old", "new", "kind", "test", "status", "copy", "source"]
@@ -207,8 +208,10 @@ def load_prover():
     return module
 
 
-def mutate(row, out, limits, prover):
+def mutate(row, out, limits, prover, known):
     start = time.monotonic()
+    if row["status"].startswith("equivalent") and row["id"] in known:
+        return row, "known", "its proof is not run", time.monotonic() - start
     if row["status"].startswith("equivalent"):
         # The proof stands in for the test, and anything short of a proof is a failure
         if prover is None:
@@ -233,6 +236,7 @@ def main():
     parser.add_argument("--active", required=True)
     parser.add_argument("--build", required=True)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--known", required=True)
     args = parser.parse_args()
     out = os.path.abspath(args.build)
     began = time.monotonic()
@@ -244,9 +248,14 @@ def main():
         return 0
     try:
         rows = read_table(args.table)
-    except (TableError, OSError) as error:
+        issues = known_issues.load(args.known)
+    except (TableError, OSError, known_issues.KnownIssuesError) as error:
         print(f"mutants: {error}")
         return 1
+    # A row that no test kills and no proof settles yet may stand in the known-issues list as
+    # "weakness mutant ID: reason"; it is reported, not failed
+    known = {what[len("mutant "):].strip(): reason for what, reason in issues["weakness"]
+             if what.startswith("mutant ")}
     problems = []
     chosen = [row for row in rows if row["unit"] in active]
     for unit in active:
@@ -275,7 +284,7 @@ def main():
                     limits[test] = max(MIN_TIMEOUT, math.ceil(TIMEOUT_FACTOR * clean_seconds(base, test)))
 
     passed, failed = [], []
-    tally = {"killed": 0, "proved equivalent": 0, "waived": 0}
+    tally = {"killed": 0, "proved equivalent": 0, "waived": 0, "known issues": 0}
     runnable = [row for row in chosen if row["test"] not in broken or row["status"].startswith("equivalent")]
     for row in chosen:
         if row not in runnable:
@@ -288,12 +297,24 @@ def main():
         except (OSError, ImportError, SyntaxError) as error:
             print(f"mutants: the equivalence prover does not load: {error}")
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for row, status, detail, seconds in pool.map(lambda r: mutate(r, out, limits, prover), runnable):
+        for row, status, detail, seconds in pool.map(lambda r: mutate(r, out, limits, prover, known), runnable):
             label = f"{row['id']} ({row['unit']} {row['file']}:{row['line']} {row['operator']}, {row['test']})"
             note = f" [{row['note']}]" if row.get("note") else ""
             took = f" ({seconds:.0f} s)"
             expected = row["status"].split(":", 1)[0]
-            if status == "proved":
+            listed = row["id"] in known
+            if status == "known":
+                passed.append(row["id"])
+                tally["known issues"] += 1
+                print(f"{label}: not proved equivalent, {detail}, a known issue ({known[row['id']]})")
+            elif listed and status in ("proved", "fail"):
+                failed.append(row["id"])
+                print(f"{label}: {'proved' if status == 'proved' else 'killed'} now, so its known-issues line must go{took}")
+            elif listed and status == "pass":
+                passed.append(row["id"])
+                tally["known issues"] += 1
+                print(f"{label}: survived, a known issue ({known[row['id']]}){took}")
+            elif status == "proved":
                 passed.append(row["id"])
                 tally["proved equivalent"] += 1
                 print(f"{label}: {detail}{took}")

@@ -21,3 +21,13 @@ list_writer_perf_ARGS   := $(list_writer_ARGS)
 list_writer_perf_SEEDS  := 4 9
 list_writer_perf_VFLAGS := $(list_writer_VFLAGS)
 list_writer_perf_SHARE  := list_writer
+
+# The bandwidth scenario judged only by its line writes against the ring layout
+UNIT_TESTS += list_writer_lines
+list_writer_lines_TOP    := $(list_writer_TOP)
+list_writer_lines_FILES  := $(list_writer_FILES)
+list_writer_lines_CPP    := $(list_writer_CPP)
+list_writer_lines_ARGS   := $(list_writer_ARGS) +lines_only
+list_writer_lines_SEEDS  := 4 9
+list_writer_lines_VFLAGS := $(list_writer_VFLAGS)
+list_writer_lines_SHARE  := list_writer
