@@ -206,12 +206,17 @@ module dm_depth_test
         op = !stencil_pass ? test.face.fail_op : (!depth_pass ? test.face.zfail_op
                                                               : test.face.zpass_op);
         op_value = stencil_op(op, old_stencil, test.face.ref_value);
-        test_write.data[k][TB_LANE_W*l+:TB_LANE_W] = {
-          test.stencil_enable ? ((old_stencil & ~test.face.write_mask)
-                                 | (op_value & test.face.write_mask)) : old_stencil,
-          (test.depth_test && test.depth_write && stencil_pass && depth_pass)
-              ? test.depth[k][l] : old_depth
-        };
+        // Lanes left out keep the stored word, because hierarchical Z takes its range from
+        // every lane of a written word
+        test_write.data[k][TB_LANE_W*l+:TB_LANE_W] = stored[k][TB_LANE_W*l+:TB_LANE_W];
+        if (test.coverage[k][l]) begin
+          test_write.data[k][TB_LANE_W*l+:TB_LANE_W] = {
+            test.stencil_enable ? ((old_stencil & ~test.face.write_mask)
+                                   | (op_value & test.face.write_mask)) : old_stencil,
+            (test.depth_test && test.depth_write && stencil_pass && depth_pass)
+                ? test.depth[k][l] : old_depth
+          };
+        end
         test_write.lanes[k][l] = test.bank_en[k] && test.coverage[k][l]
             && (test.stencil_enable || (test.depth_test && test.depth_write));
         if (test.rmw) begin

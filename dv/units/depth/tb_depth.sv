@@ -421,7 +421,14 @@ module tb_depth;
       near_z = far ? 0.8 : 0.2;
       for (int block = 0; block < 4; block++) begin
         for (int part = 0; part < 4; part++) begin
-          enqueue(scene_group(buffer, block, part, 1, near_z, CMP_ALWAYS, 1));
+          item_t occluder;
+          occluder = scene_group(buffer, block, part, 1, near_z, CMP_ALWAYS, 1);
+          // The first occluder leaves every other pixel uncovered, so those keep the far
+          // values stored before it and groups behind the occluder still pass there
+          if (round == 0) begin
+            for (int k = 0; k < QUADS_PER_GROUP; k++) occluder.group.quad[k].coverage &= 16'h0F0F;
+          end
+          enqueue(occluder);
         end
       end
       for (int i = 0; i < 120; i++) begin
