@@ -189,6 +189,25 @@ def run_test(directory, test, log, jobs=1, timeout=None):
     return testrun.outcome(os.path.join(directory, "build", "test", test), seeds)
 
 
+def run_tests(directory, tests, log, jobs):
+    """Build and run several tests in one make inside a tree; returns their (status, detail)."""
+    words = ["make", "-C", directory, f"-j{jobs}"] + [f"check-test-{test}" for test in tests] + ["BUILD=build"]
+    with open(log, "w", encoding="utf-8") as handle:
+        try:
+            subprocess.run(words, env=make_env(), stdin=subprocess.DEVNULL, stdout=handle,
+                           stderr=subprocess.STDOUT, timeout=3600)
+        except subprocess.TimeoutExpired:
+            return [("timeout", "the clean runs took over 3600 s")] * len(tests)
+    results = []
+    for test in tests:
+        seeds = seeds_of(directory, test)
+        if not seeds:
+            results.append(("build", f"the Makefile gives no seeds for {test}"))
+        else:
+            results.append(testrun.outcome(os.path.join(directory, "build", "test", test), seeds))
+    return results
+
+
 def clean_seconds(base, test):
     """Longest clean run of a test, from its result files."""
     longest = 0.0
@@ -273,15 +292,14 @@ def main():
     if any(not row["status"].startswith("equivalent") for row in chosen):
         make_tree(base)
         tests = sorted({row["test"] for row in chosen if not row["status"].startswith("equivalent")})
-        jobs = max(1, args.jobs // len(tests))
-        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-            outcomes = pool.map(lambda t: run_test(base, t, os.path.join(base, f"make_{t}.log"), jobs), tests)
-            for test, (status, detail) in zip(tests, outcomes):
-                print(f"mutants: clean run of {test}: {status}{', ' + detail if detail else ''}")
-                if status != "pass":
-                    broken[test] = f"{test} does not pass on the clean design"
-                else:
-                    limits[test] = max(MIN_TIMEOUT, math.ceil(TIMEOUT_FACTOR * clean_seconds(base, test)))
+        # One make runs every clean test, so tests that share a binary build it once
+        outcomes = run_tests(base, tests, os.path.join(base, "make_clean.log"), args.jobs)
+        for test, (status, detail) in zip(tests, outcomes):
+            print(f"mutants: clean run of {test}: {status}{', ' + detail if detail else ''}")
+            if status != "pass":
+                broken[test] = f"{test} does not pass on the clean design"
+            else:
+                limits[test] = max(MIN_TIMEOUT, math.ceil(TIMEOUT_FACTOR * clean_seconds(base, test)))
 
     passed, failed = [], []
     tally = {"killed": 0, "proved equivalent": 0, "waived": 0, "known issues": 0}
