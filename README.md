@@ -47,7 +47,7 @@ See [Status](#status) for what runs end to end today.
 | Folder | Contents |
 |---|---|
 | `rtl/` | The design, one module per file, with file lists in `rtl/filelists/` (`dm_tbr.f` is the whole design, `dm_sim_macros.f` the RAM macro models for simulation only) |
-| `dv/` | Unit testbenches (`dv/units`), the top-level C++ harness (`dv/tb`), the C++ reference model (`dv/model`), formal proofs (`dv/formal`), mutants (`dv/mutants`), test inputs (`dv/tests`) |
+| `dv/` | Unit testbenches (`dv/units`), the top-level C++ harness (`dv/tb`), the C++ reference model (`dv/model`), formal proofs (`dv/formal`), mutants (`dv/mutants`), coverage exclusions (`dv/coverage`), the known-issues list (`dv/known_issues.txt`). The tests generate their inputs, so there is no `dv/tests` folder yet |
 | `doc/` | `interface.rst` (the specification), `architecture.rst`, `design_review.rst`, `verification.rst` |
 | `syn/` | Constraints and layout settings |
 | `tools/` | Everything that drives the team's synthesis, layout, simulation and equivalence tools |
