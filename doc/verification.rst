@@ -414,47 +414,21 @@ machine shared with other work, the whole target took six and a half minutes, in
 two simulation builds. The tasks took 7 minutes of run time in all, and the slowest
 (``ms_sched.sby reads``) took two.
 
-``make coverage`` was run on the unit tests only, because the top-level tests were not yet
-passing. Over the passing runs the RTL reached 97.4% of its lines (6761 of 6941) and 96.8% of
-its branches (2117 of 2186), above the target. The target still failed for two reasons. At
-the measured revision ``pa_busy`` failed on its watchdog, in the plain build as well (its
-testbench was corrected afterwards), so its data was not counted. The cover points
-``dm_lw_combine.c_link_direct`` and ``dm_lw_out.c_tag_stall`` were never reached. The failing
-runs of ``list_writer_perf`` and ``resolve_rate`` are known issues and were left out.
+``make coverage`` was run on a clean clone as part of ``.ci/run``, over the unit tests and the
+default top-level tests. Over the passing runs the RTL reached 97.5% of its lines (6842 of
+7017) and 97.0% of its branches (2152 of 2218), and 33 of the 35 cover points. The cover points
+``dm_lw_combine.c_link_direct`` and ``dm_lw_out.c_tag_stall`` were never reached, and they are
+listed in ``dv/known_issues.txt``, so the target reports them without failing. The failing runs
+of ``list_writer_perf``, ``resolve_rate`` and ``top_perf`` are known issues and were left out.
+In that run ``top_draws`` and ``top_backpressure`` also failed on seed 2, before the
+hierarchical Z fix, and were left out too.
 
-By unit, only ``blend`` is below 90% (91.6% of lines, 86.9% of branches). The files below 90%
-in lines or branches are these.
+By unit, only ``blend`` is below 90% (91.6% of lines, 86.9% of branches). Per file, the lowest
+are ``rtl/common/dm_ram_sp.sv`` (48% of lines, because the block instantiates single-port RAMs
+of few shapes) and the FP16 and normalized blend datapaths (``dm_blend_half.sv``,
+``dm_blend_unorm.sv``).
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - File
-     - Lines
-     - Branches
-   * - ``rtl/back/dm_blend_half.sv``
-     - 93.2% (329 of 353)
-     - 83.0% (93 of 112)
-   * - ``rtl/back/dm_blend_unorm.sv``
-     - 84.7% (149 of 176)
-     - 87.9% (51 of 58)
-   * - ``rtl/back/dm_depth_test.sv``
-     - 87.9% (102 of 116)
-     - 100% (28 of 28)
-   * - ``rtl/back/dm_resolve_half.sv``
-     - 97.3% (108 of 111)
-     - 85.0% (17 of 20)
-   * - ``rtl/common/dm_ram_sp.sv``
-     - 48.4% (15 of 31)
-     - 75.0% (6 of 8)
-   * - ``rtl/front/dm_list_writer.sv``
-     - 93.0% (159 of 171)
-     - 88.9% (48 of 54)
-   * - ``rtl/front/dm_setup_homog.sv``
-     - 93.4% (57 of 61)
-     - 89.3% (25 of 28)
-   * - ``rtl/front/dm_setup_sop.sv``
-     - 86.5% (83 of 96)
-     - 86.4% (19 of 22)
-
-The top-level tests have not been measured, and ``make mutants`` was not part of these runs.
+In the same run ``make mutants`` killed 22 of the 30 rows. Two are waived, four are listed as
+known gaps (``M007``, ``M008``, ``M020``, ``M021``), and two failed because the clean run of
+the list writer's tests collided in a shared build, which has since been fixed. ``M003`` is now
+listed as a known gap too, and ``M018`` was killed in a separate run.
