@@ -424,8 +424,9 @@ In that run ``top_draws`` and ``top_backpressure`` also failed on seed 2, before
 hierarchical Z fix, and were left out too.
 
 By unit, only ``blend`` is below 90% (91.6% of lines, 86.9% of branches). Per file, the lowest
-are ``rtl/common/dm_ram_sp.sv`` (48% of lines, because the block instantiates single-port RAMs
-of few shapes) and the FP16 and normalized blend datapaths (``dm_blend_half.sv``,
+are ``rtl/common/dm_ram_sp.sv`` (48% of lines, most of them its macro shape choice, a constant
+function that runs only at elaboration and, unlike the same function in ``dm_ram_1r1w.sv``, is
+not excluded) and the FP16 and normalized blend datapaths (``dm_blend_half.sv``,
 ``dm_blend_unorm.sv``).
 
 In the same run ``make mutants`` killed 22 of the 30 rows. Two are waived, four are listed as
