@@ -415,13 +415,11 @@ two simulation builds. The tasks took 7 minutes of run time in all, and the slow
 (``ms_sched.sby reads``) took two.
 
 ``make coverage`` was run on a clean clone as part of ``.ci/run``, over the unit tests and the
-default top-level tests. Over the passing runs the RTL reached 97.5% of its lines (6842 of
-7017) and 97.0% of its branches (2152 of 2218), and 33 of the 35 cover points. The cover points
+default top-level tests. Over the passing runs the RTL reached 97.5% of its lines (6844 of
+7019) and 97.0% of its branches (2154 of 2220), and 33 of the 35 cover points. The cover points
 ``dm_lw_combine.c_link_direct`` and ``dm_lw_out.c_tag_stall`` were never reached, and they are
 listed in ``dv/known_issues.txt``, so the target reports them without failing. The failing runs
 of ``list_writer_perf``, ``resolve_rate`` and ``top_perf`` are known issues and were left out.
-In that run ``top_draws`` and ``top_backpressure`` also failed on seed 2, before the
-hierarchical Z fix, and were left out too.
 
 By unit, only ``blend`` is below 90% (91.6% of lines, 86.9% of branches). Per file, the lowest
 are ``rtl/common/dm_ram_sp.sv`` (48% of lines, most of them its macro shape choice, a constant
@@ -429,7 +427,7 @@ function that runs only at elaboration and, unlike the same function in ``dm_ram
 not excluded) and the FP16 and normalized blend datapaths (``dm_blend_half.sv``,
 ``dm_blend_unorm.sv``).
 
-In the same run ``make mutants`` killed 22 of the 30 rows. Two are waived, four are listed as
-known gaps (``M007``, ``M008``, ``M020``, ``M021``), and two failed because the clean run of
-the list writer's tests collided in a shared build, which has since been fixed. ``M003`` is now
-listed as a known gap too, and ``M018`` was killed in a separate run.
+In the same run ``make mutants`` killed 23 of the 30 rows in 472 s. Two are waived, and five
+are listed in ``dv/known_issues.txt`` as known gaps (``M003``, ``M007``, ``M008``, ``M020``,
+``M021``), with their reasons in ``dv/mutants/README``. ``make formal`` passed every task and
+both simulations, and the whole of ``.ci/run`` took 32 minutes on 8 cores.

@@ -125,13 +125,13 @@ The other units were not synthesized again after their last changes.
 
 ### Verification
 
-The figures below are from one run of `.ci/run` on a clean clone, which took 36 minutes on
+The figures below are from one run of `.ci/run` on a clean clone, which took 32 minutes on
 8 cores.
 
 | Check | Result | Make target |
 |---|---|---|
 | Lint | every file list clean with Verilator and slang | `make lint` |
-| Tests | 50 unit and top-level tests pass, the known failures excepted | `make test` |
+| Tests | 52 unit and top-level tests pass, besides the three known failures | `make test` |
 | Elaboration | no latch, loop, undriven or multiply driven net | `make elab` |
 | Mutants | 23 killed, 2 waived, 5 listed as known gaps, of 30 | `make mutants` |
 | Formal | scoreboard order and free list proved unbounded, whole scoreboard to depth 15, switch bounded wait proved unbounded; each property also runs in simulation | `make formal` |
