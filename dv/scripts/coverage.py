@@ -315,8 +315,9 @@ def main():
     # Cover points
     # A cover point that no test reaches yet may stand in the known-issues list as
     # "target cover NAME: reason"; it is then reported, not failed
-    known_covers = {what[len("cover "):].strip(): reason for what, reason in issues["target"]
-                    if what.startswith("cover ")}
+    known_covers = known_issues.named(issues["target"], "cover")
+    for name in sorted(set(known_covers) - set(written_covers)):
+        problems.append(f"the known-issues list names cover point {name}, which the RTL does not have")
     for name in sorted(written_covers):
         source, line = written_covers[name]
         if excluded_by(rules, source, line, "cover"):

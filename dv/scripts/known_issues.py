@@ -34,3 +34,9 @@ def load(path):
             else:
                 issues[kind].append((what, reason))
     return issues
+
+
+def named(entries, prefix):
+    """{name: reason} of the entries whose WHAT reads "PREFIX NAME", as "mutant M003"."""
+    return {what[len(prefix):].strip(): reason for what, reason in entries
+            if what.startswith(prefix + " ")}

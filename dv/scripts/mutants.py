@@ -171,33 +171,19 @@ def make_env():
     return env
 
 
-def run_test(directory, test, log, jobs=1, timeout=None):
-    """Build and run a test inside a tree; returns (status, detail) as testrun judges it."""
-    seeds = seeds_of(directory, test)
-    if not seeds:
-        return "build", f"the Makefile gives no seeds for {test}"
-    words = ["make", "-C", directory, f"check-test-{test}", "BUILD=build", f"VERILATOR_MAKE_JOBS={jobs}"]
+def run_tests(directory, tests, log, jobs=1, timeout=None):
+    """Build and run tests in one make inside a tree; returns each one's (status, detail) as
+    testrun judges it. Tests that share a binary build it once."""
+    words = ["make", "-C", directory, f"-j{jobs}"] + [f"check-test-{test}" for test in tests]
+    words += ["BUILD=build", f"VERILATOR_MAKE_JOBS={jobs}"]
     if timeout:
         words.append(f"RUN_TIMEOUT={timeout}")
-    with open(log, "w", encoding="utf-8") as handle:
-        try:
-            subprocess.run(words,
-                           env=make_env(), stdin=subprocess.DEVNULL, stdout=handle,
-                           stderr=subprocess.STDOUT, timeout=3600)
-        except subprocess.TimeoutExpired:
-            return "timeout", "build and run took over 3600 s"
-    return testrun.outcome(os.path.join(directory, "build", "test", test), seeds)
-
-
-def run_tests(directory, tests, log, jobs):
-    """Build and run several tests in one make inside a tree; returns their (status, detail)."""
-    words = ["make", "-C", directory, f"-j{jobs}"] + [f"check-test-{test}" for test in tests] + ["BUILD=build"]
     with open(log, "w", encoding="utf-8") as handle:
         try:
             subprocess.run(words, env=make_env(), stdin=subprocess.DEVNULL, stdout=handle,
                            stderr=subprocess.STDOUT, timeout=3600)
         except subprocess.TimeoutExpired:
-            return [("timeout", "the clean runs took over 3600 s")] * len(tests)
+            return [("timeout", "build and run took over 3600 s")] * len(tests)
     results = []
     for test in tests:
         seeds = seeds_of(directory, test)
@@ -242,8 +228,8 @@ def mutate(row, out, limits, prover, known):
     problem = apply(row, directory)
     if problem:
         return row, "not applied", problem, time.monotonic() - start
-    status, detail = run_test(directory, row["test"], os.path.join(directory, "make.log"),
-                              timeout=limits[row["test"]])
+    status, detail = run_tests(directory, [row["test"]], os.path.join(directory, "make.log"),
+                               timeout=limits[row["test"]])[0]
     if status not in ("pass", "fail"):
         detail += f" (tree {os.path.relpath(directory, ROOT)})"
     return row, status, detail, time.monotonic() - start
@@ -273,9 +259,10 @@ def main():
         return 1
     # A row that no test kills and no proof settles yet may stand in the known-issues list as
     # "weakness mutant ID: reason"; it is reported, not failed
-    known = {what[len("mutant "):].strip(): reason for what, reason in issues["weakness"]
-             if what.startswith("mutant ")}
+    known = known_issues.named(issues["weakness"], "mutant")
     problems = []
+    for name in sorted(set(known) - {row["id"] for row in rows}):
+        problems.append(f"the known-issues list names mutant {name}, which the table does not have")
     chosen = [row for row in rows if row["unit"] in active]
     for unit in active:
         if not any(row["unit"] == unit for row in rows):
@@ -292,7 +279,6 @@ def main():
     if any(not row["status"].startswith("equivalent") for row in chosen):
         make_tree(base)
         tests = sorted({row["test"] for row in chosen if not row["status"].startswith("equivalent")})
-        # One make runs every clean test, so tests that share a binary build it once
         outcomes = run_tests(base, tests, os.path.join(base, "make_clean.log"), args.jobs)
         for test, (status, detail) in zip(tests, outcomes):
             print(f"mutants: clean run of {test}: {status}{', ' + detail if detail else ''}")
