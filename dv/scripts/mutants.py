@@ -230,7 +230,12 @@ def mutate(row, out, limits, prover, known):
         return row, "not applied", problem, time.monotonic() - start
     status, detail = run_tests(directory, [row["test"]], os.path.join(directory, "make.log"),
                                timeout=limits[row["test"]])[0]
-    if status not in ("pass", "fail"):
+    if status in ("pass", "fail"):
+        # A settled mutant's tree is not looked at again; its builds would take gigabytes
+        # over all rows, so only the make log stays
+        shutil.rmtree(os.path.join(directory, "build"), ignore_errors=True)
+        shutil.rmtree(os.path.join(directory, "rtl"), ignore_errors=True)
+    else:
         detail += f" (tree {os.path.relpath(directory, ROOT)})"
     return row, status, detail, time.monotonic() - start
 
