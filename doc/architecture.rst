@@ -30,7 +30,7 @@ dm_cmd           Fetches the command ring (client 0), parses packets, validates 
                  passes, starts draws
 dm_pa            Lists, strips and fans with restart, rejection, guard band,      2 vertices/clk in
                  snapping, orientation and culling
-dm_setup         Edge equations, tie bits, bounding box, depth plane, barycentric 1 triangle / 2 clk
+dm_setup         Edge equations, tie bits, bounding box, depth plane, barycentric 1 triangle/clk
                  scales, parameter record
 dm_binner        Exact edge-against-bin test over the bounding box                4 bins/clk
 dm_list_writer   Records, chunked lists, tail table, write combining, header     4 hits/clk
@@ -45,7 +45,8 @@ dm_depth         Hierarchical Z, early and late depth and stencil in one        
 dm_interp        FP32 barycentrics and depth per pixel                            16 pixels/clk
 dm_scoreboard    Tags, holding buffer, per-location order, retire                 1 group/clk
 dm_tile_buffer   Two colour and depth-stencil buffers, fast clear                 64 samples/clk
-dm_blend         Blend for RGBA8, RGB10A2 and RGBA16F                             64 samples/clk
+dm_blend         Blend for RGBA8, RGB10A2 and RGBA16F                             64 samples/clk,
+                                                                                  16 for RGBA16F
 dm_resolve       Tile load and store, MSAA resolve (clients 3 and 4)             32 B/clk each way
 dm_mem_switch    VOQs, weighted iSLIP, AXI ID routing                             1 AR + 1 AW per port
 dm_regs          APB register file, interrupts, counters                          n/a

@@ -33,7 +33,9 @@ past it. Each read is one line at address base + (offset rounded down to 64).
 
 Clearing ``CTRL.ENABLE`` stops new reads. Dwords that have already been fetched are still
 parsed. Setting ``CTRL.STOP`` stops the parser before the next packet header, so every packet
-that has been started is finished, draws included. Reads go on until the packet under way has
+that has been started is finished, draws included. A draw counts as started once the parser
+has taken its DRAW packet whole, and the vertex port then takes every vertex the draw declares.
+Reads go on until the packet under way has
 been fetched and then stop. A packet that ``CMD_WPTR`` does not yet cover completely keeps the
 processor busy until software moves the pointer past its end. With ``CTRL.STOP`` set, the
 parser at a packet boundary and every read returned, the processor is idle and ``STATUS`` no
