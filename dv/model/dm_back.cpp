@@ -96,6 +96,8 @@ BackEnd::TileBuffer BackEnd::make_tile(uint32_t tx, uint32_t ty) const {
   TileBuffer tile;
   tile.width = tile_width(pass_.tile_size);
   tile.height = tile_height(pass_.tile_size);
+  tile.tx = tx;
+  tile.ty = ty;
   tile.x0 = tile.width * tx;
   tile.y0 = tile.height * ty;
   tile.x_end = std::min<int64_t>(tile.x0 + tile.width, pass_.width);
@@ -148,6 +150,8 @@ void BackEnd::render_job(const JobLists& job) {
 
 void BackEnd::render_tile(const JobLists& job, size_t bin, const BinHeader& header,
                           TileBuffer& tile, bool touched) {
+  // Non-empty tiles take the two buffers in turn from reset
+  tile.buffer = uint8_t(stats.tiles & 1);
   stats.tiles++;
   prepare(tile, touched);
 
@@ -388,11 +392,27 @@ void BackEnd::rasterize(TileBuffer& tile, const FetchedPrimitive& prim, int32_t 
           }
         }
 
+        ExpectedGroup expected;
+        expected.triangle = triangle;
+        expected.tile_x = tile.tx;
+        expected.tile_y = tile.ty;
+        expected.buffer = tile.buffer;
+        expected.block_x = uint16_t(block_x0 / 8);
+        expected.block_y = uint16_t(block_y0 / 8);
+        expected.can_be_early = !state.may_discard;
+        expected.can_be_late = late_possible;
+        expected.draw_id = state.draw_id;
+        for (unsigned i = 0; i < 3; i++) expected.index[i] = index[i];
+        expected.front_facing = geometry.front_facing;
+        expected.may_discard = state.may_discard;
+        expected.targets = uint8_t(targets_);
+
         bool any_in_range = false;
         bool any_survived = false;
         for (unsigned slot = 0; slot < 4; slot++) {
           const int q = group[slot];
           if (q < 0) continue;
+          expected.quad[slot] = int8_t(q);
           if (raster_block) raster_block->quad[q] |= coverage[q];
           for (unsigned p = 0; p < 4; p++) {
             const int64_t px = block_x0 + 2 * (q % 4) + (p & 1);
@@ -405,6 +425,7 @@ void BackEnd::rasterize(TileBuffer& tile, const FetchedPrimitive& prim, int32_t 
               uint32_t d24 = 0;
               if (!sample_depth(plane, sample_x(px, s), sample_y(py, s), &d24)) continue;
               any_in_range = true;
+              expected.late[slot] |= uint16_t(1u << (4 * p + s));
               if (discarded) continue;
 
               // Stencil and depth test of one sample, read and written as one step
@@ -434,6 +455,7 @@ void BackEnd::rasterize(TileBuffer& tile, const FetchedPrimitive& prim, int32_t 
 
               // Blend of every target beat into this sample
               any_survived = true;
+              expected.early[slot] |= uint16_t(1u << (4 * p + s));
               if (blended_block) blended_block->quad[q] |= uint16_t(1u << (4 * p + s));
               for (unsigned target = 0; target < targets_; target++) {
                 const uint64_t source =
@@ -450,6 +472,7 @@ void BackEnd::rasterize(TileBuffer& tile, const FetchedPrimitive& prim, int32_t 
         // survived its test. Whether a group behind a late one is late depends on timing.
         if (late_possible ? any_in_range : any_survived) stats.groups_max++;
         if (state.may_discard ? any_in_range : any_survived) stats.groups_min++;
+        if (keep_coverage) groups_.push_back(expected);
       }
     }
   }

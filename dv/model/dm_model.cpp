@@ -279,6 +279,7 @@ void Run::finish() {
   for (unsigned n = 0; n < kNumCounters; n++) result_.counters_max[n] = result_.counters[n];
   result_.counters_max[CNT_GROUPS] = back_.stats.groups_max;
   back_.export_coverage(result_.triangles);
+  result_.groups = back_.take_groups();
   result_.axi_errors_possible = back_.possible_errors;
   if (!result_.axi_errors.empty()) result_.irq_status |= 1u << IRQ_AXI_ERROR;
   if (!result_.passes.empty() && !result_.passes.back().ended && result_.passes.back().valid) {

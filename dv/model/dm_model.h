@@ -79,6 +79,39 @@ struct ListEntry {
   int32_t triangle = -1;  // index into RunResult::triangles; -1 when decoded from memory
 };
 
+// One group at the group port, as the rasterizer forms it and the depth unit passes it on.
+// A group goes early with the coverage that survived its test, or late with the coverage inside
+// the depth range. Groups of may_discard draws are always late. A group behind a group that can
+// be late at one of its quads may go either way, and the counts of both ways are kept.
+struct ExpectedGroup {
+  int32_t triangle = -1;  // index into RunResult::triangles
+  uint32_t tile_x = 0;
+  uint32_t tile_y = 0;
+  uint8_t buffer = 0;
+  uint16_t block_x = 0;
+  uint16_t block_y = 0;
+  int8_t quad[4] = {-1, -1, -1, -1};  // qy * 4 + qx per slot, or -1
+  uint16_t early[4] = {};
+  uint16_t late[4] = {};
+  bool can_be_early = true;
+  bool can_be_late = false;
+  uint16_t draw_id = 0;
+  uint32_t index[3] = {0, 0, 0};
+  bool front_facing = false;
+  bool may_discard = false;
+  uint8_t targets = 0;
+
+  bool issued_early() const { return (early[0] | early[1] | early[2] | early[3]) != 0; }
+  bool issued_late() const { return (late[0] | late[1] | late[2] | late[3]) != 0; }
+  // Reaches the shader whichever way it goes
+  bool certain() const {
+    return (!can_be_early || issued_early()) && (!can_be_late || issued_late());
+  }
+  bool possible() const {
+    return (can_be_early && issued_early()) || (can_be_late && issued_late());
+  }
+};
+
 struct BinList {
   uint32_t bx = 0;
   uint32_t by = 0;
@@ -117,6 +150,8 @@ struct AxiErrorRecord {
 struct RunResult {
   std::vector<PassResult> passes;
   std::vector<TriangleResult> triangles;
+  // Every group the back end forms, reaching the shader or not, in group port order
+  std::vector<ExpectedGroup> groups;
 
   // Counters at the end. counters_max differs from counters only where the value depends on
   // timing (CNT_GROUPS, when a group follows a possibly late group at one of its quads).

@@ -235,6 +235,8 @@ class BackEnd {
   void render_job(const JobLists& job);
   // Coverage gathered per triangle, sorted by block row and column
   void export_coverage(std::vector<TriangleResult>& triangles);
+  // Groups in port order, moved out
+  std::vector<ExpectedGroup> take_groups() { return std::move(groups_); }
 
   bool keep_coverage = true;
   BackEndStats stats;
@@ -247,6 +249,9 @@ class BackEnd {
     int64_t y0 = 0;
     int64_t width = 0;  // tile size
     int64_t height = 0;
+    uint32_t tx = 0;
+    uint32_t ty = 0;
+    uint8_t buffer = 0;
     int64_t x_end = 0;  // end of the tile within the render area
     int64_t y_end = 0;
     unsigned samples = 1;
@@ -283,6 +288,7 @@ class BackEnd {
   std::vector<uint8_t> touched_;
   std::map<int32_t, std::map<uint32_t, BlockCoverage>> raster_coverage_;
   std::map<int32_t, std::map<uint32_t, BlockCoverage>> blended_coverage_;
+  std::vector<ExpectedGroup> groups_;
   std::map<std::pair<uint8_t, uint64_t>, bool> noted_errors_;
   std::set<std::pair<uint64_t, bool>> noted_possible_;
 };

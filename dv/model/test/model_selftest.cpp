@@ -1153,6 +1153,29 @@ static void test_group_count() {
     CHECK(r.counters[CNT_GROUPS] == low && r.counters_max[CNT_GROUPS] == high,
           "%s: groups %u to %u, expected %u to %u", what, r.counters[CNT_GROUPS],
           r.counters_max[CNT_GROUPS], low, high);
+
+    // The group stream tells the same counts, the two tiles take buffers 0 and 1, and each
+    // tile's groups come in draw order
+    uint32_t certain = 0, possible = 0;
+    int last_triangle = -1;
+    uint32_t last_tile = 0;
+    for (const ExpectedGroup& g : r.groups) {
+      certain += g.certain() ? 1 : 0;
+      possible += g.possible() ? 1 : 0;
+      CHECK(g.buffer == (g.tile_x & 1), "%s: tile %u in buffer %u", what, g.tile_x, g.buffer);
+      if (g.tile_x != last_tile) last_triangle = -1;
+      CHECK(g.triangle >= last_triangle, "%s: triangle %d after %d in tile %u", what, g.triangle,
+            last_triangle, g.tile_x);
+      last_triangle = g.triangle;
+      last_tile = g.tile_x;
+      CHECK(g.can_be_early != g.may_discard, "%s: discard draw group may go early", what);
+      for (unsigned i = 0; i < 4; i++) {
+        CHECK((g.early[i] & ~g.late[i]) == 0, "%s: early coverage outside the depth range", what);
+        CHECK(g.quad[i] >= 0 || g.late[i] == 0, "%s: coverage in an empty slot", what);
+      }
+    }
+    CHECK(certain == low && possible == high, "%s: group stream holds %u to %u groups", what,
+          certain, possible);
   };
 
   // Early groups that lose every sample never reach the shader
@@ -1169,6 +1192,19 @@ static void test_group_count() {
          whole + square + whole / 2, "hidden draw behind late groups");
   expect(run_group_scene({{false, 0.25f}, {true, 0.125f, true}, {false, 0.0625f}}),
          2 * whole + square, 2 * whole + square, "visible draw behind late groups");
+
+  // Groups behind the square's late groups in tile 0 can go either way, the rest only early
+  const RunResult behind = run_group_scene({{false, 0.25f}, {true, 0.125f, true}, {false, 0.75f}});
+  uint32_t either = 0;
+  for (const ExpectedGroup& g : behind.groups) {
+    if (g.draw_id != 3) continue;
+    CHECK(g.can_be_late == (g.tile_x == 0), "hidden draw: tile %u group late %u", g.tile_x,
+          g.can_be_late);
+    CHECK(!g.issued_early() && g.issued_late(), "hidden draw: group issued early %u late %u",
+          g.issued_early(), g.issued_late());
+    either += g.can_be_late ? 1 : 0;
+  }
+  CHECK(either == whole / 2, "hidden draw: %u groups can be late, expected %u", either, whole / 2);
 }
 
 // Failed list reads. The fetcher reads ahead of the end of a list, so a later failure whose
