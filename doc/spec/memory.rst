@@ -31,8 +31,10 @@ and a request is in flight from its handshake until its last read beat or its wr
 has been delivered back. A client must always be able to take a response, because the switch
 never stalls one.
 
-A client's ``ready`` is high when its VOQs for both ports have room, so it never depends on the
-address offered. The switch takes at most one request per client per cycle.
+A client's ``ready`` is high when its VOQ for the port of the offered line has room, so a full
+VOQ for one port never holds back a line for the other. Because ``ready`` depends on the line
+address, a client must not derive its request from ``ready`` in the same cycle. The switch takes
+at most one request per client per cycle.
 
 AXI transactions
 ^^^^^^^^^^^^^^^^
@@ -104,7 +106,7 @@ iterations where no client with a share requests that port. Every pointer resets
 
 A port has room for reads while its AR queue holds at most three transactions and at most 77
 reads are in flight on it. It has room for writes while its AW and W queues hold at most three
-lines each and at most 61 writes are in flight on it. A line's AR or AW is valid on its port at
+lines each and at most 77 writes are in flight on it. A line's AR or AW is valid on its port at
 the earliest four cycles after the request handshake. Each port starts at most one read and one
 write per cycle.
 
@@ -147,10 +149,12 @@ of two different reads, one from each port. Read beats of different transactions
 read beat whose ID names no read client, or a write response whose ID names no write client, is
 taken and dropped.
 
-A port has at most 80 reads and 64 writes in flight. A read counts from its match until its
+A port has at most 80 reads and 80 writes in flight. A read counts from its match until its
 second beat has been handed to the client, and a write until its response has. The 80 reads
 cover a 150-cycle round trip at the port's full rate of one beat per cycle with two-beat lines,
-and each port's read queue holds 160 beats, so every beat of those reads fits.
+and each port's read queue holds 160 beats, so every beat of those reads fits. The 80 writes
+cover the same round trip from AW to B at one W beat per cycle, and each port's response queue
+holds 80 write responses.
 
 Errors
 ^^^^^^

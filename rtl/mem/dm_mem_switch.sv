@@ -77,8 +77,10 @@ module dm_mem_switch
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   localparam int unsigned QueueRoom = QueueDepth - 3;
   localparam int unsigned RdInflightMax = 80;
-  localparam int unsigned WrInflightMax = 64;
-  localparam int unsigned InflightW = $clog2(RdInflightMax + 1);
+  localparam int unsigned WrInflightMax = 80;
+  localparam int unsigned InflightMax = (RdInflightMax > WrInflightMax) ? RdInflightMax :
+      WrInflightMax;
+  localparam int unsigned InflightW = $clog2(InflightMax + 1);
   localparam int unsigned RdInflightRoom = RdInflightMax - 3;
   localparam int unsigned WrInflightRoom = WrInflightMax - 3;
   localparam int unsigned RBeats = 2 * RdInflightMax;
@@ -188,10 +190,13 @@ module dm_mem_switch
   /* verilator lint_on UNUSEDSIGNAL */
   logic rd_sched_busy;
 
+  // A client's ready looks only at the VOQ of the port its line hashes to, so a full VOQ on one
+  // port never holds back lines for the other. Every client drives its request from flops, so
+  // the hash adds no loop through ready.
   for (genvar c = 0; c < RdClients; c++) begin : gen_rd_client
     logic port;
     assign port = port_of(rd_req[c].line);
-    assign rd_ready[c] = live_q && (rd_voq_ready[c] == '1);
+    assign rd_ready[c] = live_q && rd_voq_ready[c][port];
 
     for (genvar p = 0; p < Ports; p++) begin : gen_port
       assign rd_voq_pop[c][p] = rd_xfer[p] && (rd_xfer_client[p] == 2'(c));
@@ -256,7 +261,7 @@ module dm_mem_switch
   for (genvar c = 0; c < WrClients; c++) begin : gen_wr_client
     logic port;
     assign port = port_of(wr_req[c].line);
-    assign wr_ready[c] = live_q && (wr_voq_ready[c] == '1);
+    assign wr_ready[c] = live_q && wr_voq_ready[c][port];
 
     for (genvar p = 0; p < Ports; p++) begin : gen_port
       assign wr_voq_pop[c][p] = wr_xfer[p] && (wr_xfer_client[p] == 1'(c));
@@ -447,7 +452,7 @@ module dm_mem_switch
         .count_o    (r_count[p])
     );
 
-    dm_fifo #(
+    dm_fifo_ram #(
         .T    (axi_b_t),
         .DEPTH(WrInflightMax)
     ) u_b_queue (

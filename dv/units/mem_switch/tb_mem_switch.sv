@@ -12,6 +12,7 @@ module tb_mem_switch;
   localparam int Watchdog = 400_000;
   localparam real ShareTolerance = 0.05;
   localparam int ReadsPerPort = 80;
+  localparam int WritesPerPort = 80;
   // AR handshake to the last R beat, and the share of R cycles that round trip must still fill
   localparam int RoundTrip = 150;
   localparam real FullRate = 0.98;
@@ -187,6 +188,9 @@ module tb_mem_switch;
   int error_pct;
   int addr_mode[Clients];
   logic [LINE_ADDR_W-1:0] stream_line[Clients];
+  int target_port[Clients];
+  bit fill_voq[Clients];
+  int held_port;
   bit stop_issue;
 
   // Results
@@ -258,6 +262,12 @@ module tb_mem_switch;
   longint r_beats[Ports];
   int fetch_both_lanes;
 
+  // Writes per port from the AW handshake until the client has the response, and until B
+  int port_writes[Ports];
+  int axi_writes[Ports];
+  int axi_writes_peak[Ports];
+  longint w_beats[Ports];
+
   task automatic check_read_beat(int c, mem_rd_rsp_t beat);
     int t;
     int k;
@@ -297,6 +307,8 @@ module tb_mem_switch;
       w_beat[p] = 0;
       port_reads[p] = 0;
       axi_reads[p] = 0;
+      port_writes[p] = 0;
+      axi_writes[p] = 0;
     end
     errors.delete();
     for (int c = 0; c < Clients; c++) for (int p = 0; p < Ports; p++) voq_order[c][p].delete();
@@ -319,9 +331,33 @@ module tb_mem_switch;
         line = stream_line[c];
         stream_line[c] = stream_line[c] + 1'b1;
       end
-      default: line = LINE_ADDR_W'($urandom_range(7)) << ($urandom_range(5) * 6);
+      2: line = LINE_ADDR_W'($urandom_range(7)) << ($urandom_range(5) * 6);
+      default: begin
+        line = LINE_ADDR_W'({$urandom(), $urandom()});
+        if (port_of(line) != target_port[c]) line[0] = !line[0];
+      end
     endcase
     return line;
+  endfunction
+
+  // Lines in the VOQ of a client for a port, seen inside the switch
+  function automatic int voq_level(int c, int p);
+    case (c)
+      int'(CLIENT_CMD):   return int'(u_dut.rd_voq_count[0][p]);
+      int'(CLIENT_FETCH): return int'(u_dut.rd_voq_count[1][p]);
+      int'(CLIENT_LOAD):  return int'(u_dut.rd_voq_count[2][p]);
+      int'(CLIENT_LIST):  return int'(u_dut.wr_voq_count[0][p]);
+      default:            return int'(u_dut.wr_voq_count[1][p]);
+    endcase
+  endfunction
+
+  // While a client fills a VOQ it offers a line only when the VOQ will have room for it in the
+  // next cycle, even if nothing leaves, so no line is left waiting for a port that has stopped
+  function automatic bit may_offer(int c);
+    int level;
+    if (!fill_voq[c]) return 1'b1;
+    level = voq_level(c, target_port[c]) + int'(req_valid[c] && req_ready[c]);
+    return level < int'(u_dut.VoqDepth);
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -441,11 +477,17 @@ module tb_mem_switch;
               max_issue_delay = cycle - req[c][t].accepted;
             if (measure) issued_count[c]++;
             aw_order[p].push_back(c * Tags + t);
+            port_writes[p]++;
+            if (port_writes[p] > WritesPerPort)
+              fail($sformatf("port %0d: %0d writes in flight", p, port_writes[p]));
+            axi_writes[p]++;
+            if (axi_writes[p] > axi_writes_peak[p]) axi_writes_peak[p] = axi_writes[p];
           end
         end
 
         // W beats in AW order
         if (w_valid[p] && w_ready[p]) begin
+          w_beats[p]++;
           if (aw_order[p].size() == 0) begin
             fail($sformatf("port %0d: W beat without an AW before it", p));
           end else begin
@@ -496,6 +538,7 @@ module tb_mem_switch;
           c = int'(b[p].id[AXI_ID_W-1:MEM_TAG_W]);
           t = int'(b[p].id[MEM_TAG_W-1:0]);
           req[c][t].b_sent = 1'b1;
+          axi_writes[p]--;
           if (b[p].resp[1] && !err_found) begin
             errors.push_back('{client_e'(c), b[p].resp, {req[c][t].line, 6'd0}, cycle + ErrorDelay
                              });
@@ -528,6 +571,7 @@ module tb_mem_switch;
               req[c][t].active = 1'b0;
               free_tags[c].push_back(t);
               writes_checked++;
+              port_writes[req[c][t].port]--;
               requests_done++;
             end
           end
@@ -625,9 +669,7 @@ module tb_mem_switch;
     for (int c = 0; c < Clients; c++) begin
       if (!rst_n || (req_valid[c] && req_ready[c])) req_valid[c] <= 1'b0;
       if (rst_n && (!req_valid[c] || req_ready[c]) && !stop_issue && free_tags[c].size() != 0 &&
-          chance(
-              issue_pct[c]
-          )) begin
+          may_offer(c) && chance(issue_pct[c])) begin
         int t;
         t = free_tags[c].pop_front();
         req_valid[c] <= 1'b1;
@@ -643,9 +685,10 @@ module tb_mem_switch;
       aw_ready[p] <= rst_n && chance(aw_ready_pct);
       w_ready[p]  <= rst_n && chance(w_ready_pct);
 
-      // One R beat of a random ready read, so reads interleave and finish out of order
+      // One R beat of a random ready read, so reads interleave and finish out of order. A held
+      // port answers nothing.
       r_valid[p]  <= 1'b0;
-      if (rst_n && chance(r_valid_pct)) begin
+      if (rst_n && p != held_port && chance(r_valid_pct)) begin
         automatic int pick[$];
         for (int i = 0; i < rd_pending[p].size(); i++)
         if (rd_pending[p][i].due <= cycle) pick.push_back(i);
@@ -669,7 +712,7 @@ module tb_mem_switch;
       end
 
       b_valid[p] <= 1'b0;
-      if (rst_n && chance(b_valid_pct)) begin
+      if (rst_n && p != held_port && chance(b_valid_pct)) begin
         automatic int pick[$];
         for (int i = 0; i < b_pending[p].size(); i++)
         if (b_pending[p][i].due <= cycle) pick.push_back(i);
@@ -741,6 +784,68 @@ module tb_mem_switch;
     stop_issue = 1'b0;
   endtask
 
+  task automatic widen_tags(int c, int n);
+    for (int t = tag_limit[c]; t < n; t++) free_tags[c].push_back(t);
+    if (n > tag_limit[c]) tag_limit[c] = n;
+  endtask
+
+  // Port 0 answers nothing while client c first fills its VOQ for port 0 and then offers lines
+  // of port 1 only. Port 1 must keep its data channel busy all the same.
+  task automatic held_port_scene(int c);
+    int  closed;
+    int  waited;
+    real rate;
+    for (int k = 0; k < Clients; k++) issue_pct[k] = 0;
+    widen_tags(c, 200);
+    ar_ready_pct = 100;
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    r_valid_pct = 100;
+    b_valid_pct = 100;
+    latency_min = 20;
+    latency_max = 20;
+    held_port = 0;
+    target_port[c] = 0;
+    addr_mode[c] = 3;
+    fill_voq[c] = 1'b1;
+    issue_pct[c] = 100;
+
+    // Fill until the VOQ for port 0 stays full
+    closed = 0;
+    waited = 0;
+    while (closed < 32 && waited < 3000) begin
+      run_cycles(1);
+      waited++;
+      closed = (voq_level(c, 0) < int'(u_dut.VoqDepth)) ? 0 : closed + 1;
+    end
+    if (closed < 32) fail($sformatf("client %0d: VOQ for the held port never filled", c));
+    $display("held port: client %0d, port 0 holds %0d reads and %0d writes on AXI", c,
+             axi_reads[0], axi_writes[0]);
+    if (is_read(c) && axi_reads[0] != ReadsPerPort)
+      fail($sformatf("held port: %0d reads in flight on port 0", axi_reads[0]));
+    if (!is_read(c) && axi_writes[0] != WritesPerPort)
+      fail($sformatf("held port: %0d writes in flight on port 0", axi_writes[0]));
+
+    // Lines of the free port only
+    fill_voq[c] = 1'b0;
+    target_port[c] = 1;
+    run_cycles(200);
+    r_beats[1] = 0;
+    w_beats[1] = 0;
+    run_cycles(2000);
+    rate = real'(is_read(c) ? r_beats[1] : w_beats[1]) / 2000.0;
+    $display("held port: client %0d, port 1 carries %.3f %s beats per cycle", c, rate,
+             is_read(c) ? "R" : "W");
+    if (rate < FullRate) begin
+      fail($sformatf("held port: client %0d, port 1 at %.3f beats per cycle", c, rate));
+    end
+
+    issue_pct[c] = 0;
+    addr_mode[c] = 0;
+    held_port = -1;
+    drain($sformatf("held port, client %0d", c));
+  endtask
+
   task automatic do_reset(int hold);
     rst_n = 1'b0;
     run_cycles(hold);
@@ -768,6 +873,11 @@ module tb_mem_switch;
     latency_min = 1;
     latency_max = 200;
     error_pct = 3;
+    held_port = -1;
+    for (int c = 0; c < Clients; c++) begin
+      target_port[c] = 0;
+      fill_voq[c] = 1'b0;
+    end
     req_valid = '0;
     r_valid = '0;
     b_valid = '0;
@@ -886,6 +996,50 @@ module tb_mem_switch;
                real'(r_beats[p]) / 4000.0, RoundTrip);
     end
     drain("round trip");
+
+    // One port held while a client keeps sending lines of the other
+    held_port_scene(int'(CLIENT_LIST));
+    held_port_scene(int'(CLIENT_LOAD));
+
+    // Both write clients behind a long round trip fill both ports to the write limit
+    for (int c = 0; c < Clients; c++) issue_pct[c] = 0;
+    widen_tags(int'(CLIENT_LIST), 200);
+    widen_tags(int'(CLIENT_STORE), 200);
+    issue_pct[CLIENT_LIST] = 100;
+    issue_pct[CLIENT_STORE] = 100;
+    addr_mode[CLIENT_LIST] = 0;
+    addr_mode[CLIENT_STORE] = 0;
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    b_valid_pct = 100;
+    latency_min = 300;
+    latency_max = 320;
+    for (int p = 0; p < Ports; p++) axi_writes_peak[p] = 0;
+    run_cycles(3000);
+    drain("write limit");
+    for (int p = 0; p < Ports; p++) begin
+      $display("port %0d: peak of %0d writes between AW and B", p, axi_writes_peak[p]);
+      if (axi_writes_peak[p] != WritesPerPort)
+        fail($sformatf("port %0d never had %0d writes in flight on AXI", p, WritesPerPort));
+    end
+
+    // Both write clients stream consecutive lines at the round trip from AW to B. The slave
+    // answers B one cycle after it is due, and a write is due after its second W beat, which
+    // comes two cycles after AW at the earliest.
+    addr_mode[CLIENT_LIST] = 1;
+    addr_mode[CLIENT_STORE] = 1;
+    latency_min = RoundTrip - 3;
+    latency_max = RoundTrip - 3;
+    run_cycles(1000);
+    for (int p = 0; p < Ports; p++) w_beats[p] = 0;
+    run_cycles(4000);
+    for (int p = 0; p < Ports; p++) begin
+      real rate;
+      rate = real'(w_beats[p]) / 4000.0;
+      $display("port %0d: %.3f W beats per cycle at a %0d-cycle round trip", p, rate, RoundTrip);
+      if (rate < FullRate) fail($sformatf("port %0d: %.3f W beats per cycle", p, rate));
+    end
+    drain("write round trip");
     latency_min = 1;
     latency_max = 200;
 
