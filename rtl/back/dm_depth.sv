@@ -1,11 +1,13 @@
 // Depth and stencil: early test of rasterized groups and late test of retired beats, sharing
 // one plane evaluation and one read-modify-write pipeline.
 //
-// The input arbiter favours retired beats. A rasterized group enters only with a tag, its
-// holding slots and a reserved place in the output FIFO, and a retired beat only with a place in
-// the blend FIFO, so the pipeline itself never stalls and late groups can always drain. A group
-// goes late when its draw may discard or a late group is pending at one of its quads; the
-// pending count falls when that late group's depth and stencil write is made.
+// A retired beat that needs the late test takes the pipeline ahead of a rasterized group. Every
+// other retired beat rides a lane of its own beside the pipeline with the same latency, so a
+// group and such a beat enter in one clock and beats still reach blend in retire order. A group
+// enters only with a tag, its holding slots and a reserved place in the output FIFO, and a beat
+// only with a place in the blend FIFO, so the pipeline never stalls and late groups can always
+// drain. A group goes late when its draw may discard or a late group is pending at one of its
+// quads, and the pending count falls when that late group's depth and stencil write is made.
 
 `include "dm_assert.svh"
 
@@ -56,18 +58,22 @@ module dm_depth
 
   localparam int unsigned EvalStages = 9;
   localparam int unsigned TestStages = 4;
-  localparam int unsigned FifoDepth = 16;
-  localparam int unsigned CreditW = $clog2(FifoDepth + 1);
+  localparam int unsigned LaneStages = 1 + EvalStages + TestStages;
+  localparam int unsigned PayloadDepth = 16;
+  localparam int unsigned PayloadCountW = $clog2(PayloadDepth + 1);
+  // The credit of an output entry comes back 17 cycles after its admission, so 32 entries
+  // keep one group and one beat per clock. The RAM macros are 32 deep anyway.
+  localparam int unsigned OutDepth = 32;
+  localparam int unsigned CreditW = $clog2(OutDepth + 1);
   localparam int unsigned CountW = TAG_W + 1;
   localparam int unsigned QuadIndexW = TB_DEPTH_ADDR_W;
   localparam int unsigned Locations = 1 << QuadIndexW;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     KIND_EARLY,
     KIND_LATE,
     KIND_MARKER,
-    KIND_TEST,
-    KIND_PASS
+    KIND_TEST
   } kind_e;
 
   typedef struct packed {
@@ -171,36 +177,44 @@ module dm_depth
   logic [CreditW-1:0] blend_reserved_q;
   logic grp_marker;
   logic grp_goes_late;
+  logic late_test;
   logic take_late;
+  logic take_test;
   logic take_grp;
   logic grp_admissible;
 
   assign grp_marker = grp.tile_last;
   assign grp_goes_late = grp.state.may_discard || (|pending_here);
-  assign take_late = late_valid && (blend_reserved_q < CreditW'(FifoDepth));
+  assign late_test = late.group.late && late.first;
+  assign take_late = late_valid && (blend_reserved_q < CreditW'(OutDepth));
+  assign take_test = take_late && late_test;
   assign grp_admissible = grp_marker
       || (tag_avail_i && slots_free_i >= (HOLD_SLOT_W + 1)'(grp.targets)
-          && out_reserved_q < CreditW'(FifoDepth));
-  assign take_grp = grp_valid && grp_admissible && !take_late;
+          && out_reserved_q < CreditW'(OutDepth));
+  assign take_grp = grp_valid && grp_admissible && !take_test;
 
   assign late_ready = take_late;
   assign grp_ready = take_grp;
   assign tag_take_o = take_grp && !grp_marker;
   assign tag_take_targets_o = grp.targets;
 
-  // Admitted item and its payload
-  item_t admit;
-  retire_t admit_payload;
+  // Admitted item and the group it issues
+  item_t  admit;
+  group_t grp_issued;
 
-  logic admit_valid;
-  assign admit_valid = take_late || take_grp;
+  logic   admit_valid;
+  assign admit_valid = take_test || take_grp;
+
+  always_comb begin
+    grp_issued = grp;
+    grp_issued.late = !grp_marker && grp_goes_late;
+    grp_issued.tag = grp_marker ? grp.tag : tag_i;
+  end
 
   always_comb begin
     admit = '0;
-    admit_payload = '0;
-    if (take_late) begin
-      admit_payload = late;
-      admit.kind = (late.group.late && late.first) ? KIND_TEST : KIND_PASS;
+    if (take_test) begin
+      admit.kind = KIND_TEST;
       admit.buffer = late.group.buffer;
       admit.block = late.group.block_in_tile;
       admit.quad = late.group.quad;
@@ -209,9 +223,6 @@ module dm_depth
       admit.msaa4 = late.group.msaa4;
       admit.state = late.group.state;
     end else if (take_grp) begin
-      admit_payload.group = grp;
-      admit_payload.group.late = !grp_marker && grp_goes_late;
-      admit_payload.group.tag = grp_marker ? grp.tag : tag_i;
       admit.kind = grp_marker ? KIND_MARKER : (grp_goes_late ? KIND_LATE : KIND_EARLY);
       admit.buffer = grp.buffer;
       admit.block = grp.block_in_tile;
@@ -247,10 +258,10 @@ module dm_depth
   always_ff @(posedge clk_i) begin
     if (admit_valid) begin
       admit_q <= admit;
-      admit_plane_q <= take_late ? late.group.plane : grp.plane;
-      admit_block_x_q <= take_late ? late.group.block_x : grp.block_x;
-      admit_block_y_q <= take_late ? late.group.block_y : grp.block_y;
-      admit_msaa4_q <= take_late ? late.group.msaa4 : grp.msaa4;
+      admit_plane_q <= take_test ? late.group.plane : grp.plane;
+      admit_block_x_q <= take_test ? late.group.block_x : grp.block_x;
+      admit_block_y_q <= take_test ? late.group.block_y : grp.block_y;
+      admit_msaa4_q <= take_test ? late.group.msaa4 : grp.msaa4;
     end
   end
 
@@ -382,50 +393,90 @@ module dm_depth
     end
   end
 
+  // Retired beats ride beside the pipeline and leave with the test result of their kind
+  logic [LaneStages-1:0] lane_valid_q;
+  logic [LaneStages-1:0] lane_test_q;
+  logic lane_done;
+  logic lane_done_test;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_valid_q <= '0;
+      lane_test_q  <= '0;
+    end else begin
+      lane_valid_q <= {lane_valid_q[LaneStages-2:0], take_late};
+      lane_test_q  <= {lane_test_q[LaneStages-2:0], take_test};
+    end
+  end
+
+  assign lane_done = lane_valid_q[LaneStages-1];
+  assign lane_done_test = lane_test_q[LaneStages-1];
+
   // Payloads queue in admission order and meet their items at the test output
-  logic payload_valid;
-  logic payload_rest_valid;
-  retire_t payload;
-  group_t payload_group;
-  beat_rest_t payload_rest;
-  logic payload_in_ready;
-  logic payload_rest_in_ready;
-  logic [CreditW-1:0] payload_count;
-  logic [CreditW-1:0] payload_rest_count;
+  logic grp_payload_valid;
+  logic grp_payload_in_ready;
+  group_t grp_payload;
+  logic grp_payload_pop;
+  logic [PayloadCountW-1:0] grp_payload_count;
+  logic late_payload_valid;
+  logic late_payload_rest_valid;
+  logic late_payload_in_ready;
+  logic late_payload_rest_in_ready;
+  retire_t late_payload;
+  group_t late_payload_group;
+  beat_rest_t late_payload_rest;
+  logic [PayloadCountW-1:0] late_payload_count;
+  logic [PayloadCountW-1:0] late_payload_rest_count;
 
   dm_fifo_ram #(
       .T    (group_t),
-      .DEPTH(FifoDepth)
-  ) u_payload_group (
+      .DEPTH(PayloadDepth)
+  ) u_grp_payload (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (admit_valid),
-      .in_ready_o (payload_in_ready),
-      .in_data_i  (admit_payload.group),
-      .out_valid_o(payload_valid),
-      .out_ready_i(test_valid),
-      .out_data_o (payload_group),
-      .count_o    (payload_count)
+      .in_valid_i (take_grp),
+      .in_ready_o (grp_payload_in_ready),
+      .in_data_i  (grp_issued),
+      .out_valid_o(grp_payload_valid),
+      .out_ready_i(grp_payload_pop),
+      .out_data_o (grp_payload),
+      .count_o    (grp_payload_count)
+  );
+
+  dm_fifo_ram #(
+      .T    (group_t),
+      .DEPTH(PayloadDepth)
+  ) u_late_payload_group (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (take_late),
+      .in_ready_o (late_payload_in_ready),
+      .in_data_i  (late.group),
+      .out_valid_o(late_payload_valid),
+      .out_ready_i(lane_done),
+      .out_data_o (late_payload_group),
+      .count_o    (late_payload_count)
   );
 
   dm_fifo_ram #(
       .T    (beat_rest_t),
-      .DEPTH(FifoDepth)
-  ) u_payload_rest (
+      .DEPTH(PayloadDepth)
+  ) u_late_payload_rest (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (admit_valid),
-      .in_ready_o (payload_rest_in_ready),
-      .in_data_i  (rest_of(admit_payload)),
-      .out_valid_o(payload_rest_valid),
-      .out_ready_i(test_valid),
-      .out_data_o (payload_rest),
-      .count_o    (payload_rest_count)
+      .in_valid_i (take_late),
+      .in_ready_o (late_payload_rest_in_ready),
+      .in_data_i  (rest_of(late)),
+      .out_valid_o(late_payload_rest_valid),
+      .out_ready_i(lane_done),
+      .out_data_o (late_payload_rest),
+      .count_o    (late_payload_rest_count)
   );
 
-  assign payload = join_beat(payload_group, payload_rest);
+  assign late_payload = join_beat(late_payload_group, late_payload_rest);
 
   // Result of an item
   item_t done;
@@ -473,15 +524,15 @@ module dm_depth
   assign done_any = |test_coverage;
 
   always_comb begin
-    done_group = payload.group;
-    done_beat  = payload;
+    done_group = grp_payload;
+    done_beat  = late_payload;
     for (int unsigned k = 0; k < QUADS_PER_GROUP; k++) begin
       if (done.kind != KIND_MARKER) begin
         done_group.quad[k].coverage = test_coverage[k];
       end
-      if (done.kind == KIND_TEST) begin
+      if (lane_done_test) begin
         done_beat.group.quad[k].coverage = test_coverage[k];
-      end else if (payload.group.late) begin
+      end else if (late_payload.group.late) begin
         done_beat.group.quad[k].coverage = late_coverage_q[k];
       end
     end
@@ -490,7 +541,8 @@ module dm_depth
   assign done_drop = test_valid && (done.kind == KIND_EARLY || done.kind == KIND_LATE) && !done_any;
   assign done_issue = test_valid && (done.kind == KIND_MARKER
       || ((done.kind == KIND_EARLY || done.kind == KIND_LATE) && done_any));
-  assign done_blend = test_valid && (done.kind == KIND_TEST || done.kind == KIND_PASS);
+  assign done_blend = lane_done;
+  assign grp_payload_pop = test_valid && done.kind != KIND_TEST;
   assign done_release = test_valid && (done.kind == KIND_TEST
       || (done.kind == KIND_LATE && !done_any));
 
@@ -529,8 +581,8 @@ module dm_depth
       blend_push_data_q <= done_beat;
     end
     if (done_drop) begin
-      tag_free_o.tag <= payload.group.tag;
-      tag_free_o.targets <= payload.group.targets;
+      tag_free_o.tag <= grp_payload.tag;
+      tag_free_o.targets <= grp_payload.targets;
     end
   end
 
@@ -539,7 +591,7 @@ module dm_depth
 
   dm_fifo_ram #(
       .T    (group_t),
-      .DEPTH(FifoDepth)
+      .DEPTH(OutDepth)
   ) u_out_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -561,7 +613,7 @@ module dm_depth
 
   dm_fifo_ram #(
       .T    (group_t),
-      .DEPTH(FifoDepth)
+      .DEPTH(OutDepth)
   ) u_blend_group (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -577,7 +629,7 @@ module dm_depth
 
   dm_fifo_ram #(
       .T    (beat_rest_t),
-      .DEPTH(FifoDepth)
+      .DEPTH(OutDepth)
   ) u_blend_rest (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -637,18 +689,27 @@ module dm_depth
     end
   end
 
-  assign busy_o = grp_valid || late_valid || admit_valid_q || (|eval_valid_q) || (|test_valid_q) || (|out_reserved_q)
-      || (|blend_reserved_q) || payload_valid || issue_valid_o || blend_push_q;
+  assign busy_o = grp_valid || late_valid || admit_valid_q || (|eval_valid_q) || (|test_valid_q)
+      || (|lane_valid_q) || (|out_reserved_q) || (|blend_reserved_q) || grp_payload_valid
+      || late_payload_valid || issue_valid_o || blend_push_q;
 
   // Checks
   `DM_ASSERT_KNOWN(a_valid_known, {grp_valid_i, late_valid_i, out_ready_i, blend_ready_i})
   `DM_ASSERT_STABLE_HS(a_out_stable, out_valid_o, out_ready_i, out_o)
   `DM_ASSERT_STABLE_HS(a_blend_stable, blend_valid_o, blend_ready_i, blend_o)
-  `DM_ASSERT_NEVER(a_payload_overflow, admit_valid && !payload_in_ready)
+  `DM_ASSERT_NEVER(a_grp_payload_overflow, take_grp && !grp_payload_in_ready)
+  `DM_ASSERT_NEVER(a_late_payload_overflow, take_late && !late_payload_in_ready)
   `DM_ASSERT(a_eval_aligned, eval_valid == tested_valid)
-  `DM_ASSERT_IMPL(a_payload_ready, test_valid, payload_valid && payload_rest_valid)
-  `DM_ASSERT(a_payload_halves,
-             payload_count == payload_rest_count && payload_in_ready == payload_rest_in_ready)
+  `DM_ASSERT_IMPL(a_grp_payload_ready, grp_payload_pop, grp_payload_valid)
+  `DM_ASSERT_IMPL(a_late_payload_ready, lane_done, late_payload_valid && late_payload_rest_valid)
+  `DM_ASSERT(
+      a_late_payload_halves,
+      late_payload_count == late_payload_rest_count && late_payload_in_ready == late_payload_rest_in_ready)
+  `DM_ASSERT(a_grp_payload_bound, grp_payload_count <= PayloadCountW'(LaneStages))
+  `DM_ASSERT(a_lane_aligned,
+             (lane_done && lane_done_test) == (test_valid && done.kind == KIND_TEST))
+  `DM_ASSERT_NEVER(a_test_with_group, take_test && take_grp)
+  `DM_COVER(c_group_with_beat, take_grp && take_late)
   `DM_ASSERT(
       a_blend_halves,
       blend_count == blend_rest_count && blend_valid_o == blend_rest_valid && blend_in_ready == blend_rest_in_ready)

@@ -5,8 +5,10 @@ module tb_depth;
   import dm_tbr_pkg::*;
 
   localparam int unsigned GroupsPerPhase = 1500;
-  localparam int unsigned Phases = 8;
+  localparam int unsigned Phases = 9;
   localparam int unsigned HizPhase = 6;
+  localparam int unsigned RatePhase = 8;
+  localparam real MinGroupRate = 0.95;
 
   import "DPI-C" function void depth_model_write(
     int buffer,
@@ -194,6 +196,7 @@ module tb_depth;
   } flight_t;
   flight_t flight[$];
   retire_t beat_queue[$];
+  retire_t blend_expected[$];
 
   int unsigned errors;
   int unsigned cycle;
@@ -212,6 +215,12 @@ module tb_depth;
   int unsigned gap_rate;
   int unsigned phase_blocks;
   bit phase_msaa4;
+  bit rate_phase;
+  bit rate_window;
+  int unsigned rate_offered;
+  int unsigned rate_taken;
+  int unsigned rate_both;
+  int unsigned rate_beats;
 
   // A value in [lo, hi) truncated to FP32
   function automatic logic [31:0] random_float(real lo, real hi);
@@ -512,6 +521,25 @@ module tb_depth;
     end
   endtask
 
+  // Early groups with one target each, each at a location that none of the 127 before it used,
+  // so the scoreboard model retires a beat every clock while the rasterizer offers a group
+  task automatic submit_rate_scene();
+    for (int i = 0; i < GroupsPerPhase; i++) begin
+      item_t item;
+      bit full;
+      real z;
+      compare_e func;
+      full = ($urandom_range(0, 3) != 0);
+      z = $urandom_range(1, 8) / 10.0;
+      func = ($urandom_range(0, 3) == 0) ? CMP_LEQUAL : CMP_ALWAYS;
+      item = scene_group(1'(i / 64), (i / 4) % 16, i % 4, full, z, func, 1'($urandom));
+      item.group.block_y = 9'($urandom_range(0, 40));
+      item.group.plane.y_ref = 24'(2048 * item.group.block_y + 1024);
+      item.group.targets = 3'd1;
+      enqueue(item);
+    end
+  endtask
+
   function automatic logic [63:0] coverage_of(group_t g);
     logic [63:0] c;
     for (int k = 0; k < QUADS_PER_GROUP; k++) c[16*k+:16] = g.quad[k].coverage;
@@ -542,6 +570,15 @@ module tb_depth;
     grp_taken  = grp_valid && grp_ready;
     late_taken = late_valid && late_ready;
     if (!rst_n) return;
+
+    // Admission rate once retired beats flow, while the rasterizer offers a group every clock
+    if (rate_phase && late_taken) rate_window = 1;
+    if (rate_window && grp_valid) begin
+      rate_offered++;
+      if (grp_taken) rate_taken++;
+      if (dut.take_grp && dut.take_late) rate_both++;
+      if (late_taken) rate_beats++;
+    end
 
     if (grp_valid && grp_ready) begin
       void'(raster_queue.pop_front());
@@ -629,7 +666,7 @@ module tb_depth;
       foreach (flight[i]) begin
         if (!found && flight[i].id == int'(out.state.draw_id) && !flight[i].shaded) begin
           flight[i].shaded = 1;
-          flight[i].ready_at = cycle + $urandom_range(0, 80);
+          flight[i].ready_at = cycle + (rate_phase ? 20 : $urandom_range(0, 80));
           found = 1;
           if (out !== flight[i].group) fail("group port differs from the issue report");
         end
@@ -640,6 +677,7 @@ module tb_depth;
     if (late_valid && late_ready) begin
       retire_t b;
       b = beat_queue.pop_front();
+      blend_expected.push_back(b);
       if (b.last) begin
         free_tags.push_back(int'(b.group.tag));
         slots_used -= int'(b.group.targets);
@@ -648,8 +686,32 @@ module tb_depth;
 
     if (blend_valid && blend_ready) begin
       int id;
+      retire_t got;
+      retire_t want;
       id = int'(blend.group.state.draw_id);
       beats_checked++;
+
+      // Beats reach blend in retire order with their data; only the coverage of a late group
+      // changes on the way
+      got = blend;
+      if (blend_expected.size() == 0) begin
+        fail($sformatf("beat of %0d at blend without a retired beat", id));
+      end else begin
+        want = blend_expected.pop_front();
+        if (want.group.late) begin
+          for (int k = 0; k < QUADS_PER_GROUP; k++) got.group.quad[k].coverage = '0;
+          for (int k = 0; k < QUADS_PER_GROUP; k++) want.group.quad[k].coverage = '0;
+        end
+        if (got !== want) begin
+          fail($sformatf(
+               "beat at blend is group %0d target %0d, expected group %0d target %0d",
+               id,
+               blend.target,
+               want.group.state.draw_id,
+               want.target
+               ));
+        end
+      end
       if (blend.group.late) begin
         if (coverage_of(blend.group) != items[id].survive) begin
           fail($sformatf(
@@ -679,7 +741,7 @@ module tb_depth;
     for (int i = 0; i < flight.size(); i++) begin
       bit blocked;
       if (!flight[i].shaded || flight[i].ready_at > int'(cycle)) continue;
-      if ($urandom_range(0, 3) == 0) continue;
+      if (!rate_phase && $urandom_range(0, 3) == 0) continue;
       blocked = 0;
       for (int j = 0; j < i; j++) begin
         if (share_location(flight[j].group, flight[i].group)) blocked = 1;
@@ -730,6 +792,7 @@ module tb_depth;
     slots_used = 0;
     flight.delete();
     beat_queue.delete();
+    blend_expected.delete();
     raster_queue.delete();
     submit_order.delete();
     items.delete();
@@ -811,12 +874,15 @@ module tb_depth;
     bit reset_done;
     phase_msaa4 = (phase % 2 == 1);
     phase_blocks = (phase < 2) ? 1 : 4;
-    ready_rate = (phase == 4) ? 40 : 80;
-    gap_rate = (phase == 2) ? 0 : 30;
+    rate_phase = (phase == RatePhase);
+    ready_rate = rate_phase ? 100 : (phase == 4) ? 40 : 80;
+    gap_rate = (phase == 2 || rate_phase) ? 0 : 30;
     tag_limit = (phase == 4) ? 6 : NUM_TAGS;
     reset_state();
     initialize();
-    if (phase >= HizPhase) begin
+    if (rate_phase) begin
+      submit_rate_scene();
+    end else if (phase >= HizPhase) begin
       phase_blocks = 4;
       submit_hiz_scene();
     end else begin
@@ -849,6 +915,23 @@ module tb_depth;
       end
     end
     if (int'(cycle) >= limit) fail($sformatf("phase %0d did not drain", phase));
+    if (blend_expected.size() != 0) begin
+      fail($sformatf(
+           "phase %0d: %0d retired beats never reached blend", phase, blend_expected.size()));
+    end
+    if (rate_phase) begin
+      real rate;
+      rate = (rate_offered == 0) ? 0.0 : real'(rate_taken) / real'(rate_offered);
+      $display(
+          "depth: rate scene admitted %0d groups in %0d offered clocks (%.3f per clock), %0d beats, %0d clocks admitting a group and a beat",
+          rate_taken, rate_offered, rate, rate_beats, rate_both);
+      if (rate < MinGroupRate) begin
+        fail($sformatf(
+             "rate scene admitted %.3f groups per clock, want at least %.2f", rate, MinGroupRate));
+      end
+      if (rate_both < rate_taken / 2)
+        fail("rate scene rarely admitted a group and a beat together");
+    end
     repeat (10) @(negedge clk);
     check_contents();
   endtask
@@ -867,6 +950,12 @@ module tb_depth;
     stencil_behind_count = 0;
     beats_checked = 0;
     pending_late_seen = 0;
+    rate_phase = 0;
+    rate_window = 0;
+    rate_offered = 0;
+    rate_taken = 0;
+    rate_both = 0;
+    rate_beats = 0;
     next_id = 0;
     rst_n = 1'b0;
     grp_valid = 1'b0;
