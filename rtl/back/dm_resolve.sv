@@ -313,7 +313,9 @@ module dm_resolve
   logic  load_line_ready;
   line_t load_line;
 
-  dm_resolve_lines u_load_lines (
+  dm_resolve_lines #(
+      .ROW_PAIRS(1'b1)
+  ) u_load_lines (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .start_i     (load_start),
@@ -338,6 +340,8 @@ module dm_resolve
   logic tag_alloc;
   logic tag_release;
   logic [LoadTagW-1:0] release_tag;
+  logic pair_release;
+  logic [LoadTagW-1:0] release_pair_tag;
 
   always_comb begin
     free_tag = '0;
@@ -376,6 +380,7 @@ module dm_resolve
       else if (rd_req_ready_i) rd_req_valid_o <= 1'b0;
       if (tag_alloc) tag_busy_q[free_tag] <= 1'b1;
       if (tag_release) tag_busy_q[release_tag] <= 1'b0;
+      if (pair_release) tag_busy_q[release_pair_tag] <= 1'b0;
       if (load_rsp) tag_half_q[rsp_tag] <= !rd_rsp_i.last;
     end
   end
@@ -451,21 +456,34 @@ module dm_resolve
       .count_o    (done_count)
   );
 
-  // Scatter: one step writes the lanes of up to two quads of one layer. A completed line is read
-  // from the line RAM into a waiting register while the line before it is still being written,
-  // so a line of one step leaves every other clock.
+  // Scatter: one step writes the lanes of up to two quads of one layer. Completed lines are read
+  // from the line RAM into two waiting registers. The load walker sends the line below a quad's
+  // top row right after it, so a top line waits there for it while more lines are on their way,
+  // and the pair is written together: the row below sits eight word lanes further on, so both
+  // lines take the steps of one.
+  localparam int unsigned Waiting = 2;
+
   logic read_pending_q;
   logic [LoadTagW-1:0] read_tag_q;
-  logic ahead_valid_q;
-  logic [LoadTagW-1:0] ahead_tag_q;
-  line_t ahead_line_q;
-  logic [LINE_W-1:0] ahead_data_q;
-  logic ahead_move;
+  logic [1:0] ahead_count_q;
+  logic [Waiting-1:0][LoadTagW-1:0] ahead_tag_q;
+  line_t ahead_line_q[Waiting];
+  logic [Waiting-1:0][LINE_W-1:0] ahead_data_q;
+  logic [1:0] ahead_taken;
+  logic [1:0] ahead_slot;
+  logic ahead_pair;
+  logic ahead_hold;
+  logic loads_coming;
+  logic [LoadTagW:0] loads_out_q;
+  logic scatter_take;
   logic scatter_valid_q;
+  logic scatter_pair_q;
   logic scatter_last;
   logic [LoadTagW-1:0] scatter_tag_q;
+  logic [LoadTagW-1:0] scatter_pair_tag_q;
   line_t scatter_line_q;
   logic [LINE_W-1:0] scatter_data_q;
+  logic [LINE_W-1:0] scatter_pair_data_q;
   logic [3:0] scatter_step_q;
   logic [TB_BANKS-1:0] scatter_done_q;
   logic [3:0] scatter_steps;
@@ -474,8 +492,26 @@ module dm_resolve
   logic [TB_BANKS-1:0] scatter_gnt;
   logic scatter_step_done;
 
-  assign ahead_move   = ahead_valid_q && (!scatter_valid_q || scatter_last);
-  assign done_ready   = !read_pending_q && (!ahead_valid_q || ahead_move);
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic pair_top(line_t line);
+    return !line.half && !line.y[0];
+  endfunction
+
+  function automatic logic pair_below(line_t top, line_t below);
+    return pair_top(top) && below.surface == top.surface && below.target == top.target
+        && below.buffer == top.buffer && below.x == top.x && below.y == top.y + 1'b1;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Lines still to come are read, queued or requested and not yet complete
+  assign loads_coming = read_pending_q || done_valid || (loads_out_q != '0);
+  assign ahead_pair = (ahead_count_q == 2'd2) && pair_below(ahead_line_q[0], ahead_line_q[1]);
+  assign ahead_hold = (ahead_count_q == 2'd1) && pair_top(ahead_line_q[0]) && loads_coming;
+  assign scatter_take = (ahead_count_q != '0) && !ahead_hold
+      && (!scatter_valid_q || scatter_last);
+  assign ahead_taken = scatter_take ? (ahead_pair ? 2'd2 : 2'd1) : 2'd0;
+  assign ahead_slot = ahead_count_q - ahead_taken;
+  assign done_ready = (32'(ahead_count_q) + 32'(read_pending_q) < Waiting + 32'(ahead_taken));
   assign scatter_read = done_valid && done_ready;
   assign scatter_tag  = done_tag;
 
@@ -518,14 +554,21 @@ module dm_resolve
       int unsigned sample;
       int unsigned upper;
       source_t src;
+      logic [3:0] below;
       lane_pixel(scatter_line_q.surface, scatter_line_q.half, l, pixel, sample, upper);
       src = locate(scatter_line_q, 32'(scatter_line_q.x) + pixel, sample, upper);
+      below = src.lane | 4'd8;
       if (step_owns(scatter_line_q, src, 32'(scatter_step_q))) begin
         scatter_banks[src.bank] = 1'b1;
         scatter_wr[src.bank].addr = src.addr;
         scatter_wr[src.bank].lane_en[src.lane] = 1'b1;
         scatter_wr[src.bank].data[TB_LANE_W*src.lane+:TB_LANE_W] =
             scatter_data_q[TB_LANE_W*l+:TB_LANE_W];
+        if (scatter_pair_q) begin
+          scatter_wr[src.bank].lane_en[below] = 1'b1;
+          scatter_wr[src.bank].data[TB_LANE_W*32'(below)+:TB_LANE_W] =
+              scatter_pair_data_q[TB_LANE_W*l+:TB_LANE_W];
+        end
       end
     end
   end
@@ -553,17 +596,21 @@ module dm_resolve
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_pending_q <= 1'b0;
-      ahead_valid_q <= 1'b0;
+      ahead_count_q <= '0;
+      loads_out_q <= '0;
       scatter_valid_q <= 1'b0;
+      scatter_pair_q <= 1'b0;
       scatter_step_q <= '0;
       scatter_done_q <= '0;
     end else begin
       read_pending_q <= scatter_read;
-      if (read_pending_q) ahead_valid_q <= 1'b1;
-      else if (ahead_move) ahead_valid_q <= 1'b0;
+      ahead_count_q <= ahead_slot + 2'(read_pending_q);
+      loads_out_q <= loads_out_q + (LoadTagW + 1)'(tag_alloc)
+          - (LoadTagW + 1)'(load_rsp && rd_rsp_i.last);
 
-      if (ahead_move) begin
+      if (scatter_take) begin
         scatter_valid_q <= 1'b1;
+        scatter_pair_q <= ahead_pair;
         scatter_step_q <= '0;
         scatter_done_q <= '0;
       end else if (scatter_last) begin
@@ -581,22 +628,34 @@ module dm_resolve
 
   always_ff @(posedge clk_i) begin
     if (scatter_read) read_tag_q <= done_tag;
-    if (read_pending_q) begin
-      ahead_tag_q  <= read_tag_q;
-      ahead_data_q <= line_ram_data;
-      ahead_line_q <= tag_line;
+    if (ahead_taken == 2'd1) begin
+      ahead_tag_q[0]  <= ahead_tag_q[1];
+      ahead_data_q[0] <= ahead_data_q[1];
+      ahead_line_q[0] <= ahead_line_q[1];
     end
-    if (ahead_move) begin
-      scatter_tag_q  <= ahead_tag_q;
-      scatter_data_q <= ahead_data_q;
-      scatter_line_q <= ahead_line_q;
+    if (read_pending_q) begin
+      ahead_tag_q[ahead_slot[0]]  <= read_tag_q;
+      ahead_data_q[ahead_slot[0]] <= line_ram_data;
+      ahead_line_q[ahead_slot[0]] <= tag_line;
+    end
+    if (scatter_take) begin
+      scatter_tag_q       <= ahead_tag_q[0];
+      scatter_data_q      <= ahead_data_q[0];
+      scatter_line_q      <= ahead_line_q[0];
+      scatter_pair_tag_q  <= ahead_tag_q[1];
+      scatter_pair_data_q <= ahead_data_q[1];
     end
   end
 
   assign tag_release = scatter_last;
   assign release_tag = scatter_tag_q;
-  assign load_idle = (tag_busy_q == '0) && !read_pending_q && !ahead_valid_q && !scatter_valid_q
-      && !rd_req_valid_o;
+  assign pair_release = scatter_last && scatter_pair_q;
+  assign release_pair_tag = scatter_pair_tag_q;
+  assign load_idle = (tag_busy_q == '0) && !read_pending_q && (ahead_count_q == '0)
+      && !scatter_valid_q && !rd_req_valid_o;
+
+  `DM_ASSERT_NEVER(a_ahead_overflow, read_pending_q && ahead_slot == 2'(Waiting))
+  `DM_ASSERT_NEVER(a_loads_out_underflow, load_rsp && rd_rsp_i.last && loads_out_q == '0)
 
   // ---------------------------------------------------------------------------------------------
   // Store stage

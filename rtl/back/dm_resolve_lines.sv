@@ -1,13 +1,20 @@
 // Walks a rectangle of a tile and emits one descriptor per 64-byte surface line of each selected
-// attachment: attachment by attachment, then row by row, then left to right. Lines with no pixel
-// inside the render area are skipped, and the strobes cover only pixels inside it.
+// attachment, attachment by attachment. Lines with no pixel inside the render area are skipped,
+// and the strobes cover only pixels inside it.
+//
+// Each attachment costs two set-up clocks: one registers its surface, pitch and bases, the next
+// multiplies the first row by the pitch. From then on the row address is stepped by the pitch, so
+// the line address is one add. Rows go top to bottom and lines left to right, or with ROW_PAIRS
+// each line is followed by the line below it, which lets loads fill both rows of a quad at once.
 
 `include "dm_assert.svh"
 
 module dm_resolve_lines
   import dm_tbr_pkg::*;
   import dm_resolve_pkg::*;
-(
+#(
+    parameter bit ROW_PAIRS = 1'b0
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -27,7 +34,17 @@ module dm_resolve_lines
     output logic  busy_o
 );
 
-  logic active_q;
+  localparam int unsigned PitchW = 22;
+  localparam int unsigned LogW = 3;
+
+  typedef enum logic [1:0] {
+    WALK_IDLE,
+    WALK_SETUP,
+    WALK_ORIGIN,
+    WALK_LINES
+  } walk_e;
+
+  walk_e walk_q;
   line_kind_e kind_q;
   logic [SLOTS-1:0] slots_q;
   logic [PIX_W-1:0] x_q;
@@ -40,102 +57,167 @@ module dm_resolve_lines
   logic [SLOT_W-1:0] slot_q;
   logic [PIX_W-1:0] row_q;
   logic [PIX_W-1:0] column_q;
+  logic [PIX_W-1:0] line_x_q;
+  logic [PIX_W-1:0] line_y_q;
+  logic last_column_q;
+  logic last_row_q;
+  logic in_area_q;
 
-  // Current slot's surface
-  surface_e surface;
-  logic half;
-  logic [TARGET_IDX_W-1:0] target;
-  logic [TARGET_IDX_W+1:0] layer_base;
-  int unsigned pixel_log;
-  int unsigned line_pixels;
-  logic [PIX_W-1:0] line_x;
-  logic [PIX_W-1:0] line_y;
-  logic in_area;
+  // Surface of the slot being set up
+  surface_e slot_surface;
+  logic slot_half;
+  logic [TARGET_IDX_W-1:0] slot_target;
+  logic [TARGET_IDX_W+1:0] slot_layer_base;
+  logic [PitchW-1:0] slot_pitch;
+  logic [ADDR_W-1:0] slot_base;
+  logic [COLOR_W-1:0] slot_clear;
+
+  assign slot_target = TARGET_IDX_W'(slot_q >> 1);
+
+  always_comb begin
+    slot_clear = pass_q.target[slot_target].clear_color;
+    slot_pitch = PitchW'(pass_q.target[slot_target].pitch);
+    slot_half  = (pass_q.target[slot_target].format == FMT_RGBA16F);
+    if (32'(slot_q) == DEPTH_SLOT) begin
+      slot_surface = tile_q.msaa4 ? SURF_DEPTH_SAMPLES : SURF_DEPTH;
+      slot_half = 1'b0;
+      slot_pitch = PitchW'(pass_q.depth.pitch);
+      slot_base = tile_q.msaa4 ? pass_q.depth.ms_base : pass_q.depth.base;
+      slot_clear = COLOR_W'({pass_q.depth.clear_stencil, pass_q.depth.clear_depth});
+    end else if (slot_q[0]) begin
+      slot_surface = SURF_RESOLVE;
+      slot_base = pass_q.target[slot_target].base;
+    end else begin
+      slot_surface = tile_q.msaa4 ? SURF_SAMPLES : SURF_COLOR;
+      slot_base = tile_q.msaa4 ? pass_q.target[slot_target].ms_base
+                               : pass_q.target[slot_target].base;
+    end
+    if (slot_surface == SURF_SAMPLES || slot_surface == SURF_DEPTH_SAMPLES) begin
+      slot_pitch = slot_pitch << 2;
+    end
+
+    // Resolved RGBA16F clear channels that are NaN are stored as the canonical NaN
+    if (slot_surface == SURF_RESOLVE && slot_half) begin
+      for (int unsigned c = 0; c < 4; c++) begin
+        if (slot_clear[16*c+10+:5] == 5'h1F && slot_clear[16*c+:10] != '0) begin
+          slot_clear[16*c+:16] = 16'h7E00;
+        end
+      end
+    end
+
+    slot_layer_base = '0;
+    for (int unsigned u = 0; u < MAX_TARGETS; u++) begin
+      if (u < 32'(slot_target)) begin
+        slot_layer_base = slot_layer_base + ((pass_q.target[u].format == FMT_RGBA16F) ? 2 : 1);
+      end
+    end
+  end
+
+  // Registered surface of the current slot
+  surface_e surface_q;
+  logic half_q;
+  logic [TARGET_IDX_W-1:0] target_q;
+  logic [TARGET_IDX_W+1:0] layer_base_q;
+  logic [LogW-1:0] pixel_log_q;
+  logic [PIX_W-1:0] line_pixels_q;
+  logic [PitchW-1:0] pitch_q;
+  logic [ADDR_W-1:0] base_q;
+  logic [ADDR_W-1:0] source_base_q;
+  logic [COLOR_W-1:0] clear_q;
+  logic [ADDR_W-1:0] row_address_q;
+  logic [ADDR_W-1:0] source_row_q;
+
+  always_ff @(posedge clk_i) begin
+    if (walk_q == WALK_SETUP) begin
+      surface_q <= slot_surface;
+      half_q <= slot_half;
+      target_q <= slot_target;
+      layer_base_q <= slot_layer_base;
+      pixel_log_q <= LogW'(pixel_shift(slot_surface, slot_half));
+      line_pixels_q <= PIX_W'(LINE_BYTES >> pixel_shift(slot_surface, slot_half));
+      pitch_q <= slot_pitch;
+      base_q <= slot_base;
+      source_base_q <= pass_q.target[slot_target].ms_base;
+      clear_q <= slot_clear;
+    end
+  end
+
+  // Slots after the current one
   logic slot_done;
   logic last_slot;
   logic [SLOTS-1:0] later_slots;
 
-  assign target = TARGET_IDX_W'(slot_q >> 1);
+  assign slot_done = last_row_q && last_column_q;
+  assign later_slots = slots_q & ~((SLOTS'(2) << slot_q) - 1);
+  assign last_slot = (later_slots == '0);
 
-  always_comb begin
-    if (32'(slot_q) == DEPTH_SLOT) begin
-      surface = tile_q.msaa4 ? SURF_DEPTH_SAMPLES : SURF_DEPTH;
-      half = 1'b0;
-    end else begin
-      half = (pass_q.target[target].format == FMT_RGBA16F);
-      if (slot_q[0]) surface = SURF_RESOLVE;
-      else surface = tile_q.msaa4 ? SURF_SAMPLES : SURF_COLOR;
-    end
-    layer_base = '0;
-    for (int unsigned u = 0; u < MAX_TARGETS; u++) begin
-      if (u < 32'(target)) begin
-        layer_base = layer_base + ((pass_q.target[u].format == FMT_RGBA16F) ? 2 : 1);
-      end
-    end
-    pixel_log = pixel_shift(surface, half);
-    line_pixels = LINE_BYTES >> pixel_log;
-    line_x = x_q + column_q;
-    line_y = y_q + row_q;
-    in_area = (line_x < pass_q.width) && (line_y < pass_q.height);
-    slot_done = (32'(row_q) + 1 >= 32'(height_q)) && (32'(column_q) + line_pixels >= 32'(width_q));
-    later_slots = slots_q & ~((SLOTS'(2) << slot_q) - 1);
-    last_slot = (later_slots == '0);
-  end
-
-  // Line address and strobes
+  // Line descriptor
   line_t line;
+
   always_comb begin
     /* verilator lint_off UNUSEDSIGNAL */
     logic [ADDR_W-1:0] address;
     logic [ADDR_W-1:0] source;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic [ADDR_W-1:0] base;
-    logic [ADDR_W-1:0] pitch;
-    logic [ADDR_W-1:0] row;
     line = '0;
     line.kind = kind_q;
-    line.surface = surface;
-    line.target = target;
-    line.half = half;
-    line.layer_base = layer_base;
+    line.surface = surface_q;
+    line.target = target_q;
+    line.half = half_q;
+    line.layer_base = layer_base_q;
     line.buffer = tile_q.buffer;
     line.tile_size = tile_q.tile_size;
     line.tile_x = PIX_W'(32'(tile_q.tx) * tile_width(tile_q.tile_size));
     line.tile_y = PIX_W'(32'(tile_q.ty) * tile_height(tile_q.tile_size));
-    line.x = line_x;
-    line.y = line_y;
-    if (surface == SURF_DEPTH || surface == SURF_DEPTH_SAMPLES) begin
-      pitch = ADDR_W'(pass_q.depth.pitch);
-      base = (surface == SURF_DEPTH) ? pass_q.depth.base : pass_q.depth.ms_base;
-      line.clear = COLOR_W'({pass_q.depth.clear_stencil, pass_q.depth.clear_depth});
-    end else begin
-      pitch = ADDR_W'(pass_q.target[target].pitch);
-      base = (surface == SURF_SAMPLES) ? pass_q.target[target].ms_base : pass_q.target[target].base;
-      line.clear = pass_q.target[target].clear_color;
-      if (surface == SURF_RESOLVE && half) begin
-        for (int unsigned c = 0; c < 4; c++) begin
-          if (line.clear[16*c+10+:5] == 5'h1F && line.clear[16*c+:10] != '0) begin
-            line.clear[16*c+:16] = 16'h7E00;
-          end
-        end
-      end
-    end
-    if (surface == SURF_SAMPLES || surface == SURF_DEPTH_SAMPLES) pitch = pitch << 2;
-    row = ADDR_W'(line_y) * pitch;
-    address = base + row + ADDR_W'(32'(line_x) << pixel_log);
+    line.x = line_x_q;
+    line.y = line_y_q;
+    line.clear = clear_q;
+    address = row_address_q + (ADDR_W'(line_x_q) << pixel_log_q);
     line.line = address[ADDR_W-1:LINE_SHIFT];
+
     // The multisample rows of a target are four pitches apart and its pixels four samples wide
-    source = pass_q.target[target].ms_base + (row << 2) + ADDR_W'(32'(line_x) << (pixel_log + 2));
+    source = source_row_q + (ADDR_W'(line_x_q) << (pixel_log_q + 2));
     line.source = source[ADDR_W-1:LINE_SHIFT];
+
     for (int unsigned b = 0; b < LINE_BYTES; b++) begin
-      line.strobe[b] = (32'(line_x) + (b >> pixel_log)) < 32'(pass_q.width);
+      line.strobe[b] = (32'(line_x_q) + (b >> pixel_log_q)) < 32'(pass_q.width);
     end
     line.last = slot_done && last_slot;
   end
 
-  // Walk
+  // Lines leave through a skid buffer, and a walk may start while its predecessor's last lines
+  // still wait there
+  logic walking;
+  logic skid_ready;
   logic step;
+
+  assign walking = (walk_q == WALK_LINES);
+
+  dm_skid #(
+      .T(line_t)
+  ) u_out_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (walking && in_area_q),
+      .in_ready_o (skid_ready),
+      .in_data_i  (line),
+      .out_valid_o(line_valid_o),
+      .out_ready_i(line_ready_i),
+      .out_data_o (line_o)
+  );
+
+  assign step = walking && (!in_area_q || skid_ready);
+  assign busy_o = (walk_q != WALK_IDLE);
+
+  // Walk. The flags of the next position are registered with it, so a step decides from flops
+  // alone and the row address update is a select after its two adders.
   logic [SLOT_W-1:0] next_slot;
+  logic down;
+  logic back_up;
+  logic row_plus;
+  logic row_minus;
+  logic [PIX_W-1:0] next_row;
+  logic [PIX_W-1:0] next_column;
 
   always_comb begin
     next_slot = slot_q;
@@ -144,25 +226,24 @@ module dm_resolve_lines
     end
   end
 
-  // The address arithmetic is long, so lines leave through a skid buffer, and a walk may start
-  // while its predecessor's last lines still wait there
-  logic skid_ready;
+  assign down = ROW_PAIRS && !row_q[0] && !last_row_q;
+  assign back_up = ROW_PAIRS && row_q[0];
+  assign row_plus = down || (last_column_q && !last_row_q);
+  assign row_minus = back_up && !last_column_q;
 
-  dm_skid #(
-      .T(line_t)
-  ) u_out_skid (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (active_q && in_area),
-      .in_ready_o (skid_ready),
-      .in_data_i  (line),
-      .out_valid_o(line_valid_o),
-      .out_ready_i(line_ready_i),
-      .out_data_o (line_o)
-  );
-
-  assign step = active_q && (!in_area || skid_ready);
-  assign busy_o = active_q;
+  always_comb begin
+    next_row = row_q;
+    next_column = column_q;
+    if (down) begin
+      next_row = row_q + 1'b1;
+    end else if (!last_column_q) begin
+      next_column = column_q + line_pixels_q;
+      if (back_up) next_row = row_q - 1'b1;
+    end else if (!last_row_q) begin
+      next_column = '0;
+      next_row = row_q + 1'b1;
+    end
+  end
 
   function automatic logic [SLOT_W-1:0] first_slot(logic [SLOTS-1:0] slots);
     logic [SLOT_W-1:0] first;
@@ -175,28 +256,78 @@ module dm_resolve_lines
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q <= 1'b0;
+      walk_q <= WALK_IDLE;
       slot_q <= '0;
       row_q <= '0;
       column_q <= '0;
+      line_x_q <= '0;
+      line_y_q <= '0;
+      last_column_q <= 1'b0;
+      last_row_q <= 1'b0;
+      in_area_q <= 1'b0;
     end else if (start_i) begin
-      active_q <= (slots_i != '0);
+      walk_q <= (slots_i != '0) ? WALK_SETUP : WALK_IDLE;
       slot_q <= first_slot(slots_i);
-      row_q <= '0;
-      column_q <= '0;
-    end else if (step) begin
-      if (32'(column_q) + line_pixels < 32'(width_q)) begin
-        column_q <= column_q + PIX_W'(line_pixels);
-      end else begin
-        column_q <= '0;
-        if (32'(row_q) + 1 < 32'(height_q)) begin
-          row_q <= row_q + 1'b1;
-        end else begin
+    end else begin
+      unique case (walk_q)
+        WALK_SETUP: walk_q <= WALK_ORIGIN;
+        WALK_ORIGIN: begin
+          walk_q <= WALK_LINES;
           row_q <= '0;
-          if (last_slot) active_q <= 1'b0;
-          else slot_q <= next_slot;
+          column_q <= '0;
+          line_x_q <= x_q;
+          line_y_q <= y_q;
+          last_column_q <= (32'(line_pixels_q) >= 32'(width_q));
+          last_row_q <= (32'(height_q) <= 1);
+          in_area_q <= (x_q < pass_q.width) && (y_q < pass_q.height);
         end
-      end
+        WALK_LINES: begin
+          if (step) begin
+            row_q <= next_row;
+            column_q <= next_column;
+            line_x_q <= x_q + next_column;
+            line_y_q <= y_q + next_row;
+            last_column_q <= (32'(next_column) + 32'(line_pixels_q) >= 32'(width_q));
+            last_row_q <= (32'(next_row) + 1 >= 32'(height_q));
+            in_area_q <= (x_q + next_column < pass_q.width) && (y_q + next_row < pass_q.height);
+            if (slot_done) begin
+              if (last_slot) begin
+                walk_q <= WALK_IDLE;
+              end else begin
+                slot_q <= next_slot;
+                walk_q <= WALK_SETUP;
+              end
+            end
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Row addresses
+  logic [ADDR_W-1:0] row_below;
+  logic [ADDR_W-1:0] row_above;
+  logic [ADDR_W-1:0] source_below;
+  logic [ADDR_W-1:0] source_above;
+
+  assign row_below = row_address_q + ADDR_W'(pitch_q);
+  assign row_above = row_address_q - ADDR_W'(pitch_q);
+  assign source_below = source_row_q + (ADDR_W'(pitch_q) << 2);
+  assign source_above = source_row_q - (ADDR_W'(pitch_q) << 2);
+
+  always_ff @(posedge clk_i) begin
+    if (walk_q == WALK_ORIGIN) begin
+      logic [ADDR_W-1:0] origin;
+      origin = ADDR_W'(y_q) * ADDR_W'(pitch_q);
+      row_address_q <= base_q + origin;
+      source_row_q <= source_base_q + (origin << 2);
+    end else if (step && row_plus) begin
+      row_address_q <= row_below;
+      source_row_q <= source_below;
+    end else if (step && row_minus) begin
+      row_address_q <= row_above;
+      source_row_q <= source_above;
     end
   end
 
@@ -222,7 +353,7 @@ module dm_resolve_lines
 
   // Checks
   `DM_ASSERT_KNOWN(a_start_known, start_i)
-  `DM_ASSERT_NEVER(a_start_while_busy, start_i && active_q)
+  `DM_ASSERT_NEVER(a_start_while_busy, start_i && busy_o)
   `DM_ASSERT_STABLE_HS(a_line_stable, line_valid_o, line_ready_i, line_o)
 
 endmodule
