@@ -206,10 +206,17 @@ for a pass that was accepted.
 Reset
 ^^^^^
 
-After reset the writer clears its bin table for 2048 clocks while ``beat_ready_o``,
-``pass_ready_o`` and ``state_ready_o`` stay low, then accepts beats. Jobs are numbered from zero
-again. The bin table is also cleared entry by entry by every header dump, so no job sees entries
-of an earlier one. The writer reads no memory and relies on no RAM contents.
+After reset the writer takes beats, passes and states at once. Jobs are numbered from zero
+again. The bin table is cleared in the background from entry 0 upward, one entry of each of the
+four banks in every clock in which the table is not otherwise in use, and the writer keeps a mark
+of how far the table is clear. A pass uses ceil(Bx / 2) x ceil(By / 2) entries of each bank.
+When that is more than the mark, the pass waits after its ``FE_PASS_BEGIN`` until those entries
+are clear. For example, a 1920x1080 pass (60x34 bins) uses 30 x 17 = 510 entries, so when it
+begins right after reset its first hit is listed about 510 clocks later. Once all 2048 entries
+are clear, no pass waits again until the next reset.
+
+Every header dump clears the entries it reads, so no job sees entries of an earlier one. The
+writer reads no memory and relies on no RAM contents.
 
 Ports
 ^^^^^

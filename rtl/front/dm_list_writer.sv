@@ -55,9 +55,9 @@ module dm_list_writer
   typedef lw_comb_out_t [LW_BANKS-1:0] comb_group_t;
 
   typedef enum logic [3:0] {
-    PhSweep,
     PhIdle,
     PhSetup,
+    PhClear,
     PhRun,
     PhDrain,
     PhFlush,
@@ -68,7 +68,6 @@ module dm_list_writer
   } phase_e;
 
   phase_e phase_q;
-  logic sweeping_q;
 
   // ---------------------------------------------------------------------------------------------
   // Input registers
@@ -90,16 +89,27 @@ module dm_list_writer
   logic state_take;
   be_state_t state_head;
 
-  assign beat_ready_o  = beat_in_ready && !sweeping_q;
-  assign pass_ready_o  = pass_in_ready && !sweeping_q;
-  assign state_ready_o = state_in_ready && !sweeping_q;
+  // Inputs open one clock after reset, so that no ready is high in reset
+  logic started_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= 1'b1;
+    end
+  end
+
+  assign beat_ready_o  = beat_in_ready && started_q;
+  assign pass_ready_o  = pass_in_ready && started_q;
+  assign state_ready_o = state_in_ready && started_q;
 
   dm_skid #(
       .T(bin_beat_t)
   ) u_beat_in (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (beat_valid_i && !sweeping_q),
+      .in_valid_i (beat_valid_i && started_q),
       .in_ready_o (beat_in_ready),
       .in_data_i  (beat_i),
       .out_valid_o(beat_v),
@@ -112,7 +122,7 @@ module dm_list_writer
   ) u_pass_in (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (pass_valid_i && !sweeping_q),
+      .in_valid_i (pass_valid_i && started_q),
       .in_ready_o (pass_in_ready),
       .in_data_i  (pass_i),
       .out_valid_o(pass_v),
@@ -125,7 +135,7 @@ module dm_list_writer
   ) u_state_in (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (state_valid_i && !sweeping_q),
+      .in_valid_i (state_valid_i && started_q),
       .in_ready_o (state_in_ready),
       .in_data_i  (state_i),
       .out_valid_o(state_v),
@@ -143,7 +153,9 @@ module dm_list_writer
   logic [LW_GRID_W-1:0] bins_x_q;
   logic [LW_GRID_W-1:0] bins_y_q;
   logic [LW_GRID_W-2:0] half_x_q;
+  logic [LW_GRID_W-2:0] half_y_q;
   logic [2*LW_GRID_W-1:0] bins_q;
+  logic [2*LW_GRID_W-3:0] grid_entries_q;
   logic [RING_LINE_W-1:0] hdr_lines_q;
   logic [RING_LINE_W-1:0] end_line;
   logic hdr_fits_q;
@@ -170,7 +182,7 @@ module dm_list_writer
     state_take    = 1'b0;
     buf_push      = 1'b0;
     rec_data_push = 1'b0;
-    if (beat_v && !sweeping_q) begin
+    if (beat_v) begin
       if (in_pass_q && !end_seen_q) begin
         unique case (beat.kind)
           FE_TRI: begin
@@ -440,8 +452,18 @@ module dm_list_writer
       .busy_o     (dump_busy)
   );
 
-  // Table sweep after reset, header dump clears
-  logic [SweepWidth-1:0] sweep_q;
+  // Table clearing and dump clears
+  //
+  // Entries below clean_q hold zero or an entry of the current job, because every dump clears
+  // what it reads. After reset we clear upward from zero in every cycle in which neither the
+  // hits nor the dump use the table, and a pass that needs more of it waits in PhClear. A pass
+  // never touches entries at or above the mark, so clearing them during a pass is safe.
+  logic [SweepWidth:0] clean_q;
+  logic sweep_fire;
+  logic table_ready;
+
+  assign sweep_fire  = !clean_q[SweepWidth] && !dump_rd && !issue_out.valid && !hits_busy;
+  assign table_ready = clean_q[SweepWidth] || ((2 * LW_GRID_W - 2)'(clean_q) >= grid_entries_q);
 
   always_comb begin
     ext_wr      = 1'b0;
@@ -449,14 +471,26 @@ module dm_list_writer
     ext_addr    = dump_rd_addr;
     ext_rd      = dump_rd;
     ext_rd_bank = dump_rd_bank;
-    if (sweeping_q) begin
+    if (sweep_fire) begin
       ext_wr      = 1'b1;
       ext_wr_mask = '1;
-      ext_addr    = sweep_q;
+      ext_addr    = clean_q[SweepWidth-1:0];
       ext_rd      = 1'b0;
     end else if (dump_rd) begin
       ext_wr      = 1'b1;
       ext_wr_mask = LW_BANKS'(1) << dump_rd_bank;
+    end
+  end
+
+  logic issue_dirty;
+
+  always_comb begin
+    issue_dirty = 1'b0;
+    for (int unsigned b = 0; b < LW_BANKS; b++) begin
+      if (issue_out.valid && issue_out.bank[b].valid &&
+          ({1'b0, issue_out.bank[b].addr} >= clean_q)) begin
+        issue_dirty = 1'b1;
+      end
     end
   end
 
@@ -546,29 +580,33 @@ module dm_list_writer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_q      <= PhSweep;
-      sweeping_q   <= 1'b1;
-      sweep_q      <= '0;
-      in_pass_q    <= 1'b0;
-      end_seen_q   <= 1'b0;
-      pass_q       <= '0;
-      bins_x_q     <= '0;
-      bins_y_q     <= '0;
-      half_x_q     <= '0;
-      bins_q       <= '0;
-      hdr_lines_q  <= '0;
-      hdr_fits_q   <= 1'b0;
-      setup_step_q <= '0;
-      cur_state_q  <= '0;
-      flush_idx_q  <= '0;
-      partial_q    <= 1'b0;
-      first_job_q  <= 1'b0;
-      job_error_q  <= 1'b0;
-      job_id_q     <= '0;
-      jobs_out_q   <= '0;
+      phase_q        <= PhIdle;
+      clean_q        <= '0;
+      in_pass_q      <= 1'b0;
+      end_seen_q     <= 1'b0;
+      pass_q         <= '0;
+      bins_x_q       <= '0;
+      bins_y_q       <= '0;
+      half_x_q       <= '0;
+      half_y_q       <= '0;
+      bins_q         <= '0;
+      grid_entries_q <= '0;
+      hdr_lines_q    <= '0;
+      hdr_fits_q     <= 1'b0;
+      setup_step_q   <= '0;
+      cur_state_q    <= '0;
+      flush_idx_q    <= '0;
+      partial_q      <= 1'b0;
+      first_job_q    <= 1'b0;
+      job_error_q    <= 1'b0;
+      job_id_q       <= '0;
+      jobs_out_q     <= '0;
     end else begin
       if (state_take) begin
         cur_state_q <= state_head;
+      end
+      if (sweep_fire) begin
+        clean_q <= clean_q + 1'b1;
       end
       if (beat_take && beat.kind == FE_PASS_END && in_pass_q) begin
         end_seen_q <= 1'b1;
@@ -579,13 +617,6 @@ module dm_list_writer
       end
 
       unique case (phase_q)
-        PhSweep: begin
-          sweep_q <= sweep_q + 1'b1;
-          if (sweep_q == SweepWidth'(LW_TABLE_DEPTH - 1)) begin
-            sweeping_q <= 1'b0;
-            phase_q    <= PhIdle;
-          end
-        end
         PhIdle: begin
           if (pass_take) begin
             pass_q       <= pass_head;
@@ -603,18 +634,25 @@ module dm_list_writer
               bins_x_q <= LW_GRID_W'((pass_q.width + 13'(BIN_PX - 1)) >> BIN_SHIFT);
               bins_y_q <= LW_GRID_W'((pass_q.height + 13'(BIN_PX - 1)) >> BIN_SHIFT);
               half_x_q <= (LW_GRID_W - 1)'((pass_q.width + 13'(2 * BIN_PX - 1)) >> (BIN_SHIFT + 1));
+              half_y_q <= (LW_GRID_W - 1)'((pass_q.height + 13'(2 * BIN_PX - 1)) >> (BIN_SHIFT + 1));
             end
             2'd1: begin
-              bins_q <= bins_x_q * bins_y_q;
+              bins_q         <= bins_x_q * bins_y_q;
+              grid_entries_q <= half_x_q * half_y_q;
             end
             2'd2: begin
               hdr_lines_q <= RING_LINE_W'((RING_LINE_W'(bins_q) + RING_LINE_W'(7)) >> 3);
             end
             default: begin
               hdr_fits_q <= !(end_line < hdr_lines_q);
-              phase_q    <= PhRun;
+              phase_q    <= table_ready ? PhRun : PhClear;
             end
           endcase
+        end
+        PhClear: begin
+          if (table_ready) begin
+            phase_q <= PhRun;
+          end
         end
         PhRun: begin
           if (hits_fail) begin
@@ -702,7 +740,9 @@ module dm_list_writer
   `DM_ASSERT_NEVER(a_reads_done_extra, job_reads_done_i && (jobs_out_q == '0) && !job_push)
   `DM_ASSERT_IMPL(a_fail_in_run, hits_fail, phase_q == PhRun)
   `DM_ASSERT_IMPL(a_pass_end_in_run, hits_pass_end, phase_q == PhRun)
-  `DM_ASSERT_NEVER(a_sweep_ready, sweeping_q && (beat_ready_o || pass_ready_o || state_ready_o))
+  `DM_ASSERT_NEVER(a_sweep_dump, sweep_fire && dump_rd)
+  `DM_ASSERT_NEVER(a_dump_clean, dump_rd && ({1'b0, dump_rd_addr} >= clean_q))
+  `DM_ASSERT_NEVER(a_issue_clean, issue_dirty)
   `DM_COVER(c_partial_push, job_push && partial_q)
 
 endmodule

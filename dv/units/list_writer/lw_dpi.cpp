@@ -18,7 +18,7 @@ using namespace lw;
 
 namespace {
 
-enum Scenario { kRandom = 0, kPartial = 1, kReset = 2, kPerf = 3, kErrors = 4 };
+enum Scenario { kRandom = 0, kPartial = 1, kReset = 2, kPerf = 3, kErrors = 4, kStartup = 5 };
 
 struct TriTruth {
   std::array<uint32_t, kRecordWords> record{};
@@ -235,18 +235,31 @@ struct Bench {
         tri_count = 40 + int(rand(60));
         name = "errors";
         break;
+      case kStartup:
+        tri_count = 60 + int(rand(200));
+        name = "startup";
+        break;
       default:
         tri_count = int(rand(large ? 400 : 120));
         break;
     }
 
     // Every fourth pass piles many primitives on a few bins, so lists reach 1 KB chunks
-    bool dense = !perf && scenario != kErrors && (idx % 4) == 2;
+    bool dense = !perf && scenario != kErrors && scenario != kStartup && (idx % 4) == 2;
     if (dense) tri_count = 500 + int(rand(400));
 
+    // The startup areas take turns: small, the whole bin table, medium, and two bins of one
+    // combining slot
+    int shape = scenario == kStartup ? idx % 4 : -1;
     if (perf) {
       p.width = 1920;
       p.height = idx == 0 ? 256 : 1080;
+    } else if (shape == 1) {
+      p.width = 4096;
+      p.height = 2048;
+    } else if (shape == 3) {
+      p.width = 1024;
+      p.height = 128;
     } else if (dense) {
       p.width = 1 + int(rand(96));
       p.height = 1 + int(rand(96));
@@ -307,7 +320,16 @@ struct Bench {
         push_tri(pt, s, b0, c0, b1, c1, bins_x, bins_y);
       }
     } else {
-      bool cover_all = ring_mode == 1 || chance(10);
+      bool cover_all = ring_mode == 1 || shape == 1 || chance(10);
+      if (shape == 3) {
+        // Bins (26,0) and (0,2) share bank 0 and combining slot 13, so each entry evicts the
+        // other's open line and a full chunk links from a line that is no longer open
+        const std::set<std::pair<int, int>> first_bin = {{26, 0}}, second_bin = {{0, 2}};
+        for (int i = 0; i < 40; i++) {
+          push_tri(pt, first_bin, 26, 0, 26, 0, bins_x, bins_y);
+          push_tri(pt, second_bin, 0, 2, 0, 2, bins_x, bins_y);
+        }
+      }
       for (int i = 0; i < tri_count; i++) {
         if (i > 0 && chance(8)) push_state();
         int w = chance(10) ? 1 + int(rand(8)) : 1 + int(rand(3));

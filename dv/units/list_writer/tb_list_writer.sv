@@ -1,6 +1,7 @@
 // List writer testbench: generated beat streams, a memory model behind client 1, ring checks
 // against the reference model at every job. Without +scenario the seed picks the scenario:
-// (seed - 1) mod 5 gives random, partial, reset, perf, errors.
+// (seed - 1) mod 5 gives random, partial, reset, perf, errors. Scenario 5 (startup) is only
+// chosen by +scenario.
 
 module tb_list_writer;
   import dm_tbr_pkg::*;
@@ -67,7 +68,8 @@ module tb_list_writer;
     int resets
   );
 
-  localparam longint SweepCycles = 2048;
+  // A beat offered after reset must be taken by this clock
+  localparam longint StartCycles = 3;
 
   logic clk;
   // The testbench counts reset cycles on the clock that the design resets asynchronously
@@ -137,11 +139,14 @@ module tb_list_writer;
   int lat_max = 200;
   int reads_delay = 300;
   int reset_count = 0;
+  int reset_min = 4000;
+  int reset_spread = 8000;
   longint max_cycles = 2000000;
 
   // Counters
   longint cycle = 0;
   longint since_reset = 0;
+  logic taken_since_reset = 1'b0;
   longint next_reset = 0;
   longint last_progress = 0;
   int resets_done = 0;
@@ -196,6 +201,13 @@ module tb_list_writer;
       gap_pct = 0;
       job_ready_pct = 100;
     end
+    // Resets land anywhere, also while a pass waits for the bin table to be cleared
+    if (scenario == 5) begin
+      reset_count = 4;
+      reset_min = 20;
+      reset_spread = 6000;
+      gap_pct = 0;
+    end
 
     void'($value$plusargs("passes=%d", passes));
     void'($value$plusargs("wr_ready_pct=%d", wr_ready_pct));
@@ -243,6 +255,7 @@ module tb_list_writer;
     end
     if (!rst_n) begin
       since_reset = 0;
+      taken_since_reset = 1'b0;
       drop_inputs();
       // The first edge applies a reset that was low from time zero
       if (cycle > 1 && (wr_req_valid || job_valid || beat_ready || pass_ready || state_ready ||
@@ -253,15 +266,20 @@ module tb_list_writer;
     end else if (!finished) begin
       since_reset++;
 
-      // Sweep after reset
-      if (since_reset <= SweepCycles && (beat_ready || pass_ready || state_ready)) begin
-        $display("ERROR: ready during the table sweep, cycle %0d after reset", since_reset);
+      // Input right after reset
+      if (!taken_since_reset && since_reset >= StartCycles && !beat_ready) begin
+        $display("ERROR: beat_ready low %0d cycles after reset with no beat taken", since_reset);
         tb_errors++;
       end
 
       // Beats
       beat_free = !beat_valid;
       if (beat_valid && beat_ready) begin
+        if (!taken_since_reset && gap_pct == 0 && since_reset > StartCycles) begin
+          $display("ERROR: first beat taken %0d cycles after reset", since_reset);
+          tb_errors++;
+        end
+        taken_since_reset = 1'b1;
         lw_pop_beat(cycle);
         beat_free = 1'b1;
         last_progress = cycle;
@@ -371,7 +389,7 @@ module tb_list_writer;
 
       // Reset in traffic
       if (resets_done < reset_count && next_reset == 0) begin
-        next_reset = cycle + SweepCycles + 2000 + longint'($urandom_range(8000));
+        next_reset = cycle + longint'(reset_min) + longint'($urandom_range(reset_spread));
       end
       if (next_reset != 0 && cycle >= next_reset && busy && beat_valid) begin
         $display("reset in traffic at cycle %0d", cycle);

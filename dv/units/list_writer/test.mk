@@ -31,3 +31,24 @@ list_writer_lines_ARGS   := $(list_writer_ARGS) +lines_only
 list_writer_lines_SEEDS  := 4 9
 list_writer_lines_VFLAGS := $(list_writer_VFLAGS)
 list_writer_lines_SHARE  := list_writer
+
+# Passes from the first clock after each reset over alternating table areas, with resets that
+# may land while a pass waits for the table to be cleared
+UNIT_TESTS += list_writer_start
+list_writer_start_TOP    := $(list_writer_TOP)
+list_writer_start_FILES  := $(list_writer_FILES)
+list_writer_start_CPP    := $(list_writer_CPP)
+list_writer_start_ARGS   := $(list_writer_ARGS) +scenario=5
+list_writer_start_SEEDS  := 1 2 3
+list_writer_start_VFLAGS := $(list_writer_VFLAGS)
+list_writer_start_SHARE  := list_writer
+
+# The same with write responses slow enough to use up every write tag
+UNIT_TESTS += list_writer_slow
+list_writer_slow_TOP    := $(list_writer_TOP)
+list_writer_slow_FILES  := $(list_writer_FILES)
+list_writer_slow_CPP    := $(list_writer_CPP)
+list_writer_slow_ARGS   := $(list_writer_ARGS) +scenario=5 +lat_min=800 +lat_max=1200 +wr_ready_pct=100
+list_writer_slow_SEEDS  := 4
+list_writer_slow_VFLAGS := $(list_writer_VFLAGS)
+list_writer_slow_SHARE  := list_writer
