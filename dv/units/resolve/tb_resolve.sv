@@ -81,6 +81,10 @@ module tb_resolve;
   tb_wr_req_t [TB_BANKS-1:0] bl_wr;
   logic [TB_BANKS-1:0] dp_wr_valid;
   tb_wr_req_t [TB_BANKS-1:0] dp_wr;
+  logic [TB_BANKS-1:0] bl_rd_valid;
+  tb_rd_req_t [TB_BANKS-1:0] bl_rd;
+  logic [TB_BANKS-1:0] dp_rd_valid;
+  tb_rd_req_t [TB_BANKS-1:0] dp_rd;
   logic [TB_BANKS-1:0][TB_WORD_W-1:0] unused_bl_data;
   logic [TB_BANKS-1:0][TB_WORD_W-1:0] unused_dp_data;
 
@@ -132,13 +136,13 @@ module tb_resolve;
   dm_tile_buffer u_buffer (
       .clk_i             (clk),
       .rst_ni            (rst_n),
-      .dp_rd_valid_i     ('0),
-      .dp_rd_i           ('0),
+      .dp_rd_valid_i     (dp_rd_valid),
+      .dp_rd_i           (dp_rd),
       .dp_rd_data_o      (unused_dp_data),
       .dp_wr_valid_i     (dp_wr_valid),
       .dp_wr_i           (dp_wr),
-      .bl_rd_valid_i     ('0),
-      .bl_rd_i           ('0),
+      .bl_rd_valid_i     (bl_rd_valid),
+      .bl_rd_i           (bl_rd),
       .bl_rd_data_o      (unused_bl_data),
       .bl_wr_valid_i     (bl_wr_valid),
       .bl_wr_i           (bl_wr),
@@ -421,6 +425,10 @@ module tb_resolve;
       pass.target[0].store_op = pass.msaa4 ? STORE_RESOLVE : STORE_SAMPLES;
       pass.target[0].pitch = 20'(256);
     end
+    // A busy scene loads every attachment, so that scatter steps meet the main port
+    if (main_busy) begin
+      for (int t = 0; t < MAX_TARGETS; t++) pass.target[t].load_op = LOAD_LOAD;
+    end
     if (wide && layers_used() > 4) wide_passes++;
     if (streamed) streamed_passes++;
     for (int t = 0; t < MAX_TARGETS; t++) begin
@@ -432,7 +440,7 @@ module tb_resolve;
       end
     end
     pass.depth.enable = (rate_case == 0) && 1'($urandom);
-    pass.depth.load_op = load_op_e'($urandom_range(0, 2));
+    pass.depth.load_op = main_busy ? LOAD_LOAD : load_op_e'($urandom_range(0, 2));
     pass.depth.store_op = depth_store_e'($urandom_range(0, 1));
     pass.depth.clear_depth = 24'($urandom);
     pass.depth.clear_stencil = 8'($urandom);
@@ -673,6 +681,55 @@ module tb_resolve;
     end
   endtask
 
+  // Main port traffic of a busy scene: reads of either buffer and writes that enable no lane, in
+  // the banks the renderer leaves free. A write without lanes keeps every word's value, because a
+  // fast-cleared word is filled with the value it reads as, so the memory image stays the
+  // model's while the resolve unit loses grants. Clear cycles are left alone, as in the design.
+  bit main_busy;
+  int unsigned scatter_held;
+  int unsigned reads_held;
+
+  task automatic main_drive();
+    bl_rd_valid = '0;
+    dp_rd_valid = '0;
+    if (!main_busy) return;
+    for (int k = 0; k < TB_BANKS; k++) begin
+      logic buffer;
+      buffer = 1'($urandom);
+      if (clear_valid && clear_buffer == buffer) continue;
+      if (!bl_wr_valid[k] && $urandom_range(0, 1) == 0) begin
+        bl_wr_valid[k] = 1'b1;
+        bl_wr[k] = '0;
+        bl_wr[k].buffer = buffer;
+        bl_wr[k].addr = 8'($urandom);
+        bl_wr[k].data = {16{$urandom}};
+      end
+      if (!dp_wr_valid[k] && $urandom_range(0, 1) == 0) begin
+        dp_wr_valid[k] = 1'b1;
+        dp_wr[k] = '0;
+        dp_wr[k].buffer = buffer;
+        dp_wr[k].addr = 8'($urandom_range(0, 63));
+        dp_wr[k].data = {16{$urandom}};
+      end
+      if ($urandom_range(0, 1) == 0) begin
+        bl_rd_valid[k] = 1'b1;
+        bl_rd[k].buffer = buffer;
+        bl_rd[k].addr = 8'($urandom);
+      end
+      if ($urandom_range(0, 1) == 0) begin
+        dp_rd_valid[k] = 1'b1;
+        dp_rd[k].buffer = buffer;
+        dp_rd[k].addr = 8'($urandom_range(0, 63));
+      end
+    end
+  endtask
+
+  // Grants held back from the resolve unit
+  task automatic count_held();
+    if ((cwr_valid & ~cwr_gnt) != '0 || (dwr_valid & ~dwr_gnt) != '0) scatter_held++;
+    if ((crd_valid & ~crd_gnt) != '0 || (drd_valid & ~drd_gnt) != '0) reads_held++;
+  endtask
+
   // -----------------------------------------------------------------------------------------
   // Command sender and cycle loop
   // -----------------------------------------------------------------------------------------
@@ -742,12 +799,14 @@ module tb_resolve;
     limit = cycle + 400000;
     while ((jobs_stored < jobs || busy) && int'(cycle) < limit) begin
       @(posedge clk);
+      count_held();
       edge_events();
       cycle++;
       @(negedge clk);
       memory_drive();
       if (rst_n) begin
         render_drive();
+        main_drive();
         command_drive();
       end
       if (reset_midway && jobs_stored == 0 && next_entry > entries.size() / 2) begin
@@ -758,6 +817,8 @@ module tb_resolve;
         rd_rsp_valid = 1'b0;
         wr_rsp_valid = 1'b0;
         tcmd_valid   = 1'b0;
+        bl_rd_valid  = '0;
+        dp_rd_valid  = '0;
         tile_issued  = '0;
         block_busy   = '0;
         render_state = '{R_IDLE, R_IDLE};
@@ -873,6 +934,13 @@ module tb_resolve;
     bl_wr = '0;
     dp_wr_valid = '0;
     dp_wr = '0;
+    bl_rd_valid = '0;
+    bl_rd = '0;
+    dp_rd_valid = '0;
+    dp_rd = '0;
+    main_busy = 0;
+    scatter_held = 0;
+    reads_held = 0;
     rd_req_ready = 1'b0;
     wr_req_ready = 1'b0;
     rd_rsp_valid = 1'b0;
@@ -893,12 +961,17 @@ module tb_resolve;
         force_wide = (i == 1);
         run_scenario(i == 2, i >= scenarios - 2, 0);
       end
+      force_wide = 0;
+      main_busy  = 1;
+      for (int i = 0; i < 2; i++) run_scenario(0, 0, 0);
+      main_busy = 0;
     end
     if (lines_read == 0 || lines_written == 0) fail("no load or no store seen");
     if (!rate_mode) begin
       if (streamed_touched == 0 || streamed_loaded == 0) fail("no empty tile resolved from memory");
       if (wide_passes == 0) fail("no 4x pass with more than four colour layers");
       if (half_resolves == 0 || half_streams == 0) fail("no RGBA16F resolve stored or streamed");
+      if (scatter_held == 0 || reads_held == 0) fail("no scatter write or buffer read held back");
     end
     $display("resolve: %0d lines read, %0d lines written", lines_read, lines_written);
     $display("resolve: empty tiles resolved from memory, %0d touched and %0d loaded",
@@ -906,6 +979,8 @@ module tb_resolve;
     $display("resolve: %0d passes at 4x with more than four colour layers", wide_passes);
     $display("resolve: %0d RGBA16F targets resolved, %0d of them streamed", half_resolves,
              half_streams);
+    $display("resolve: grants held back in %0d scatter and %0d read cycles", scatter_held,
+             reads_held);
     if (errors == 0) $display("tb_resolve PASS");
     else $display("tb_resolve FAIL (%0d errors)", errors);
     $finish(errors != 0);
