@@ -180,7 +180,7 @@ module dm_resolve
   // are recorded by the memory switch and store acknowledgements are only counted
   /* verilator lint_off UNUSEDSIGNAL */
   logic [1:0] cmd_count;
-  logic [LoadTagW:0] done_count;
+  logic [LoadTagW-1:0] done_count;
   logic [1:0] store_count;
   logic [WriteCountW-1:0] write_count;
   logic unused_responses;
@@ -333,23 +333,35 @@ module dm_resolve
       .busy_o      (load_lines_busy)
   );
 
-  logic [LoadTags-1:0] tag_busy_q;
+  // Consecutive load lines share a pair of tags, {pair, 0} and {pair, 1}, and a pair is scattered
+  // once both its lines are in. The walker sends the row below a quad's top row right after it,
+  // so the two rows of a quad meet whatever order memory returns them in. A walk that ends on
+  // the first line of a pair closes that pair alone.
+  localparam int unsigned Pairs = LoadTags / 2;
+  localparam int unsigned PairW = LoadTagW - 1;
+
+  logic [Pairs-1:0] pair_busy_q;
+  logic [Pairs-1:0] pair_closed_q;
+  logic [Pairs-1:0] pair_second_q;
+  logic [Pairs-1:0][1:0] pair_arrived_q;
   logic [LoadTags-1:0] tag_half_q;
-  logic [LoadTagW-1:0] free_tag;
-  logic tag_free_any;
+  logic open_q;
+  logic [PairW-1:0] open_pair_q;
+  logic [PairW-1:0] free_pair;
+  logic pair_free_any;
   logic tag_alloc;
-  logic tag_release;
-  logic [LoadTagW-1:0] release_tag;
+  logic [LoadTagW-1:0] alloc_tag;
+  logic end_close;
   logic pair_release;
-  logic [LoadTagW-1:0] release_pair_tag;
+  logic [PairW-1:0] release_pair;
 
   always_comb begin
-    free_tag = '0;
-    tag_free_any = 1'b0;
-    for (int signed i = LoadTags - 1; i >= 0; i--) begin
-      if (!tag_busy_q[i]) begin
-        free_tag = LoadTagW'(i);
-        tag_free_any = 1'b1;
+    free_pair = '0;
+    pair_free_any = 1'b0;
+    for (int signed i = Pairs - 1; i >= 0; i--) begin
+      if (!pair_busy_q[i]) begin
+        free_pair = PairW'(i);
+        pair_free_any = 1'b1;
       end
     end
   end
@@ -359,28 +371,73 @@ module dm_resolve
   logic [MEM_TAG_W-1:0] stream_tag;
   logic [LINE_ADDR_W-1:0] stream_read_line;
   logic [LoadTagW-1:0] rsp_tag;
+  logic [PairW-1:0] rsp_pair;
   logic load_rsp;
   logic stream_rsp;
+  logic line_in;
 
   // Tags from LoadTags up belong to streamed resolves
   assign rsp_tag = LoadTagW'(rd_rsp_i.tag);
+  assign rsp_pair = rsp_tag[LoadTagW-1:1];
   assign stream_rsp = rd_rsp_valid_i && rd_rsp_i.tag[LoadTagW];
   assign load_rsp = rd_rsp_valid_i && !rd_rsp_i.tag[LoadTagW];
+  assign line_in = load_rsp && rd_rsp_i.last;
 
-  assign load_line_ready = tag_free_any && (!rd_req_valid_o || rd_req_ready_i);
+  assign load_line_ready = (open_q || pair_free_any) && (!rd_req_valid_o || rd_req_ready_i);
   assign tag_alloc = load_line_valid && load_line_ready;
+  assign alloc_tag = open_q ? {open_pair_q, 1'b1} : {free_pair, 1'b0};
+
+  // The end of a walk closes an open pair in a clock without a completed line, so that at most
+  // one pair completes per clock
+  assign end_close = open_q && !load_lines_busy && !load_line_valid && !line_in;
+
+  logic pair_done;
+  logic [PairW:0] pair_done_entry;
+
+  always_comb begin
+    pair_done = 1'b0;
+    pair_done_entry = {rsp_pair, pair_second_q[rsp_pair]};
+    if (line_in) begin
+      pair_done = pair_closed_q[rsp_pair]
+          && (pair_arrived_q[rsp_pair] == 2'(pair_second_q[rsp_pair]));
+    end else if (end_close) begin
+      pair_done = (pair_arrived_q[open_pair_q] == 2'd1);
+      pair_done_entry = {open_pair_q, 1'b0};
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_req_valid_o <= 1'b0;
-      tag_busy_q <= '0;
+      pair_busy_q <= '0;
+      pair_closed_q <= '0;
+      pair_second_q <= '0;
+      pair_arrived_q <= '0;
       tag_half_q <= '0;
+      open_q <= 1'b0;
+      open_pair_q <= '0;
     end else begin
       if (tag_alloc || stream_issue) rd_req_valid_o <= 1'b1;
       else if (rd_req_ready_i) rd_req_valid_o <= 1'b0;
-      if (tag_alloc) tag_busy_q[free_tag] <= 1'b1;
-      if (tag_release) tag_busy_q[release_tag] <= 1'b0;
-      if (pair_release) tag_busy_q[release_pair_tag] <= 1'b0;
+
+      if (tag_alloc && open_q) begin
+        pair_second_q[open_pair_q] <= 1'b1;
+        pair_closed_q[open_pair_q] <= 1'b1;
+        open_q <= 1'b0;
+      end else if (tag_alloc) begin
+        pair_busy_q[free_pair] <= 1'b1;
+        pair_closed_q[free_pair] <= 1'b0;
+        pair_second_q[free_pair] <= 1'b0;
+        pair_arrived_q[free_pair] <= '0;
+        open_q <= 1'b1;
+        open_pair_q <= free_pair;
+      end
+      if (end_close) begin
+        pair_closed_q[open_pair_q] <= 1'b1;
+        open_q <= 1'b0;
+      end
+      if (line_in) pair_arrived_q[rsp_pair] <= pair_arrived_q[rsp_pair] + 1'b1;
+      if (pair_release) pair_busy_q[release_pair] <= 1'b0;
       if (load_rsp) tag_half_q[rsp_tag] <= !rd_rsp_i.last;
     end
   end
@@ -388,102 +445,94 @@ module dm_resolve
   always_ff @(posedge clk_i) begin
     if (tag_alloc) begin
       rd_req_o.line <= load_line.line;
-      rd_req_o.tag  <= MEM_TAG_W'(free_tag);
+      rd_req_o.tag  <= MEM_TAG_W'(alloc_tag);
     end else if (stream_issue) begin
       rd_req_o.line <= stream_read_line;
       rd_req_o.tag  <= stream_tag;
     end
   end
 
-  // Descriptors of the lines in flight, read back when a line is scattered
+  // Descriptors and data of the lines in flight, one RAM of each for either line of a pair. A
+  // line is complete with its last beat.
   logic scatter_read;
-  logic [LoadTagW-1:0] scatter_tag;
-  line_t tag_line;
-
-  dm_ram_1r1w #(
-      .DEPTH(LoadTags),
-      .WIDTH($bits(line_t))
-  ) u_tag_line_ram (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .wr_en_i     (tag_alloc),
-      .wr_addr_i   (free_tag),
-      .wr_lane_en_i(1'b1),
-      .wr_data_i   (load_line),
-      .rd_en_i     (scatter_read),
-      .rd_addr_i   (scatter_tag),
-      .rd_data_o   (tag_line)
-  );
-
-  // Response beats land in the line RAM; a line is complete with its last beat
   logic done_valid;
   logic done_ready;
-  logic [LoadTagW-1:0] done_tag;
+  logic [PairW:0] done_entry;
+  line_t [1:0] tag_line;
+  logic [1:0][LINE_W-1:0] line_ram_data;
 
+  for (genvar h = 0; h < 2; h++) begin : gen_pair_half
+    dm_ram_1r1w #(
+        .DEPTH(Pairs),
+        .WIDTH($bits(line_t))
+    ) u_tag_line_ram (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .wr_en_i     (tag_alloc && alloc_tag[0] == 1'(h)),
+        .wr_addr_i   (alloc_tag[LoadTagW-1:1]),
+        .wr_lane_en_i(1'b1),
+        .wr_data_i   (load_line),
+        .rd_en_i     (scatter_read),
+        .rd_addr_i   (done_entry[PairW:1]),
+        .rd_data_o   (tag_line[h])
+    );
 
-  logic [LINE_W-1:0] line_ram_data;
-
-  dm_ram_1r1w #(
-      .DEPTH(LoadTags),
-      .WIDTH(LINE_W),
-      .LANE (AXI_DATA_W)
-  ) u_line_ram (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .wr_en_i     (load_rsp),
-      .wr_addr_i   (rsp_tag),
-      .wr_lane_en_i({rd_rsp_i.last, !rd_rsp_i.last}),
-      .wr_data_i   ({rd_rsp_i.data, rd_rsp_i.data}),
-      .rd_en_i     (scatter_read),
-      .rd_addr_i   (scatter_tag),
-      .rd_data_o   (line_ram_data)
-  );
+    dm_ram_1r1w #(
+        .DEPTH(Pairs),
+        .WIDTH(LINE_W),
+        .LANE (AXI_DATA_W)
+    ) u_line_ram (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .wr_en_i     (load_rsp && rsp_tag[0] == 1'(h)),
+        .wr_addr_i   (rsp_pair),
+        .wr_lane_en_i({rd_rsp_i.last, !rd_rsp_i.last}),
+        .wr_data_i   ({rd_rsp_i.data, rd_rsp_i.data}),
+        .rd_en_i     (scatter_read),
+        .rd_addr_i   (done_entry[PairW:1]),
+        .rd_data_o   (line_ram_data[h])
+    );
+  end
 
   logic done_in_ready;
   dm_fifo_ram #(
-      .T    (logic [LoadTagW-1:0]),
-      .DEPTH(LoadTags)
+      .T    (logic [PairW:0]),
+      .DEPTH(Pairs)
   ) u_done_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (load_rsp && rd_rsp_i.last),
+      .in_valid_i (pair_done),
       .in_ready_o (done_in_ready),
-      .in_data_i  (rsp_tag),
+      .in_data_i  (pair_done_entry),
       .out_valid_o(done_valid),
       .out_ready_i(done_ready),
-      .out_data_o (done_tag),
+      .out_data_o (done_entry),
       .count_o    (done_count)
   );
 
-  // Scatter: one step writes the lanes of up to two quads of one layer. Completed lines are read
-  // from the line RAM into two waiting registers. The load walker sends the line below a quad's
-  // top row right after it, so a top line waits there for it while more lines are on their way,
-  // and the pair is written together: the row below sits eight word lanes further on, so both
-  // lines take the steps of one.
-  localparam int unsigned Waiting = 2;
-
+  // Scatter: one step writes the lanes of up to two quads of one layer. A completed pair is read
+  // from the line RAMs into a waiting register while the pair before it is still being written.
+  // The two rows of a quad are written in the same steps, because the row below sits eight word
+  // lanes further on; the lines of any other pair are written one after the other.
   logic read_pending_q;
-  logic [LoadTagW-1:0] read_tag_q;
-  logic [1:0] ahead_count_q;
-  logic [Waiting-1:0][LoadTagW-1:0] ahead_tag_q;
-  line_t ahead_line_q[Waiting];
-  logic [Waiting-1:0][LINE_W-1:0] ahead_data_q;
-  logic [1:0] ahead_taken;
-  logic [1:0] ahead_slot;
-  logic ahead_pair;
-  logic ahead_hold;
-  logic loads_coming;
-  logic [LoadTagW:0] loads_out_q;
-  logic scatter_take;
+  logic [PairW:0] read_entry_q;
+  logic ahead_valid_q;
+  logic [PairW:0] ahead_entry_q;
+  line_t [1:0] ahead_line_q;
+  logic [1:0][LINE_W-1:0] ahead_data_q;
+  logic ahead_merge;
+  logic ahead_move;
   logic scatter_valid_q;
-  logic scatter_pair_q;
-  logic scatter_last;
-  logic [LoadTagW-1:0] scatter_tag_q;
-  logic [LoadTagW-1:0] scatter_pair_tag_q;
+  logic scatter_merge_q;
+  logic scatter_second_q;
+  logic [PairW-1:0] scatter_pair_q;
   line_t scatter_line_q;
+  line_t scatter_next_line_q;
   logic [LINE_W-1:0] scatter_data_q;
-  logic [LINE_W-1:0] scatter_pair_data_q;
+  logic [LINE_W-1:0] scatter_next_data_q;
+  logic scatter_line_end;
+  logic scatter_last;
   logic [3:0] scatter_step_q;
   logic [TB_BANKS-1:0] scatter_done_q;
   logic [3:0] scatter_steps;
@@ -493,27 +542,16 @@ module dm_resolve
   logic scatter_step_done;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic pair_top(line_t line);
-    return !line.half && !line.y[0];
-  endfunction
-
   function automatic logic pair_below(line_t top, line_t below);
-    return pair_top(top) && below.surface == top.surface && below.target == top.target
+    return !top.half && !top.y[0] && below.surface == top.surface && below.target == top.target
         && below.buffer == top.buffer && below.x == top.x && below.y == top.y + 1'b1;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Lines still to come are read, queued or requested and not yet complete
-  assign loads_coming = read_pending_q || done_valid || (loads_out_q != '0);
-  assign ahead_pair = (ahead_count_q == 2'd2) && pair_below(ahead_line_q[0], ahead_line_q[1]);
-  assign ahead_hold = (ahead_count_q == 2'd1) && pair_top(ahead_line_q[0]) && loads_coming;
-  assign scatter_take = (ahead_count_q != '0) && !ahead_hold
-      && (!scatter_valid_q || scatter_last);
-  assign ahead_taken = scatter_take ? (ahead_pair ? 2'd2 : 2'd1) : 2'd0;
-  assign ahead_slot = ahead_count_q - ahead_taken;
-  assign done_ready = (32'(ahead_count_q) + 32'(read_pending_q) < Waiting + 32'(ahead_taken));
+  assign ahead_merge  = ahead_entry_q[0] && pair_below(ahead_line_q[0], ahead_line_q[1]);
+  assign ahead_move   = ahead_valid_q && (!scatter_valid_q || scatter_last);
+  assign done_ready   = !read_pending_q && (!ahead_valid_q || ahead_move);
   assign scatter_read = done_valid && done_ready;
-  assign scatter_tag  = done_tag;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned line_steps(line_t line);
@@ -564,10 +602,10 @@ module dm_resolve
         scatter_wr[src.bank].lane_en[src.lane] = 1'b1;
         scatter_wr[src.bank].data[TB_LANE_W*src.lane+:TB_LANE_W] =
             scatter_data_q[TB_LANE_W*l+:TB_LANE_W];
-        if (scatter_pair_q) begin
+        if (scatter_merge_q) begin
           scatter_wr[src.bank].lane_en[below] = 1'b1;
           scatter_wr[src.bank].data[TB_LANE_W*32'(below)+:TB_LANE_W] =
-              scatter_pair_data_q[TB_LANE_W*l+:TB_LANE_W];
+              scatter_next_data_q[TB_LANE_W*l+:TB_LANE_W];
         end
       end
     end
@@ -590,31 +628,36 @@ module dm_resolve
   assign scatter_step_done = ((scatter_done_q | (scatter_gnt & (cwr_valid_o | dwr_valid_o)))
                               & scatter_banks) == scatter_banks;
 
-  assign scatter_last = scatter_valid_q && scatter_step_done
+  assign scatter_line_end = scatter_valid_q && scatter_step_done
       && (scatter_step_q + 1'b1 >= scatter_steps);
+  assign scatter_last = scatter_line_end && !scatter_second_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_pending_q <= 1'b0;
-      ahead_count_q <= '0;
-      loads_out_q <= '0;
+      ahead_valid_q <= 1'b0;
       scatter_valid_q <= 1'b0;
-      scatter_pair_q <= 1'b0;
+      scatter_merge_q <= 1'b0;
+      scatter_second_q <= 1'b0;
       scatter_step_q <= '0;
       scatter_done_q <= '0;
     end else begin
       read_pending_q <= scatter_read;
-      ahead_count_q <= ahead_slot + 2'(read_pending_q);
-      loads_out_q <= loads_out_q + (LoadTagW + 1)'(tag_alloc)
-          - (LoadTagW + 1)'(load_rsp && rd_rsp_i.last);
+      if (read_pending_q) ahead_valid_q <= 1'b1;
+      else if (ahead_move) ahead_valid_q <= 1'b0;
 
-      if (scatter_take) begin
+      if (ahead_move) begin
         scatter_valid_q <= 1'b1;
-        scatter_pair_q <= ahead_pair;
+        scatter_merge_q <= ahead_merge;
+        scatter_second_q <= ahead_entry_q[0] && !ahead_merge;
         scatter_step_q <= '0;
         scatter_done_q <= '0;
       end else if (scatter_last) begin
         scatter_valid_q <= 1'b0;
+      end else if (scatter_line_end) begin
+        scatter_second_q <= 1'b0;
+        scatter_step_q <= '0;
+        scatter_done_q <= '0;
       end else if (scatter_valid_q) begin
         if (scatter_step_done) begin
           scatter_done_q <= '0;
@@ -627,35 +670,32 @@ module dm_resolve
   end
 
   always_ff @(posedge clk_i) begin
-    if (scatter_read) read_tag_q <= done_tag;
-    if (ahead_taken == 2'd1) begin
-      ahead_tag_q[0]  <= ahead_tag_q[1];
-      ahead_data_q[0] <= ahead_data_q[1];
-      ahead_line_q[0] <= ahead_line_q[1];
-    end
+    if (scatter_read) read_entry_q <= done_entry;
     if (read_pending_q) begin
-      ahead_tag_q[ahead_slot[0]]  <= read_tag_q;
-      ahead_data_q[ahead_slot[0]] <= line_ram_data;
-      ahead_line_q[ahead_slot[0]] <= tag_line;
+      ahead_entry_q <= read_entry_q;
+      ahead_data_q  <= line_ram_data;
+      ahead_line_q  <= tag_line;
     end
-    if (scatter_take) begin
-      scatter_tag_q       <= ahead_tag_q[0];
-      scatter_data_q      <= ahead_data_q[0];
+    if (ahead_move) begin
+      scatter_pair_q      <= ahead_entry_q[PairW:1];
       scatter_line_q      <= ahead_line_q[0];
-      scatter_pair_tag_q  <= ahead_tag_q[1];
-      scatter_pair_data_q <= ahead_data_q[1];
+      scatter_data_q      <= ahead_data_q[0];
+      scatter_next_line_q <= ahead_line_q[1];
+      scatter_next_data_q <= ahead_data_q[1];
+    end else if (scatter_line_end) begin
+      scatter_line_q <= scatter_next_line_q;
+      scatter_data_q <= scatter_next_data_q;
     end
   end
 
-  assign tag_release = scatter_last;
-  assign release_tag = scatter_tag_q;
-  assign pair_release = scatter_last && scatter_pair_q;
-  assign release_pair_tag = scatter_pair_tag_q;
-  assign load_idle = (tag_busy_q == '0) && !read_pending_q && (ahead_count_q == '0)
+  assign pair_release = scatter_last;
+  assign release_pair = scatter_pair_q;
+  assign load_idle = (pair_busy_q == '0) && !open_q && !read_pending_q && !ahead_valid_q
       && !scatter_valid_q && !rd_req_valid_o;
 
-  `DM_ASSERT_NEVER(a_ahead_overflow, read_pending_q && ahead_slot == 2'(Waiting))
-  `DM_ASSERT_NEVER(a_loads_out_underflow, load_rsp && rd_rsp_i.last && loads_out_q == '0)
+  `DM_ASSERT_NEVER(a_pair_overrun,
+                   line_in && pair_arrived_q[rsp_pair] > 2'(pair_second_q[rsp_pair]))
+  `DM_ASSERT_IMPL(a_pair_release_busy, pair_release, pair_busy_q[release_pair])
 
   // ---------------------------------------------------------------------------------------------
   // Store stage
@@ -1636,8 +1676,9 @@ module dm_resolve
   `DM_ASSERT_STABLE_HS(a_rd_stable, rd_req_valid_o, rd_req_ready_i, rd_req_o)
   `DM_ASSERT_STABLE_HS(a_wr_stable, wr_req_valid_o, wr_req_ready_i, wr_req_o)
   `DM_ASSERT_NEVER(a_write_overflow, write_push && !write_in_ready)
-  `DM_ASSERT_NEVER(a_done_overflow, load_rsp && rd_rsp_i.last && !done_in_ready)
-  `DM_ASSERT_IMPL(a_rsp_tag_busy, load_rsp, tag_busy_q[rsp_tag])
+  `DM_ASSERT_NEVER(a_done_overflow, pair_done && !done_in_ready)
+  `DM_ASSERT_IMPL(a_rsp_tag_busy, load_rsp,
+                  pair_busy_q[rsp_pair] && (!rsp_tag[0] || pair_second_q[rsp_pair]))
   `DM_ASSERT_IMPL(a_rsp_beat_order, load_rsp && rd_rsp_i.last, tag_half_q[rsp_tag])
   `DM_ASSERT_NEVER(a_stream_overflow, stream_rsp && stream_beats_q[stream_rsp_entry] == '1)
   `DM_ASSERT_NEVER(a_wr_rsp_unexpected, wr_rsp_valid_i && writes_q == '0)
