@@ -87,6 +87,7 @@ module dm_mem_switch
   localparam int unsigned RCountW = $clog2(RBeats + 1);
   localparam int unsigned BCountW = $clog2(WrInflightMax + 1);
   localparam int unsigned AwOpenW = 4;
+  localparam int unsigned IdClients = 1 << CLIENT_W;
 
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [2:0] Size32 = 3'd5;
@@ -112,6 +113,13 @@ module dm_mem_switch
       port = port ^ line[b];
     end
     return port;
+  endfunction
+
+  // The client field of an ID can name clients past the last one, which belong to no mask
+  function automatic logic in_mask(logic [NUM_CLIENTS-1:0] mask, logic [CLIENT_W-1:0] client);
+    logic [IdClients-1:0] wide;
+    wide = IdClients'(mask);
+    return wide[client];
   endfunction
 
   // Only the shares and AXI attributes are used here
@@ -471,15 +479,24 @@ module dm_mem_switch
     assign r_ready_o[p] = live_q;
     assign b_ready_o[p] = live_q;
 
-    // Reads and writes in flight, from match to the response handed over
+    // Reads and writes in flight, from match to the response handed over. A dropped response
+    // whose ID names no client of its kind retires nothing, or the counts would wrap.
+    logic r_head_known;
+    logic b_head_known;
+    logic rd_retire;
+    logic wr_retire;
+    assign r_head_known = in_mask(ReadMask, r_head[p].id[AXI_ID_W-1:MEM_TAG_W]);
+    assign b_head_known = in_mask(WriteMask, b_head[p].id[AXI_ID_W-1:MEM_TAG_W]);
+    assign rd_retire = r_pop[p] && r_head[p].last && r_head_known;
+    assign wr_retire = b_pop[p] && b_head_known;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         rd_inflight_q[p] <= '0;
         wr_inflight_q[p] <= '0;
       end else begin
-        rd_inflight_q[p] <= rd_inflight_q[p] + InflightW'(rd_xfer[p]) -
-            InflightW'(r_pop[p] && r_head[p].last);
-        wr_inflight_q[p] <= wr_inflight_q[p] + InflightW'(wr_xfer[p]) - InflightW'(b_pop[p]);
+        rd_inflight_q[p] <= rd_inflight_q[p] + InflightW'(rd_xfer[p]) - InflightW'(rd_retire);
+        wr_inflight_q[p] <= wr_inflight_q[p] + InflightW'(wr_xfer[p]) - InflightW'(wr_retire);
       end
     end
 
@@ -610,20 +627,25 @@ module dm_mem_switch
   logic err_valid;
   logic [AXI_ID_W-1:0] err_id;
   axi_resp_e err_resp;
+  logic [Ports-1:0] r_in_known;
+  logic [Ports-1:0] b_in_known;
+
+  for (genvar p = 0; p < Ports; p++) begin : gen_error_known
+    assign r_in_known[p] = in_mask(ReadMask, r_i[p].id[AXI_ID_W-1:MEM_TAG_W]);
+    assign b_in_known[p] = in_mask(WriteMask, b_i[p].id[AXI_ID_W-1:MEM_TAG_W]);
+  end
 
   always_comb begin
     err_valid = 1'b0;
     err_id    = '0;
     err_resp  = AXI_OKAY;
     for (int p = Ports - 1; p >= 0; p--) begin
-      if (live_q && b_valid_i[p] && b_i[p].resp[1] &&
-          WriteMask[b_i[p].id[AXI_ID_W-1:MEM_TAG_W]]) begin
+      if (live_q && b_valid_i[p] && b_i[p].resp[1] && b_in_known[p]) begin
         err_valid = 1'b1;
         err_id    = b_i[p].id;
         err_resp  = b_i[p].resp;
       end
-      if (live_q && r_valid_i[p] && r_i[p].resp[1] &&
-          ReadMask[r_i[p].id[AXI_ID_W-1:MEM_TAG_W]]) begin
+      if (live_q && r_valid_i[p] && r_i[p].resp[1] && r_in_known[p]) begin
         err_valid = 1'b1;
         err_id    = r_i[p].id;
         err_resp  = r_i[p].resp;

@@ -191,6 +191,7 @@ module tb_mem_switch;
   int target_port[Clients];
   bit fill_voq[Clients];
   int held_port;
+  int stray_pct;
   bit stop_issue;
 
   // Results
@@ -219,6 +220,17 @@ module tb_mem_switch;
 
   function automatic bit is_read(int c);
     return (c == int'(CLIENT_CMD)) || (c == int'(CLIENT_FETCH)) || (c == int'(CLIENT_LOAD));
+  endfunction
+
+  function automatic bit is_write(int c);
+    return (c == int'(CLIENT_LIST)) || (c == int'(CLIENT_STORE));
+  endfunction
+
+  // A response ID that names no client of its kind, from a misbehaving slave
+  function automatic logic [AXI_ID_W-1:0] stray_id(bit read);
+    int c;
+    do c = int'($urandom_range((1 << CLIENT_W) - 1)); while (read ? is_read(c) : is_write(c));
+    return {CLIENT_W'(c), MEM_TAG_W'($urandom())};
   endfunction
 
   // Port hash, as the specification gives it on the byte address
@@ -261,6 +273,7 @@ module tb_mem_switch;
   int axi_reads_peak[Ports];
   longint r_beats[Ports];
   int fetch_both_lanes;
+  int strays;
 
   // Writes per port from the AW handshake until the client has the response, and until B
   int port_writes[Ports];
@@ -518,7 +531,9 @@ module tb_mem_switch;
       // R and B handshakes (ready is always high) and the expected error report
       err_found = 1'b0;
       for (int p = 0; p < Ports; p++) begin
-        if (r_valid[p]) begin
+        if (r_valid[p] && !is_read(int'(r[p].id[AXI_ID_W-1:MEM_TAG_W]))) begin
+          strays++;
+        end else if (r_valid[p]) begin
           int c;
           int t;
           c = int'(r[p].id[AXI_ID_W-1:MEM_TAG_W]);
@@ -532,7 +547,9 @@ module tb_mem_switch;
             err_found = 1'b1;
           end
         end
-        if (b_valid[p]) begin
+        if (b_valid[p] && !is_write(int'(b[p].id[AXI_ID_W-1:MEM_TAG_W]))) begin
+          strays++;
+        end else if (b_valid[p]) begin
           int c;
           int t;
           c = int'(b[p].id[AXI_ID_W-1:MEM_TAG_W]);
@@ -708,6 +725,12 @@ module tb_mem_switch;
           r[p].last <= (k == 1);
           if (k == 1) rd_pending[p].delete(i);
           else rd_pending[p][i].beats = 1;
+        end else if (stray_pct != 0 && chance(stray_pct)) begin
+          r_valid[p] <= 1'b1;
+          r[p].id <= stray_id(1'b1);
+          r[p].data <= random_beat();
+          r[p].resp <= axi_resp_e'($urandom_range(3));
+          r[p].last <= 1'(chance(50));
         end
       end
 
@@ -727,6 +750,10 @@ module tb_mem_switch;
           b[p].id <= {CLIENT_W'(c), MEM_TAG_W'(t)};
           b[p].resp <= req[c][t].bresp;
           b_pending[p].delete(i);
+        end else if (stray_pct != 0 && chance(stray_pct)) begin
+          b_valid[p] <= 1'b1;
+          b[p].id <= stray_id(1'b0);
+          b[p].resp <= axi_resp_e'($urandom_range(3));
         end
       end
     end
@@ -874,6 +901,7 @@ module tb_mem_switch;
     latency_max = 200;
     error_pct = 3;
     held_port = -1;
+    stray_pct = 0;
     for (int c = 0; c < Clients; c++) begin
       target_port[c] = 0;
       fill_voq[c] = 1'b0;
@@ -1040,6 +1068,31 @@ module tb_mem_switch;
       if (rate < FullRate) fail($sformatf("port %0d: %.3f W beats per cycle", p, rate));
     end
     drain("write round trip");
+
+    // Responses whose IDs name no client of their kind, while reads and writes sit at their
+    // limits. The switch drops them and must still keep every port at exactly its limits.
+    issue_pct[CLIENT_FETCH] = 100;
+    addr_mode[CLIENT_FETCH] = 0;
+    addr_mode[CLIENT_LIST] = 0;
+    addr_mode[CLIENT_STORE] = 0;
+    latency_min = 300;
+    latency_max = 320;
+    stray_pct = 20;
+    for (int p = 0; p < Ports; p++) begin
+      axi_reads_peak[p]  = 0;
+      axi_writes_peak[p] = 0;
+    end
+    run_cycles(3000);
+    stray_pct = 0;
+    drain("stray responses");
+    $display("stray responses: %0d", strays);
+    if (strays == 0) fail("no stray response sent");
+    for (int p = 0; p < Ports; p++) begin
+      $display("port %0d: peak of %0d reads and %0d writes on AXI with stray responses", p,
+               axi_reads_peak[p], axi_writes_peak[p]);
+      if (axi_reads_peak[p] != ReadsPerPort || axi_writes_peak[p] != WritesPerPort)
+        fail($sformatf("port %0d: limits not reached with stray responses", p));
+    end
     latency_min = 1;
     latency_max = 200;
 
