@@ -1,5 +1,5 @@
 // Exact signed sum of products plus an addend, for the wide integer geometry of the homogeneous
-// path. Operands are cut into 16-bit limbs whose products are registered first. One stage of
+// path. Operands are cut into 14-bit limbs whose products are registered first. One stage of
 // carry-save adders then reduces every partial product to two vectors, and the carry-propagate
 // add runs over the following stages, 32 bits per stage. The latency is 2 + ceil(OUT_W / 32).
 // An operand that comes from a delay line can be taken one clock early (EARLY_A, EARLY_B), so
@@ -31,7 +31,9 @@ module dm_setup_sop #(
     output logic [OUT_W-1:0] sum_o
 );
 
-  localparam int unsigned LimbW = 16;
+  // A 15 x 15 limb product fits one clock where a 17 x 17 one does not, and 14 bits divide the
+  // 42- and 84-bit operands exactly
+  localparam int unsigned LimbW = 14;
   localparam int unsigned LimbsA = (A_W + LimbW - 1) / LimbW;
   localparam int unsigned LimbsB = (B_W + LimbW - 1) / LimbW;
   localparam int unsigned PartialW = 2 * (LimbW + 1);
