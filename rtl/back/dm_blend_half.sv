@@ -246,15 +246,43 @@ module dm_blend_half
     return {s.negative, exponent, rounded[22:0]};
   endfunction
 
+  // Class of an equation operand, registered apart from it so that its significand bits drive
+  // little beside the multiplier
+  typedef struct packed {
+    logic nan;
+    logic inf;
+    logic zero;
+  } kind_t;
+
+  function automatic kind_t kind_of(logic [FP32_W-2:0] magnitude);
+    kind_t k;
+    k.nan  = is_nan(magnitude);
+    k.inf  = is_inf(magnitude);
+    k.zero = magnitude == '0;
+    return k;
+  endfunction
+
   fp32_t [Channels-1:0][Factors-1:0] factor_q3;
   fp32_t [Channels-1:0] src_q3;
   fp32_t [Channels-1:0] dst_q3;
+  kind_t [Channels-1:0] src_kind_q3;
+  kind_t [Channels-1:0] dst_kind_q3;
+  logic [Channels-1:0] src_less_q3;
+  logic [Channels-1:0] dst_less_q3;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[2]) begin
       for (int unsigned c = 0; c < Channels; c++) begin
-        src_q3[c] <= widen(carry_q[2].source[FP16_W*c+:FP16_W]);
-        dst_q3[c] <= widen(carry_q[2].stored[FP16_W*c+:FP16_W]);
+        fp32_t src;
+        fp32_t dst;
+        src = widen(carry_q[2].source[FP16_W*c+:FP16_W]);
+        dst = widen(carry_q[2].stored[FP16_W*c+:FP16_W]);
+        src_q3[c] <= src;
+        dst_q3[c] <= dst;
+        src_kind_q3[c] <= kind_of(src[30:0]);
+        dst_kind_q3[c] <= kind_of(dst[30:0]);
+        src_less_q3[c] <= less(src, dst);
+        dst_less_q3[c] <= less(dst, src);
         for (int unsigned i = 0; i < Factors; i++) begin
           pick_t p;
           fp32_t inverse;
@@ -282,19 +310,19 @@ module dm_blend_half
     logic [34:0] product;
   } product_t;
 
-  function automatic product_t product_of(fp32_t a, fp32_t b);
+  function automatic product_t product_of(logic [FP32_W-1:13] a, kind_t a_kind, fp32_t b);
     product_t p;
     p = '0;
     p.sign = a[31] ^ b[31];
     p.exponent = 10'(a[30:23]) + 10'(b[30:23]) - 10'd127;
     p.product = {1'b1, a[22:13]} * {1'b1, b[22:0]};
-    if (is_nan(a[30:0]) || is_nan(b[30:0])) begin
+    if (a_kind.nan || is_nan(b[30:0])) begin
       p.special = 1'b1;
       p.special_value = FpNan;
-    end else if (is_inf(a[30:0]) || is_inf(b[30:0])) begin
+    end else if (a_kind.inf || is_inf(b[30:0])) begin
       p.special = 1'b1;
-      p.special_value = (a[30:0] == '0 || b[30:0] == '0) ? FpNan : {p.sign, 8'hFF, 23'd0};
-    end else if (a[30:0] == '0 || b[30:0] == '0) begin
+      p.special_value = (a_kind.zero || b[30:0] == '0) ? FpNan : {p.sign, 8'hFF, 23'd0};
+    end else if (a_kind.zero || b[30:0] == '0) begin
       p.special = 1'b1;
       p.special_value = {p.sign, 31'd0};
     end
@@ -308,40 +336,36 @@ module dm_blend_half
   always_ff @(posedge clk_i) begin
     if (valid_q[3]) begin
       for (int unsigned c = 0; c < Channels; c++) begin
-        product_q4[c][0] <= product_of(src_q3[c], factor_q3[c][0]);
-        product_q4[c][1] <= product_of(dst_q3[c], factor_q3[c][1]);
-        src_less_q4[c]   <= less(src_q3[c], dst_q3[c]);
-        dst_less_q4[c]   <= less(dst_q3[c], src_q3[c]);
+        product_q4[c][0] <= product_of(src_q3[c][31:13], src_kind_q3[c], factor_q3[c][0]);
+        product_q4[c][1] <= product_of(dst_q3[c][31:13], dst_kind_q3[c], factor_q3[c][1]);
+        src_less_q4[c]   <= src_less_q3[c];
+        dst_less_q4[c]   <= dst_less_q3[c];
       end
     end
   end
 
-  // Stage five: rounded products
+  // Stage five: rounded products. Both alignments are rounded side by side and the top product
+  // bit only picks one at the end, because it fans out to every bit of the increment.
   function automatic fp32_t round_product(product_t p);
-    logic [9:0] exponent;
-    logic [23:0] kept;
-    logic guard;
-    logic sticky;
+    logic [2:0][9:0] exponent;
+    logic [2:0] huge;
+    logic [24:0] high;
+    logic [24:0] low;
     logic [24:0] rounded;
+    logic [1:0] step;
     if (p.special) return p.special_value;
-    exponent = p.exponent;
-    if (p.product[34]) begin
-      exponent = exponent + 10'd1;
-      kept = p.product[34:11];
-      guard = p.product[10];
-      sticky = p.product[9:0] != '0;
-    end else begin
-      kept   = p.product[33:10];
-      guard  = p.product[9];
-      sticky = p.product[8:0] != '0;
+    for (int unsigned i = 0; i < 3; i++) begin
+      exponent[i] = p.exponent + 10'(i);
+      huge[i] = exponent[i] >= 10'd255;
     end
-    rounded = {1'b0, kept} + 25'(guard && (sticky || kept[0]));
-    if (rounded[24]) begin
-      exponent = exponent + 10'd1;
-      rounded  = rounded >> 1;
-    end
-    if (exponent >= 10'd255) return {p.sign, 8'hFF, 23'd0};
-    return {p.sign, exponent[7:0], rounded[22:0]};
+    high = {1'b0, p.product[34:11]} + 25'(p.product[10] && (p.product[9:0] != '0
+        || p.product[11]));
+    low = {1'b0, p.product[33:10]} + 25'(p.product[9] && (p.product[8:0] != '0
+        || p.product[10]));
+    rounded = p.product[34] ? high : low;
+    step = 2'(p.product[34]) + 2'(rounded[24]);
+    if (huge[step]) return {p.sign, 8'hFF, 23'd0};
+    return {p.sign, exponent[step][7:0], rounded[24] ? rounded[23:1] : rounded[22:0]};
   endfunction
 
   fp32_t [Channels-1:0][Factors-1:0] product_q5;
@@ -537,7 +561,38 @@ module dm_blend_half
     return {n.sign, exponent[7:0], rounded[22:0]};
   endfunction
 
+  // FP16 scale of the rounded value, worked out here from both possible exponents so that stage
+  // ten needs no arithmetic on the exponent
+  typedef struct packed {
+    logic subnormal;
+    logic overflow;
+    logic top;
+    logic [3:0] shift;
+    logic [4:0] exponent;
+  } scale_t;
+
+  function automatic scale_t scale_of(logic [9:0] exponent);
+    scale_t s;
+    s.subnormal = exponent <= 10'd112;
+    s.overflow = exponent >= 10'd143;
+    s.top = exponent == 10'd142;
+    // Subnormals shifted by twelve or more round to zero
+    s.shift = (exponent >= 10'd101) ? 4'(10'd113 - exponent) : 4'd12;
+    s.exponent = 5'(exponent - 10'd112);
+    return s;
+  endfunction
+
+  // A special sum can be one finite operand passed through, so its own exponent counts
+  function automatic scale_t scale_sum(logic special, logic [7:0] special_exponent,
+                                       logic [9:0] exponent, logic [26:0] normal);
+    logic wrap;
+    if (special) return scale_of(10'(special_exponent));
+    wrap = (&normal[26:3]) && normal[2] && (normal[1] || normal[0] || normal[3]);
+    return wrap ? scale_of(exponent + 10'd1) : scale_of(exponent);
+  endfunction
+
   fp32_t [Channels-1:0] value_q9;
+  scale_t [Channels-1:0] scale_q9;
   logic [Channels-1:0] src_less_q9;
   logic [Channels-1:0] dst_less_q9;
 
@@ -547,42 +602,35 @@ module dm_blend_half
       dst_less_q9 <= dst_less_q8;
       for (int unsigned c = 0; c < Channels; c++) begin
         value_q9[c] <= round_sum(normal_q8[c]);
+        scale_q9[c] <= scale_sum(normal_q8[c].special, normal_q8[c].special_value[30:23],
+                                 normal_q8[c].exponent, normal_q8[c].normal);
       end
     end
   end
 
-  // Stage ten: FP16 rounding and write mask
-  function automatic fp16_t narrow(fp32_t x);
-    logic [36:0] significand;
-    int signed exponent;
-    int signed shift;
-    logic [36:0] kept;
-    logic sticky;
-    logic guard;
+  // Stage ten: FP16 rounding and write mask. Normal and subnormal results are rounded side by
+  // side. A subnormal shift of at most twelve loses only zeros off the 36-bit significand.
+  function automatic fp16_t narrow(fp32_t x, scale_t scale);
+    logic [35:0] significand;
+    logic [35:0] shifted;
     logic [11:0] rounded;
+    logic [10:0] tiny;
     if (is_nan(x[30:0])) return HalfNan;
     if (is_inf(x[30:0])) return {x[31], 5'd31, 10'd0};
     if (x[30:0] == '0) return {x[31], 15'd0};
-    exponent = int'(x[30:23]) - 127 + 15;
-    significand = {1'b1, x[22:0], 13'd0};
-    // Shift so that the ten kept fraction bits sit above a 26-bit tail
-    shift = (exponent >= 1) ? 0 : 1 - exponent;
-    if (shift > 30) shift = 30;
-    kept = significand >> shift;
-    sticky = (significand & ((37'(1) << shift) - 1)) != '0;
-    guard = kept[25];
-    sticky = sticky || (kept[24:0] != '0);
-    rounded = {1'b0, kept[36:26]} + 12'(guard && (sticky || kept[26]));
-    if (exponent < 1) begin
-      // Subnormal, or the smallest normal after rounding up
-      return {x[31], 4'd0, rounded[10], rounded[9:0]};
-    end
+    if (scale.overflow) return {x[31], 5'd31, 10'd0};
+    significand = {1'b1, x[22:0], 12'd0};
+    shifted = significand >> scale.shift;
+    tiny = shifted[35:25] + 11'(shifted[24] && (shifted[23:0] != '0 || shifted[25]));
+    rounded = {1'b0, significand[35:25]} + 12'(significand[24] && (significand[23:0] != '0
+        || significand[25]));
+    // A subnormal that rounds up to the smallest normal carries into the exponent field
+    if (scale.subnormal) return {x[31], 4'd0, tiny};
     if (rounded[11]) begin
-      exponent = exponent + 1;
-      rounded  = rounded >> 1;
+      if (scale.top) return {x[31], 5'd31, 10'd0};
+      return {x[31], scale.exponent + 5'd1, rounded[10:1]};
     end
-    if (exponent >= 31) return {x[31], 5'd31, 10'd0};
-    return {x[31], 5'(exponent), rounded[9:0]};
+    return {x[31], scale.exponent, rounded[9:0]};
   endfunction
 
   // A minimum or maximum is one of the FP16 operands, which rounds to itself unless it is a NaN
@@ -605,7 +653,7 @@ module dm_blend_half
         unique case (eq)
           BEQ_MIN: value = chosen(src_less_q9[c] ? source : stored);
           BEQ_MAX: value = chosen(dst_less_q9[c] ? source : stored);
-          default: value = narrow(value_q9[c]);
+          default: value = narrow(value_q9[c], scale_q9[c]);
         endcase
         if (!carry_q[9].state.write_mask[c]) begin
           result_q10[FP16_W*c+:FP16_W] <= stored;
