@@ -339,6 +339,19 @@ module dm_resolve
   // the first line of a pair closes that pair alone.
   localparam int unsigned Pairs = LoadTags / 2;
   localparam int unsigned PairW = LoadTagW - 1;
+  localparam int unsigned ScatterSteps = 4;
+
+  typedef struct packed {
+    logic [2:0] steps;
+    logic depth;
+    logic buffer;
+    logic [LINE_LANES-1:0] owned;
+    logic [LINE_LANES-1:0][1:0] step;
+    logic [LINE_LANES-1:0][1:0] bank;
+    logic [LINE_LANES-1:0][3:0] word_lane;
+    logic [ScatterSteps-1:0][TB_BANKS-1:0] step_banks;
+    logic [ScatterSteps-1:0][TB_BANKS-1:0][TB_COLOR_ADDR_W-1:0] step_addr;
+  } scatter_map_t;
 
   logic [Pairs-1:0] pair_busy_q;
   logic [Pairs-1:0] pair_closed_q;
@@ -527,8 +540,9 @@ module dm_resolve
   logic scatter_merge_q;
   logic scatter_second_q;
   logic [PairW-1:0] scatter_pair_q;
-  line_t scatter_line_q;
-  line_t scatter_next_line_q;
+  scatter_map_t scatter_map_q;
+  scatter_map_t scatter_next_map_q;
+  scatter_map_t [1:0] ahead_map;
   logic [LINE_W-1:0] scatter_data_q;
   logic [LINE_W-1:0] scatter_next_data_q;
   logic scatter_line_end;
@@ -550,7 +564,7 @@ module dm_resolve
 
   assign ahead_merge  = ahead_entry_q[0] && pair_below(ahead_line_q[0], ahead_line_q[1]);
   assign ahead_move   = ahead_valid_q && (!scatter_valid_q || scatter_last);
-  assign done_ready   = !read_pending_q && (!ahead_valid_q || ahead_move);
+  assign done_ready   = !read_pending_q && !ahead_valid_q;
   assign scatter_read = done_valid && done_ready;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -579,41 +593,74 @@ module dm_resolve
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign scatter_steps = 4'(line_steps(scatter_line_q));
-
-  always_comb begin
-    scatter_banks = '0;
-    scatter_wr = '0;
-    for (int unsigned k = 0; k < TB_BANKS; k++) begin
-      scatter_wr[k].buffer = scatter_line_q.buffer;
-    end
+  // Where each lane of a waiting line goes, worked out before the line reaches the scatter
+  // stage, so that a step only compares its number and selects lanes
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic scatter_map_t scatter_map(line_t line);
+    scatter_map_t map;
+    map = '0;
+    map.steps  = 3'(line_steps(line));
+    map.depth  = (line.surface == SURF_DEPTH) || (line.surface == SURF_DEPTH_SAMPLES);
+    map.buffer = line.buffer;
     for (int unsigned l = 0; l < LINE_LANES; l++) begin
       int unsigned pixel;
       int unsigned sample;
       int unsigned upper;
       source_t src;
-      logic [3:0] below;
-      lane_pixel(scatter_line_q.surface, scatter_line_q.half, l, pixel, sample, upper);
-      src = locate(scatter_line_q, 32'(scatter_line_q.x) + pixel, sample, upper);
-      below = src.lane | 4'd8;
-      if (step_owns(scatter_line_q, src, 32'(scatter_step_q))) begin
-        scatter_banks[src.bank] = 1'b1;
-        scatter_wr[src.bank].addr = src.addr;
-        scatter_wr[src.bank].lane_en[src.lane] = 1'b1;
-        scatter_wr[src.bank].data[TB_LANE_W*src.lane+:TB_LANE_W] =
-            scatter_data_q[TB_LANE_W*l+:TB_LANE_W];
-        if (scatter_merge_q) begin
-          scatter_wr[src.bank].lane_en[below] = 1'b1;
-          scatter_wr[src.bank].data[TB_LANE_W*32'(below)+:TB_LANE_W] =
-              scatter_next_data_q[TB_LANE_W*l+:TB_LANE_W];
+      lane_pixel(line.surface, line.half, l, pixel, sample, upper);
+      src = locate(line, 32'(line.x) + pixel, sample, upper);
+      map.bank[l] = src.bank;
+      map.word_lane[l] = src.lane;
+      for (int unsigned step = 0; step < ScatterSteps; step++) begin
+        if (step_owns(line, src, step)) begin
+          map.owned[l] = 1'b1;
+          map.step[l] = 2'(step);
+          map.step_banks[step][src.bank] = 1'b1;
+          map.step_addr[step][src.bank] = src.addr;
+        end
+      end
+    end
+    return map;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ahead_map[0] = scatter_map(ahead_line_q[0]);
+  assign ahead_map[1] = scatter_map(ahead_line_q[1]);
+
+  assign scatter_steps = 4'(scatter_map_q.steps);
+  assign scatter_banks = scatter_map_q.step_banks[scatter_step_q[1:0]];
+
+  // Each word lane has at most one source, so the selects are ORed rather than prioritised
+  logic [LINE_LANES-1:0] scatter_hit;
+
+  for (genvar l = 0; l < LINE_LANES; l++) begin : gen_scatter_hit
+    assign scatter_hit[l] = scatter_map_q.owned[l]
+        && (scatter_map_q.step[l] == scatter_step_q[1:0]);
+  end
+
+  always_comb begin
+    scatter_wr = '0;
+    for (int unsigned k = 0; k < TB_BANKS; k++) begin
+      scatter_wr[k].buffer = scatter_map_q.buffer;
+      scatter_wr[k].addr = scatter_map_q.step_addr[scatter_step_q[1:0]][k];
+      for (int unsigned w = 0; w < TB_LANES; w++) begin
+        for (int unsigned l = 0; l < LINE_LANES; l++) begin
+          logic here;
+          logic below;
+          here = scatter_hit[l] && (32'(scatter_map_q.bank[l]) == k);
+          below = here && scatter_merge_q && (32'(scatter_map_q.word_lane[l] | 4'd8) == w);
+          here = here && (32'(scatter_map_q.word_lane[l]) == w);
+          scatter_wr[k].lane_en[w] = scatter_wr[k].lane_en[w] | here | below;
+          scatter_wr[k].data[TB_LANE_W*w+:TB_LANE_W] = scatter_wr[k].data[TB_LANE_W*w+:TB_LANE_W]
+              | ({TB_LANE_W{here}} & scatter_data_q[TB_LANE_W*l+:TB_LANE_W])
+              | ({TB_LANE_W{below}} & scatter_next_data_q[TB_LANE_W*l+:TB_LANE_W]);
         end
       end
     end
   end
 
   logic scatter_depth;
-  assign scatter_depth = (scatter_line_q.surface == SURF_DEPTH)
-      || (scatter_line_q.surface == SURF_DEPTH_SAMPLES);
+  assign scatter_depth = scatter_map_q.depth;
 
   for (genvar k = 0; k < TB_BANKS; k++) begin : gen_scatter_port
     assign cwr_valid_o[k] = scatter_valid_q && !scatter_depth && scatter_banks[k]
@@ -678,12 +725,12 @@ module dm_resolve
     end
     if (ahead_move) begin
       scatter_pair_q      <= ahead_entry_q[PairW:1];
-      scatter_line_q      <= ahead_line_q[0];
+      scatter_map_q       <= ahead_map[0];
       scatter_data_q      <= ahead_data_q[0];
-      scatter_next_line_q <= ahead_line_q[1];
+      scatter_next_map_q  <= ahead_map[1];
       scatter_next_data_q <= ahead_data_q[1];
     end else if (scatter_line_end) begin
-      scatter_line_q <= scatter_next_line_q;
+      scatter_map_q  <= scatter_next_map_q;
       scatter_data_q <= scatter_next_data_q;
     end
   end
