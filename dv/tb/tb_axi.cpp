@@ -35,6 +35,17 @@ size_t AxiMemory::in_flight() const {
   return n;
 }
 
+size_t AxiMemory::in_flight_of(uint8_t client) const {
+  size_t n = 0;
+  auto mine = [client](uint16_t id) { return ((id >> 8) & 7) == client; };
+  for (const Port& port : ports_) {
+    for (const Write& w : port.awaiting_data) n += mine(w.id) ? 1 : 0;
+    for (const Write& w : port.awaiting_response) n += mine(w.id) ? 1 : 0;
+    for (const Read& r : port.reads) n += mine(r.id) ? 1 : 0;
+  }
+  return n;
+}
+
 void AxiMemory::reset(AxiSubordinatePins subordinate[kAxiPorts]) {
   for (unsigned p = 0; p < kAxiPorts; p++) {
     ports_[p] = Port();

@@ -52,6 +52,8 @@ class AxiMemory {
   AxiConfig& config() { return config_; }
   bool idle() const;
   size_t in_flight() const;
+  // Transactions of one client (client_e) between address handshake and response
+  size_t in_flight_of(uint8_t client) const;
   uint64_t handshakes() const { return handshakes_; }
 
   // R and B must be accepted in every cycle out of reset

@@ -10,6 +10,7 @@
 
 #include "Vdm_tbr.h"
 #include "dm_shader.h"
+#include "dm_stages.h"
 #include "tb_env.h"
 #include "tb_run.h"
 #include "tb_scenes.h"
@@ -51,6 +52,21 @@ void expect_counter(const SceneRun& run, unsigned counter, uint32_t at_least, co
     Errors::report("the scene does not reach its case: the model counts %u %s",
                    run.expected().counters[counter], what);
   }
+}
+
+// A random scene must reach the shader and store tiles, and its STATUS probes must have run
+void expect_traffic(const SceneRun& run) {
+  expect_counter(run, dm::CNT_GROUPS, 1, "groups");
+  expect_counter(run, dm::CNT_TILES, 1, "tiles");
+  if (run.groups().groups == 0) Errors::report("no group reached the shader");
+  if (run.groups().groups != run.groups_matched()) {
+    Errors::report("%llu of %llu groups at the port match the model's group stream",
+                   (unsigned long long)run.groups_matched(),
+                   (unsigned long long)run.groups().groups);
+  }
+  if (run.status_probes() == 0) Errors::report("STATUS was never read in traffic");
+  Errors::note("%llu STATUS reads in traffic, bits seen 0x%08x",
+               (unsigned long long)run.status_probes(), run.status_bits_seen());
 }
 
 // Command errors
@@ -383,7 +399,7 @@ void test_reset_quiesce(Context& c) {
     // Each round starts from reset, so the command pointers are at zero
     if (round > 0) env.reset(8, true);
     // Pass A runs; pass B is queued behind CTRL.STOP and never parsed
-    TestScene first = scene_random(c.random, 1);
+    TestScene first = scene_random(c.random, 0);
     dm::Scene queued;
     dm::SceneBuilder extra(queued);
     const uint32_t w = 64, h = 64;
@@ -438,6 +454,121 @@ void test_reset_quiesce(Context& c) {
     run.run_to_idle();
     run.check();
     print_stats(run);
+  }
+}
+
+// Two overlapping blended triangles whose groups the shader returns youngest first
+
+void test_blend_order(Context& c) {
+  c.config.shader.youngest_first = true;
+  Env env(c.argc, c.argv, c.config);
+  env.reset(8, true);
+  TestScene t = scene_blend_order(c.random);
+  SceneRun run(env, t.scene, t.options);
+  run.prepare();
+
+  // Sequence numbers of the groups that covered each pixel, in port order
+  std::map<uint32_t, std::vector<uint64_t>> visits;
+  std::map<uint64_t, uint64_t> rank;
+  uint64_t returns = 0;
+  auto inner = env.shader.on_group;
+  env.shader.on_group = [&](uint64_t cycle, uint64_t sequence, const GroupPins& g) {
+    inner(cycle, sequence, g);
+    for (unsigned q = 0; q < 4; q++) {
+      if (((g.quad_valid >> q) & 1) == 0) continue;
+      for (unsigned p = 0; p < 4; p++) {
+        if (((g.coverage[q] >> (4 * p)) & 1) == 0) continue;
+        const uint32_t px = 8u * g.block_x + 2u * g.quad_x[q] + (p & 1);
+        const uint32_t py = 8u * g.block_y + 2u * g.quad_y[q] + (p >> 1);
+        visits[(py << 16) | px].push_back(sequence);
+      }
+    }
+  };
+  env.shader.on_return = [&](uint64_t, uint64_t sequence) { rank[sequence] = returns++; };
+  run.start();
+  run.run_to_idle();
+  run.check();
+  print_stats(run);
+
+  // Pixels whose two groups came back in reverse order, and of those the ones where the two
+  // orders of blending give different colours, so the image check decides the case
+  const dm::PassState& pass = run.expected().passes.at(0).state;
+  const auto states = draw_states_of(t.scene.commands);
+  const dm::BeState& state = states.at(1);
+  const dm::Vertex* v = t.scene.vertices.data();
+  const uint32_t first[3] = {v[0].index, v[1].index, v[2].index};
+  const uint32_t second[3] = {v[3].index, v[4].index, v[5].index};
+  uint64_t reversed = 0;
+  uint64_t telling = 0;
+  for (const auto& entry : visits) {
+    const auto& list = entry.second;
+    if (list.size() != 2 || rank[list[1]] > rank[list[0]]) continue;
+    reversed++;
+    const uint32_t px = entry.first & 0xFFFF, py = entry.first >> 16;
+    const uint8_t format = pass.target[0].format;
+    const uint64_t clear = pass.target[0].clear_color;
+    const uint64_t a = dm::shade_color(1, first, px, py, 0);
+    const uint64_t b = dm::shade_color(1, second, px, py, 0);
+    const dm::BlendTarget& blend = state.blend[0];
+    const uint64_t in_order = dm::blend_color(
+        format, blend, state.blend_constant, b,
+        dm::blend_color(format, blend, state.blend_constant, a, clear));
+    const uint64_t swapped = dm::blend_color(
+        format, blend, state.blend_constant, a,
+        dm::blend_color(format, blend, state.blend_constant, b, clear));
+    if (in_order != swapped) telling++;
+  }
+  Errors::note("%zu pixels covered, %llu returned youngest first, %llu of them where the "
+               "blend order shows in the colour",
+               visits.size(), (unsigned long long)reversed, (unsigned long long)telling);
+  if (telling == 0) {
+    Errors::report("no pixel had its two groups returned in reverse order with a blend that "
+                   "depends on the order");
+  }
+}
+
+// Reset together with the AXI memory, the vertex source and the shader at a random time after
+// a random scene starts, anywhere from the first command read to the last store; the next
+// scene must then render exactly
+
+void test_reset_random(Context& c) {
+  Env env(c.argc, c.argv, c.config);
+  for (unsigned round = 0; round < 3; round++) {
+    env.reset(8, true);
+    TestScene first = scene_random(c.random, 0);
+    auto interrupted = std::make_unique<SceneRun>(env, first.scene, first.options);
+    interrupted->prepare();
+    const uint64_t list_writes = env.axi.writes[dm::CLIENT_LIST];
+    const uint64_t stores = env.axi.writes[dm::CLIENT_STORE];
+    const uint64_t groups = env.shader.groups;
+    interrupted->start();
+    const uint64_t delay = c.random.below(round == 0 ? 2000 : 12000);
+    env.run(delay);
+    Errors::note("reset %llu cycles after CTRL.ENABLE: %zu of %zu vertices taken, %llu list "
+                 "writes, %llu of %u groups, %llu stores, %zu AXI transactions and %zu groups "
+                 "in flight",
+                 (unsigned long long)delay, env.vertices.taken(), env.vertices.total(),
+                 (unsigned long long)(env.axi.writes[dm::CLIENT_LIST] - list_writes),
+                 (unsigned long long)(env.shader.groups - groups),
+                 interrupted->expected().counters[dm::CNT_GROUPS],
+                 (unsigned long long)(env.axi.writes[dm::CLIENT_STORE] - stores),
+                 env.axi.in_flight(), env.shader.pending());
+    env.assert_reset(true);
+    interrupted.reset();
+    env.run(2 + c.random.below(8));
+
+    TestScene next = scene_random(c.random, 0);
+    next.scene.memory = env.memory;
+    SceneRun run(env, next.scene, next.options);
+    run.prepare();
+    env.release_reset();
+    accesses_after_reset(env);
+    run.start();
+    run.run_to_idle();
+    run.check();
+    print_stats(run);
+    expect_traffic(run);
+    if (Errors::count()) break;
   }
 }
 
@@ -597,6 +728,7 @@ void test_random(Context& c, unsigned size, unsigned scenes) {
     SceneRun run(env, t.scene, t.options);
     run.run();
     print_stats(run);
+    expect_traffic(run);
     if (Errors::count()) break;
   }
 }
@@ -639,6 +771,7 @@ int main(int argc, char** argv) {
       {"uhd", [](Context& c) { run_scene(c, scene_uhd(c.random)); }},
       {"slivers", [](Context& c) { run_scene(c, scene_slivers(c.random)); }},
       {"discard_order", test_discard_order},
+      {"blend_order", test_blend_order},
       {"w_zero",
        [](Context& c) {
          run_scene(c, scene_w_zero(c.random), [](SceneRun& run) {
@@ -678,10 +811,16 @@ int main(int argc, char** argv) {
        }},
       {"reset_together", test_reset_together},
       {"reset_quiesce", test_reset_quiesce},
-      {"rand_init", [](Context& c) { test_random(c, 1, 1); }},
+      {"reset_random", test_reset_random},
+      {"rand_init", [](Context& c) { test_random(c, 0, 2); }},
       {"backpressure",
        [](Context& c) {
          backpressure(c.config);
+         test_random(c, 0, 3);
+       }},
+      {"reorder",
+       [](Context& c) {
+         c.config.shader.youngest_first = true;
          test_random(c, 0, 3);
        }},
       {"perf", test_perf},

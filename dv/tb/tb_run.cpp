@@ -69,24 +69,59 @@ SceneRun::~SceneRun() {
   env_.on_cycle = nullptr;
 }
 
-// STATUS read in traffic: IDLE is the NOR of the busy bits, and BUSY_SHADER and BUSY_MEMORY are
-// set when the shader model held a group, or the AXI memory a transaction, through the read
+void SceneRun::probe_update() {
+  probe_shader_min_ = std::min(probe_shader_min_, env_.shader.pending());
+  probe_axi_min_ = std::min(probe_axi_min_, env_.axi.in_flight());
+  for (uint8_t client = 0; client < 5; client++) {
+    probe_client_min_[client] = std::min(probe_client_min_[client], env_.axi.in_flight_of(client));
+  }
+  probe_inside_draw_ = probe_inside_draw_ && env_.vertices.inside_draw();
+}
+
+// STATUS read in traffic. A busy bit must be set when the harness saw work of its unit through
+// the whole read: a transaction of the unit's memory client in flight, a group at the shader or
+// a draw with vertices left after some were taken.
 void SceneRun::probe_status() {
   probing_ = true;
   probe_shader_min_ = env_.shader.pending();
   probe_axi_min_ = env_.axi.in_flight();
+  for (uint8_t client = 0; client < 5; client++) {
+    probe_client_min_[client] = env_.axi.in_flight_of(client);
+  }
+  probe_inside_draw_ = env_.vertices.inside_draw();
   env_.post_read(reg::kStatus, [this](uint32_t status, bool) {
     probing_ = false;
     const bool busy = (status >> 8) & 0x3F;
+    const size_t back = std::max({probe_client_min_[dm::CLIENT_FETCH],
+                                  probe_client_min_[dm::CLIENT_LOAD],
+                                  probe_client_min_[dm::CLIENT_STORE]});
     std::string problem;
-    if (bool(status & reg::kStatusIdle) == busy) {
+    if (status & ~0x3F03u) {
+      problem = "bits outside the STATUS fields are set";
+    } else if (bool(status & reg::kStatusIdle) == busy) {
       problem = "IDLE is not the NOR of bits 13:8";
+    } else if ((status & reg::kStatusHalted) && expected_.cmd_error == dm::CMD_ERR_NONE) {
+      problem = "HALTED set in a scene without a command error";
+    } else if (probe_client_min_[dm::CLIENT_CMD] > 0 && !(status & (1u << 8))) {
+      problem = "BUSY_CMD low with a command ring read in flight";
+    } else if (probe_inside_draw_ && !(status & (1u << 9))) {
+      problem = strprintf("BUSY_FRONT low in a draw with vertices left (%zu of %zu taken)",
+                          env_.vertices.taken(), env_.vertices.total());
+    } else if (probe_client_min_[dm::CLIENT_LIST] > 0 && !(status & (1u << 10))) {
+      problem = "BUSY_LIST low with a list write in flight";
+    } else if (back > 0 && !(status & (1u << 11))) {
+      problem = strprintf("BUSY_BACK low with fetch, load or store transactions in flight "
+                          "(%zu, %zu, %zu)",
+                          probe_client_min_[dm::CLIENT_FETCH], probe_client_min_[dm::CLIENT_LOAD],
+                          probe_client_min_[dm::CLIENT_STORE]);
     } else if (probe_shader_min_ > 0 && !(status & (1u << 12))) {
       problem = strprintf("BUSY_SHADER low with %zu or more groups at the shader", probe_shader_min_);
     } else if (probe_axi_min_ > 0 && !(status & (1u << 13))) {
       problem = strprintf("BUSY_MEMORY low with %zu or more AXI transactions in flight",
                           probe_axi_min_);
     }
+    status_probes_++;
+    status_bits_seen_ |= status;
     if (!problem.empty() && ++status_errors_ <= 3) {
       Errors::report("STATUS reads 0x%08x in traffic: %s", status, problem.c_str());
     }
@@ -138,6 +173,7 @@ void SceneRun::prepare() {
     on_group(cycle, group);
   };
   env_.on_irq = [this](uint32_t causes) { on_irq(causes); };
+  stream_cursor_ = 0;
   prepared_ = true;
 }
 
@@ -153,8 +189,7 @@ void SceneRun::start() {
   start_cycle = env_.cycle();
   groups_at_start_ = env_.shader.groups;
   env_.on_cycle = [this] {
-    probe_shader_min_ = std::min(probe_shader_min_, env_.shader.pending());
-    probe_axi_min_ = std::min(probe_axi_min_, env_.axi.in_flight());
+    if (probing_) probe_update();
   };
 }
 
@@ -247,6 +282,7 @@ void SceneRun::on_group(uint64_t cycle, const GroupPins& g) {
   auto group_error = [this](const std::string& text) {
     if (++group_errors_ <= 20) Errors::report("group port: %s", text.c_str());
   };
+  if (options_.groups) match_group(g);
 
   unsigned covered_pixels = 0;
   for (unsigned q = 0; q < kGroupQuads; q++) {
@@ -381,6 +417,130 @@ void SceneRun::on_group(uint64_t cycle, const GroupPins& g) {
                                       error, bound));
       }
     }
+  }
+}
+
+// Group stream against the model
+
+static std::string describe(const dm::ExpectedGroup& e) {
+  std::string text = strprintf("triangle %d (draw_id %u, %u,%u,%u) tile (%u,%u) buffer %u front %u "
+                               "discard %u targets %u block (%u,%u)",
+                               e.triangle, e.draw_id, e.index[0], e.index[1], e.index[2], e.tile_x,
+                               e.tile_y, e.buffer, e.front_facing, e.may_discard, e.targets,
+                               e.block_x, e.block_y);
+  for (unsigned i = 0; i < 4; i++) {
+    if (e.quad[i] < 0) continue;
+    text += strprintf(" [%u] (%d,%d)", i, e.quad[i] % 4, e.quad[i] / 4);
+    if (e.can_be_early) text += strprintf(" early 0x%04x", e.early[i]);
+    if (e.can_be_late) text += strprintf(" late 0x%04x", e.late[i]);
+  }
+  return text;
+}
+
+static std::string describe(const GroupPins& g) {
+  std::string text = strprintf("tag %u draw_id %u (%u,%u,%u) buffer %u front %u discard %u "
+                               "targets %u block (%u,%u)",
+                               g.tag, g.draw_id, g.index[0], g.index[1], g.index[2], g.buffer,
+                               g.front_facing, g.may_discard, g.targets, g.block_x, g.block_y);
+  for (unsigned i = 0; i < kGroupQuads; i++) {
+    if ((g.quad_valid >> i) & 1) {
+      text += strprintf(" [%u] (%u,%u) 0x%04x", i, g.quad_x[i], g.quad_y[i], g.coverage[i]);
+    }
+  }
+  return text;
+}
+
+// Same triangle, block and quad slots; the coverage may still differ
+static bool same_group(const dm::ExpectedGroup& e, const GroupPins& g) {
+  if (e.draw_id != g.draw_id || e.block_x != g.block_x || e.block_y != g.block_y) return false;
+  for (unsigned i = 0; i < 3; i++) {
+    if (e.index[i] != g.index[i]) return false;
+  }
+  for (unsigned i = 0; i < kGroupQuads; i++) {
+    if (((g.quad_valid >> i) & 1) == 0) continue;
+    if (e.quad[i] < 0 || unsigned(e.quad[i]) != g.quad_y[i] * 4u + g.quad_x[i]) return false;
+  }
+  return true;
+}
+
+// A slot may be cleared when its coverage is empty, and must be held otherwise
+static bool same_coverage(const uint16_t expected[4], const GroupPins& g) {
+  for (unsigned i = 0; i < kGroupQuads; i++) {
+    const bool valid = (g.quad_valid >> i) & 1;
+    if (expected[i] != (valid ? g.coverage[i] : 0)) return false;
+  }
+  return true;
+}
+
+static bool matches(const dm::ExpectedGroup& e, const GroupPins& g) {
+  if (!same_group(e, g) || e.buffer != g.buffer || e.front_facing != g.front_facing ||
+      e.may_discard != g.may_discard || e.targets != g.targets) {
+    return false;
+  }
+  return (e.can_be_early && e.issued_early() && same_coverage(e.early, g)) ||
+         (e.can_be_late && e.issued_late() && same_coverage(e.late, g));
+}
+
+// Every group must be the next model group that can reach the shader. Groups that go only one
+// of the two ways may be passed over; passing over any other group means that it was lost.
+void SceneRun::match_group(const GroupPins& g) {
+  const std::vector<dm::ExpectedGroup>& stream = expected_.groups;
+  auto stream_error = [this](const std::string& text) {
+    if (++stream_errors_ <= 10) Errors::report("group stream: %s", text.c_str());
+  };
+  constexpr size_t kWindow = 256;
+
+  // Groups that reach the shader neither way are passed over without counting
+  size_t found = stream.size();
+  size_t candidates = 0;
+  for (size_t k = stream_cursor_; k < stream.size() && candidates < kWindow; k++) {
+    if (!stream[k].possible()) continue;
+    candidates++;
+    if (matches(stream[k], g)) {
+      found = k;
+      break;
+    }
+  }
+  if (found == stream.size()) {
+    // The next group that can be issued, for the report
+    size_t next = stream_cursor_;
+    while (next < stream.size() && !stream[next].possible()) next++;
+    if (next < stream.size() && same_group(stream[next], g)) {
+      const dm::ExpectedGroup& e = stream[next];
+      const char* what = e.buffer != g.buffer || e.front_facing != g.front_facing ||
+                                 e.may_discard != g.may_discard || e.targets != g.targets
+                             ? "fields"
+                             : "coverage";
+      stream_error(strprintf("%s differ: %s, the model has %s (group %zu of %zu)", what,
+                             describe(g).c_str(), describe(e).c_str(), next, stream.size()));
+      stream_cursor_ = next + 1;
+    } else {
+      stream_error(strprintf("%s is not the next group of the model (%s)", describe(g).c_str(),
+                             next < stream.size() ? describe(stream[next]).c_str() : "none left"));
+    }
+    return;
+  }
+  for (size_t k = stream_cursor_; k < found; k++) {
+    if (stream[k].certain()) {
+      stream_error(strprintf("lost group %s, the port went on with %s", describe(stream[k]).c_str(),
+                             describe(g).c_str()));
+    }
+  }
+  stream_matched_++;
+  stream_cursor_ = found + 1;
+}
+
+void SceneRun::check_group_stream_end() {
+  const std::vector<dm::ExpectedGroup>& stream = expected_.groups;
+  uint64_t lost = 0;
+  std::string first;
+  for (size_t k = stream_cursor_; k < stream.size(); k++) {
+    if (!stream[k].certain()) continue;
+    if (lost++ == 0) first = describe(stream[k]);
+  }
+  if (lost) {
+    Errors::report("group stream: %llu groups of the model never reached the port, first %s",
+                   (unsigned long long)lost, first.c_str());
   }
 }
 
@@ -641,7 +801,10 @@ void SceneRun::check() {
     check_image();
     check_resolve();
   }
-  if (options_.groups) check_coverage();
+  if (options_.groups) {
+    check_coverage();
+    check_group_stream_end();
+  }
 }
 
 }  // namespace tb

@@ -68,6 +68,9 @@ class SceneRun {
 
   const dm::RunResult& expected() const { return expected_; }
   const GroupStats& groups() const { return stats_; }
+  uint64_t status_probes() const { return status_probes_; }
+  uint32_t status_bits_seen() const { return status_bits_seen_; }
+  uint64_t groups_matched() const { return stream_matched_; }
   uint64_t start_cycle = 0;
   uint64_t end_cycle = 0;
 
@@ -81,6 +84,8 @@ class SceneRun {
   void check_image();
   void describe_image_diff(const dm::SurfaceRange& range);
   void check_coverage();
+  void match_group(const GroupPins& group);
+  void check_group_stream_end();
   void check_resolve();
   void probe_status();
 
@@ -103,12 +108,21 @@ class SceneRun {
   uint64_t previous_group_cycle_ = 0;
   GroupStats stats_;
   unsigned group_errors_ = 0;
+  size_t stream_cursor_ = 0;  // next model group not yet met at the port
+  unsigned stream_errors_ = 0;
+  uint64_t stream_matched_ = 0;
   uint64_t groups_at_start_ = 0;
-  // Fewest groups with the shader and AXI transactions in flight since the last STATUS probe
+  // Fewest groups with the shader and AXI transactions in flight since the last STATUS probe,
+  // in all and per client, and whether a draw was part taken throughout
   size_t probe_shader_min_ = 0;
   size_t probe_axi_min_ = 0;
+  size_t probe_client_min_[5] = {};
+  bool probe_inside_draw_ = false;
+  void probe_update();
   bool probing_ = false;
   unsigned status_errors_ = 0;
+  uint64_t status_probes_ = 0;
+  uint32_t status_bits_seen_ = 0;  // OR of every STATUS read in traffic
 };
 
 // Packets of a command stream decoded back, for the harness's own bookkeeping

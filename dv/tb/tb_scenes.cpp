@@ -61,8 +61,8 @@ dm::DrawState plain_state(uint32_t width, uint32_t height, uint16_t draw_id) {
 
 static uint16_t half(double value) { return dm::fp::float_to_half(float(value)); }
 
-void random_blend(Random& random, dm::DrawState& state, bool depth) {
-  dm::BlendTarget& b = state.be.blend[0];
+void random_blend(Random& random, dm::DrawState& state, bool depth, unsigned target) {
+  dm::BlendTarget& b = state.be.blend[target];
   b.enable = true;
   switch (random.below(8)) {
     case 0:  // over
@@ -204,8 +204,11 @@ TestScene scene_triangle(Random& random) {
   const uint32_t w = 128, h = 96;
   b.pass_begin(rgba8_pass(random, 0, w, h));
   b.draw_state(plain_state(w, h, 1));
-  b.draw(dm::TOPO_TRI_LIST, {vertex_at(0, 10.3, 7.7, w, h, 0.3f), vertex_at(1, 115.2, 30.1, w, h),
-                             vertex_at(2, 40.6, 90.4, w, h, 0.7f)});
+  auto at = [&](uint32_t index, double x0, double y0) {
+    return vertex_at(index, (x0 + 0.4 * random.uniform()) * w, (y0 + 0.4 * random.uniform()) * h,
+                     w, h, float(0.1 + 0.8 * random.uniform()));
+  };
+  b.draw(dm::TOPO_TRI_LIST, {at(0, 0.0, 0.0), at(1, 0.6, 0.1), at(2, 0.2, 0.6)});
   b.pass_end();
   return t;
 }
@@ -541,6 +544,35 @@ TestScene scene_discard_order(Random& random) {
   return t;
 }
 
+TestScene scene_blend_order(Random& random) {
+  TestScene t;
+  t.scene.name = "blend_order";
+  t.scene.memory = dm::Memory(random.next() | 1);
+  dm::SceneBuilder b(t.scene);
+  const uint32_t w = 64, h = 64;
+  dm::PassState pass = rgba8_pass(random, 0, w, h);
+  pass.tile_size = uint8_t(random.below(3));
+  b.pass_begin(pass);
+  dm::DrawState over = plain_state(w, h, 1);
+  dm::BlendTarget& blend = over.be.blend[0];
+  blend.enable = true;
+  blend.src_rgb = dm::BF_SRC_ALPHA;
+  blend.dst_rgb = dm::BF_ONE_MINUS_SRC_ALPHA;
+  blend.src_alpha = dm::BF_ONE;
+  blend.dst_alpha = dm::BF_ONE_MINUS_SRC_ALPHA;
+  b.draw_state(over);
+
+  // Corners in opposite regions of the area, so the two triangles share its middle
+  auto at = [&](uint32_t index, double x0, double y0, double x1, double y1) {
+    return vertex_at(index, x0 + (x1 - x0) * random.uniform(), y0 + (y1 - y0) * random.uniform(),
+                     w, h, float(0.1 + 0.8 * random.uniform()));
+  };
+  b.draw(dm::TOPO_TRI_LIST, {at(0, 0, 0, 16, 16), at(1, 52, 0, 64, 20), at(2, 4, 52, 24, 64),
+                             at(3, 48, 44, 64, 64), at(4, 0, 36, 12, 56), at(5, 40, 0, 60, 10)});
+  b.pass_end();
+  return t;
+}
+
 TestScene scene_w_zero(Random& random) {
   TestScene t;
   t.scene.name = "w_zero";
@@ -726,6 +758,51 @@ static std::vector<dm::Vertex> random_topology(Random& random, uint32_t w, uint3
   return out;
 }
 
+// Random colour target in slot n of pass p, with its own surfaces
+static void random_target(Random& random, dm::PassState& pass, unsigned p, unsigned n) {
+  static const uint8_t formats[] = {dm::FMT_RGBA8, dm::FMT_RGB10A2, dm::FMT_RGBA16F};
+  dm::TargetConfig& t = pass.target[n];
+  t.enable = true;
+  t.format = formats[random.below(3)];
+  t.load_op = uint8_t(random.below(3));
+  t.base = kTargetBase + p * kTargetStride + n * 0x01000000ull;
+  t.ms_base = t.base + 0x00400000ull;
+  t.pitch = align64(uint64_t(pass.width) * dm::format_bytes(t.format));
+  t.clear_color = random.next();
+  if (t.format != dm::FMT_RGBA16F) t.clear_color &= 0xFFFFFFFFu;
+  if (pass.msaa4) {
+    t.store_op = uint8_t(dm::STORE_RESOLVE + random.below(3));
+  } else {
+    t.store_op = random.chance(0.5) ? dm::STORE_RESOLVE : dm::STORE_SAMPLES;
+  }
+}
+
+static dm::StencilFace random_stencil_face(Random& random) {
+  dm::StencilFace face;
+  face.write_mask = random.chance(0.7) ? 0xFF : uint8_t(random.next());
+  face.read_mask = random.chance(0.7) ? 0xFF : uint8_t(random.next());
+  face.ref_value = uint8_t(random.below(4));
+  face.zpass_op = uint8_t(random.below(8));
+  face.zfail_op = uint8_t(random.below(8));
+  face.fail_op = uint8_t(random.below(8));
+  face.func = uint8_t(random.below(8));
+  return face;
+}
+
+// A large triangle with one corner in each of three parts of the area, so that it covers pixel
+// centres whatever the random draw
+static std::vector<dm::Vertex> visible_triangle(Random& random, uint32_t w, uint32_t h,
+                                                uint32_t first_index) {
+  auto at = [&](double x0, double y0, uint32_t index) {
+    return vertex_at(index, (x0 + 0.5 * random.uniform()) * w, (y0 + 0.5 * random.uniform()) * h,
+                     w, h, float(0.02 + 0.45 * random.uniform()));
+  };
+  std::vector<dm::Vertex> out = {at(0.0, 0.0, first_index), at(0.5, 0.0, first_index + 1),
+                                 at(0.25, 0.5, first_index + 2)};
+  if (random.chance(0.5)) std::swap(out[1], out[2]);
+  return out;
+}
+
 TestScene scene_random(Random& random, unsigned size) {
   TestScene t;
   t.scene.name = "random";
@@ -738,33 +815,63 @@ TestScene scene_random(Random& random, unsigned size) {
   const unsigned passes = 1 + random.below(size == 0 ? 2 : 3);
   uint16_t draw_id = 1;
   for (unsigned n = 0; n < passes; n++) {
-    const uint32_t w = 16 + random.below(max_w[size] - 15);
-    const uint32_t h = 16 + random.below(max_h[size] - 15);
+    // 4x surfaces stay within the 4 MB between a target and its samples
+    const bool msaa4 = random.chance(0.25);
+    const uint32_t w = 16 + random.below(std::min(max_w[size], msaa4 ? 512u : 4096u) - 15);
+    const uint32_t h = 16 + random.below(std::min(max_h[size], msaa4 ? 384u : 4096u) - 15);
     dm::PassState pass = rgba8_pass(random, n, w, h);
     pass.tile_size = uint8_t(random.below(3));
     pass.tile_order = uint8_t(random.below(3));
-    pass.target[0].load_op = uint8_t(random.below(3));
-    const bool depth = random.chance(0.5);
-    if (depth) add_depth(pass, n, random.chance(0.5) ? 0xFFFFFF : random.below(1u << 24));
-    if (depth && random.chance(0.3)) pass.depth.load_op = dm::LOAD_LOAD;
+    pass.msaa4 = msaa4;
+    const unsigned targets = random.chance(0.3) ? 2 : 1;
+    for (unsigned k = 0; k < targets; k++) random_target(random, pass, n, k);
+    // Every z of the visible triangle lies below the cleared depth
+    add_depth(pass, n, random.chance(0.7) ? 0xFFFFFF : 0x800000 + random.below(1u << 23));
+    pass.depth.clear_stencil = uint8_t(random.below(4));
+    if (random.chance(0.2)) pass.depth.load_op = dm::LOAD_LOAD;
+    if (random.chance(0.2)) pass.depth.store_op = dm::DEPTH_STORE_DISCARD;
     b.pass_begin(pass);
-    const unsigned draws = 1 + random.below(max_draws[size]);
+
+    const unsigned draws = 2 + random.below(max_draws[size]);
     for (unsigned d = 0; d < draws; d++) {
       dm::DrawState state = plain_state(w, h, draw_id++);
-      random_blend(random, state, depth);
-      state.fe.cull_mode = uint8_t(random.chance(0.7) ? uint32_t(dm::CULL_NONE) : random.below(4));
+      for (unsigned k = 0; k < targets; k++) {
+        random_blend(random, state, true, k);
+        // The first draw blends, so the stored values depend on submission order
+        if (d == 0 && !state.be.blend[k].enable) state.be.blend[k].enable = true;
+      }
+      if (random.chance(0.8)) state.be.depth_test = true;
+      if (random.chance(0.2)) {
+        state.be.stencil_enable = true;
+        state.be.stencil_front = random_stencil_face(random);
+        state.be.stencil_back =
+            random.chance(0.5) ? state.be.stencil_front : random_stencil_face(random);
+      }
+      state.fe.cull_mode = uint8_t(random.chance(0.6) ? uint32_t(dm::CULL_NONE) : random.below(4));
       state.fe.front_face = uint8_t(random.below(2));
       state.be.may_discard = random.chance(0.2);
+      if (d == 0) {
+        state.be.depth_test = true;
+        state.be.depth_write = true;
+        state.be.depth_func =
+            pass.depth.load_op == dm::LOAD_CLEAR ? dm::CMP_LESS : dm::CMP_ALWAYS;
+        state.be.stencil_enable = false;
+        state.fe.cull_mode = dm::CULL_NONE;
+        state.be.may_discard = false;
+      }
       b.draw_state(state);
       const uint8_t topology = uint8_t(random.below(3));
       const bool restart = random.chance(0.3);
       const uint32_t restart_index = random.chance(0.5) ? kRestart : 0xFFFFu;
       const unsigned triangles = 1 + random.below(max_tris[size]);
       const double extent = std::max(w, h) * (random.chance(0.3) ? 0.8 : 0.2);
-      b.draw(topology,
-             random_topology(random, w, h, topology, triangles, extent, 0x10000, restart,
-                             restart_index),
-             restart, restart_index);
+      std::vector<dm::Vertex> vertices = random_topology(random, w, h, topology, triangles, extent,
+                                                         0x10000 * d, restart, restart_index);
+      if (d == 0) {
+        // A list draw of its own first, then the random topology
+        b.draw(dm::TOPO_TRI_LIST, visible_triangle(random, w, h, 0x10000 * draws));
+      }
+      b.draw(topology, vertices, restart, restart_index);
     }
     b.pass_end();
   }

@@ -29,8 +29,8 @@ uint32_t min_ring_size(uint32_t width, uint32_t height);
 dm::PassState rgba8_pass(Random& random, unsigned n, uint32_t width, uint32_t height);
 // Opaque draw state with the viewport of the area, no culling, blending off
 dm::DrawState plain_state(uint32_t width, uint32_t height, uint16_t draw_id);
-// A random blend, write mask and depth setting for target 0
-void random_blend(Random& random, dm::DrawState& state, bool depth);
+// A random blend, write mask and depth setting for one target slot
+void random_blend(Random& random, dm::DrawState& state, bool depth, unsigned target = 0);
 // Vertex at pixel position (x, y), y down, with clip w; exact when the area is a power of two
 dm::Vertex vertex_at(uint32_t index, double x, double y, uint32_t width, uint32_t height,
                      float z = 0.5f, float w = 1.0f);
@@ -53,13 +53,16 @@ TestScene scene_hd(Random& random);
 TestScene scene_uhd(Random& random);
 TestScene scene_slivers(Random& random);
 TestScene scene_discard_order(Random& random);
+// Two overlapping triangles of one draw blended over a cleared target
+TestScene scene_blend_order(Random& random);
 TestScene scene_w_zero(Random& random);
 TestScene scene_behind_eye(Random& random);
 TestScene scene_nan(Random& random);
 TestScene scene_ring_exhausted(Random& random, bool msaa4);
 // 4x MSAA with resolved and sample surfaces stored, cleared and loaded
 TestScene scene_msaa(Random& random);
-// Random passes, draws, states and topologies; size 0 small to 2 large
+// Random passes, tile sizes and orders, targets, draws, blend, depth and stencil states and
+// topologies, each pass with at least one visible blended draw; size 0 small to 2 large
 TestScene scene_random(Random& random, unsigned size);
 
 }  // namespace tb

@@ -65,6 +65,15 @@ void VertexSource::next_beat(VertexPins& drive) {
   }
 }
 
+bool VertexSource::inside_draw() const {
+  size_t start = 0;
+  for (size_t end : draw_end_) {
+    if (taken_ < end) return taken_ > start;
+    start = end;
+  }
+  return false;
+}
+
 void VertexSource::offer_now(VertexPins& drive) { next_beat(drive); }
 
 void VertexSource::clock(uint64_t cycle, bool ready, VertexPins& drive) {

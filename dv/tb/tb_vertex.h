@@ -23,6 +23,8 @@ class VertexSource {
   size_t taken() const { return taken_; }
   size_t total() const { return vertices_.size(); }
   bool done() const { return taken_ == vertices_.size(); }
+  // Some but not all vertices of the current draw have been taken
+  bool inside_draw() const;
   uint64_t first_cycle = 0;  // of the first and last beat taken
   uint64_t last_cycle = 0;
   uint64_t beats = 0;

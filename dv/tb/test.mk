@@ -27,6 +27,7 @@ $(eval $(call top_test,hd,1))
 # Corner cases
 $(eval $(call top_test,slivers,1 2))
 $(eval $(call top_test,discard_order,1 2))
+$(eval $(call top_test,blend_order,1 2))
 $(eval $(call top_test,w_zero,1))
 $(eval $(call top_test,behind_eye,1))
 $(eval $(call top_test,ring_exhausted,1))
@@ -41,11 +42,13 @@ $(eval $(call top_test,err_nan,1))
 $(eval $(call top_test,err_memory,1 2))
 $(eval $(call top_test,err_tag,1))
 
-# Reset in traffic, random initial state and back-pressure
+# Reset in traffic, random initial state, back-pressure and shader returns youngest first
 $(eval $(call top_test,reset_together,1 2))
 $(eval $(call top_test,reset_quiesce,1 2))
+$(eval $(call top_test,reset_random,1 2))
 $(eval $(call top_test,rand_init,1 2 3))
 $(eval $(call top_test,backpressure,1 2))
+$(eval $(call top_test,reorder,1 2))
 
 # Rate, gap and barycentric targets, measured and printed
 $(eval $(call top_test,perf,1))
