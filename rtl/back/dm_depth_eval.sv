@@ -36,6 +36,18 @@ module dm_depth_eval
   typedef logic signed [FixW-1:0] fix_t;
   typedef logic signed [ZW-1:0] z_t;
 
+  typedef struct packed {
+    z_t sum;
+    z_t carry;
+  } carry_save_t;
+
+  function automatic carry_save_t compress(z_t a, z_t b, z_t c);
+    carry_save_t result;
+    result.sum   = a ^ b ^ c;
+    result.carry = ((a & b) | (a & c) | (b & c)) <<< 1;
+    return result;
+  endfunction
+
   // 4x sample offsets in 1/256 pixel divided by 32
   localparam int signed OffX[SAMPLES_PER_PIXEL] = '{-1, 3, -3, 1};
   localparam int signed OffY[SAMPLES_PER_PIXEL] = '{-3, -1, 1, 3};
@@ -193,26 +205,35 @@ module dm_depth_eval
     end
   end
 
-  // Stage four: whole slope products at the block anchor
+  // Stage four: anchor value of the five partial terms, kept in carry-save form so that the
+  // stage has no carry chain
   logic nan_q4;
   logic msaa4_q4;
   logic clamp_q4;
-  z_t z_q4;
-  z_t px_q4;
-  z_t py_q4;
+  z_t anchor_sum_q4;
+  z_t anchor_carry_q4;
   fix_t dx_q4;
   fix_t dy_q4;
   logic [QUADS_PER_GROUP-1:0][1:0] qx_q4;
   logic [QUADS_PER_GROUP-1:0][1:0] qy_q4;
+
+  carry_save_t anchor_low;
+  carry_save_t anchor_high;
+  carry_save_t anchor_whole;
+
+  always_comb begin
+    anchor_low   = compress(z_q3, px_low_q3, py_low_q3);
+    anchor_high  = compress(anchor_low.sum, px_high_q3 <<< Split, py_high_q3 <<< Split);
+    anchor_whole = compress(anchor_high.sum, anchor_high.carry, anchor_low.carry);
+  end
 
   always_ff @(posedge clk_i) begin
     if (valid_q[3]) begin
       nan_q4 <= nan_q3;
       msaa4_q4 <= msaa4_q3;
       clamp_q4 <= clamp_q3;
-      z_q4 <= z_q3;
-      px_q4 <= px_low_q3 + (px_high_q3 <<< Split);
-      py_q4 <= py_low_q3 + (py_high_q3 <<< Split);
+      anchor_sum_q4 <= anchor_whole.sum;
+      anchor_carry_q4 <= anchor_whole.carry;
       dx_q4 <= dx_q3;
       dy_q4 <= dy_q3;
       qx_q4 <= qx_q3;
@@ -265,7 +286,7 @@ module dm_depth_eval
       nan_q5 <= nan_q4;
       msaa4_q5 <= msaa4_q4;
       clamp_q5 <= clamp_q4;
-      anchor_q5 <= z_q4 + px_q4 + py_q4;
+      anchor_q5 <= anchor_sum_q4 + anchor_carry_q4;
       for (int c = 0; c < 8; c++) begin
         column_q5[c] <= column_multiple(dx_q4, 32'(c));
         row_q5[c] <= column_multiple(dy_q4, 32'(c));
