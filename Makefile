@@ -126,6 +126,18 @@ space := $(empty) $(empty)
 TEST_TO_ROOT := $(subst $(space),/,$(patsubst %,..,$(subst /, ,$(TEST_DIR)/name/obj)))
 VERILATOR_TEST_FLAGS := --timing --assert -Wall --x-assign unique --x-initial unique \
                         -CFLAGS -I$(TEST_TO_ROOT)
+
+# With COVERAGE=yes the simulations are built with line, branch and cover-point counters and
+# each seed writes its own data file, so one run gives both the results and make coverage-report
+# its data. Tests of the model alone have no RTL and write none.
+COVERAGE       ?= no
+COVERAGE_DIR   ?= $(BUILD)/coverage
+COVERAGE_FLAGS := --coverage-line --coverage-user
+covered        = $(and $(filter yes,$(COVERAGE)),$(strip $($(1)_TOP)$($($(1)_SHARE)_TOP)))
+coverage_file  = $(COVERAGE_DIR)/data/$(1)_$(2).dat
+ifeq ($(COVERAGE),yes)
+VERILATOR_TEST_FLAGS += $(COVERAGE_FLAGS)
+endif
 TEST_RUN_ARGS = +verilator+seed+$(1) +verilator+rand+reset+2 +seed=$(1)
 
 test_seeds = $(or $(strip $($(1)_SEEDS)),1)
@@ -178,9 +190,11 @@ endef
 
 define seed_rule
 run-test-$(1)-$(2): build-test-$(1)
+	@$(if $(call covered,$(1)),mkdir -p $(COVERAGE_DIR)/data && rm -f $(call coverage_file,$(1),$(2))*,true)
 	@$(PYTHON) $(SCRIPTS)/testrun.py run --dir $(TEST_DIR)/$(1) --name $(1) --seed $(2) \
 	  --timeout $(or $(RUN_TIMEOUT),$($(1)_TIMEOUT),$(TEST_TIMEOUT)) -- \
-	  $(TEST_DIR)/$(1)/obj/$(1) $(call TEST_RUN_ARGS,$(2)) $($(1)_ARGS)
+	  $(TEST_DIR)/$(1)/obj/$(1) $(call TEST_RUN_ARGS,$(2)) $($(1)_ARGS) \
+	  $(if $(call covered,$(1)),+verilator+coverage+file+$(call coverage_file,$(1),$(2)))
 endef
 
 $(foreach name,$(sort $(UNIT_TESTS)),$(eval $(call test_rules,$(name))) \
@@ -215,26 +229,23 @@ elab: tool-elab
 
 # Coverage
 #
-# Every declared simulation is built again in $(BUILD)/coverage with line, branch and
-# cover-point counters. Each seed writes its own data file (the seed is $(2) where the
-# test's arguments are expanded), and the script merges those of the passing runs and
-# checks the RTL against COVERAGE_MIN percent.
+# make coverage builds and runs every declared simulation again in $(BUILD)/coverage with the
+# counters on; CI instead runs make test COVERAGE=yes and then make coverage-report, which
+# merges the data of the passing runs and checks the RTL against COVERAGE_MIN percent.
 
-COVERAGE_DIR        := $(BUILD)/coverage
-COVERAGE_FLAGS      := --coverage-line --coverage-user
 COVERAGE_MIN        ?= 90
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 TEST_PLAN           := doc/verification.rst
 COVERAGE_TESTS      := $(foreach name,$(sort $(TESTS)),$(if $(strip $($(name)_TOP)$($($(name)_SHARE)_TOP)),$(name)))
 
+.PHONY: coverage-report
 coverage:
-	@mkdir -p $(COVERAGE_DIR)/data
-	@rm -f $(COVERAGE_DIR)/data/*.dat
-	+@$(MAKE) $(addprefix check-test-,$(COVERAGE_TESTS)) BUILD=$(COVERAGE_DIR) \
-	  VERILATOR="$(VERILATOR) $(COVERAGE_FLAGS)" \
-	  $(foreach name,$(COVERAGE_TESTS),$(name)_ARGS='$(value $(name)_ARGS) \
-	    +verilator+coverage+file+$(COVERAGE_DIR)/data/$(name)_$$(2).dat')
-	@$(PYTHON) $(SCRIPTS)/coverage.py --data $(COVERAGE_DIR)/data --results $(COVERAGE_DIR)/test \
+	+@$(MAKE) $(addprefix check-test-,$(COVERAGE_TESTS)) BUILD=$(BUILD)/coverage \
+	  COVERAGE=yes COVERAGE_DIR=$(COVERAGE_DIR)
+	+@$(MAKE) coverage-report BUILD=$(BUILD)/coverage COVERAGE_DIR=$(COVERAGE_DIR)
+
+coverage-report:
+	@$(PYTHON) $(SCRIPTS)/coverage.py --data $(COVERAGE_DIR)/data --results $(TEST_DIR) \
 	  --out $(COVERAGE_DIR) --known $(KNOWN_ISSUES) --exclusions $(COVERAGE_EXCLUSIONS) \
 	  --plan $(TEST_PLAN) --min $(COVERAGE_MIN) \
 	  $(foreach name,$(COVERAGE_TESTS),--test $(name)=$(subst $() ,$(comma),$(call test_seeds,$(name))))

@@ -315,7 +315,9 @@ Coverage
 --------
 
 ``make coverage`` builds every declared simulation again with line and user coverage, runs its
-seeds, merges the data of the passing runs and checks the RTL under ``rtl/``. Lines and
+seeds, merges the data of the passing runs and checks the RTL under ``rtl/``. CI saves the
+second build: it runs ``make test COVERAGE=yes``, which turns the counters on in the test builds
+themselves, and then ``make coverage-report``, which makes the same checks on that data. Lines and
 branches must each reach 90% over the whole RTL. A run of a test listed in
 ``dv/known_issues.txt`` that fails is left out, and any other failed run fails the target.
 Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its reason. The target also

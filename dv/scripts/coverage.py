@@ -16,6 +16,7 @@ import known_issues  # noqa: E402
 KINDS = ("line", "branch", "cover")
 COVER_RE = re.compile(r"`DM_COVER\(\s*(\w+)|^[ \t]*(\w+)[ \t]*:[ \t]*cover[ \t]+property\b", re.MULTILINE)
 PLAN_RE = re.compile(r"``(dm_\w+)\.(\w+)``")
+FILE_SUFFIXES = ("sv", "svh", "f", "cpp", "h", "rst", "tsv", "txt")
 
 
 class CoverageError(Exception):
@@ -214,8 +215,10 @@ def rtl_covers():
 
 
 def plan_covers(path):
+    """Cover points the plan names as ``module.point``; a file name such as ``dm_x.sv`` is none."""
     with open(path, encoding="utf-8") as handle:
-        return {f"{module}.{name}" for module, name in PLAN_RE.findall(handle.read())}
+        return {f"{module}.{name}" for module, name in PLAN_RE.findall(handle.read())
+                if name not in FILE_SUFFIXES}
 
 
 # -------------------------------------------------------------------------------------------

@@ -56,7 +56,7 @@ See [Status](#status) for what runs end to end today.
 ## Building and testing
 
 The test command is `make test`. `.ci/run` installs what it needs and runs `make lint`,
-`make test`, `make elab`, `make mutants`, `make formal` and `make coverage`. The tools and their
+`make test COVERAGE=yes`, `make elab`, `make mutants`, `make formal` and `make coverage-report`. The tools and their
 versions are listed in `tools/README.rst`. Verilator, slang, Yosys, SymbiYosys and eqy come with
 the machine, as do the team's synthesis tools.
 
@@ -69,6 +69,7 @@ the machine, as do the team's synthesis tools.
 | `make mutants` | The 30 rows of the mutant table, each applied to a copy of `rtl/` and run against its test |
 | `make formal` | The scoreboard and switch proofs, and the simulations that run the same properties as assertions |
 | `make coverage` | Every test built again with line, branch and cover-point counters, checked against 90% |
+| `make test COVERAGE=yes`, then `make coverage-report` | The same checks with the counters in the test builds, as CI runs them |
 | `make synth` | Synthesis of the whole design, or of one unit with `SYNTH_TOP=dm_<unit>` |
 
 `make pnr` is not written yet and fails.
