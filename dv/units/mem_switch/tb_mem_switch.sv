@@ -987,7 +987,7 @@ module tb_mem_switch;
     latency_max = 320;
     port_reads_peak = 0;
     for (int p = 0; p < Ports; p++) axi_reads_peak[p] = 0;
-    run_cycles(3000);
+    run_cycles(6000);
     drain("read limit");
     $display("reads in flight: peak %0d per port, limit %0d", port_reads_peak, ReadsPerPort);
     for (int p = 0; p < Ports; p++) begin
