@@ -737,6 +737,9 @@ void SceneRun::check_resolve() {
       if (!target.enable || target.format != dm::FMT_RGBA8 || target.store_op != dm::STORE_BOTH) {
         continue;
       }
+      // Empty tiles of a target without a load or clear are not stored at all, so their two
+      // surfaces keep unrelated initial bytes
+      if (target.load_op == dm::LOAD_DONT_CARE) continue;
       const dm::Memory* memories[2] = {&env_.memory, &model_memory_};
       const char* names[2] = {"block", "model"};
       for (unsigned m = 0; m < 2; m++) {

@@ -867,6 +867,19 @@ TestScene scene_random(Random& random, unsigned size) {
       const double extent = std::max(w, h) * (random.chance(0.3) ? 0.8 : 0.2);
       std::vector<dm::Vertex> vertices = random_topology(random, w, h, topology, triangles, extent,
                                                          0x10000 * d, restart, restart_index);
+      if (random.chance(0.4)) {
+        // Scaling a whole vertex keeps its screen position and depth but not its w, so the
+        // barycentrics become perspective-correct. A vertex behind the eye sends its triangles
+        // down the homogeneous path.
+        for (dm::Vertex& v : vertices) {
+          const float scale = float(0.25 + 3.0 * random.uniform());
+          v.x *= scale;
+          v.y *= scale;
+          v.z *= scale;
+          v.w *= scale;
+          if (d != 0 && random.chance(0.03)) v.w = -v.w;
+        }
+      }
       if (d == 0) {
         // A list draw of its own first, then the random topology
         b.draw(dm::TOPO_TRI_LIST, visible_triangle(random, w, h, 0x10000 * draws));
