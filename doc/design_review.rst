@@ -35,9 +35,11 @@ First review
      - The bin tail table relied on an epoch field. From random power-up contents, or after 2^k
        jobs, stale entries read as live and lists were appended into reused memory.
      - High
-     - The header dump clears every entry as it reads it, the whole table is swept once after
-       reset, and no epoch is kept.
-     - List-writer unit test from random RAM contents with many jobs of alternating area sizes.
+     - The header dump clears every entry as it reads it, and no epoch is kept. After reset the
+       table is cleared in the background behind a clean mark, and a pass waits only until the
+       entries of its own bin grid are clear.
+     - List-writer unit test from random RAM contents with many jobs of alternating area sizes,
+       and ``list_writer_start`` with passes right after each reset over alternating areas.
    * - R3
      - The writer reset the ring once lists were fetched, while record reads were still in
        flight, so the last tile could read a rewritten record or a stale cached state.

@@ -109,6 +109,10 @@ Unit tests
      - 1 2 3 5 6 7 8 10
      - The seed picks a scenario (random, partial render, reset, errors). Rings against the
        model at every job
+   * - ``list_writer_start``, ``list_writer_slow``
+     - 1 2 3, 4
+     - Passes right after each reset over alternating table areas, input taken from the first
+       clock, and the same with slow write responses that run the writer out of write tags
    * - ``list_writer_perf``
      - 4 9
      - Bytes per triangle on the bus against the 72-byte budget
@@ -393,6 +397,8 @@ The cover points of the RTL are these.
      - A state record line
    * - ``dm_raster.c_prim_fifo_deep``
      - More than eight primitives queued in the rasterizer
+   * - ``dm_depth.c_group_with_beat``
+     - A rasterized group and a retired beat admitted in one clock
    * - ``dm_regs.c_slverr``
      - An APB access answered with an error
    * - ``dm_regs.c_w1c_with_set``
