@@ -83,7 +83,7 @@ module dm_lw_out
   logic [Sources-1:0] req;
   logic [Sources-1:0] gnt;
   logic tag_free;
-  logic skid_ready;
+  logic chosen_ready;
   logic issue;
   lw_line_t chosen;
 
@@ -110,7 +110,7 @@ module dm_lw_out
     end
   end
 
-  assign issue = (|req) && tag_free && skid_ready;
+  assign issue = (|req) && tag_free && chosen_ready;
   always_comb begin
     for (int unsigned b = 0; b < LW_BANKS; b++) begin
       comb_ready_o[b] = issue && gnt[0] && (|pick[2*b+:2]) && (pending[2*b+:2] == pick[2*b+:2]);
@@ -162,27 +162,55 @@ module dm_lw_out
   end
 
   // Registered request
+  //
+  // The chosen line is registered with its tag before the ring base is added, because the
+  // piece pick, the source mux and the address adder do not fit one clock together.
+  typedef struct packed {
+    logic [MEM_TAG_W-1:0] tag;
+    lw_line_t             line;
+  } tagged_line_t;
+
+  tagged_line_t chosen_in;
+  logic chosen_valid;
+  logic req_ready;
+  tagged_line_t chosen_out;
   mem_wr_req_t req_in;
 
-  assign req_in.line = ring_base_line_i + LINE_ADDR_W'(chosen.line);
-  assign req_in.tag  = next_tag_q;
-  assign req_in.data = chosen.data;
-  assign req_in.strb = chosen.strb;
+  assign chosen_in.tag  = next_tag_q;
+  assign chosen_in.line = chosen;
+
+  dm_skid #(
+      .T(tagged_line_t)
+  ) u_chosen (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (issue),
+      .in_ready_o (chosen_ready),
+      .in_data_i  (chosen_in),
+      .out_valid_o(chosen_valid),
+      .out_ready_i(req_ready),
+      .out_data_o (chosen_out)
+  );
+
+  assign req_in.line = ring_base_line_i + LINE_ADDR_W'(chosen_out.line.line);
+  assign req_in.tag  = chosen_out.tag;
+  assign req_in.data = chosen_out.line.data;
+  assign req_in.strb = chosen_out.line.strb;
 
   dm_skid #(
       .T(mem_wr_req_t)
   ) u_req (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (issue),
-      .in_ready_o (skid_ready),
+      .in_valid_i (chosen_valid),
+      .in_ready_o (req_ready),
       .in_data_i  (req_in),
       .out_valid_o(wr_req_valid_o),
       .out_ready_i(wr_req_ready_i),
       .out_data_o (wr_req_o)
   );
 
-  assign idle_o = (outstanding_q == '0) && !wr_req_valid_o;
+  assign idle_o = (outstanding_q == '0) && !chosen_valid && !wr_req_valid_o;
 
   // Checks
   `DM_ASSERT_IMPL(a_b_in_flight, wr_rsp_valid_i, busy_q[wr_rsp_i.tag])

@@ -126,33 +126,51 @@ module dm_lw_records
   end
 
   logic ready_to_work;
+  logic line_valid;
+  logic line_ready;
+  lw_line_t line;
   logic line_done;
   logic order_done;
 
   assign ready_to_work = info_out_valid && data_out_valid;
-  assign out_valid_o = ready_to_work && (step != StepDone);
-  assign line_done = out_valid_o && out_ready_i;
+  assign line_valid = ready_to_work && (step != StepDone);
+  assign line_done = line_valid && line_ready;
   assign order_done = ready_to_work && ((step == StepDone) || (line_done && step_next == StepDone));
   assign info_pop = order_done;
   assign data_pop = order_done && info_head.pop;
 
   always_comb begin
-    out_o.strb = '1;
+    line.strb = '1;
     unique case (step)
       StepState: begin
-        out_o.line = info_head.state_line;
-        out_o.data = state_rec;
+        line.line = info_head.state_line;
+        line.data = state_rec;
       end
       StepSecond: begin
-        out_o.line = info_head.rec_line + 1'b1;
-        out_o.data = record[1023:512];
+        line.line = info_head.rec_line + 1'b1;
+        line.data = record[1023:512];
       end
       default: begin
-        out_o.line = info_head.rec_line;
-        out_o.data = record[511:0];
+        line.line = info_head.rec_line;
+        line.data = record[511:0];
       end
     endcase
   end
+
+  // The line is registered here so that the step decode and the write port's arbitration and
+  // address adder fall in different cycles
+  dm_skid #(
+      .T(lw_line_t)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (line_valid),
+      .in_ready_o (line_ready),
+      .in_data_i  (line),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_data_o (out_o)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -164,7 +182,7 @@ module dm_lw_records
     end
   end
 
-  assign idle_o       = !info_out_valid && (step_q == StepState);
+  assign idle_o       = !info_out_valid && (step_q == StepState) && !out_valid_o;
   assign data_empty_o = (data_count == '0);
 
   // Checks
