@@ -2,11 +2,10 @@
 // one plane evaluation and one read-modify-write pipeline.
 //
 // A retired beat that needs the late test takes the pipeline ahead of a rasterized group. Every
-// other retired beat rides a lane of its own beside the pipeline with the same latency, so a
-// group and such a beat enter in one clock and beats still reach blend in retire order. A group
-// enters only with a tag, its holding slots and a reserved place in the output FIFO, and a beat
-// only with a place in the blend FIFO, so the pipeline never stalls and late groups can always
-// drain. A group goes late when its draw may discard or a late group is pending at one of its
+// other retired beat only queues behind the beats before it, so a group and such a beat enter in
+// one clock, and beats reach blend in retire order. A group enters only with a tag, its holding
+// slots and a reserved place in the output FIFO, and a beat only with a place in the blend FIFO,
+// so the pipeline never stalls and late groups can always drain. A group goes late when its draw may discard or a late group is pending at one of its
 // quads, and the pending count falls when that late group's depth and stencil write is made.
 
 `include "dm_assert.svh"
@@ -58,10 +57,10 @@ module dm_depth
 
   localparam int unsigned EvalStages = 9;
   localparam int unsigned TestStages = 4;
-  localparam int unsigned LaneStages = 1 + EvalStages + TestStages;
+  localparam int unsigned PipeStages = 1 + EvalStages + TestStages;
   localparam int unsigned PayloadDepth = 16;
   localparam int unsigned PayloadCountW = $clog2(PayloadDepth + 1);
-  // The credit of an output entry comes back 17 cycles after its admission, so 32 entries
+  // The credit of an output entry comes back up to 17 cycles after its admission, so 32 entries
   // keep one group and one beat per clock. The RAM macros are 32 deep anyway.
   localparam int unsigned OutDepth = 32;
   localparam int unsigned CreditW = $clog2(OutDepth + 1);
@@ -393,25 +392,6 @@ module dm_depth
     end
   end
 
-  // Retired beats ride beside the pipeline and leave with the test result of their kind
-  logic [LaneStages-1:0] lane_valid_q;
-  logic [LaneStages-1:0] lane_test_q;
-  logic lane_done;
-  logic lane_done_test;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lane_valid_q <= '0;
-      lane_test_q  <= '0;
-    end else begin
-      lane_valid_q <= {lane_valid_q[LaneStages-2:0], take_late};
-      lane_test_q  <= {lane_test_q[LaneStages-2:0], take_test};
-    end
-  end
-
-  assign lane_done = lane_valid_q[LaneStages-1];
-  assign lane_done_test = lane_test_q[LaneStages-1];
-
   // Payloads queue in admission order and meet their items at the test output
   logic grp_payload_valid;
   logic grp_payload_in_ready;
@@ -427,6 +407,8 @@ module dm_depth
   beat_rest_t late_payload_rest;
   logic [PayloadCountW-1:0] late_payload_count;
   logic [PayloadCountW-1:0] late_payload_rest_count;
+  logic late_head_test;
+  logic late_pop;
 
   dm_fifo_ram #(
       .T    (group_t),
@@ -455,7 +437,7 @@ module dm_depth
       .in_ready_o (late_payload_in_ready),
       .in_data_i  (late.group),
       .out_valid_o(late_payload_valid),
-      .out_ready_i(lane_done),
+      .out_ready_i(late_pop),
       .out_data_o (late_payload_group),
       .count_o    (late_payload_count)
   );
@@ -471,7 +453,7 @@ module dm_depth
       .in_ready_o (late_payload_rest_in_ready),
       .in_data_i  (rest_of(late)),
       .out_valid_o(late_payload_rest_valid),
-      .out_ready_i(lane_done),
+      .out_ready_i(late_pop),
       .out_data_o (late_payload_rest),
       .count_o    (late_payload_rest_count)
   );
@@ -530,7 +512,7 @@ module dm_depth
       if (done.kind != KIND_MARKER) begin
         done_group.quad[k].coverage = test_coverage[k];
       end
-      if (lane_done_test) begin
+      if (late_head_test) begin
         done_beat.group.quad[k].coverage = test_coverage[k];
       end else if (late_payload.group.late) begin
         done_beat.group.quad[k].coverage = late_coverage_q[k];
@@ -541,7 +523,15 @@ module dm_depth
   assign done_drop = test_valid && (done.kind == KIND_EARLY || done.kind == KIND_LATE) && !done_any;
   assign done_issue = test_valid && (done.kind == KIND_MARKER
       || ((done.kind == KIND_EARLY || done.kind == KIND_LATE) && done_any));
-  assign done_blend = lane_done;
+
+  // A beat that needs no late test leaves once it reaches the head. A tested beat leaves with
+  // its result, and by then every beat ahead of it has left, because each left at the latest
+  // one pipeline length after its admission.
+  assign late_head_test = late_payload.group.late && late_payload.first;
+  assign late_pop = late_payload_valid
+      && (!late_head_test || (test_valid && done.kind == KIND_TEST));
+  assign done_blend = late_pop;
+
   assign grp_payload_pop = test_valid && done.kind != KIND_TEST;
   assign done_release = test_valid && (done.kind == KIND_TEST
       || (done.kind == KIND_LATE && !done_any));
@@ -690,8 +680,8 @@ module dm_depth
   end
 
   assign busy_o = grp_valid || late_valid || admit_valid_q || (|eval_valid_q) || (|test_valid_q)
-      || (|lane_valid_q) || (|out_reserved_q) || (|blend_reserved_q) || grp_payload_valid
-      || late_payload_valid || issue_valid_o || blend_push_q;
+      || (|out_reserved_q) || (|blend_reserved_q) || grp_payload_valid || late_payload_valid
+      || issue_valid_o || blend_push_q;
 
   // Checks
   `DM_ASSERT_KNOWN(a_valid_known, {grp_valid_i, late_valid_i, out_ready_i, blend_ready_i})
@@ -701,13 +691,13 @@ module dm_depth
   `DM_ASSERT_NEVER(a_late_payload_overflow, take_late && !late_payload_in_ready)
   `DM_ASSERT(a_eval_aligned, eval_valid == tested_valid)
   `DM_ASSERT_IMPL(a_grp_payload_ready, grp_payload_pop, grp_payload_valid)
-  `DM_ASSERT_IMPL(a_late_payload_ready, lane_done, late_payload_valid && late_payload_rest_valid)
+  `DM_ASSERT_IMPL(a_test_at_head, test_valid && done.kind == KIND_TEST,
+                  late_payload_valid && late_payload_rest_valid && late_head_test)
   `DM_ASSERT(
       a_late_payload_halves,
       late_payload_count == late_payload_rest_count && late_payload_in_ready == late_payload_rest_in_ready)
-  `DM_ASSERT(a_grp_payload_bound, grp_payload_count <= PayloadCountW'(LaneStages))
-  `DM_ASSERT(a_lane_aligned,
-             (lane_done && lane_done_test) == (test_valid && done.kind == KIND_TEST))
+  `DM_ASSERT(a_grp_payload_bound, grp_payload_count <= PayloadCountW'(PipeStages))
+  `DM_ASSERT(a_late_payload_bound, late_payload_count <= PayloadCountW'(PipeStages))
   `DM_ASSERT_NEVER(a_test_with_group, take_test && take_grp)
   `DM_COVER(c_group_with_beat, take_grp && take_late)
   `DM_ASSERT(
