@@ -2,10 +2,12 @@
 //
 // A beat takes one pass per colour word of its quads, and RGBA16F at 4x takes each word in two
 // passes of two banks, so sixteen FP16 blends serve both sample counts. A pass reads a word from
-// each of its banks, blends every enabled lane and writes the lanes back. Blend does not forward:
-// a pass waits in the input stage while a pass still in the pipeline will write one of its
-// words, so its read always sees the earlier write. A pass whose result does not depend on the
-// stored word (blending off, every channel written) neither reads nor waits.
+// each of its banks, blends every enabled lane and writes the lanes back. A pass that reads a
+// word waits in the input stage until every earlier pass writing that word is at most two
+// clocks from its write. Writes that land in the clock of the read or the one after are kept and
+// merged into the returned word by lane, so a chain of blends on one word runs at one pass per
+// eleven clocks. A pass whose result does not depend on the stored word (blending off, every
+// channel written) neither reads nor waits.
 
 `include "dm_assert.svh"
 
@@ -37,6 +39,7 @@ module dm_blend
   localparam int unsigned MathStages = 10;
   localparam int unsigned UnormStages = 7;
   localparam int unsigned Flight = ReadStages + MathStages;
+  localparam int unsigned Forwarded = 2;
   localparam int unsigned HalfLanes = TB_LANES / 2;
   localparam int unsigned HalfUnits = 16;
 
@@ -145,12 +148,14 @@ module dm_blend
   assign s0_operands.constant = s0_q.group.state.blend_constant;
   assign s0_operands.color = s0_q.color;
 
-  // Passes in flight; all but the one writing now have their write still ahead
+  // Passes in flight. A reading pass waits while an earlier writer of its word is more than two
+  // stages short of the write stage. The two stages closest to it write in the clock of the read
+  // or the one after, and those writes reach the pass through the merge below.
   pass_t [Flight-1:0] flight_q;
 
   always_comb begin
     s0_hazard = 1'b0;
-    for (int unsigned f = 0; f < Flight - 1; f++) begin
+    for (int unsigned f = 0; f < Flight - 1 - Forwarded; f++) begin
       for (int unsigned k = 0; k < TB_BANKS; k++) begin
         if (flight_q[f].valid && flight_q[f].bank_en[k] && s0_work.reads && s0_work.bank_en[k]
             && flight_q[f].buffer == s0_work.buffer && flight_q[f].addr[k] == s0_work.addr[k])
@@ -220,6 +225,75 @@ module dm_blend
     assign tb_rd_o[k].addr   = flight_q[0].addr[k];
   end
 
+  // Recent writes. A write that lands in the clock of a read or the clock after it is missing
+  // from the returned word, so its lanes are taken from here instead. Lane selects are worked
+  // out while the pass is one stage short of its data.
+  logic [TB_BANKS-1:0] last_valid_q;
+  tb_wr_req_t [TB_BANKS-1:0] last_q;
+  logic [TB_BANKS-1:0][TB_WORD_W-1:0] before_last_q;
+  logic [TB_BANKS-1:0][TB_LANES-1:0] take_last_q;
+  logic [TB_BANKS-1:0][TB_LANES-1:0] take_before_q;
+  pass_t merge_pass;
+
+  assign merge_pass = flight_q[ReadStages-2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_valid_q <= '0;
+    end else begin
+      last_valid_q <= tb_wr_valid_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned k = 0; k < TB_BANKS; k++) begin
+      before_last_q[k] <= last_q[k].data;
+      if (tb_wr_valid_o[k]) begin
+        last_q[k] <= tb_wr_o[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_last_q   <= '0;
+      take_before_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < TB_BANKS; k++) begin
+        logic reading;
+        logic now;
+        logic last;
+        reading = merge_pass.valid && merge_pass.reads && merge_pass.bank_en[k];
+        now = reading && tb_wr_valid_o[k] && tb_wr_o[k].buffer == merge_pass.buffer
+            && tb_wr_o[k].addr == merge_pass.addr[k];
+        last = reading && last_valid_q[k] && last_q[k].buffer == merge_pass.buffer
+            && last_q[k].addr == merge_pass.addr[k];
+        for (int unsigned l = 0; l < TB_LANES; l++) begin
+          take_last_q[k][l] <= now && tb_wr_o[k].lane_en[l];
+          take_before_q[k][l] <= last && last_q[k].lane_en[l]
+              && !(now && tb_wr_o[k].lane_en[l]);
+        end
+      end
+    end
+  end
+
+  // Stored words with the recent writes merged in
+  logic [TB_BANKS-1:0][TB_WORD_W-1:0] stored;
+
+  always_comb begin
+    for (int unsigned k = 0; k < TB_BANKS; k++) begin
+      for (int unsigned l = 0; l < TB_LANES; l++) begin
+        if (take_last_q[k][l]) begin
+          stored[k][TB_LANE_W*l+:TB_LANE_W] = last_q[k].data[TB_LANE_W*l+:TB_LANE_W];
+        end else if (take_before_q[k][l]) begin
+          stored[k][TB_LANE_W*l+:TB_LANE_W] = before_last_q[k][TB_LANE_W*l+:TB_LANE_W];
+        end else begin
+          stored[k][TB_LANE_W*l+:TB_LANE_W] = tb_rd_data_i[k][TB_LANE_W*l+:TB_LANE_W];
+        end
+      end
+    end
+  end
+
   // Arithmetic on the returned words
   pass_t math_in;
   operands_t math_ops;
@@ -240,7 +314,7 @@ module dm_blend
           .state_i   (math_ops.state),
           .source_i  (math_ops.color[Pixel]),
           .constant_i(math_ops.constant),
-          .stored_i  (tb_rd_data_i[k][TB_LANE_W*l+:TB_LANE_W]),
+          .stored_i  (stored[k][TB_LANE_W*l+:TB_LANE_W]),
           .result_o  (unorm_result[k][TB_LANE_W*l+:TB_LANE_W])
       );
     end
@@ -287,7 +361,7 @@ module dm_blend
         .state_i   (math_ops.state),
         .source_i  (math_ops.color[{bank, lane[2:1]}]),
         .constant_i(math_ops.constant),
-        .stored_i  (tb_rd_data_i[bank][COLOR_W*lane+:COLOR_W]),
+        .stored_i  (stored[bank][COLOR_W*lane+:COLOR_W]),
         .result_o  (half_out[u])
     );
   end
@@ -344,15 +418,15 @@ module dm_blend
   // late flags have no use here
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_fields;
-  assign unused_fields = ^{math_in, write_pass, s0_q};
+  assign unused_fields = ^{math_in, write_pass, merge_pass, s0_q};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // A word being written was read by no younger pass still in flight
+  // A word being written was read by no younger pass past the reach of the merge
   logic stale_read;
 
   always_comb begin
     stale_read = 1'b0;
-    for (int unsigned f = 0; f < Flight - 1; f++) begin
+    for (int unsigned f = Forwarded; f < Flight - 1; f++) begin
       for (int unsigned k = 0; k < TB_BANKS; k++) begin
         if (write_pass.valid && write_pass.bank_en[k] && flight_q[f].valid && flight_q[f].reads
             && flight_q[f].bank_en[k] && flight_q[f].buffer == write_pass.buffer

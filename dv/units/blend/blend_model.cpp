@@ -20,6 +20,9 @@ uint32_t *word_at(int buffer, int bank, int addr) {
   return words[(buffer << 12) | (bank << 8) | addr];
 }
 
+// Word of each bank that the last beat changed, or -1
+int touched[4] = {-1, -1, -1, -1};
+
 double half_value(uint16_t h) {
   int sign = h >> 15, exponent = (h >> 10) & 31, fraction = h & 1023;
   double v;
@@ -188,6 +191,8 @@ extern "C" void blend_model_write(int buffer, int bank, int addr, const svBitVec
   for (int l = 0; l < 16; l++) w[l] = data[l];
 }
 
+extern "C" int blend_model_touched(int bank) { return touched[bank]; }
+
 extern "C" void blend_model_read(int buffer, int bank, int addr, svBitVecVal *data) {
   uint32_t *w = word_at(buffer, bank, addr);
   for (int l = 0; l < 16; l++) data[l] = w[l];
@@ -203,6 +208,7 @@ extern "C" void blend_model_beat(int buffer, int block, int msaa4, int formats, 
   int format = (formats >> (2 * target)) & 3;
   int base = 0;
   for (int u = 0; u < target; u++) base += (((formats >> (2 * u)) & 3) == RGBA16F) ? 2 : 1;
+  for (int k = 0; k < 4; k++) touched[k] = -1;
   if (write_mask == 0) return;
   for (int k = 0; k < 4; k++) {
     if (!(quad_valid >> k & 1)) continue;
@@ -228,6 +234,7 @@ extern "C" void blend_model_beat(int buffer, int block, int msaa4, int formats, 
         int addr = ((layer & 3) << 6) | ((((index >> 5) & 1) | ((layer >> 2) & 1)) << 5) |
                    ((((index >> 4) & 1) | ((layer >> 3) & 1)) << 4) | (index & 15);
         uint32_t *w = word_at(buffer, k, addr);
+        touched[k] = addr;
         if (format == RGBA16F) {
           uint64_t stored = uint64_t(w[lane]) | uint64_t(w[lane + 1]) << 32;
           uint64_t result = blend_half(stored, source, uint64_t(constant), b);

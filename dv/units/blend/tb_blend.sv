@@ -6,6 +6,11 @@ module tb_blend;
 
   localparam int unsigned BeatsPerPhase = 3000;
   localparam int unsigned Phases = 5;
+  localparam int unsigned WordBeats = 600;
+
+  // A pass that reads a word starts no sooner than eleven clocks after the last earlier pass that
+  // writes it; a pass that does not read starts in the clock after the pass before it
+  localparam int unsigned ChainInterval = 11;
 
   import "DPI-C" function void blend_model_write(
     int buffer,
@@ -19,6 +24,7 @@ module tb_blend;
     int addr,
     output bit [TB_WORD_W-1:0] data
   );
+  import "DPI-C" function int blend_model_touched(int bank);
   import "DPI-C" function void blend_model_beat(
     int buffer,
     int block,
@@ -127,7 +133,20 @@ module tb_blend;
   int unsigned   commits_seen;
   int unsigned   beats_sent;
   int unsigned   stalls;
+  int unsigned   cycle;
   block_commit_t expected_commits[$];
+
+  // Writes the word scenario expects in each bank, as the model's word after each beat
+  typedef struct {
+    int addr;
+    logic [TB_WORD_W-1:0] data;
+  } word_write_t;
+
+  bit            word_mode;
+  int unsigned   word_writes;
+  word_write_t   expected_writes[TB_BANKS][$];
+
+  always @(posedge clk) cycle <= rst_n ? cycle + 1 : 0;
 
   function automatic logic [15:0] random_half();
     int unsigned pick;
@@ -331,6 +350,161 @@ module tb_blend;
     check_contents();
   endtask
 
+  // One word hammered by back-to-back 1x beats of one target, most of them blended, with the
+  // input always valid. Each beat is a single pass and a beat's handshake falls in the clock its
+  // predecessor starts, so the model gives the gap between every two handshakes.
+  task automatic run_word(color_format_e format);
+    retire_t beats[$];
+    retire_t beat;
+    logic [TB_BANKS-1:0] bank_en;
+    logic [TB_BANKS-1:0] written;
+    logic reads;
+    int unsigned last_write[TB_BANKS];
+    int unsigned start[WordBeats];
+    int unsigned previous_cycle;
+    int unsigned blended;
+    int unsigned late;
+
+    written = '0;
+    blended = 0;
+    late = 0;
+    previous_cycle = 0;
+    for (int i = 0; i < WordBeats; i++) begin
+      make_group(0, beats);
+      beat = beats[0];
+      beat.group.msaa4 = 1'b0;
+      beat.group.buffer = 1'b1;
+      beat.group.block_in_tile = 4'd1;
+      beat.group.targets = 3'd1;
+      beat.group.formats[0] = format;
+      beat.target = '0;
+      beat.first = 1'b1;
+      beat.last = 1'b1;
+      for (int k = 0; k < QUADS_PER_GROUP; k++) begin
+        beat.group.quad[k].valid = ($urandom_range(0, 7) != 0);
+        beat.group.quad[k].qx = {1'b1, 1'(k)};
+        beat.group.quad[k].qy = {1'b0, 1'(k >> 1)};
+        beat.group.quad[k].coverage = 16'($urandom) & 16'h1111;
+      end
+      if ($urandom_range(0, 4) == 0) begin
+        beat.group.state.blend[0].enable = 1'b0;
+        beat.group.state.blend[0].write_mask = 4'hF;
+      end else begin
+        beat.group.state.blend[0].enable = 1'b1;
+      end
+
+      // Banks the pass writes, and whether it reads them first
+      reads = beat.group.state.blend[0].enable || beat.group.state.blend[0].write_mask != 4'hF;
+      for (int k = 0; k < TB_BANKS; k++) begin
+        bank_en[k] = 1'b0;
+        for (int p = 0; p < PIXELS_PER_QUAD; p++) begin
+          if (beat.group.quad[k].valid && !beat.discard[4*k+p]
+              && beat.group.quad[k].coverage[4*p]) begin
+            bank_en[k] = beat.group.state.blend[0].write_mask != '0;
+          end
+        end
+      end
+
+      // Start clock of the pass in the rate model
+      start[i] = (i == 0) ? 0 : start[i-1] + 1;
+      for (int k = 0; k < TB_BANKS; k++) begin
+        if (reads && bank_en[k] && written[k] && last_write[k] + ChainInterval > start[i]) begin
+          start[i] = last_write[k] + ChainInterval;
+        end
+      end
+      for (int k = 0; k < TB_BANKS; k++) begin
+        if (bank_en[k]) begin
+          written[k] = 1'b1;
+          last_write[k] = start[i];
+        end
+      end
+      if (reads && bank_en != '0) blended++;
+
+      @(negedge clk);
+      in_valid = 1'b1;
+      in_beat  = beat;
+      @(posedge clk);
+      while (!in_ready) begin
+        stalls++;
+        @(posedge clk);
+      end
+      if (i >= 2 && cycle - previous_cycle != start[i-1] - start[i-2]) begin
+        late++;
+        if (late < 6) begin
+          $display("ERROR: word beat %0d came %0d clocks after the one before, model %0d", i,
+                   cycle - previous_cycle, start[i-1] - start[i-2]);
+        end
+      end
+      previous_cycle = cycle;
+      model_beat(beat);
+      for (int k = 0; k < TB_BANKS; k++) begin
+        word_write_t w;
+        w.addr = blend_model_touched(k);
+        if (w.addr >= 0) begin
+          blend_model_read(1, k, w.addr, w.data);
+          expected_writes[k].push_back(w);
+        end
+      end
+      expected_commits.push_back('{buffer: beat.group.buffer, block_in_tile: 4'd1});
+      beats_sent++;
+    end
+    @(negedge clk);
+    in_valid = 1'b0;
+    repeat (40) @(negedge clk);
+    if (late != 0) begin
+      $display("ERROR: %0d word beats off the rate model", late);
+      errors += late;
+    end
+    if (busy || expected_commits.size() != 0) begin
+      $display("ERROR: blend busy or %0d commits missing after the word beats",
+               expected_commits.size());
+      errors++;
+      expected_commits.delete();
+    end
+    for (int k = 0; k < TB_BANKS; k++) begin
+      if (expected_writes[k].size() != 0) begin
+        $display("ERROR: %0d word writes missing in bank %0d", expected_writes[k].size(), k);
+        errors++;
+        expected_writes[k].delete();
+      end
+    end
+    $display("blend word %s: %0d beats, %0d blended, %0d clocks by the model", format.name(),
+             WordBeats, blended, start[WordBeats-1]);
+    check_contents();
+  endtask
+
+  // In the word scenario every write must match the model's word after its beat in the lanes
+  // it writes, so a wrong value is caught even when a later beat covers it
+  initial begin
+    forever begin
+      @(posedge clk);
+      for (int k = 0; k < TB_BANKS; k++) begin
+        if (word_mode && rst_n && bl_wr_valid[k]) begin
+          if (expected_writes[k].size() == 0) begin
+            $display("ERROR: unexpected write in bank %0d", k);
+            errors++;
+          end else begin
+            word_write_t want;
+            want = expected_writes[k].pop_front();
+            word_writes++;
+            for (int l = 0; l < TB_LANES; l++) begin
+              if (bl_wr[k].lane_en[l] && (bl_wr[k].addr != 8'(want.addr)
+                  || bl_wr[k].data[TB_LANE_W*l+:TB_LANE_W]
+                  !== want.data[TB_LANE_W*l+:TB_LANE_W])) begin
+                errors++;
+                if (errors < 12) begin
+                  $display("ERROR: bank %0d addr %0d lane %0d wrote %h, model %h at addr %0d", k,
+                           bl_wr[k].addr, l, bl_wr[k].data[TB_LANE_W*l+:TB_LANE_W],
+                           want.data[TB_LANE_W*l+:TB_LANE_W], want.addr);
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
   // Commit order follows the groups' last beats
   initial begin
     forever begin
@@ -358,6 +532,7 @@ module tb_blend;
     commits_seen = 0;
     beats_sent = 0;
     stalls = 0;
+    word_writes = 0;
     rst_n = 1'b0;
     in_valid = 1'b0;
     in_beat = '0;
@@ -370,14 +545,26 @@ module tb_blend;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     initialize();
-    for (int phase = 0; phase < Phases; phase++) begin
-      run_phase(phase, phase == 3);
+    word_mode = $test$plusargs("word");
+    if (word_mode) begin
+      run_word(FMT_RGBA8);
+      run_word(FMT_RGB10A2);
+      run_word(FMT_RGBA16F);
+    end else begin
+      for (int phase = 0; phase < Phases; phase++) begin
+        run_phase(phase, phase == 3);
+      end
+    end
+    if (word_mode && word_writes == 0) begin
+      $display("ERROR: no word write compared");
+      errors++;
     end
     if (stalls == 0 || commits_seen == 0) begin
       $display("ERROR: no hazard stall or no commit seen");
       errors++;
     end
-    $display("blend: %0d beats, %0d commits, %0d stall cycles", beats_sent, commits_seen, stalls);
+    $display("blend: %0d beats, %0d commits, %0d stall cycles, %0d word writes compared",
+             beats_sent, commits_seen, stalls, word_writes);
     if (errors == 0) $display("tb_blend PASS");
     else $display("tb_blend FAIL (%0d errors)", errors);
     $finish(errors != 0);
