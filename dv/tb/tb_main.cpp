@@ -825,6 +825,12 @@ int main(int argc, char** argv) {
        }},
       {"perf", test_perf},
       {"long_random", [](Context& c) { test_random(c, 2, 12); }},
+      {"long_reorder",
+       [](Context& c) {
+         backpressure(c.config);
+         c.config.shader.youngest_first = true;
+         test_random(c, 1, 4);
+       }},
       {"long_backpressure",
        [](Context& c) {
          backpressure(c.config);

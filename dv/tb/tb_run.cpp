@@ -510,7 +510,7 @@ void SceneRun::match_group(const GroupPins& g) {
       const char* what = e.buffer != g.buffer || e.front_facing != g.front_facing ||
                                  e.may_discard != g.may_discard || e.targets != g.targets
                              ? "fields"
-                             : "coverage";
+                             : "coverage masks";
       stream_error(strprintf("%s differ: %s, the model has %s (group %zu of %zu)", what,
                              describe(g).c_str(), describe(e).c_str(), next, stream.size()));
       stream_cursor_ = next + 1;

@@ -54,14 +54,18 @@ $(eval $(call top_test,reorder,1 2))
 $(eval $(call top_test,perf,1))
 
 # Long runs, declared only with LONG=yes because make test runs every declared test: a 3840x2160
-# pass, partial renders at 4x and the long random scenes
+# pass, partial renders at 4x and the long random scenes, one set with back-pressure and the
+# shader returning youngest first
 ifeq ($(LONG),yes)
 $(eval $(call top_test,uhd,1))
 $(eval $(call top_test,ring_exhausted_msaa,1))
 $(eval $(call top_test,long_random,11 12 13))
 $(eval $(call top_test,long_backpressure,21 22))
+$(eval $(call top_test,long_reorder,31 32))
 top_long_random_LONG := yes
 top_long_backpressure_LONG := yes
 top_long_random_TIMEOUT := 1800
 top_long_backpressure_TIMEOUT := 1800
+top_long_reorder_LONG := yes
+top_long_reorder_TIMEOUT := 1800
 endif
