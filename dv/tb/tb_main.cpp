@@ -457,6 +457,137 @@ void test_reset_quiesce(Context& c) {
   }
 }
 
+// Register map through the APB slave: reset values, unmapped and refused accesses, writable
+// bits, byte strobes and the share limit
+
+void test_registers(Context& c) {
+  Env env(c.argc, c.argv, c.config);
+  env.reset(8, true);
+  auto expect = [&](uint16_t addr, uint32_t value, const char* name) {
+    const uint32_t seen = env.read_reg(addr);
+    if (seen != value) {
+      Errors::report("%s (0x%03x) reads 0x%08x, expected 0x%08x", name, addr, seen, value);
+    }
+  };
+
+  // Reset values
+  struct Reset {
+    uint16_t addr;
+    uint32_t value;
+    const char* name;
+  };
+  const std::vector<Reset> resets = {
+      {reg::kId, 0x444D5442u, "ID"},
+      {reg::kVersion, 0x00010000u, "VERSION"},
+      {reg::kCtrl, 0, "CTRL"},
+      {reg::kStatus, reg::kStatusIdle, "STATUS"},
+      {reg::kCmdRingBaseLo, 0, "CMD_RING_BASE_LO"},
+      {reg::kCmdRingBaseHi, 0, "CMD_RING_BASE_HI"},
+      {reg::kCmdRingSize, 0, "CMD_RING_SIZE"},
+      {reg::kCmdWptr, 0, "CMD_WPTR"},
+      {reg::kCmdRptr, 0, "CMD_RPTR"},
+      {reg::kIrqStatus, 0, "IRQ_STATUS"},
+      {reg::kIrqEnable, 0, "IRQ_ENABLE"},
+      {reg::kCmdError, 0, "CMD_ERROR"},
+      {reg::kCmdErrorOffset, 0, "CMD_ERROR_OFFSET"},
+      {reg::kCfgError, 0, "CFG_ERROR"},
+      {reg::kAxiError, 0, "AXI_ERROR"},
+      {reg::kAxiErrorAddrLo, 0, "AXI_ERROR_ADDR_LO"},
+      {reg::kAxiErrorAddrHi, 0, "AXI_ERROR_ADDR_HI"},
+      {reg::kTagError, 0, "TAG_ERROR"},
+      {reg::kShare0, 4, "SHARE0"},
+      {reg::kShare0 + 4, 3, "SHARE1"},
+      {reg::kShare0 + 8, 4, "SHARE2"},
+      {reg::kShare0 + 12, 2, "SHARE3"},
+      {reg::kShare0 + 16, 3, "SHARE4"},
+      {reg::kAxiAttr, 0, "AXI_ATTR"},
+  };
+  // The list writer sweeps its bin tail table after reset, with BUSY_LIST set meanwhile
+  const uint64_t released = env.cycle();
+  uint32_t status = env.read_reg(reg::kStatus);
+  while (status != reg::kStatusIdle && env.cycle() < released + 4096) {
+    if (status != (1u << 10)) Errors::report("STATUS reads 0x%08x after reset", status);
+    env.run(64);
+    status = env.read_reg(reg::kStatus);
+  }
+  Errors::note("STATUS reads 0x%08x %llu cycles after reset", status,
+               (unsigned long long)(env.cycle() - released));
+  for (const Reset& r : resets) expect(r.addr, r.value, r.name);
+  for (unsigned n = 0; n < dm::kNumCounters; n++) {
+    expect(uint16_t(reg::kCounter0 + 4 * n), 0, "COUNTER");
+  }
+
+  // Unmapped and unaligned addresses: error, no effect, reads as zero
+  const uint16_t unmapped[] = {0x02C, 0x03C, 0x068, 0x07C, 0x0B0, 0x100, 0xFFC, 0x001, 0x006};
+  for (uint16_t addr : unmapped) {
+    const uint32_t value = env.read_reg(addr, 1);
+    if (value != 0) Errors::report("unmapped read at 0x%03x gives 0x%08x", addr, value);
+    env.write_reg(addr, 0xFFFFFFFFu, 1);
+  }
+
+  // Read-only registers refuse writes
+  const uint16_t read_only[] = {reg::kId,       reg::kVersion,   reg::kStatus,   reg::kCmdRptr,
+                                reg::kCmdError, reg::kCfgError,  reg::kAxiError, reg::kTagError,
+                                reg::kCounter0, uint16_t(reg::kCounter0 + 4 * (dm::kNumCounters - 1))};
+  for (uint16_t addr : read_only) env.write_reg(addr, 0xFFFFFFFFu, 1);
+  for (const Reset& r : resets) expect(r.addr, r.value, r.name);
+
+  // Writable bits only
+  struct Field {
+    uint16_t addr;
+    uint32_t mask;
+    const char* name;
+  };
+  const std::vector<Field> fields = {
+      {reg::kCmdRingBaseLo, 0xFFFFFFC0u, "CMD_RING_BASE_LO"},
+      {reg::kCmdRingBaseHi, 0x000000FFu, "CMD_RING_BASE_HI"},
+      {reg::kCmdRingSize, 0xFFFFFFC0u, "CMD_RING_SIZE"},
+      {reg::kIrqEnable, 0x0000007Fu, "IRQ_ENABLE"},
+      {reg::kAxiAttr, 0x000007FFu, "AXI_ATTR"},
+  };
+  for (const Field& f : fields) {
+    env.write_reg(f.addr, 0xFFFFFFFFu);
+    expect(f.addr, f.mask, f.name);
+    const uint32_t pattern = uint32_t(c.random.next());
+    env.write_reg(f.addr, pattern);
+    expect(f.addr, pattern & f.mask, f.name);
+    env.write_reg(f.addr, 0);
+    expect(f.addr, 0, f.name);
+  }
+
+  // Byte strobes
+  env.write_reg(reg::kAxiAttr, 0xFFFFFF55u, 0, 0x1);
+  expect(reg::kAxiAttr, 0x055, "AXI_ATTR after a byte 0 write");
+  env.write_reg(reg::kAxiAttr, 0xFFFF06FFu, 0, 0x2);
+  expect(reg::kAxiAttr, 0x655, "AXI_ATTR after a byte 1 write");
+  env.write_reg(reg::kAxiAttr, 0xFFFFFFFFu, 0, 0xC);
+  expect(reg::kAxiAttr, 0x655, "AXI_ATTR after a write of bytes 2 and 3");
+  env.write_reg(reg::kAxiAttr, 0);
+
+  // Shares add up to at most 16; a refused write changes nothing
+  const uint16_t share = reg::kShare0;
+  env.write_reg(share, 5, 1);
+  expect(share, 4, "SHARE0 after a refused write");
+  env.write_reg(share + 12, 0);
+  env.write_reg(share, 6);
+  expect(share, 6, "SHARE0");
+  env.write_reg(share + 4, 4, 1);
+  expect(share + 4, 3, "SHARE1 after a refused write");
+  env.write_reg(share + 16, 0xFFFFFFE0u);
+  expect(share + 16, 0, "SHARE4 written with bits 4:0 zero");
+  env.write_reg(share + 4, 6);
+  expect(share + 4, 6, "SHARE1");
+  env.write_reg(share + 8, 0);
+  env.write_reg(share + 16, 16, 1);
+  expect(share + 16, 0, "SHARE4 after a refused write");
+
+  // Nothing pending, so clearing every IRQ_STATUS bit leaves it at zero
+  env.write_reg(reg::kIrqStatus, 0xFFFFFFFFu);
+  expect(reg::kIrqStatus, 0, "IRQ_STATUS");
+  expect(reg::kStatus, reg::kStatusIdle, "STATUS");
+  if (env.irq) Errors::report("irq_o is high with nothing pending");
+}
+
 // Two overlapping blended triangles whose groups the shader returns youngest first
 
 void test_blend_order(Context& c) {
@@ -796,6 +927,7 @@ int main(int argc, char** argv) {
        }},
       {"err_memory", test_memory_errors},
       {"err_tag", test_tag_error},
+      {"registers", test_registers},
       {"ring_exhausted",
        [](Context& c) {
          run_scene(c, scene_ring_exhausted(c.random, false), [](SceneRun& run) {

@@ -41,6 +41,7 @@ $(eval $(call top_test,err_config,1))
 $(eval $(call top_test,err_nan,1))
 $(eval $(call top_test,err_memory,1 2))
 $(eval $(call top_test,err_tag,1))
+$(eval $(call top_test,registers,1))
 
 # Reset in traffic, random initial state, back-pressure and shader returns youngest first
 $(eval $(call top_test,reset_together,1 2))
