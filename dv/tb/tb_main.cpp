@@ -457,8 +457,7 @@ void test_reset_quiesce(Context& c) {
   }
 }
 
-// Register map through the APB slave: reset values, unmapped and refused accesses, writable
-// bits, byte strobes and the share limit
+// Register map through the APB slave
 
 void test_registers(Context& c) {
   Env env(c.argc, c.argv, c.config);
@@ -517,7 +516,7 @@ void test_registers(Context& c) {
     expect(uint16_t(reg::kCounter0 + 4 * n), 0, "COUNTER");
   }
 
-  // Unmapped and unaligned addresses: error, no effect, reads as zero
+  // Unmapped and unaligned addresses
   const uint16_t unmapped[] = {0x02C, 0x03C, 0x068, 0x07C, 0x0B0, 0x100, 0xFFC, 0x001, 0x006};
   for (uint16_t addr : unmapped) {
     const uint32_t value = env.read_reg(addr, 1);
@@ -564,7 +563,7 @@ void test_registers(Context& c) {
   expect(reg::kAxiAttr, 0x655, "AXI_ATTR after a write of bytes 2 and 3");
   env.write_reg(reg::kAxiAttr, 0);
 
-  // Shares add up to at most 16; a refused write changes nothing
+  // Share limit
   const uint16_t share = reg::kShare0;
   env.write_reg(share, 5, 1);
   expect(share, 4, "SHARE0 after a refused write");
@@ -659,8 +658,7 @@ void test_blend_order(Context& c) {
 }
 
 // Reset together with the AXI memory, the vertex source and the shader at a random time after
-// a random scene starts, anywhere from the first command read to the last store; the next
-// scene must then render exactly
+// a random scene starts, then a new scene from reset
 
 void test_reset_random(Context& c) {
   Env env(c.argc, c.argv, c.config);

@@ -78,9 +78,9 @@ void SceneRun::probe_update() {
   probe_inside_draw_ = probe_inside_draw_ && env_.vertices.inside_draw();
 }
 
-// STATUS read in traffic. A busy bit must be set when the harness saw work of its unit through
-// the whole read: a transaction of the unit's memory client in flight, a group at the shader or
-// a draw with vertices left after some were taken.
+// STATUS read in traffic. A busy bit must be set when the testbench saw work of its unit through
+// the whole read, such as a transaction of the unit's memory client in flight, a group at the
+// shader or a draw with vertices left after some were taken.
 void SceneRun::probe_status() {
   probing_ = true;
   probe_shader_min_ = env_.shader.pending();
@@ -450,7 +450,7 @@ static std::string describe(const GroupPins& g) {
   return text;
 }
 
-// Same triangle, block and quad slots; the coverage may still differ
+// Same triangle, block and quad slots, whatever the coverage
 static bool same_group(const dm::ExpectedGroup& e, const GroupPins& g) {
   if (e.draw_id != g.draw_id || e.block_x != g.block_x || e.block_y != g.block_y) return false;
   for (unsigned i = 0; i < 3; i++) {
@@ -482,7 +482,7 @@ static bool matches(const dm::ExpectedGroup& e, const GroupPins& g) {
 }
 
 // Every group must be the next model group that can reach the shader. Groups that go only one
-// of the two ways may be passed over; passing over any other group means that it was lost.
+// of the two ways may be passed over, and passing over any other group means that it was lost.
 void SceneRun::match_group(const GroupPins& g) {
   const std::vector<dm::ExpectedGroup>& stream = expected_.groups;
   auto stream_error = [this](const std::string& text) {
