@@ -3,11 +3,11 @@
 // A beat takes one pass per colour word of its quads, and RGBA16F at 4x takes each word in two
 // passes of two banks, so sixteen FP16 blends serve both sample counts. A pass reads a word from
 // each of its banks, blends every enabled lane and writes the lanes back. A pass that reads a
-// word waits in the input stage until every earlier pass writing that word is at most two
-// clocks from its write. Writes that land in the clock of the read or the one after are kept and
-// merged into the returned word by lane, so a chain of blends on one word runs at one pass per
-// eleven clocks. A pass whose result does not depend on the stored word (blending off, every
-// channel written) neither reads nor waits.
+// word waits in the input stage until every earlier pass writing that word is at most three
+// clocks from its write. Writes that land from the clock of the read up to the clock the word
+// returns are merged into it by lane, the last of them straight from the write stage, so a chain
+// of blends on one word runs at one pass per ten clocks. A pass whose result does not depend on
+// the stored word (blending off, every channel written) neither reads nor waits.
 
 `include "dm_assert.svh"
 
@@ -39,7 +39,7 @@ module dm_blend
   localparam int unsigned MathStages = 10;
   localparam int unsigned UnormStages = 7;
   localparam int unsigned Flight = ReadStages + MathStages;
-  localparam int unsigned Forwarded = 2;
+  localparam int unsigned Forwarded = 3;
   localparam int unsigned HalfLanes = TB_LANES / 2;
   localparam int unsigned HalfUnits = 16;
 
@@ -148,9 +148,9 @@ module dm_blend
   assign s0_operands.constant = s0_q.group.state.blend_constant;
   assign s0_operands.color = s0_q.color;
 
-  // Passes in flight. A reading pass waits while an earlier writer of its word is more than two
-  // stages short of the write stage. The two stages closest to it write in the clock of the read
-  // or the one after, and those writes reach the pass through the merge below.
+  // Passes in flight. A reading pass waits while an earlier writer of its word is more than three
+  // stages short of the write stage. The three stages closest to it write between the read and
+  // the return of the word, and those writes reach the pass through the merge below.
   pass_t [Flight-1:0] flight_q;
 
   always_comb begin
@@ -225,17 +225,21 @@ module dm_blend
     assign tb_rd_o[k].addr   = flight_q[0].addr[k];
   end
 
-  // Recent writes. A write that lands in the clock of a read or the clock after it is missing
-  // from the returned word, so its lanes are taken from here instead. Lane selects are worked
-  // out while the pass is one stage short of its data.
+  // Recent writes. A write that lands in the clock of a read, the clock after it or the clock
+  // its word returns is missing from the returned word, so its lanes are taken from the write
+  // itself or from here instead. Lane selects are worked out while the pass is one stage short of
+  // its data, against the pass that will be writing then and the last two writes.
   logic [TB_BANKS-1:0] last_valid_q;
   tb_wr_req_t [TB_BANKS-1:0] last_q;
   logic [TB_BANKS-1:0][TB_WORD_W-1:0] before_last_q;
+  logic [TB_BANKS-1:0][TB_LANES-1:0] take_write_q;
   logic [TB_BANKS-1:0][TB_LANES-1:0] take_last_q;
   logic [TB_BANKS-1:0][TB_LANES-1:0] take_before_q;
   pass_t merge_pass;
+  pass_t next_write;
 
   assign merge_pass = flight_q[ReadStages-2];
+  assign next_write = flight_q[Flight-2];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -256,22 +260,26 @@ module dm_blend
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      take_write_q  <= '0;
       take_last_q   <= '0;
       take_before_q <= '0;
     end else begin
       for (int unsigned k = 0; k < TB_BANKS; k++) begin
         logic reading;
+        logic next;
         logic now;
         logic last;
         reading = merge_pass.valid && merge_pass.reads && merge_pass.bank_en[k];
+        next = reading && next_write.valid && next_write.bank_en[k]
+            && next_write.buffer == merge_pass.buffer && next_write.addr[k] == merge_pass.addr[k];
         now = reading && tb_wr_valid_o[k] && tb_wr_o[k].buffer == merge_pass.buffer
             && tb_wr_o[k].addr == merge_pass.addr[k];
         last = reading && last_valid_q[k] && last_q[k].buffer == merge_pass.buffer
             && last_q[k].addr == merge_pass.addr[k];
         for (int unsigned l = 0; l < TB_LANES; l++) begin
+          take_write_q[k][l] <= next && next_write.lanes[k][l];
           take_last_q[k][l] <= now && tb_wr_o[k].lane_en[l];
-          take_before_q[k][l] <= last && last_q[k].lane_en[l]
-              && !(now && tb_wr_o[k].lane_en[l]);
+          take_before_q[k][l] <= last && last_q[k].lane_en[l];
         end
       end
     end
@@ -283,7 +291,9 @@ module dm_blend
   always_comb begin
     for (int unsigned k = 0; k < TB_BANKS; k++) begin
       for (int unsigned l = 0; l < TB_LANES; l++) begin
-        if (take_last_q[k][l]) begin
+        if (take_write_q[k][l]) begin
+          stored[k][TB_LANE_W*l+:TB_LANE_W] = tb_wr_o[k].data[TB_LANE_W*l+:TB_LANE_W];
+        end else if (take_last_q[k][l]) begin
           stored[k][TB_LANE_W*l+:TB_LANE_W] = last_q[k].data[TB_LANE_W*l+:TB_LANE_W];
         end else if (take_before_q[k][l]) begin
           stored[k][TB_LANE_W*l+:TB_LANE_W] = before_last_q[k][TB_LANE_W*l+:TB_LANE_W];
@@ -418,7 +428,7 @@ module dm_blend
   // late flags have no use here
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_fields;
-  assign unused_fields = ^{math_in, write_pass, merge_pass, s0_q};
+  assign unused_fields = ^{math_in, write_pass, merge_pass, next_write, s0_q};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // A word being written was read by no younger pass past the reach of the merge

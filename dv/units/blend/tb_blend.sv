@@ -8,9 +8,9 @@ module tb_blend;
   localparam int unsigned Phases = 5;
   localparam int unsigned WordBeats = 600;
 
-  // A pass that reads a word starts no sooner than eleven clocks after the last earlier pass that
+  // A pass that reads a word starts no sooner than ten clocks after the last earlier pass that
   // writes it; a pass that does not read starts in the clock after the pass before it
-  localparam int unsigned ChainInterval = 11;
+  localparam int unsigned ChainInterval = 10;
 
   import "DPI-C" function void blend_model_write(
     int buffer,
