@@ -1,15 +1,16 @@
 #!/usr/bin/env python3
-"""Prove mutant rows equivalent to the clean design with eqy, from reset.
+"""Prove mutant rows equivalent to the clean design, from reset.
 
 Run from the repository root, for example
-    dv/mutants/eqy/prove.py --build build/eqy M020
+    dv/mutants/eqy/prove.py --build build/eqy M021
 
-For each row the clean rtl/ and a copy with the row applied are read as gold and gate by
-dv/mutants/eqy/<ID>.eqy, which refers to three files written here: gold.f and gate.f (the
-unit's file list and the RAM macro models, with absolute paths) and power_on.v. The latter holds
-dm_eqy_top, the unit with its own ports whose reset is also held for the first clock by a flop
-with an initial value, so every proof starts from reset. A row passes only when eqy proves every
-partition.
+Each row is proved on one sequential miter of the clean rtl/ (gold) and a copy with the row
+applied (gate), set up by dv/mutants/eqy/<ID>.miter. Both copies are wrapped in dm_eqy_top, the
+unit with its own ports whose reset is also held for the first clock by a flop with an initial
+value. Registers without a reset start from the same arbitrary value in both copies. The RAM
+wrappers are cut out, so both copies read the same data from them and must send them the same
+writes and reads. Every output must match from the first clock after reset, and a row passes
+only when ABC reports the two networks equivalent.
 """
 
 import argparse
@@ -19,6 +20,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "..", "scripts"))
@@ -28,6 +30,7 @@ import mutants  # noqa: E402
 TABLE = "dv/mutants/mutants.tsv"
 MACRO_LIST = "rtl/filelists/dm_sim_macros.f"
 TIMEOUT = 900
+ABC = "yosys-abc"
 
 
 def source_list(tree, unit):
@@ -78,8 +81,295 @@ def power_on(top, ports):
     return "\n".join(lines) + "\n"
 
 
+def read_setup(path):
+    """Keywords of a .miter file: top, and optionally environment."""
+    setup = {}
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            words = line.split("#", 1)[0].split()
+            if words:
+                if len(words) != 2 or words[0] not in ("top", "environment"):
+                    raise ValueError(f"{os.path.relpath(path)}: cannot read '{line.strip()}'")
+                setup[words[0]] = words[1]
+    if "top" not in setup:
+        raise ValueError(f"{os.path.relpath(path)} names no top module")
+    return setup
+
+
+def environment_ports(path):
+    """Port names of the environment module, in order."""
+    with open(path, encoding="utf-8") as handle:
+        text = handle.read()
+    header = re.search(r"module\s+dm_eqy_env\b.*?\((.*?)\);", text, re.S)
+    if not header:
+        raise ValueError(f"{os.path.relpath(path)} holds no module dm_eqy_env")
+    return re.findall(r"(\w+)\s*(?:,|$)", header.group(1), re.M)
+
+
+def side_script(side, top, environment):
+    """Yosys script that turns one copy into a flat module with its RAM wrappers cut out.
+
+    Undriven bits, such as the words past the end of an array whose size is no power of two, are
+    tied to zero, or each copy would read its own free value there.
+    """
+    extra = " env.sv --top dm_eqy_env" if environment else ""
+    return f"""read_slang -DSYNTHESIS --ignore-initial --keep-hierarchy -f {side}.f{extra} --top {top}
+read_verilog -sv power_on.v
+blackbox dm_ram_*
+hierarchy -top dm_eqy_top
+setattr -mod -unset keep_hierarchy
+prep -top dm_eqy_top
+flatten
+memory_map -formal
+setundef -undriven -zero
+expose -evert t:dm_ram_*
+delete =A:blackbox
+async2sync
+dffunmap
+opt_clean
+rename dm_eqy_top {side}
+write_rtlil {side}_flat.il
+"""
+
+
+def share_initial_values(source, target):
+    """Give every register without an initial value a module input that sets it in the first clock.
+
+    The input is named after the register, so gold and gate share it in the miter and start
+    equal. Returns the names of the inputs.
+    """
+    with open(source, encoding="utf-8") as handle:
+        lines = handle.read().split("\n")
+    initialised = set()
+    for index, line in enumerate(lines):
+        if re.match(r"\s*attribute \\init ", line):
+            following = index + 1
+            while re.match(r"\s*attribute ", lines[following]):
+                following += 1
+            initialised.add(lines[following].split()[-1])
+
+    kept, registers, muxes = [], [], []
+    index = 0
+    while index < len(lines):
+        if not re.match(r"\s*cell \$dff ", lines[index]):
+            kept.append(lines[index])
+            index += 1
+            continue
+        cell = []
+        while not re.match(r"\s*end$", lines[index]):
+            cell.append(lines[index])
+            index += 1
+        cell.append(lines[index])
+        index += 1
+        width = int(re.search(r"parameter \\WIDTH (\d+)", "\n".join(cell)).group(1))
+        position = next(n for n, text in enumerate(cell) if re.match(r"\s*connect \\Q ", text))
+        output = cell[position].split("connect \\Q ", 1)[1].strip()
+        if output in initialised:
+            kept.extend(cell)
+            continue
+        number = len(registers)
+        state = f"$share_state${number}"
+        port = "\\init:" + re.sub(r"\s+", "", output).lstrip("\\")
+        cell[position] = f"    connect \\Q {state}"
+        kept.extend(cell)
+        registers.append((port, width, state))
+        muxes.append(f"  cell $mux $share_mux${number}\n    parameter \\WIDTH {width}\n"
+                     f"    connect \\A {state}\n    connect \\B {port}\n"
+                     f"    connect \\S $share_first\n    connect \\Y {output}\n  end")
+
+    text = "\n".join(kept)
+    last_port = max(int(n) for n in re.findall(r"\b(?:input|output|inout) (\d+)", text))
+    wires = [f"  wire width {width} input {last_port + 1 + n} {port}"
+             for n, (port, width, _) in enumerate(registers)]
+    # The stored copy starts at zero in both sides, so that ABC can pair it up from the first
+    # clock, where the mux hides it anyway
+    wires += [f"  attribute \\init {width}'{'0' * width}\n  wire width {width} {state}"
+              for _, width, state in registers]
+    wires.append("  wire $share_first")
+    header = re.search(r"\nmodule \\(gold|gate)\n", text).end()
+    text = text[:header] + "\n".join(wires) + "\n" + text[header:]
+    muxes.insert(0, "  cell $initstate $share_initstate\n    connect \\Y $share_first\n  end")
+    end = text.rfind("\nend")
+    text = text[:end] + "\n" + "\n".join(muxes) + text[end:]
+    with open(target, "w", encoding="utf-8") as handle:
+        handle.write(text)
+    return [port for port, _, _ in registers]
+
+
+CHECK_CELLS = r"""
+  wire $check_first
+  wire $check_after
+  wire $check_bad
+  wire $check_good
+  cell $initstate $check_initstate
+    connect \Y $check_first
+  end
+  cell $not $check_after_reset
+    parameter \A_SIGNED 0
+    parameter \A_WIDTH 1
+    parameter \Y_WIDTH 1
+    connect \A $check_first
+    connect \Y $check_after
+  end
+  cell $and $check_mismatch
+    parameter \A_SIGNED 0
+    parameter \B_SIGNED 0
+    parameter \A_WIDTH 1
+    parameter \B_WIDTH 1
+    parameter \Y_WIDTH 1
+    connect \A \trigger
+    connect \B $check_after
+    connect \Y $check_bad
+  end
+  cell $not $check_match
+    parameter \A_SIGNED 0
+    parameter \A_WIDTH 1
+    parameter \Y_WIDTH 1
+    connect \A $check_bad
+    connect \Y $check_good
+  end
+  cell $assert $check_outputs
+    connect \A $check_good
+    connect \EN 1'1
+  end"""
+
+
+def add_check(source, target):
+    """Assert the miter's trigger low after the reset clock, and drop it as an output."""
+    with open(source, encoding="utf-8") as handle:
+        text = handle.read()
+    text, count = re.subn(r"(\n\s*wire\b[^\n]*?) output \d+ (\\trigger)\n", r"\1 \2\n", text)
+    if count != 1:
+        raise RuntimeError("the miter has no trigger output")
+    end = text.rfind("\nend")
+    with open(target, "w", encoding="utf-8") as handle:
+        handle.write(text[:end] + CHECK_CELLS + text[end:])
+
+
+MITER_SCRIPT = """read_rtlil gold_shared.il
+read_rtlil gate_shared.il
+miter -equiv -flatten gold gate miter
+hierarchy -top miter
+opt_clean
+write_rtlil miter_raw.il
+"""
+
+AIGER_SCRIPT = """read_rtlil miter.il
+hierarchy -top miter
+setundef -undriven -anyseq
+techmap
+setundef -zero
+opt_clean
+dffunmap
+aigmap
+opt_clean
+write_aiger -zinit miter.aig
+"""
+
+
+def yosys(work, name, script, deadline):
+    with open(os.path.join(work, f"{name}.ys"), "w", encoding="utf-8") as handle:
+        handle.write(script)
+    return subprocess.Popen(["yosys", "-q", "-l", f"{name}.log", f"{name}.ys"], cwd=work,
+                            stdin=subprocess.DEVNULL, stdout=subprocess.DEVNULL,
+                            stderr=subprocess.DEVNULL), name, deadline
+
+
+def finish(started):
+    """Wait for yosys runs; the name of the first that failed or overran, or None."""
+    failed = None
+    for process, name, deadline in started:
+        try:
+            process.wait(timeout=max(1, deadline - time.monotonic()))
+        except subprocess.TimeoutExpired:
+            process.kill()
+            process.wait()
+            failed = failed or f"{name} (time-out)"
+        if process.returncode != 0:
+            failed = failed or name
+    return failed
+
+
+def prove_miter(row, work, config, jobs):
+    deadline = time.monotonic() + TIMEOUT
+    try:
+        setup = read_setup(config)
+        top = setup["top"]
+        ports = ports_of(work, top)
+    except (subprocess.SubprocessError, OSError, KeyError, ValueError, RuntimeError) as error:
+        return False, f"could not set up the miter: {error}"
+
+    wrapper = power_on(top, ports)
+    environment = setup.get("environment")
+    if environment:
+        source = os.path.join(HERE, environment)
+        try:
+            wanted = environment_ports(source)
+        except (OSError, ValueError) as error:
+            return False, f"could not read the environment: {error}"
+        names = [name for name, _, _ in ports]
+        missing = [name for name in wanted if name not in names]
+        if missing:
+            return False, f"the environment has ports the unit lacks: {' '.join(missing)}"
+        shutil.copy(source, os.path.join(work, "env.sv"))
+        connections = ",\n".join(f"    .{name}({'power_on_rst_n' if name == 'rst_ni' else name})"
+                                 for name in wanted)
+        wrapper = wrapper.replace("endmodule", f"  dm_eqy_env u_env (\n{connections}\n  );\nendmodule")
+    with open(os.path.join(work, "power_on.v"), "w", encoding="utf-8") as handle:
+        handle.write(wrapper)
+
+    # Both copies flat, then one miter
+    started = []
+    for side in ("gold", "gate"):
+        started.append(yosys(work, side, side_script(side, top, environment), deadline))
+        if jobs < 2:
+            failed = finish(started[-1:])
+            if failed:
+                break
+    failed = finish(started)
+    if failed:
+        return False, f"yosys failed on {failed} (log {os.path.relpath(work)}/{failed.split()[0]}.log)"
+    try:
+        shared = [share_initial_values(os.path.join(work, f"{side}_flat.il"),
+                                       os.path.join(work, f"{side}_shared.il")) for side in ("gold", "gate")]
+    except (OSError, StopIteration, AttributeError, ValueError) as error:
+        return False, f"could not read the flat copies: {error!r}"
+    if shared[0] != shared[1]:
+        return False, "gold and gate have different registers, so the miter cannot pair them"
+    failed = finish([yosys(work, "miter", MITER_SCRIPT, deadline)])
+    if failed:
+        return False, f"yosys failed on {failed} (log {os.path.relpath(work)}/miter.log)"
+    try:
+        add_check(os.path.join(work, "miter_raw.il"), os.path.join(work, "miter.il"))
+    except (OSError, RuntimeError) as error:
+        return False, f"could not add the output check: {error}"
+    failed = finish([yosys(work, "aiger", AIGER_SCRIPT, deadline)])
+    if failed:
+        return False, f"yosys failed on {failed} (log {os.path.relpath(work)}/aiger.log)"
+
+    # Assumptions reach ABC as constraint outputs, which fold turns into the property
+    commands = "read_aiger miter.aig; print_stats; fold; print_stats; dprove -v"
+    with open(os.path.join(work, "abc.log"), "w", encoding="utf-8") as log:
+        try:
+            result = subprocess.run([ABC, "-c", commands], cwd=work, stdin=subprocess.DEVNULL,
+                                    stdout=log, stderr=subprocess.STDOUT,
+                                    timeout=max(1, deadline - time.monotonic()))
+        except subprocess.TimeoutExpired:
+            return False, f"no result within {TIMEOUT} s (log {os.path.relpath(work)}/abc.log)"
+        except OSError as error:
+            return False, f"{ABC} did not start: {error}"
+    with open(os.path.join(work, "abc.log"), encoding="utf-8") as handle:
+        output = handle.read()
+    proved = re.search(r"^Networks are equivalent\.", output, re.M)
+    refuted = re.search(r"not equivalent|UNDECIDED|asserted in frame", output, re.I)
+    if result.returncode != 0 or not proved or refuted:
+        return False, f"not proved (log {os.path.relpath(work)}/abc.log)"
+    note = f" [{row['note']}]" if row.get("note") else ""
+    return True, f"proved equivalent, {len(shared[0])} registers started equal{note}"
+
+
 def prove(row, build, jobs):
-    config = os.path.join(HERE, f"{row['id']}.eqy")
+    config = os.path.join(HERE, f"{row['id']}.miter")
     if not os.path.isfile(config):
         return False, f"{os.path.relpath(config)} does not exist"
     work = os.path.abspath(os.path.join(build, row["id"]))
@@ -100,36 +390,10 @@ def prove(row, build, jobs):
     with open(os.path.join(gate, row["file"]), encoding="utf-8") as handle:
         if handle.read() == clean:
             return False, "the mutated file equals the clean one"
-
-    with open(config, encoding="utf-8") as handle:
-        tops = set(re.findall(r"--top\s+(\w+)", handle.read()))
-    if len(tops) != 1:
-        return False, f"{os.path.relpath(config)} must read gold and gate with one --top module"
-    top = tops.pop()
     for name, tree in (("gold.f", gold), ("gate.f", gate)):
         with open(os.path.join(work, name), "w", encoding="utf-8") as handle:
             handle.write(source_list(tree, row["unit"]))
-    try:
-        ports = ports_of(work, top)
-    except (subprocess.SubprocessError, OSError, KeyError, ValueError) as error:
-        return False, f"could not read the ports of {top}: {error}"
-    with open(os.path.join(work, "power_on.v"), "w", encoding="utf-8") as handle:
-        handle.write(power_on(top, ports))
-
-    words = ["eqy", "-f", "-j", str(jobs), "-d", "proof", config]
-    with open(os.path.join(work, "eqy.log"), "w", encoding="utf-8") as log:
-        try:
-            result = subprocess.run(words, cwd=work, stdin=subprocess.DEVNULL, stdout=log,
-                                    stderr=subprocess.STDOUT, timeout=TIMEOUT)
-        except subprocess.TimeoutExpired:
-            return False, f"eqy took over {TIMEOUT} s"
-        except OSError as error:
-            return False, f"eqy did not start: {error}"
-    passed = os.path.isfile(os.path.join(work, "proof", "PASS"))
-    if result.returncode != 0 or not passed:
-        return False, f"not proved (eqy exit {result.returncode}, log {os.path.relpath(work)}/eqy.log)"
-    note = f" [{row['note']}]" if row.get("note") else ""
-    return True, f"proved equivalent{note}"
+    return prove_miter(row, work, config, jobs)
 
 
 def main():
@@ -138,8 +402,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("ids", nargs="+")
     args = parser.parse_args()
-    if shutil.which("eqy") is None or shutil.which("yosys") is None:
-        print("prove: eqy and yosys are needed")
+    missing = [tool for tool in ("yosys", ABC) if shutil.which(tool) is None]
+    if missing:
+        print(f"prove: {' and '.join(missing)} not found")
         return 1
     rows = {row["id"]: row for row in mutants.read_table(TABLE)}
     failed = 0
