@@ -392,7 +392,7 @@ module dm_depth
     end
   end
 
-  // Payloads queue in admission order and meet their items at the test output
+  // Group and beat payloads queue in admission order
   logic grp_payload_valid;
   logic grp_payload_in_ready;
   group_t grp_payload;
