@@ -206,7 +206,7 @@ def clean_seconds(base, test):
 
 
 def load_prover():
-    path = os.path.join(ROOT, "dv", "mutants", "eqy", "prove.py")
+    path = os.path.join(ROOT, "dv", "mutants", "proofs", "prove.py")
     spec = importlib.util.spec_from_file_location("prove", path)
     module = importlib.util.module_from_spec(spec)
     spec.loader.exec_module(module)
@@ -221,7 +221,7 @@ def mutate(row, out, limits, prover, known):
         # The proof stands in for the test, and anything short of a proof is a failure
         if prover is None:
             return row, "unproved", "the equivalence prover could not be loaded", time.monotonic() - start
-        proved, detail = prover.prove(dict(row), os.path.join(out, "eqy"), 1)
+        proved, detail = prover.prove(dict(row), os.path.join(out, "proofs"), 1)
         return row, "proved" if proved else "unproved", detail, time.monotonic() - start
     directory = os.path.join(out, row["id"])
     make_tree(directory)

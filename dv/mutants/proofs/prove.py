@@ -2,10 +2,10 @@
 """Prove mutant rows equivalent to the clean design, from reset.
 
 Run from the repository root, for example
-    dv/mutants/eqy/prove.py --build build/eqy M021
+    dv/mutants/proofs/prove.py --build build/proofs M021
 
 Each row is proved on one sequential miter of the clean rtl/ (gold) and a copy with the row
-applied (gate), set up by dv/mutants/eqy/<ID>.miter. Both copies are wrapped in dm_eqy_top, the
+applied (gate), set up by dv/mutants/proofs/<ID>.miter. Both copies are wrapped in dm_miter_top, the
 unit with its own ports whose reset is also held for the first clock by a flop with an initial
 value. Registers without a reset start from the same arbitrary value in both copies. The RAM
 wrappers are cut out, so both copies read the same data from them and must send them the same
@@ -63,11 +63,11 @@ def ports_of(work, top):
 
 
 def power_on(top, ports):
-    """Verilog of dm_eqy_top: the unit, reset in the first clock."""
+    """Verilog of dm_miter_top: the unit, reset in the first clock."""
     names = [name for name, _, _ in ports]
     if "clk_i" not in names or "rst_ni" not in names:
         raise RuntimeError(f"{top} has no clk_i or rst_ni port")
-    lines = ["module dm_eqy_top ("]
+    lines = ["module dm_miter_top ("]
     lines.append(",\n".join(f"  {direction} wire [{width - 1}:0] {name}" for name, direction, width in ports))
     lines.append(");")
     lines.append("  reg started_q = 1'b0;")
@@ -100,9 +100,9 @@ def environment_ports(path):
     """Port names of the environment module, in order."""
     with open(path, encoding="utf-8") as handle:
         text = handle.read()
-    header = re.search(r"module\s+dm_eqy_env\b.*?\((.*?)\);", text, re.S)
+    header = re.search(r"module\s+dm_miter_env\b.*?\((.*?)\);", text, re.S)
     if not header:
-        raise ValueError(f"{os.path.relpath(path)} holds no module dm_eqy_env")
+        raise ValueError(f"{os.path.relpath(path)} holds no module dm_miter_env")
     return re.findall(r"(\w+)\s*(?:,|$)", header.group(1), re.M)
 
 
@@ -112,13 +112,13 @@ def side_script(side, top, environment):
     Undriven bits, such as the words past the end of an array whose size is no power of two, are
     tied to zero, or each copy would read its own free value there.
     """
-    extra = " env.sv --top dm_eqy_env" if environment else ""
+    extra = " env.sv --top dm_miter_env" if environment else ""
     return f"""read_slang -DSYNTHESIS --ignore-initial --keep-hierarchy -f {side}.f{extra} --top {top}
 read_verilog -sv power_on.v
 blackbox dm_ram_*
-hierarchy -top dm_eqy_top
+hierarchy -top dm_miter_top
 setattr -mod -unset keep_hierarchy
-prep -top dm_eqy_top
+prep -top dm_miter_top
 flatten
 memory_map -formal
 setundef -undriven -zero
@@ -127,7 +127,7 @@ delete =A:blackbox
 async2sync
 dffunmap
 opt_clean
-rename dm_eqy_top {side}
+rename dm_miter_top {side}
 write_rtlil {side}_flat.il
 """
 
@@ -314,7 +314,7 @@ def prove_miter(row, work, config, jobs):
         shutil.copy(source, os.path.join(work, "env.sv"))
         connections = ",\n".join(f"    .{name}({'power_on_rst_n' if name == 'rst_ni' else name})"
                                  for name in wanted)
-        wrapper = wrapper.replace("endmodule", f"  dm_eqy_env u_env (\n{connections}\n  );\nendmodule")
+        wrapper = wrapper.replace("endmodule", f"  dm_miter_env u_env (\n{connections}\n  );\nendmodule")
     with open(os.path.join(work, "power_on.v"), "w", encoding="utf-8") as handle:
         handle.write(wrapper)
 
@@ -398,7 +398,7 @@ def prove(row, build, jobs):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
-    parser.add_argument("--build", default="build/eqy")
+    parser.add_argument("--build", default="build/proofs")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("ids", nargs="+")
     args = parser.parse_args()

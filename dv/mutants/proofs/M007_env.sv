@@ -1,7 +1,7 @@
 // Memory behaviour the switch relies on: a response answers an outstanding request of its client
 // on the same port
 
-module dm_eqy_env
+module dm_miter_env
   import dm_tbr_pkg::*;
 (
     input logic clk_i,

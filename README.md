@@ -57,7 +57,7 @@ See [Status](#status) for what runs end to end today.
 
 The test command is `make test`. `.ci/run` installs what it needs and runs `make lint`,
 `make test COVERAGE=yes`, `make elab`, `make mutants`, `make formal` and `make coverage-report`. The tools and their
-versions are listed in `tools/README.rst`. Verilator, slang, Yosys, SymbiYosys and eqy come with
+versions are listed in `tools/README.rst`. Verilator, slang, Yosys, ABC and SymbiYosys come with
 the machine, as do the team's synthesis tools.
 
 | Target | What it runs |
