@@ -1,9 +1,9 @@
 // Rasterizer: primitives of a tile in, groups of up to four covered quads of one 8x8 block out.
 //
-// A tile start waits for its buffer's load pulse. Primitives then go through setup and the
-// block walk, every block is tested at all samples in one pass of the coverage pipeline, and
-// the tested blocks queue in front of the group former, which sends one group per clock. The
-// queue lets blocks that need several groups overlap with empty blocks and primitive setup.
+// Primitives go through setup and the block walk, every block is tested at all samples in one
+// pass of the coverage pipeline, and the tested blocks queue in front of the group former, which
+// sends one group per clock. The first block of a tile waits at the head of that queue for its
+// buffer's load pulse, so the next tile's setup and walk overlap the wait for its buffer.
 
 `include "dm_assert.svh"
 
@@ -49,30 +49,12 @@ module dm_raster
       .out_data_o (in_token)
   );
 
-  // Tile starts wait for their buffer's load pulse
-  logic [LoadCountW-1:0] loaded_q[NUM_TILE_BUFFERS];
+  // Tile starts carry nothing the walk needs, so they are dropped here
   logic is_begin;
-  logic begin_ok;
-  logic begin_take;
   logic walk_ready;
 
-  assign is_begin   = (in_token.kind == BK_TILE_BEGIN);
-  assign begin_ok   = (loaded_q[in_token.tile.buffer] != '0);
-  assign begin_take = in_valid && is_begin && begin_ok;
-  assign in_ready   = is_begin ? begin_ok : walk_ready;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
-        loaded_q[b] <= '0;
-      end
-    end else begin
-      for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
-        loaded_q[b] <= loaded_q[b] + LoadCountW'(tile_loaded_i[b]) -
-            LoadCountW'(begin_take && (in_token.tile.buffer == 1'(b)));
-      end
-    end
-  end
+  assign is_begin = (in_token.kind == BK_TILE_BEGIN);
+  assign in_ready = is_begin || walk_ready;
 
   // Setup and walk
   logic credit;
@@ -141,6 +123,38 @@ module dm_raster
 
   assign credit = (32'(q_count) + 32'(cov_inflight)) < BlockDepth;
 
+  // Tile starts at the queue head wait for their buffer's load pulse. A tile starts with its
+  // first queued block and ends with its marker, which is the first block of a tile without
+  // groups.
+  logic [LoadCountW-1:0] loaded_q[NUM_TILE_BUFFERS];
+  logic tile_open_q;
+  logic head_loaded;
+  logic head_valid;
+  logic head_take;
+  logic begin_take;
+
+  assign head_loaded = (loaded_q[q_cov.tile.buffer] != '0);
+  assign head_valid  = q_valid && (tile_open_q || head_loaded);
+  assign head_take   = head_valid && q_ready;
+  assign begin_take  = head_take && !tile_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tile_open_q <= 1'b0;
+      for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
+        loaded_q[b] <= '0;
+      end
+    end else begin
+      if (head_take) begin
+        tile_open_q <= !q_cov.marker;
+      end
+      for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
+        loaded_q[b] <= loaded_q[b] + LoadCountW'(tile_loaded_i[b]) -
+            LoadCountW'(begin_take && (q_cov.tile.buffer == 1'(b)));
+      end
+    end
+  end
+
   logic p_valid;
   logic p_ready;
   raster_prim_t p_fields;
@@ -170,7 +184,7 @@ module dm_raster
   dm_raster_group u_group (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .cov_valid_i (q_valid),
+      .cov_valid_i (head_valid),
       .cov_ready_o (q_ready),
       .cov_i       (q_cov),
       .prim_valid_i(p_valid),

@@ -96,6 +96,7 @@ module tb_raster;
   localparam int unsigned Watchdog = 2000000;
   localparam real LargeTarget = 0.9 * 16.0;
   localparam real SmallTarget = 2.0;
+  localparam int StartTarget = 4;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -139,9 +140,16 @@ module tb_raster;
   int ready_rate = 70;
   int loaded_delay = 20;
   int loaded_due[NUM_TILE_BUFFERS];
-  int begins_sent[NUM_TILE_BUFFERS];
   int pulses_sent[NUM_TILE_BUFFERS];
   int begins_queued[NUM_TILE_BUFFERS];
+  int pulses_seen[NUM_TILE_BUFFERS];
+  int tiles_out[NUM_TILE_BUFFERS];
+  bit tile_open = 0;
+  int tiles_ended = 0;
+  bit late_pulses = 0;
+  int pulse_wait = 24;
+  longint pulse_cycle = 0;
+  longint start_latency_max = 0;
   longint pixels_out = 0;
   longint groups_out = 0;
   longint first_out = -1;
@@ -472,7 +480,6 @@ module tb_raster;
     stalled = prim_valid && !prim_ready;
     if (rst_n && prim_valid && prim_ready) begin
       if (first_in < 0) first_in = cycle;
-      if (prim.kind == BK_TILE_BEGIN) begins_sent[prim.tile.buffer]++;
       void'(tokens.pop_front());
     end
     #0.2;
@@ -486,14 +493,17 @@ module tb_raster;
       end
       grp_ready   <= ($urandom_range(0, 99) < ready_rate);
 
-      // Load pulses in tile order, at most two ahead of the tile starts taken
+      // Load pulses in tile order, at most two ahead of the tiles whose groups have started
+      // With late pulses, a tile's pulse comes a fixed time after every earlier tile has ended,
+      // as when the resolve unit frees a buffer late
       tile_loaded <= '0;
       for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
-        if (pulses_sent[b] < begins_queued[b] && pulses_sent[b] < begins_sent[b] + 2) begin
+        if (pulses_sent[b] < begins_queued[b] && pulses_sent[b] < tiles_out[b] + 2 &&
+            (!late_pulses || pulses_sent[0] + pulses_sent[1] == tiles_ended)) begin
           if (loaded_due[b] <= 0) begin
             tile_loaded[b] <= 1'b1;
             pulses_sent[b]++;
-            loaded_due[b] = rand_range(0, loaded_delay);
+            loaded_due[b] = late_pulses ? pulse_wait : rand_range(0, loaded_delay);
           end else begin
             loaded_due[b]--;
           end
@@ -636,10 +646,41 @@ module tb_raster;
     end
   endtask
 
+  // Pulses the rasterizer has sampled before this clock edge
+  always @(posedge clk) begin
+    #0.05;
+    if (rst_n) begin
+      for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
+        if (tile_loaded[b]) begin
+          pulses_seen[b]++;
+          pulse_cycle = cycle;
+        end
+      end
+    end
+  end
+
+  // A tile's first group, or its marker when it has none, leaves only after its buffer's pulse
+  task automatic check_tile_start();
+    if (!tile_open) begin
+      tiles_out[grp.buffer]++;
+      if (tiles_out[grp.buffer] > pulses_seen[grp.buffer]) begin
+        $display("ERROR: tile %0d of buffer %0d starts with %0d load pulses seen",
+                 tiles_out[grp.buffer], grp.buffer, pulses_seen[grp.buffer]);
+        errors++;
+      end
+      if (late_pulses && cycle - pulse_cycle > start_latency_max) begin
+        start_latency_max = cycle - pulse_cycle;
+      end
+    end
+    tile_open = !grp.tile_last;
+    if (grp.tile_last) tiles_ended++;
+  endtask
+
   always @(posedge clk) begin
     if (rst_n && grp_valid && grp_ready) begin
       if (first_out < 0) first_out = cycle;
       last_out = cycle;
+      check_tile_start();
       check_group();
     end
   end
@@ -653,10 +694,13 @@ module tb_raster;
     ref_reset();
     for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
       loaded_due[b] = 0;
-      begins_sent[b] = 0;
       pulses_sent[b] = 0;
       begins_queued[b] = 0;
+      pulses_seen[b] = 0;
+      tiles_out[b] = 0;
     end
+    tile_open = 0;
+    tiles_ended = 0;
     next_buffer = 1'b0;
   endtask
 
@@ -747,6 +791,31 @@ module tb_raster;
              pixels_out, last_out - first_out + 1, rate, LargeTarget);
     if (rate < LargeTarget) begin
       $display("ERROR: large-triangle rate below target");
+      errors++;
+    end
+
+    // Late pulses: the next tile's primitives wait while its buffer is not ready, so its setup
+    // and walk must be done by the time the pulse comes
+    late_pulses = 1;
+    start_latency_max = 0;
+    for (int b = 0; b < NUM_TILE_BUFFERS; b++) loaded_due[b] = pulse_wait;
+    for (int i = 0; i < 16; i++) begin
+      tile_info_t t;
+      int x[3];
+      int y[3];
+      t = new_tile(0, 0, i % 16, 0, 2048, 2048);
+      begin_tile(t);
+      x = '{-2100 * 256, 6200 * 256, -100 * 256};
+      y = '{-100 * 256, -100 * 256, 6200 * 256};
+      void'(add_prim(t, x, y, -1));
+      end_tile(t);
+    end
+    wait_done(100000, "late pulses");
+    late_pulses = 0;
+    $display("late pulses: first group at most %0d clocks after the load pulse (target %0d)",
+             start_latency_max, StartTarget);
+    if (start_latency_max > StartTarget) begin
+      $display("ERROR: tile start too slow after a late load pulse");
       errors++;
     end
 
