@@ -61,7 +61,9 @@ k or fewer covered quads. For example, a block whose covered quads are (0,0), (1
 group 1 holds (2,0) in slot 0.
 
 Groups leave in primitive order, and within a primitive in block order and then group order. So
-for every quad location, groups come in the order of the tile's list.
+for every quad location, groups come in the order of the tile's list. The depth unit and the
+interpolator keep this order, so the group port shows the same sequence, less the groups that the
+early test leaves with no covered sample.
 
 Group fields
 ~~~~~~~~~~~~
