@@ -139,9 +139,10 @@ Unit tests
      - 1 2 3
      - Retire order per quad location, beats and data, tag errors, block counts, with random
        depth, shader, blend and resolve models
-   * - ``blend``
-     - 1 2 3
-     - Retired beats into blend and the tile buffer against the model
+   * - ``blend``, ``blend_word``
+     - 1 2 3, 1
+     - Retired beats into blend and the tile buffer against the model, and back-to-back
+       blended beats to one word in each format, every write checked and the pass rate measured
    * - ``tile_buffer``
      - 1 2 3
      - Every port under random traffic against an array model
@@ -172,9 +173,11 @@ Top-level tests
 ---------------
 
 Each top-level test is ``top_NAME`` and runs scene ``NAME`` in the harness. As the scene asks,
-the harness checks every group on the group port (triangle, facing, targets, block, coverage,
-depth and barycentrics), the lists in memory, the registers and interrupts, and the final image
-and resolved surfaces against the model.
+the harness matches every group on the group port against the model's group stream, in order
+(tile buffer, block, quad slots, coverage, draw, facing, targets, depth and barycentrics), so a
+lost, extra or reordered group is reported where it appears. It also checks the lists in
+memory, the registers and interrupts, and the final image and resolved surfaces against the
+model.
 
 .. list-table::
    :header-rows: 1
@@ -186,20 +189,25 @@ and resolved surfaces against the model.
      - Scenes end to end at one sample per pixel, from one triangle to closed meshes, strips
        and fans with restarts, several draws and state changes, every bin order, and full
        1920x1080 and 3840x2160 areas loaded rather than cleared
-   * - ``slivers``, ``discard_order``, ``w_zero``, ``behind_eye``, ``msaa``
+   * - ``slivers``, ``discard_order``, ``blend_order``, ``w_zero``, ``behind_eye``, ``msaa``
      - Shared edges on tile edges and pixel centres, overlapping groups returned out of order
-       with discards, w = 0 and vertices behind the eye, 4x MSAA
+       with discards, overlapping blended triangles whose groups return youngest first, w = 0
+       and vertices behind the eye, 4x MSAA
    * - ``ring_exhausted``, ``ring_exhausted_msaa``
      - Partial renders when the list ring runs out mid-pass, at one and four samples
    * - ``err_opcode``, ``err_length``, ``err_sequence``, ``err_config``, ``err_nan``,
        ``err_memory``, ``err_tag``
      - Each error report, its register and interrupt, and the halt that follows
-   * - ``reset_together``, ``reset_quiesce``, ``rand_init``, ``backpressure``
-     - Reset in traffic both ways the interface specification allows, random initial state,
-       back-pressure on every output
+   * - ``registers``
+     - The register map through the APB port, reset values, unmapped and unaligned accesses
+   * - ``reset_together``, ``reset_quiesce``, ``reset_random``, ``rand_init``,
+       ``backpressure``, ``reorder``
+     - Reset in traffic both ways the interface specification allows and at a random time,
+       random initial state with random visible, blended and depth-tested scenes, back-pressure
+       on every output, and the shader returning youngest first
    * - ``perf``
      - Rate, gap and barycentric figures, measured and printed
-   * - ``long_random``, ``long_backpressure``
+   * - ``long_random``, ``long_backpressure``, ``long_reorder``
      - Long random runs, declared only with ``LONG=yes``
 
 Corner cases
