@@ -300,28 +300,34 @@ module dm_depth_eval
     end
   end
 
-  // Stage six: anchor plus each column, and whole sample offsets
+  // Stage six: each pixel's anchor, column and row terms compressed to a sum and a carry, and
+  // whole sample offsets. The column and row selects end here, ahead of a register, because
+  // behind them the select bits fan out to every bit of the pixel sum.
   logic nan_q6;
   logic clamp_q6;
-  z_t [7:0] corner_q6;
-  z_t [7:0] row_q6;
+  z_t [QUADS_PER_GROUP-1:0][PIXELS_PER_QUAD-1:0] pixel_sum_q6;
+  z_t [QUADS_PER_GROUP-1:0][PIXELS_PER_QUAD-1:0] pixel_carry_q6;
   z_t [SAMPLES_PER_PIXEL-1:0] sample_q6;
-  logic [QUADS_PER_GROUP-1:0][1:0] qx_q6;
-  logic [QUADS_PER_GROUP-1:0][1:0] qy_q6;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[5]) begin
       nan_q6   <= nan_q5;
       clamp_q6 <= clamp_q5;
-      for (int c = 0; c < 8; c++) begin
-        corner_q6[c] <= anchor_q5 + column_q5[c];
+      for (int unsigned k = 0; k < QUADS_PER_GROUP; k++) begin
+        for (int unsigned p = 0; p < PIXELS_PER_QUAD; p++) begin
+          logic [2:0] column;
+          logic [2:0] row;
+          carry_save_t pixel;
+          column = {qx_q5[k], p[0]};
+          row = {qy_q5[k], p[1]};
+          pixel = compress(anchor_q5, column_q5[column], row_q5[row]);
+          pixel_sum_q6[k][p] <= pixel.sum;
+          pixel_carry_q6[k][p] <= pixel.carry;
+        end
       end
-      row_q6 <= row_q5;
       for (int unsigned s = 0; s < SAMPLES_PER_PIXEL; s++) begin
         sample_q6[s] <= msaa4_q5 ? sample_x_q5[s] + sample_y_q5[s] : '0;
       end
-      qx_q6 <= qx_q5;
-      qy_q6 <= qy_q5;
     end
   end
 
@@ -338,11 +344,7 @@ module dm_depth_eval
       sample_q7 <= sample_q6;
       for (int unsigned k = 0; k < QUADS_PER_GROUP; k++) begin
         for (int unsigned p = 0; p < PIXELS_PER_QUAD; p++) begin
-          logic [2:0] column;
-          logic [2:0] row;
-          column = {qx_q6[k], p[0]};
-          row = {qy_q6[k], p[1]};
-          pixel_q7[k][p] <= corner_q6[column] + row_q6[row];
+          pixel_q7[k][p] <= pixel_sum_q6[k][p] + pixel_carry_q6[k][p];
         end
       end
     end
