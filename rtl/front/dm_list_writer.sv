@@ -286,32 +286,36 @@ module dm_list_writer
   logic [1:0] ext_rd_bank;
   lw_tail_t ext_rd_data;
   lw_comb_op_t [LW_BANKS-1:0] hits_op;
+  logic flush_next;
+  logic [LW_SLOT_W-1:0] flush_slot_next;
   logic rec_info_valid;
   lw_rec_info_t rec_info;
 
   dm_lw_hits u_hits (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .issue_i         (issue_out),
-      .ring_reset_i    (ring_reset),
-      .ring_drop_i     (ring_drop),
-      .hdr_lines_i     (hdr_lines_q),
-      .end_line_i      (end_line),
-      .ext_wr_i        (ext_wr),
-      .ext_wr_mask_i   (ext_wr_mask),
-      .ext_addr_i      (ext_addr),
-      .ext_rd_i        (ext_rd),
-      .ext_rd_bank_i   (ext_rd_bank),
-      .ext_rd_data_o   (ext_rd_data),
-      .comb_op_o       (hits_op),
-      .rec_info_valid_o(rec_info_valid),
-      .rec_info_o      (rec_info),
-      .complete_o      (hits_complete),
-      .pass_end_o      (hits_pass_end),
-      .fail_o          (hits_fail),
-      .fail_keep_o     (hits_keep),
-      .ring_error_o    (hits_ring_error),
-      .busy_o          (hits_busy)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .issue_i          (issue_out),
+      .ring_reset_i     (ring_reset),
+      .ring_drop_i      (ring_drop),
+      .hdr_lines_i      (hdr_lines_q),
+      .end_line_i       (end_line),
+      .ext_wr_i         (ext_wr),
+      .ext_wr_mask_i    (ext_wr_mask),
+      .ext_addr_i       (ext_addr),
+      .ext_rd_i         (ext_rd),
+      .ext_rd_bank_i    (ext_rd_bank),
+      .ext_rd_data_o    (ext_rd_data),
+      .flush_next_i     (flush_next),
+      .flush_slot_next_i(flush_slot_next),
+      .comb_op_o        (hits_op),
+      .rec_info_valid_o (rec_info_valid),
+      .rec_info_o       (rec_info),
+      .complete_o       (hits_complete),
+      .pass_end_o       (hits_pass_end),
+      .fail_o           (hits_fail),
+      .fail_keep_o      (hits_keep),
+      .ring_error_o     (hits_ring_error),
+      .busy_o           (hits_busy)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -320,22 +324,44 @@ module dm_list_writer
 
   logic [LW_SLOT_W:0] flush_idx_q;
   logic flush_fire;
+  logic flush_enter;
+  logic flush_leave;
+  logic pipe_idle;
   lw_comb_op_t [LW_BANKS-1:0] comb_op;
   logic [LW_BANKS-1:0] comb_out_valid;
   comb_group_t comb_out;
   logic [LW_BANKS-1:0] comb_open;
 
-  assign flush_fire = (phase_q == PhFlush) && credit_ok_q && !flush_idx_q[LW_SLOT_W];
+  assign flush_fire  = (phase_q == PhFlush) && credit_ok_q && !flush_idx_q[LW_SLOT_W];
+  assign flush_enter = (phase_q == PhDrain) && pipe_idle;
+  assign flush_leave = (phase_q == PhFlush) && flush_idx_q[LW_SLOT_W];
 
+  // Each bank has its own copy of the flush phase, decoded a clock early, because a shared
+  // decode of phase_q was too slow for the fan-out. The copies must not be merged by synthesis.
+  (* dont_touch = "true" *) logic [LW_BANKS-1:0] flush_sel_q;
+
+  assign flush_next      = flush_enter || (flush_sel_q[0] && !flush_leave);
+  assign flush_slot_next = flush_enter ? '0 : flush_idx_q[LW_SLOT_W-1:0] + LW_SLOT_W'(flush_fire);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_sel_q <= '0;
+    end else if (flush_enter) begin
+      flush_sel_q <= '1;
+    end else if (flush_leave) begin
+      flush_sel_q <= '0;
+    end
+  end
+
+  // The hit pipeline is empty while we flush and already holds the flush slot, so a flush only
+  // takes over the valid and flush fields of each bank. The other fields keep their last values,
+  // which a flush never uses.
   always_comb begin
     for (int unsigned b = 0; b < LW_BANKS; b++) begin
       comb_op[b] = hits_op[b];
-      if (phase_q == PhFlush) begin
-        comb_op[b]       = '0;
-        comb_op[b].valid = flush_fire;
-        comb_op[b].flush = 1'b1;
-        comb_op[b].slot  = flush_idx_q[LW_SLOT_W-1:0];
-      end
+      comb_op[b].valid = hits_op[b].valid
+          || (flush_sel_q[b] && credit_ok_q && !flush_idx_q[LW_SLOT_W]);
+      comb_op[b].flush = flush_sel_q[b];
     end
   end
 
@@ -566,7 +592,6 @@ module dm_list_writer
   // Control
   // ---------------------------------------------------------------------------------------------
 
-  logic pipe_idle;
   logic all_written;
   logic setup_error;
 
@@ -740,6 +765,12 @@ module dm_list_writer
   `DM_ASSERT_NEVER(a_reads_done_extra, job_reads_done_i && (jobs_out_q == '0) && !job_push)
   `DM_ASSERT_IMPL(a_fail_in_run, hits_fail, phase_q == PhRun)
   `DM_ASSERT_IMPL(a_pass_end_in_run, hits_pass_end, phase_q == PhRun)
+  `DM_ASSERT(a_flush_sel, flush_sel_q == {LW_BANKS{phase_q == PhFlush}})
+  `DM_ASSERT_NEVER(a_flush_quiet, flush_sel_q[0] && hits_busy)
+  for (genvar b = 0; b < LW_BANKS; b++) begin : gen_flush_checks
+    `DM_ASSERT_IMPL(a_flush_slot, flush_sel_q[b],
+                    hits_op[b].slot == flush_idx_q[LW_SLOT_W-1:0] || flush_idx_q[LW_SLOT_W])
+  end
   `DM_ASSERT_NEVER(a_sweep_dump, sweep_fire && dump_rd)
   `DM_ASSERT_NEVER(a_dump_clean, dump_rd && ({1'b0, dump_rd_addr} >= clean_q))
   `DM_ASSERT_NEVER(a_issue_clean, issue_dirty)

@@ -33,6 +33,10 @@ module dm_lw_hits
     input  logic     [                1:0] ext_rd_bank_i,
     output lw_tail_t                       ext_rd_data_o,
 
+    // Combining slot flush, for the next clock
+    input logic                 flush_next_i,
+    input logic [LW_SLOT_W-1:0] flush_slot_next_i,
+
     // Results
     output lw_comb_op_t  [LW_BANKS-1:0] comb_op_o,
     output logic                        rec_info_valid_o,
@@ -465,6 +469,12 @@ module dm_lw_hits
       w1_data_q[b] <= s4_wr_data[b];
     end
     op_q <= op;
+
+    // The flush slot is loaded here so that the combining banks see a register on their slot
+    // select, which fans out to every slot
+    if (flush_next_i) begin
+      for (int unsigned b = 0; b < LW_BANKS; b++) op_q[b].slot <= flush_slot_next_i;
+    end
   end
 
   always_comb begin
