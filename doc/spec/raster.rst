@@ -16,9 +16,10 @@ A tile of size W x H (32x32, 32x16 or 16x16 pixels, from ``tile_size``) has its 
 tile has ``block_in_tile`` = v * W/8 + u. Its screen block coordinates are
 ``block_x`` = W/8 * tx + u and ``block_y`` = H/8 * ty + v.
 
-At ``BK_TILE_BEGIN`` the rasterizer waits until the resolve unit has made the tile's buffer
-ready. It counts the ``tile_loaded`` pulses of each buffer and takes one for each
-``BK_TILE_BEGIN`` of that buffer, so a pulse may come before or after the tile start. Tokens of
+The rasterizer takes ``BK_TILE_BEGIN`` at once and sets up and walks the tile's primitives, but
+the tile's first group, or its marker group when the tile has none, waits until the resolve unit
+has made the tile's buffer ready. It counts the ``tile_loaded`` pulses of each buffer and takes
+one for each tile of that buffer, so a pulse may come before or after the tile start. Groups of
 earlier tiles are not held up by this wait.
 
 A ``BK_PRIM`` with a screen or a homogeneous record is rasterized against the current tile, and
