@@ -344,8 +344,12 @@ module dm_scoreboard
         inflight_q[tag_release_tag] <= 1'b0;
         started_q[tag_release_tag]  <= 1'b0;
       end
-      if (pick_valid) begin
-        started_q[pick_tag] <= 1'b1;
+      // Set from the one-hot grant rather than pick_tag, to keep the tag encoder and its
+      // decoder off the arbiter's carry chain
+      for (int unsigned t = 0; t < TAGS; t++) begin
+        if (pick_room && grant[t]) begin
+          started_q[t] <= 1'b1;
+        end
       end
       if (ret_keep) begin
         returned_q[ret_q.tag][ret_q.target] <= 1'b1;
