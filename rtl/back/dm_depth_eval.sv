@@ -100,9 +100,38 @@ module dm_depth_eval
     return $signed(u.value + FixW'(u.carry));
   endfunction
 
+  // Slope times anchor offset as a carry-save pair. There is one partial product per offset bit,
+  // the sign bit's row enters inverted with a one beside it, and the rows are compressed three to
+  // two in the order they appear, which keeps the tree about seven adders deep.
+  localparam int unsigned Rows = OffsetW + 1;
+  localparam int unsigned Terms = 3 * Rows - 4;
+
+  function automatic carry_save_t product(fix_t value, logic [OffsetW-1:0] offset);
+    z_t wide;
+    z_t terms[Terms];
+    carry_save_t step;
+    wide = ZW'(value);
+
+    // Partial products
+    for (int unsigned j = 0; j < OffsetW - 1; j++) begin
+      terms[j] = offset[j] ? wide <<< j : '0;
+    end
+    terms[OffsetW-1] = offset[OffsetW-1] ? ~(wide <<< (OffsetW - 1)) : '0;
+    terms[OffsetW] = ZW'(offset[OffsetW-1]);
+
+    // Reduction
+    for (int unsigned k = 0; k < Rows - 2; k++) begin
+      step = compress(terms[3*k], terms[3*k+1], terms[3*k+2]);
+      terms[Rows+2*k] = step.sum;
+      terms[Rows+2*k+1] = step.carry;
+    end
+    step.sum   = terms[Terms-2];
+    step.carry = terms[Terms-1];
+    return step;
+  endfunction
+
   // Valid bits of the nine stages
   localparam int unsigned Stages = 9;
-  localparam int unsigned Split = 14;
 
   logic [Stages:1] valid_q;
 
@@ -174,17 +203,15 @@ module dm_depth_eval
     end
   end
 
-  // Stage three: slope products with the low and high parts of the anchor offsets
+  // Stage three: slope products with the anchor offsets
   logic nan_q3;
   logic msaa4_q3;
   logic clamp_q3;
   z_t z_q3;
   fix_t dx_q3;
   fix_t dy_q3;
-  z_t px_low_q3;
-  z_t px_high_q3;
-  z_t py_low_q3;
-  z_t py_high_q3;
+  carry_save_t px_q3;
+  carry_save_t py_q3;
   logic [QUADS_PER_GROUP-1:0][1:0] qx_q3;
   logic [QUADS_PER_GROUP-1:0][1:0] qy_q3;
 
@@ -196,10 +223,8 @@ module dm_depth_eval
       z_q3 <= ZW'(z_q2);
       dx_q3 <= dx_q2;
       dy_q3 <= dy_q2;
-      px_low_q3 <= ZW'(dx_q2) * $signed(ZW'(off_x_q2[Split-1:0]));
-      px_high_q3 <= ZW'(dx_q2) * ZW'($signed(off_x_q2[OffsetW-1:Split]));
-      py_low_q3 <= ZW'(dy_q2) * $signed(ZW'(off_y_q2[Split-1:0]));
-      py_high_q3 <= ZW'(dy_q2) * ZW'($signed(off_y_q2[OffsetW-1:Split]));
+      px_q3 <= product(dx_q2, off_x_q2);
+      py_q3 <= product(dy_q2, off_y_q2);
       qx_q3 <= qx_q2;
       qy_q3 <= qy_q2;
     end
@@ -222,8 +247,8 @@ module dm_depth_eval
   carry_save_t anchor_whole;
 
   always_comb begin
-    anchor_low   = compress(z_q3, px_low_q3, py_low_q3);
-    anchor_high  = compress(anchor_low.sum, px_high_q3 <<< Split, py_high_q3 <<< Split);
+    anchor_low   = compress(z_q3, px_q3.sum, px_q3.carry);
+    anchor_high  = compress(anchor_low.sum, py_q3.sum, py_q3.carry);
     anchor_whole = compress(anchor_high.sum, anchor_high.carry, anchor_low.carry);
   end
 
