@@ -5,6 +5,11 @@
 // bit selects the fill word of its slot (the top three address bits) on a read and merges it into
 // the lanes a write leaves out. A read in the cycle of a write to the same word sees the old
 // word.
+//
+// Writes are registered and reach the RAM one clock after their request, which keeps the port
+// select and the fast-clear lookup off the macro's write mask. A read in that clock takes the
+// registered word instead of the RAM's, so every read returns what it did with a direct write.
+// Note that a write requested in the clock before reset is asserted is dropped.
 
 `include "dm_assert.svh"
 
@@ -78,13 +83,29 @@ module dm_tile_buffer_bank
   assign side_wr_gnt_o = side_wr_valid_i
       && !(main_wr_valid_i && (main_wr_i.buffer == side_wr_i.buffer));
 
+  // Fast-clear bits at both write addresses, looked up before the port select
+  logic [NUM_TILE_BUFFERS-1:0] main_wr_marked;
+  logic [NUM_TILE_BUFFERS-1:0] side_wr_marked;
+
+  for (genvar b = 0; b < NUM_TILE_BUFFERS; b++) begin : gen_wr_marked
+    assign main_wr_marked[b] = marked_q[b][main_wr_addr];
+    assign side_wr_marked[b] = marked_q[b][side_wr_addr];
+  end
+
+  // Registered writes
+  logic [NUM_TILE_BUFFERS-1:0] wr_valid_q;
+  logic [NUM_TILE_BUFFERS-1:0][WORD_ADDR_W-1:0] wr_addr_q;
+  logic [NUM_TILE_BUFFERS-1:0][TB_LANES-1:0] wr_lanes_q;
+  logic [NUM_TILE_BUFFERS-1:0][TB_WORD_W-1:0] wr_data_q;
+  logic [NUM_TILE_BUFFERS-1:0] wr_marked_q;
+  logic [NUM_TILE_BUFFERS-1:0][TB_LANES-1:0] last_lanes_q;
+  logic [NUM_TILE_BUFFERS-1:0][TB_WORD_W-1:0] last_data_q;
+
   for (genvar b = 0; b < NUM_TILE_BUFFERS; b++) begin : gen_buffer
     logic main_rd_here;
     logic side_rd_here;
     logic main_wr_here;
     logic side_wr_here;
-    logic [TB_LANES-1:0] lanes_in;
-    logic [TB_WORD_W-1:0] data_in;
     logic [TB_WORD_W-1:0] fill_word;
 
     assign main_rd_here = main_rd_valid_i && (main_rd_i.buffer == 1'(b));
@@ -95,32 +116,63 @@ module dm_tile_buffer_bank
     assign rd_en[b]   = main_rd_here || side_rd_here;
     assign rd_addr[b] = main_rd_here ? main_rd_addr : side_rd_addr;
 
-    // Write with the clear value merged into the lanes left out
-    assign wr_en[b]   = main_wr_here || side_wr_here;
-    assign wr_addr[b] = main_wr_here ? main_wr_addr : side_wr_addr;
-    assign lanes_in   = main_wr_here ? main_wr_i.lane_en : side_wr_i.lane_en;
-    assign data_in    = main_wr_here ? main_wr_i.data : side_wr_i.data;
-    assign fill_word  = fill_i[b][slot_of(wr_addr[b])];
+    // Write request
+    logic req_en;
+    logic [WORD_ADDR_W-1:0] req_addr;
+
+    assign req_en   = main_wr_here || side_wr_here;
+    assign req_addr = main_wr_here ? main_wr_addr : side_wr_addr;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wr_valid_q[b] <= 1'b0;
+      end else begin
+        wr_valid_q[b] <= req_en;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (req_en) begin
+        wr_addr_q[b]   <= req_addr;
+        wr_lanes_q[b]  <= main_wr_here ? main_wr_i.lane_en : side_wr_i.lane_en;
+        wr_data_q[b]   <= main_wr_here ? main_wr_i.data : side_wr_i.data;
+        wr_marked_q[b] <= main_wr_here ? main_wr_marked[b] : side_wr_marked[b];
+      end
+    end
+
+    // RAM write with the clear value merged into the lanes left out
+    assign wr_en[b]   = wr_valid_q[b];
+    assign wr_addr[b] = wr_addr_q[b];
+    assign fill_word  = fill_i[b][slot_of(wr_addr_q[b])];
 
     always_comb begin
-      wr_lanes[b] = lanes_in;
-      wr_data[b]  = data_in;
-      if (marked_q[b][wr_addr[b]]) begin
+      wr_lanes[b] = wr_lanes_q[b];
+      wr_data[b]  = wr_data_q[b];
+      if (wr_marked_q[b]) begin
         wr_lanes[b] = '1;
         for (int unsigned l = 0; l < TB_LANES; l++) begin
-          if (!lanes_in[l]) begin
+          if (!wr_lanes_q[b][l]) begin
             wr_data[b][l*TB_LANE_W+:TB_LANE_W] = fill_word[l*TB_LANE_W+:TB_LANE_W];
           end
         end
       end
     end
 
+    always_ff @(posedge clk_i) begin
+      if (wr_valid_q[b]) begin
+        last_lanes_q[b] <= wr_lanes[b];
+        last_data_q[b]  <= wr_data[b];
+      end
+    end
+
+    // The fast-clear bit goes at the request, so reads and writes after it see the word as
+    // written
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         marked_q[b] <= '0;
       end else begin
-        if (wr_en[b]) begin
-          marked_q[b][wr_addr[b]] <= 1'b0;
+        if (req_en) begin
+          marked_q[b][req_addr] <= 1'b0;
         end
         if (clear_valid_i && (clear_buffer_i == 1'(b))) begin
           for (int unsigned a = 0; a < Words; a++) begin
@@ -158,8 +210,20 @@ module dm_tile_buffer_bank
   logic side_buffer_q;
   logic side_marked_q;
   logic [SlotW-1:0] side_slot_q;
+  logic main_forward_q;
+  logic side_forward_q;
   logic [TB_WORD_W-1:0] main_data_q;
   logic [TB_WORD_W-1:0] side_data_q;
+  logic main_forward;
+  logic side_forward;
+  logic [TB_WORD_W-1:0] main_merged;
+  logic [TB_WORD_W-1:0] side_merged;
+
+  // A read of the word whose write is in the register
+  assign main_forward = wr_valid_q[main_rd_i.buffer]
+      && (wr_addr_q[main_rd_i.buffer] == main_rd_addr);
+  assign side_forward = wr_valid_q[side_rd_i.buffer]
+      && (wr_addr_q[side_rd_i.buffer] == side_rd_addr);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -171,22 +235,50 @@ module dm_tile_buffer_bank
     end
   end
 
+  // A forwarded read sees the old RAM word in the lanes the write left alone
+  always_comb begin
+    main_merged = rd_data[main_buffer_q];
+    side_merged = rd_data[side_buffer_q];
+    for (int unsigned l = 0; l < TB_LANES; l++) begin
+      if (last_lanes_q[main_buffer_q][l]) begin
+        main_merged[l*TB_LANE_W+:TB_LANE_W] = last_data_q[main_buffer_q][l*TB_LANE_W+:TB_LANE_W];
+      end
+      if (last_lanes_q[side_buffer_q][l]) begin
+        side_merged[l*TB_LANE_W+:TB_LANE_W] = last_data_q[side_buffer_q][l*TB_LANE_W+:TB_LANE_W];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (main_rd_valid_i) begin
-      main_buffer_q <= main_rd_i.buffer;
-      main_marked_q <= marked_q[main_rd_i.buffer][main_rd_addr];
-      main_slot_q   <= slot_of(main_rd_addr);
+      main_buffer_q  <= main_rd_i.buffer;
+      main_marked_q  <= marked_q[main_rd_i.buffer][main_rd_addr];
+      main_slot_q    <= slot_of(main_rd_addr);
+      main_forward_q <= main_forward;
     end
     if (side_rd_gnt_o) begin
-      side_buffer_q <= side_rd_i.buffer;
-      side_marked_q <= marked_q[side_rd_i.buffer][side_rd_addr];
-      side_slot_q   <= slot_of(side_rd_addr);
+      side_buffer_q  <= side_rd_i.buffer;
+      side_marked_q  <= marked_q[side_rd_i.buffer][side_rd_addr];
+      side_slot_q    <= slot_of(side_rd_addr);
+      side_forward_q <= side_forward;
     end
     if (main_valid_q) begin
-      main_data_q <= main_marked_q ? fill_i[main_buffer_q][main_slot_q] : rd_data[main_buffer_q];
+      if (main_marked_q) begin
+        main_data_q <= fill_i[main_buffer_q][main_slot_q];
+      end else if (main_forward_q) begin
+        main_data_q <= main_merged;
+      end else begin
+        main_data_q <= rd_data[main_buffer_q];
+      end
     end
     if (side_valid_q) begin
-      side_data_q <= side_marked_q ? fill_i[side_buffer_q][side_slot_q] : rd_data[side_buffer_q];
+      if (side_marked_q) begin
+        side_data_q <= fill_i[side_buffer_q][side_slot_q];
+      end else if (side_forward_q) begin
+        side_data_q <= side_merged;
+      end else begin
+        side_data_q <= rd_data[side_buffer_q];
+      end
     end
   end
 
@@ -200,7 +292,10 @@ module dm_tile_buffer_bank
   `DM_ASSERT_IMPL(a_side_rd_addr, side_rd_valid_i, side_rd_addr_ok)
   `DM_ASSERT_IMPL(a_main_wr_addr, main_wr_valid_i, addr_fits(main_wr_i.addr))
   `DM_ASSERT_IMPL(a_side_wr_addr, side_wr_valid_i, addr_fits(side_wr_i.addr))
-  `DM_ASSERT_NEVER(a_clear_during_write, clear_valid_i && wr_en[clear_buffer_i])
+  `DM_ASSERT_NEVER(a_clear_during_write, clear_valid_i && (
+                   (main_wr_valid_i && (main_wr_i.buffer == clear_buffer_i))
+                   || (side_wr_gnt_o && (side_wr_i.buffer == clear_buffer_i))))
+  `DM_ASSERT_NEVER(a_forward_not_marked, main_valid_q && main_forward_q && main_marked_q)
   `DM_ASSERT_NEVER(a_clear_during_read, clear_valid_i && rd_en[clear_buffer_i])
   `DM_ASSERT_IMPL(a_side_rd_only_free, side_rd_gnt_o,
                   !(main_rd_valid_i && main_rd_i.buffer == side_rd_i.buffer))

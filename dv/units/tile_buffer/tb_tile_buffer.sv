@@ -366,6 +366,8 @@ module tb_tile_buffer;
         if (phase == 1 && i == Cycles / 6) begin
           @(negedge clk);
           idle_inputs();
+          // Writes reach the RAM a clock after their request, so the last one lands first
+          @(negedge clk);
           rst_n = 1'b0;
           pending.delete();
           repeat (3) @(negedge clk);
