@@ -275,8 +275,8 @@ module dm_depth_eval
   z_t [7:0] row_q5;
   z_t [SAMPLES_PER_PIXEL-1:0] sample_x_q5;
   z_t [SAMPLES_PER_PIXEL-1:0] sample_y_q5;
-  logic [QUADS_PER_GROUP-1:0][1:0] qx_q5;
-  logic [QUADS_PER_GROUP-1:0][1:0] qy_q5;
+  logic [QUADS_PER_GROUP-1:0][3:0] column_select_q5;
+  logic [QUADS_PER_GROUP-1:0][3:0] row_select_q5;
 
   // Multiples of a slope as one sum or difference of two shifted copies: 256 c for the columns
   // and rows, and 32 times the sample offsets (+-1 and +-3)
@@ -320,14 +320,26 @@ module dm_depth_eval
         sample_x_q5[s] <= offset_multiple(dx_q4, OffX[s]);
         sample_y_q5[s] <= offset_multiple(dy_q4, OffY[s]);
       end
-      qx_q5 <= qx_q4;
-      qy_q5 <= qy_q4;
+      for (int unsigned k = 0; k < QUADS_PER_GROUP; k++) begin
+        column_select_q5[k] <= 4'b0001 << qx_q4[k];
+        row_select_q5[k] <= 4'b0001 << qy_q4[k];
+      end
     end
   end
 
   // Stage six: each pixel's anchor, column and row terms compressed to a sum and a carry, and
-  // whole sample offsets. The column and row selects end here, ahead of a register, because
-  // behind them the select bits fan out to every bit of the pixel sum.
+  // whole sample offsets. The selects are decoded into registers of their own a stage earlier,
+  // because the quad position registers are shared with the item pipeline beside the evaluation
+  // and their fan-out put the select behind the pixel sum's slowest input.
+  function automatic z_t pick(z_t [7:0] values, logic [3:0] select, logic low);
+    z_t result;
+    result = '0;
+    for (int unsigned i = 0; i < 4; i++) begin
+      result |= values[2*i+int'(low)] & {ZW{select[i]}};
+    end
+    return result;
+  endfunction
+
   logic nan_q6;
   logic clamp_q6;
   z_t [QUADS_PER_GROUP-1:0][PIXELS_PER_QUAD-1:0] pixel_sum_q6;
@@ -340,12 +352,9 @@ module dm_depth_eval
       clamp_q6 <= clamp_q5;
       for (int unsigned k = 0; k < QUADS_PER_GROUP; k++) begin
         for (int unsigned p = 0; p < PIXELS_PER_QUAD; p++) begin
-          logic [2:0] column;
-          logic [2:0] row;
           carry_save_t pixel;
-          column = {qx_q5[k], p[0]};
-          row = {qy_q5[k], p[1]};
-          pixel = compress(anchor_q5, column_q5[column], row_q5[row]);
+          pixel = compress(anchor_q5, pick(column_q5, column_select_q5[k], p[0]),
+                           pick(row_q5, row_select_q5[k], p[1]));
           pixel_sum_q6[k][p] <= pixel.sum;
           pixel_carry_q6[k][p] <= pixel.carry;
         end
