@@ -320,6 +320,8 @@ module dm_depth_eval
         sample_x_q5[s] <= offset_multiple(dx_q4, OffX[s]);
         sample_y_q5[s] <= offset_multiple(dy_q4, OffY[s]);
       end
+      // Synthesis merges the quad position registers with the item pipeline, where they fan out
+      // widely, so the selects are decoded into one-hot registers of their own here.
       for (int unsigned k = 0; k < QUADS_PER_GROUP; k++) begin
         column_select_q5[k] <= 4'b0001 << qx_q4[k];
         row_select_q5[k] <= 4'b0001 << qy_q4[k];
@@ -327,10 +329,7 @@ module dm_depth_eval
     end
   end
 
-  // Stage six: each pixel's anchor, column and row terms compressed to a sum and a carry, and
-  // whole sample offsets. The selects are decoded into registers of their own a stage earlier,
-  // because the quad position registers are shared with the item pipeline beside the evaluation
-  // and their fan-out put the select behind the pixel sum's slowest input.
+  // Stage six: anchor, column and row of each pixel as a carry-save pair, and whole sample offsets
   function automatic z_t pick(z_t [7:0] values, logic [3:0] select, logic low);
     z_t result;
     result = '0;
