@@ -2,10 +2,11 @@
 // attachment, attachment by attachment. Lines with no pixel inside the render area are skipped,
 // and the strobes cover only pixels inside it.
 //
-// Each attachment costs two set-up clocks: one registers its surface, pitch and bases, the next
-// multiplies the first row by the pitch. From then on the row address is stepped by the pitch, so
-// the line address is one add. Rows go top to bottom and lines left to right, or with ROW_PAIRS
-// each line is followed by the line below it, which lets loads fill both rows of a quad at once.
+// Each attachment costs two set-up clocks: one registers its surface, pitch and bases and
+// multiplies the first row by the pitch, the next adds the product to the base. From then on the
+// row address is stepped by the pitch, so the line address is one add. Rows go top to bottom and
+// lines left to right, or with ROW_PAIRS each line is followed by the line below it, which lets
+// loads fill both rows of a quad at once.
 
 `include "dm_assert.svh"
 
@@ -126,9 +127,13 @@ module dm_resolve_lines
   logic [COLOR_W-1:0] clear_q;
   logic [ADDR_W-1:0] row_address_q;
   logic [ADDR_W-1:0] source_row_q;
+  logic [ADDR_W-1:0] origin_q;
 
+  // The multiply and the add to the base do not fit in one clock together, so the row offset is
+  // multiplied out here and added in the origin step
   always_ff @(posedge clk_i) begin
     if (walk_q == WALK_SETUP) begin
+      origin_q <= ADDR_W'(y_q) * ADDR_W'(slot_pitch);
       surface_q <= slot_surface;
       half_q <= slot_half;
       target_q <= slot_target;
@@ -318,10 +323,8 @@ module dm_resolve_lines
 
   always_ff @(posedge clk_i) begin
     if (walk_q == WALK_ORIGIN) begin
-      logic [ADDR_W-1:0] origin;
-      origin = ADDR_W'(y_q) * ADDR_W'(pitch_q);
-      row_address_q <= base_q + origin;
-      source_row_q <= source_base_q + (origin << 2);
+      row_address_q <= base_q + origin_q;
+      source_row_q <= source_base_q + (origin_q << 2);
     end else if (step && row_plus) begin
       row_address_q <= row_below;
       source_row_q <= source_below;
