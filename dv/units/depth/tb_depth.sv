@@ -304,6 +304,11 @@ module tb_depth;
     if ($urandom_range(0, 49) == 0) g.plane.z_ref = random_slope();
     g.plane.x_ref = 24'(2048 * g.block_x + $urandom_range(0, 4000) - 1000);
     g.plane.y_ref = 24'(2048 * g.block_y + $urandom_range(0, 4000) - 1000);
+    // Anchors anywhere on the coordinate range reach the high bits of the offset products
+    if ($urandom_range(0, 7) == 0) begin
+      g.plane.x_ref = 24'($urandom);
+      g.plane.y_ref = 24'($urandom);
+    end
     g.plane.clamp = 1'($urandom);
     for (int k = 0; k < QUADS_PER_GROUP; k++) begin
       g.quad[k].valid = !marker && ($urandom_range(0, 3) != 0);
