@@ -104,8 +104,8 @@ First review
      - 128 combining lines in a 1R1W RAM indexed by bin, at most 72 bytes per triangle, and the
        target measured with the back end idle.
      - List-writer unit test list_writer_perf: bytes written per triangle on a sweeping strip
-       and on scattered triangles. Top-level top_perf: front-end rate at 70% AXI ready. Both
-       figures miss their targets, as the known-issues list says.
+       and on scattered triangles. Top-level top_perf: front-end rate at 70% AXI ready, which
+       meets its target. The bytes per triangle miss by 0.8, as the known-issues list says.
    * - R11
      - Two iSLIP iterations in one clock took about 3.0 ns before clock-to-Q and setup.
      - Medium
