@@ -329,18 +329,16 @@ module dm_tile_fetch
   // ---------------------------------------------------------------------------------------------
 
   logic [OutstandingW-1:0] outstanding_q[2];
-  logic [AXI_PORTS-1:0]    beat_done;
-  logic [AXI_PORTS-1:0]    beat_job;
-  logic [OutstandingW-1:0] beats_back [2];
+  logic [OutstandingW-1:0] beats_back[2];
 
-  assign beat_done = crsp_done | rrsp_done;
-  assign beat_job  = (crsp_done & crsp_job) | (~crsp_done & rrsp_job);
-
+  // The record stage registers its responses, so its beats come back a clock after the list
+  // stage's and a lane can return one of each in the same clock
   always_comb begin
     for (int unsigned j = 0; j < 2; j++) begin
       beats_back[j] = '0;
       for (int unsigned p = 0; p < AXI_PORTS; p++) begin
-        beats_back[j] = beats_back[j] + OutstandingW'(beat_done[p] && (beat_job[p] == 1'(j)));
+        beats_back[j] = beats_back[j] + OutstandingW'(crsp_done[p] && (crsp_job[p] == 1'(j)))
+            + OutstandingW'(rrsp_done[p] && (rrsp_job[p] == 1'(j)));
       end
     end
   end

@@ -116,6 +116,14 @@ module dm_tile_fetch_rec
   logic      [   CountW-1:0] state_count_q;
   logic      [   CountW-1:0] ann_count_q;
 
+  typedef struct packed {
+    slot_t slot;
+    slot_t side_slot;
+    logic  homog;
+    logic  second;
+    logic  job;
+  } rec_tag_info_t;
+
   function automatic logic slot_complete(input logic b0, input logic b1, input logic nr);
     return (b0 && b1) || nr;
   endfunction
@@ -143,17 +151,17 @@ module dm_tile_fetch_rec
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [RING_OFFSET_W:0] rs_offset;
   rec_meta_t                     rs_meta;
-  // Record tags: free list and the slot each tag fills
+  // Record tags: free list and what each tag's beats write
   localparam int unsigned TagCountW = $clog2(REC_TAGS + 1);
   typedef logic [$clog2(REC_TAGS)-1:0] rec_tag_t;
-  rec_tag_t                 free_tag_q   [REC_TAGS];
-  rec_tag_t                 free_head_q;
-  rec_tag_t                 free_tail_q;
-  logic     [TagCountW-1:0] free_count_q;
-  slot_t                    tag_slot_q   [REC_TAGS];
-  rec_tag_t                 take_tag;
-  logic     [AXI_PORTS-1:0] tag_release;
-  rec_tag_t [AXI_PORTS-1:0] release_tag;
+  rec_tag_t                      free_tag_q   [REC_TAGS];
+  rec_tag_t                      free_head_q;
+  rec_tag_t                      free_tail_q;
+  logic          [TagCountW-1:0] free_count_q;
+  rec_tag_info_t                 tag_info_q   [REC_TAGS];
+  rec_tag_t                      take_tag;
+  logic          [AXI_PORTS-1:0] tag_release;
+  rec_tag_t      [AXI_PORTS-1:0] release_tag;
 
   function automatic rec_tag_t tag_inc(rec_tag_t t);
     return (t == rec_tag_t'(REC_TAGS - 1)) ? '0 : t + 1'b1;
@@ -250,31 +258,47 @@ module dm_tile_fetch_rec
   // Responses
   // ---------------------------------------------------------------------------------------------
 
-  logic      [AXI_PORTS-1:0]                  rsp_rec;
-  logic      [AXI_PORTS-1:0]                  rsp_state;
-  slot_t     [AXI_PORTS-1:0]                  rsp_slot;
-  // Only some fields are used here
-  /* verilator lint_off UNUSEDSIGNAL */
-  rec_meta_t [AXI_PORTS-1:0]                  rsp_meta;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic      [AXI_PORTS-1:0]                  rsp_error;
-  logic      [AXI_PORTS-1:0][RING_LINE_W-1:0] side_wr_data;
-  logic      [AXI_PORTS-1:0][RING_LINE_W-1:0] side_wr_mask;
-  slot_t     [AXI_PORTS-1:0]                  side_wr_addr;
-  line_idx_t [AXI_PORTS-1:0]                  rsp_line;
+  logic          [AXI_PORTS-1:0]                  rsp_valid_q;
+  mem_rd_rsp_t   [AXI_PORTS-1:0]                  rsp_q;
+  rec_tag_info_t [AXI_PORTS-1:0]                  rsp_info_q;
+  logic          [AXI_PORTS-1:0]                  rsp_rec;
+  logic          [AXI_PORTS-1:0]                  rsp_state;
+  slot_t         [AXI_PORTS-1:0]                  rsp_slot;
+  logic          [AXI_PORTS-1:0]                  rsp_error;
+  logic          [AXI_PORTS-1:0][RING_LINE_W-1:0] side_wr_data;
+  logic          [AXI_PORTS-1:0][RING_LINE_W-1:0] side_wr_mask;
+  slot_t         [AXI_PORTS-1:0]                  side_wr_addr;
+  line_idx_t     [AXI_PORTS-1:0]                  rsp_line;
 
   assign take_tag = free_tag_q[free_head_q];
 
   for (genvar p = 0; p < AXI_PORTS; p++) begin : gen_rsp
-    assign rsp_rec[p] = rsp_valid_i[p] && (rsp_i[p].tag < 8'(TAG_REC_BASE + REC_TAGS));
-    assign rsp_state[p] = rsp_valid_i[p] && (rsp_i[p].tag >= TagStateBase);
-    assign release_tag[p] = rec_tag_t'(rsp_i[p].tag - 8'(TAG_REC_BASE));
-    assign rsp_slot[p] = tag_slot_q[release_tag[p]];
+    // Response register
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rsp_valid_q[p] <= 1'b0;
+      end else begin
+        rsp_valid_q[p] <= rsp_valid_i[p];
+      end
+    end
+
+    // Look the tag up a clock ahead of the buffer writes to keep the tag table off the RAM write
+    // path. Every response waits this clock, so the buffers and beat flags keep arrival order.
+    always_ff @(posedge clk_i) begin
+      if (rsp_valid_i[p]) begin
+        rsp_q[p]      <= rsp_i[p];
+        rsp_info_q[p] <= tag_info_q[rec_tag_t'(rsp_i[p].tag-8'(TAG_REC_BASE))];
+      end
+    end
+
+    assign rsp_rec[p] = rsp_valid_q[p] && (rsp_q[p].tag < 8'(TAG_REC_BASE + REC_TAGS));
+    assign rsp_state[p] = rsp_valid_q[p] && (rsp_q[p].tag >= TagStateBase);
+    assign release_tag[p] = rec_tag_t'(rsp_q[p].tag - 8'(TAG_REC_BASE));
+    assign rsp_slot[p] = rsp_info_q[p].slot;
     assign tag_release[p] = rsp_rec[p] &&
-        (rsp_i[p].last ? beat0_q[rsp_slot[p]] : beat1_q[rsp_slot[p]]);
-    assign rsp_line[p] = line_idx_t'(rsp_i[p].tag - TagStateBase);
-    assign rsp_meta[p] = meta_q[rsp_slot[p]];
-    assign rsp_error[p] = (rsp_i[p].resp != AXI_OKAY) && (rsp_i[p].resp != AXI_EXOKAY);
+        (rsp_q[p].last ? beat0_q[rsp_slot[p]] : beat1_q[rsp_slot[p]]);
+    assign rsp_line[p] = line_idx_t'(rsp_q[p].tag - TagStateBase);
+    assign rsp_error[p] = (rsp_q[p].resp != AXI_OKAY) && (rsp_q[p].resp != AXI_EXOKAY);
 
     // State line of a record, kept per record in its first slot
     always_comb begin
@@ -284,11 +308,11 @@ module dm_tile_fetch_rec
       homog_record_t homog;
       /* verilator lint_on UNUSEDSIGNAL */
       logic [1:0] position;
-      position = {rsp_meta[p].second, rsp_i[p].last};
-      screen = screen_record_t'({rsp_i[p].data, rsp_i[p].data});
-      homog = homog_record_t'({rsp_i[p].data, rsp_i[p].data, rsp_i[p].data, rsp_i[p].data});
-      side_wr_addr[p] = rsp_meta[p].second ? slot_dec(rsp_slot[p]) : rsp_slot[p];
-      if (rsp_meta[p].homog) begin
+      position = {rsp_info_q[p].second, rsp_q[p].last};
+      screen = screen_record_t'({rsp_q[p].data, rsp_q[p].data});
+      homog = homog_record_t'({rsp_q[p].data, rsp_q[p].data, rsp_q[p].data, rsp_q[p].data});
+      side_wr_addr[p] = rsp_info_q[p].side_slot;
+      if (rsp_info_q[p].homog) begin
         side_wr_data[p] = homog.state_line;
         unique case (position)
           2'd0: side_wr_mask[p] = HomogBeat0.state_line;
@@ -298,7 +322,7 @@ module dm_tile_fetch_rec
         endcase
       end else begin
         side_wr_data[p] = screen.state_line;
-        side_wr_mask[p] = rsp_i[p].last ? ScreenBeat1.state_line : ScreenBeat0.state_line;
+        side_wr_mask[p] = rsp_q[p].last ? ScreenBeat1.state_line : ScreenBeat0.state_line;
       end
     end
 
@@ -334,7 +358,7 @@ module dm_tile_fetch_rec
   logic                                     new_job_q;
 
   for (genvar p = 0; p < AXI_PORTS; p++) begin : gen_rsp_job
-    assign rsp_job_o[p] = rsp_state[p] ? line_job_q[rsp_line[p]] : rsp_meta[p].job;
+    assign rsp_job_o[p] = rsp_state[p] ? line_job_q[rsp_line[p]] : rsp_info_q[p].job;
 
     `DM_ASSERT_NEVER(a_state_unexpected, rsp_state[p] && !line_pending_q[rsp_line[p]])
   end
@@ -615,8 +639,8 @@ module dm_tile_fetch_rec
         .rst_ni      (rst_ni),
         .wr_en_i     (rsp_rec[p]),
         .wr_addr_i   (rsp_slot[p]),
-        .wr_lane_en_i({rsp_i[p].last, !rsp_i[p].last}),
-        .wr_data_i   ({rsp_i[p].data, rsp_i[p].data}),
+        .wr_lane_en_i({rsp_q[p].last, !rsp_q[p].last}),
+        .wr_data_i   ({rsp_q[p].data, rsp_q[p].data}),
         .rd_en_i     (o0_fire),
         .rd_addr_i   (out_ptr_q),
         .rd_data_o   (rec_bank_rd_data[p])
@@ -775,7 +799,7 @@ module dm_tile_fetch_rec
           if (side_wr_mask[p] != '0) begin
             side_lane_q[side_wr_addr[p]] <= 1'(p);
           end
-          if (rsp_i[p].last) begin
+          if (rsp_q[p].last) begin
             beat1_q[rsp_slot[p]] <= 1'b1;
           end else begin
             beat0_q[rsp_slot[p]] <= 1'b1;
@@ -813,7 +837,7 @@ module dm_tile_fetch_rec
       for (int unsigned p = 0; p < AXI_PORTS; p++) begin
         if (rsp_state[p]) begin
           line_lane_q[rsp_line[p]] <= 1'(p);
-          if (rsp_i[p].last) begin
+          if (rsp_q[p].last) begin
             line_beat1_q[rsp_line[p]] <= 1'b1;
           end else begin
             line_beat0_q[rsp_line[p]] <= 1'b1;
@@ -821,7 +845,7 @@ module dm_tile_fetch_rec
           if (rsp_error[p]) begin
             line_err_q[rsp_line[p]] <= 1'b1;
           end
-          if (rsp_i[p].last ? line_beat0_q[rsp_line[p]] : line_beat1_q[rsp_line[p]]) begin
+          if (rsp_q[p].last ? line_beat0_q[rsp_line[p]] : line_beat1_q[rsp_line[p]]) begin
             line_pending_q[rsp_line[p]] <= 1'b0;
             line_valid_q[rsp_line[p]] <= (line_gen_q[rsp_line[p]] == gen_q) && !rsp_error[p] &&
                 !line_err_q[rsp_line[p]];
@@ -879,7 +903,11 @@ module dm_tile_fetch_rec
 
   always_ff @(posedge clk_i) begin
     if (rs_read) begin
-      tag_slot_q[take_tag] <= alloc_ptr_q;
+      tag_info_q[take_tag].slot      <= alloc_ptr_q;
+      tag_info_q[take_tag].side_slot <= rs_second_q ? slot_dec(alloc_ptr_q) : alloc_ptr_q;
+      tag_info_q[take_tag].homog     <= rs_homog;
+      tag_info_q[take_tag].second    <= rs_second_q;
+      tag_info_q[take_tag].job       <= rs_tile.job_slot;
     end
   end
 
@@ -900,15 +928,15 @@ module dm_tile_fetch_rec
         .rst_ni      (rst_ni),
         .wr_en_i     (rsp_state[p]),
         .wr_addr_i   (rsp_line[p]),
-        .wr_lane_en_i({rsp_i[p].last, !rsp_i[p].last}),
-        .wr_data_i   ({rsp_i[p].data, rsp_i[p].data}),
+        .wr_lane_en_i({rsp_q[p].last, !rsp_q[p].last}),
+        .wr_data_i   ({rsp_q[p].data, rsp_q[p].data}),
         .rd_en_i     (o0_fire),
         .rd_addr_i   (o0_state_addr),
         .rd_data_o   (state_rd_data[p])
     );
   end
 
-  assign busy_o = (alloc_count_q != '0) || sreq_valid_q || rreq_valid_q;
+  assign busy_o = (alloc_count_q != '0) || sreq_valid_q || rreq_valid_q || (rsp_valid_q != '0);
 
   // ---------------------------------------------------------------------------------------------
   // Checks
