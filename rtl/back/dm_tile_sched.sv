@@ -278,7 +278,9 @@ module dm_tile_sched
   assign hrsp_error = (hdr_rsp_i.resp != AXI_OKAY) && (hdr_rsp_i.resp != AXI_EXOKAY);
   assign cons_ready = (hdr_count_q != '0) &&
       ((hbeat0_q[cons_slot_q] && hbeat1_q[cons_slot_q]) || hnoread_q[cons_slot_q]);
-  assign cons_read = cons_ready && !cons_read_q && (!next_valid_q || cur_load);
+  // Read the next line only once the line buffer is empty, not in the clock that empties it. This
+  // keeps the bin stages off the header count, and a line of eight bins still arrives in time.
+  assign cons_read = cons_ready && !cons_read_q && !next_valid_q;
 
   dm_ram_1r1w #(
       .DEPTH(HdrSlots),
