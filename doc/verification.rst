@@ -425,25 +425,20 @@ The cover points of the RTL are these.
 Status
 ------
 
-``make formal`` passes every task listed above and both simulations. On three jobs of a
-machine shared with other work, the whole target took six and a half minutes, including the
-two simulation builds. The tasks took 7 minutes of run time in all, and the slowest
-(``ms_sched.sby reads``) took two.
+The figures below are from one run of ``.ci/run`` on a clean clone, on 8 cores shared with
+other work, which took 30 minutes in all.
 
-``make coverage`` was run on a clean clone as part of ``.ci/run``, over the unit tests and the
-default top-level tests. Over the passing runs the RTL reached 97.5% of its lines (6844 of
-7019) and 97.0% of its branches (2154 of 2220), and 33 of the 35 cover points. The cover points
-``dm_lw_combine.c_link_direct`` and ``dm_lw_out.c_tag_stall`` were never reached, and they are
-listed in ``dv/known_issues.txt``, so the target reports them without failing. The failing runs
-of ``list_writer_perf``, ``resolve_rate`` and ``top_perf`` are known issues and were left out.
+``make formal`` passed every task listed above and both simulations in 158 s, including the two
+simulation builds.
 
-By unit, only ``blend`` is below 90% (91.6% of lines, 86.9% of branches). Per file, the lowest
-are ``rtl/common/dm_ram_sp.sv`` (48% of lines, most of them its macro shape choice, a constant
-function that runs only at elaboration and, unlike the same function in ``dm_ram_1r1w.sv``, is
-not excluded) and the FP16 and normalized blend datapaths (``dm_blend_half.sv``,
-``dm_blend_unorm.sv``).
+The tests ran once with the coverage counters on (``make test COVERAGE=yes``), over the unit
+tests and the default top-level tests. Over the passing runs the RTL reached 97.6% of its lines
+(7112 of 7284) and 97.1% of its branches (2198 of 2264), and all 36 cover points. The failing
+runs of ``list_writer_perf``, ``resolve_rate`` and ``top_perf`` are known issues and were left
+out. By unit, only ``blend`` is below 90% of branches (92.3% of lines, 86.4% of branches), in
+its FP16 and normalized datapaths (``dm_blend_half.sv``, ``dm_blend_unorm.sv``).
 
-In the same run ``make mutants`` killed 23 of the 30 rows in 472 s. Two are waived, and five
-are listed in ``dv/known_issues.txt`` as known gaps (``M003``, ``M007``, ``M008``, ``M020``,
-``M021``), with their reasons in ``dv/mutants/README``. ``make formal`` passed every task and
-both simulations, and the whole of ``.ci/run`` took 32 minutes on 8 cores.
+``make mutants`` killed 25 of the 30 rows in 969 s, of which one row (``M006``) ran its resolve test for
+822 s before the test failed. Two rows are waived, and three
+(``M007``, ``M020``, ``M021``) are marked equivalent but listed in ``dv/known_issues.txt``,
+because their proofs do not finish. The reasons are in ``dv/mutants/README``.

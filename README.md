@@ -79,66 +79,83 @@ the machine, as do the team's synthesis tools.
 Every unit is built at its planned microarchitecture and runs in the top-level tests, which
 compare the memory image, the group stream and the counters with the C++ reference model. The
 tests named in `dv/known_issues.txt` still fail, and the figures below that miss their targets
-are listed there too. The block is not ready for release, because it misses rate and timing
-targets and `make pnr` is not written.
+are listed there too. The block is not ready for release, because it misses the tile-gap target
+and some timing targets, and `make pnr` is not written.
 
 ### Measured rates
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Front end, triangles on up to four bins, AXI at 150 cycles and 70% ready | 0.5 triangles per clock | 0.376 | `make test TESTS=top_perf` |
-| Raster, four opaque full-screen layers | 14.4 pixels per clock | 7.87 | `make test TESTS=top_perf` |
-| Small triangles | 0.5 per clock | 0.484 | `make test TESTS=top_perf` |
-| Gap between non-empty tiles | at most 16 cycles | at most 14 | `make test TESTS=top_perf` |
+| Front end, triangles on up to four bins, AXI at 150 cycles and 70% ready | 0.5 triangles per clock | 0.560 | `make test TESTS=top_perf` |
+| Raster, four opaque full-screen layers | 14.4 pixels per clock | 15.64 | `make test TESTS=top_perf` |
+| Small triangles | 0.5 per clock | 0.676 | `make test TESTS=top_perf` |
+| Gap between non-empty tiles | at most 16 cycles | at most 26 | `make test TESTS=top_perf` |
 | Barycentric error against double precision | 2^-14 | 2^-23.7 | `make test TESTS=top_perf` |
 | Setup alone | 0.5 triangles per clock | 1.000 | `make test TESTS=setup` |
 | Binner walk | 4 bins per clock | 3.98 | `make test TESTS=binner` |
 | Rasterizer alone | 14.4 pixels per clock | 15.75 | `make test TESTS=raster` |
+| Depth admission, early groups beside retired beats | 1 group per clock | 1.000 | `make test TESTS=depth` |
 | Interpolator | 16 pixels per clock | 16.00 | `make test TESTS=interp` |
 | Scoreboard issue | 1 group per clock | 1.000 | `make test TESTS=scoreboard` |
 | List writer, 10-pixel strip sweeping 1920 pixels | 72 bytes per triangle | 72.8 | `make test TESTS=list_writer_perf` |
-| Reads in flight per AXI port | 80 | 80 | `make test TESTS=mem_switch` |
+| Reads and writes in flight per AXI port | 80 | 80 and 80 | `make test TESTS=mem_switch` |
 | Tile store, resolved RGBA8 | 32 bytes per clock | 32.5 | `make test TESTS=resolve_rate` |
-| Tile load, 1x and 4x RGBA8 | 32 bytes per clock | 15.4 and 31.0 | `make test TESTS=resolve_rate` |
+| Tile load, 1x and 4x RGBA8 | 32 bytes per clock | 26.9 and 31.1 | `make test TESTS=resolve_rate` |
 
-The rasterizer and the front end miss at the top level although each unit meets its rate alone.
-The depth unit admits a retired beat and an early group into one slot, so early groups get at
-most every other clock. The list writer holds its input through its 2048-clock tail-table sweep
-after reset, which takes most of the front-end scene.
+Most gaps between tiles are short (mean 1.4 cycles), but a tile can wait for its buffer while
+the resolve unit still stores the buffer's previous tile. That store first waits for the tile's
+first two blocks to drain, and the two steps together take about as long as rendering a tile.
+The tile-load figure is measured over one tile from its first returned beat, and the test's
+memory alone takes 133 to 137 clocks to return a 1x tile, so that measure stays below 32.
 
 ### Synthesis
 
 Each unit was synthesized alone at the slow corner and 3.125 ns
-(`make synth SYNTH_TOP=dm_<unit>`). The whole design was not synthesized to the end.
+(`make synth SYNTH_TOP=dm_<unit>`). Slack is by ideal clocks, with wires estimated from fan-out
+before any repair, and a negative figure fails the target. The figures of dm_binner, dm_interp
+and dm_regs come from earlier runs, and their RTL has not changed since. Synthesis also prints an
+estimate after buffering and placement, which met 3.125 ns in the final runs of dm_raster and
+dm_tile_fetch and in the whole-design run, but the table keeps the stricter figure.
 
 | Unit | Worst slack | Cells |
 |---|---|---|
-| dm_interp | +92 ps | 525 k |
+| dm_cmd | +647 ps | 20 k |
+| dm_pa | +169 ps | 217 k |
+| dm_setup | +106 ps | 279 k |
 | dm_binner | +183 ps | 44 k |
-| dm_setup | -45 ps | 280 k |
-| dm_blend | -59 ps | 906 k |
-| dm_depth | -125 ps | 270 k |
-| dm_resolve | -248 ps | not recorded |
-| dm_mem_switch | +1155 ps | 83 k |
+| dm_list_writer | +132 ps | 113 k |
+| dm_tile_sched | +392 ps | 22 k |
+| dm_tile_fetch | -1829 ps | 98 k |
+| dm_raster | -201 ps | 144 k |
+| dm_depth | -85 ps | 288 k |
+| dm_interp | +92 ps | 525 k |
+| dm_scoreboard | +76 ps | 112 k |
+| dm_tile_buffer | +701 ps | 137 k |
+| dm_blend | +43 ps | 935 k |
+| dm_resolve | -41 ps | 242 k |
+| dm_mem_switch | +1090 ps | 85 k |
 | dm_regs | +1281 ps | not recorded |
 
-The other units were not synthesized again after their last changes.
+The whole design was synthesized once, before the last rate and timing changes of the units
+(`make synth`, 104 minutes). It came to 3.08 million cells, 598 thousand of them registers,
+and its worst slack was -2482.7 ps on a path from the depth unit's item register into its plane
+evaluation. That path is no longer among the 30 worst of the depth unit's own run on the final
+RTL, but the whole design was not synthesized again.
 
 ### Verification
 
-The figures below are from one run of `.ci/run` on a clean clone, which took 32 minutes on
-8 cores.
+The figures below are from one run of `.ci/run` on a clean clone, which took 30 minutes
+on 8 cores shared with other work, against an aim of ten. The mutants take 16 of them.
 
 | Check | Result | Make target |
 |---|---|---|
 | Lint | every file list clean with Verilator and slang | `make lint` |
-| Tests | 52 unit and top-level tests pass, besides the three known failures | `make test` |
+| Tests | 59 unit and top-level tests pass, besides the three known failures | `make test` |
 | Elaboration | no latch, loop, undriven or multiply driven net | `make elab` |
-| Mutants | 23 killed, 2 waived, 5 listed as known gaps, of 30 | `make mutants` |
+| Mutants | 25 killed, 2 waived, 3 marked equivalent but unproved, of 30 | `make mutants` |
 | Formal | scoreboard order and free list proved unbounded, whole scoreboard to depth 15, switch bounded wait proved unbounded; each property also runs in simulation | `make formal` |
-| Coverage | 97.5% of lines, 97.0% of branches, 33 of 35 cover points | `make coverage` |
+| Coverage | 97.6% of lines, 97.1% of branches, 36 of 36 cover points | `make test COVERAGE=yes`, `make coverage-report` |
 
-The coverage run misses two cover points of the list writer, which are listed as known issues.
 `doc/verification.rst` is the test plan.
 
 ## Known issues
@@ -146,9 +163,11 @@ The coverage run misses two cover points of the list writer, which are listed as
 Each line of `dv/known_issues.txt` is a failing test, a missed target, a missing feature or a
 weakness of the testbench, with its reason. The main ones:
 
-- The front-end, raster and small-triangle rates miss their targets at the top level (above).
-- dm_blend, dm_depth, dm_setup and dm_resolve miss 3.125 ns in synthesis.
+- The gap between non-empty tiles reaches 26 cycles against 16 (above).
+- dm_tile_fetch, dm_raster, dm_depth and dm_resolve miss 3.125 ns in synthesis, and the whole
+  design was not synthesized on the final RTL.
 - The list writer writes 72.8 bytes per triangle against 72, because the ring layout itself needs
   that many lines.
-- Five mutant rows are neither killed nor proved equivalent (M003, M007, M008, M020, M021).
+- Tile loads measure 26.9 B/clk at 1x against 32 in the resolve test (above).
+- Three mutant rows are marked equivalent, but their proofs do not finish (M007, M020, M021).
 - `make pnr` and the gate-level checks that follow it are not written.
