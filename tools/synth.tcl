@@ -29,6 +29,10 @@ synthesize
 write_netlist $out_dir/$top.v
 report_results
 
+# Worst endpoints and the three worst paths in full, into the log
+report_checks -path_count 300 -format end
+report_checks -path_count 3
+
 set slack [worst_slack -max]
 set handle [open $out_dir/$top.slack w]
 puts $handle $slack
