@@ -10,7 +10,8 @@ unit with its own ports whose reset is also held for the first clock by a flop w
 value. Registers without a reset start from the same arbitrary value in both copies. The RAM
 wrappers are cut out, so both copies read the same data from them and must send them the same
 writes and reads. Every output must match from the first clock after reset, and a row passes
-only when ABC reports the two networks equivalent.
+only when ABC reports the two networks equivalent. A row whose .miter file names a lemma is
+proved by that lemma on the clean copy instead (see dv/mutants/README).
 """
 
 import argparse
@@ -82,17 +83,23 @@ def power_on(top, ports):
 
 
 def read_setup(path):
-    """Keywords of a .miter file: top, and optionally environment."""
+    """Keywords of a .miter file: top, and optionally environment or lemma."""
     setup = {}
     with open(path, encoding="utf-8") as handle:
         for line in handle:
             words = line.split("#", 1)[0].split()
             if words:
-                if len(words) != 2 or words[0] not in ("top", "environment"):
+                if len(words) != 2 or words[0] not in ("top", "environment", "lemma", "induction"):
                     raise ValueError(f"{os.path.relpath(path)}: cannot read '{line.strip()}'")
                 setup[words[0]] = words[1]
+    if "induction" in setup and not (setup["induction"].isdigit() and int(setup["induction"]) > 0):
+        raise ValueError(f"{os.path.relpath(path)}: the induction depth must be a positive number")
     if "top" not in setup:
         raise ValueError(f"{os.path.relpath(path)} names no top module")
+    if "lemma" in setup and "environment" in setup:
+        raise ValueError(f"{os.path.relpath(path)}: a lemma takes every input free, so it has no environment")
+    if "induction" in setup and "lemma" not in setup:
+        raise ValueError(f"{os.path.relpath(path)}: only a lemma is proved by induction")
     return setup
 
 
@@ -290,6 +297,112 @@ def finish(started):
     return failed
 
 
+def lemma_top(top, ports):
+    """SystemVerilog of dm_lemma_top: the clean unit with free inputs, reset in the first clock,
+    beside the lemma's checker dm_lemma, which reaches into the unit as u_dut."""
+    names = [name for name, _, _ in ports]
+    if "clk_i" not in names or "rst_ni" not in names:
+        raise RuntimeError(f"{top} has no clk_i or rst_ni port")
+    # The unit's outputs stay inside, so that the lemma's assertions are the only outputs
+    inputs = [(name, width) for name, direction, width in ports if direction == "input"]
+    outputs = [(name, width) for name, direction, width in ports if direction != "input"]
+    lines = ["module dm_lemma_top ("]
+    lines.append(",\n".join(f"    input logic [{width - 1}:0] {name}" for name, width in inputs))
+    lines.append(");")
+    lines += [f"  logic [{width - 1}:0] {name};" for name, width in outputs]
+    lines.append("  logic init_q = 1'b1;")
+    lines.append("  logic rst_n;")
+    lines.append("  always_ff @(posedge clk_i) init_q <= 1'b0;")
+    lines.append("  assign rst_n = rst_ni && !init_q;")
+    lines.append(f"  {top} u_dut (")
+    lines.append(",\n".join(f"      .{name}({'rst_n' if name == 'rst_ni' else name})" for name in names))
+    lines.append("  );")
+    lines.append("  dm_lemma u_lemma (")
+    lines.append("      .clk_i (clk_i),")
+    lines.append("      .rst_ni(rst_n)")
+    lines.append("  );")
+    lines.append("endmodule")
+    return "\n".join(lines) + "\n"
+
+
+# The RAM wrappers are cut out, so every read returns a free value. Values left open by the
+# design, such as words past the end of an array, are free as well.
+LEMMA_SCRIPT = """read_slang -DSYNTHESIS -f gold.f lemma.sv lemma_top.sv --top dm_lemma_top --blackboxed-module dm_ram_1r1w --blackboxed-module dm_ram_sp
+delete t:dm_ram_1r1w t:dm_ram_sp
+hierarchy -top dm_lemma_top
+proc
+flatten
+chformal -lower
+async2sync
+opt_clean
+memory_map -formal
+opt -fast
+techmap
+setundef -undriven -anyseq
+setundef -anyseq
+opt -fast
+dffunmap
+aigmap
+opt_clean
+write_aiger -zinit lemma.aig
+"""
+
+
+def lemma_commands(setup):
+    """ABC commands for the lemma, and the patterns of the lines that must all appear.
+
+    With an induction depth k, every assertion is checked from reset over 2k clocks, and then
+    all of them together are shown to hold in any clock that follows k clocks in which they held.
+    Without one, PDR looks for an inductive invariant itself.
+    """
+    if "induction" in setup:
+        depth = int(setup["induction"])
+        commands = f"read_aiger lemma.aig; print_stats; orpos; bmc3 -F {2 * depth}; ind -F {depth}"
+        return commands, [rf"^No output asserted in {2 * depth} frames\.", r"^Networks are equivalent\."]
+    commands = "read_aiger lemma.aig; print_stats; &get -n; &scl; &scorr; &put; print_stats; pdr -v"
+    return commands, [r"^Property proved\."]
+
+
+def prove_lemma(row, work, setup):
+    """Prove the lemma's assertions on the clean unit, from reset and for every input."""
+    deadline = time.monotonic() + TIMEOUT
+    top = setup["top"]
+    try:
+        ports = ports_of(work, top)
+        with open(os.path.join(work, "lemma_top.sv"), "w", encoding="utf-8") as handle:
+            handle.write(lemma_top(top, ports))
+        shutil.copy(os.path.join(HERE, setup["lemma"]), os.path.join(work, "lemma.sv"))
+    except (subprocess.SubprocessError, OSError, KeyError, ValueError, RuntimeError) as error:
+        return False, f"could not set up the lemma: {error}"
+    failed = finish([yosys(work, "lemma", LEMMA_SCRIPT, deadline)])
+    if failed:
+        return False, f"yosys failed on {failed} (log {os.path.relpath(work)}/lemma.log)"
+
+    commands, wanted = lemma_commands(setup)
+    with open(os.path.join(work, "abc.log"), "w", encoding="utf-8") as log:
+        try:
+            result = subprocess.run([ABC, "-c", commands], cwd=work, stdin=subprocess.DEVNULL,
+                                    stdout=log, stderr=subprocess.STDOUT,
+                                    timeout=max(1, deadline - time.monotonic()))
+        except subprocess.TimeoutExpired:
+            return False, f"no result within {TIMEOUT} s (log {os.path.relpath(work)}/abc.log)"
+        except OSError as error:
+            return False, f"{ABC} did not start: {error}"
+    with open(os.path.join(work, "abc.log"), encoding="utf-8") as handle:
+        output = handle.read()
+    # An assertion that synthesis found constant leaves no output, and proves nothing
+    outputs = re.search(r"i/o\s*=\s*\d+/\s*(\d+)", output)
+    if not outputs or int(outputs.group(1)) == 0:
+        return False, f"the lemma has no assertion left (log {os.path.relpath(work)}/abc.log)"
+    proved = all(re.search(pattern, output, re.M) for pattern in wanted)
+    refuted = re.search(r"UNDECIDED|asserted in frame|failed|not equivalent|error", output, re.I)
+    if result.returncode != 0 or not proved or refuted:
+        return False, f"lemma not proved (log {os.path.relpath(work)}/abc.log)"
+    method = f"{setup['induction']}-step induction" if "induction" in setup else "PDR"
+    note = f" [{row['note']}]" if row.get("note") else ""
+    return True, f"proved equivalent by its lemma ({setup['lemma']}, {method}){note}"
+
+
 def prove_miter(row, work, config, jobs):
     deadline = time.monotonic() + TIMEOUT
     try:
@@ -393,6 +506,12 @@ def prove(row, build, jobs):
     for name, tree in (("gold.f", gold), ("gate.f", gate)):
         with open(os.path.join(work, name), "w", encoding="utf-8") as handle:
             handle.write(source_list(tree, row["unit"]))
+    try:
+        setup = read_setup(config)
+    except (OSError, ValueError) as error:
+        return False, f"could not set up the proof: {error}"
+    if "lemma" in setup:
+        return prove_lemma(row, work, setup)
     return prove_miter(row, work, config, jobs)
 
 
