@@ -194,6 +194,43 @@ def run_tests(directory, tests, log, jobs=1, timeout=None):
     return results
 
 
+def run_until_killed(directory, test, log, timeout):
+    """Build a test in a mutated tree and run its seeds in turn until one fails.
+
+    One failing seed fails the test, so the seeds after it cannot change the verdict. A seed
+    that times out is no kill, and the next seed still runs.
+    """
+    seeds = seeds_of(directory, test)
+    if not seeds:
+        return "build", f"the Makefile gives no seeds for {test}"
+    folder = os.path.join(directory, "build", "test", test)
+    common = ["BUILD=build", "VERILATOR_MAKE_JOBS=1", f"RUN_TIMEOUT={timeout}"]
+    with open(log, "w", encoding="utf-8") as handle:
+        try:
+            subprocess.run(["make", "-C", directory, f"build-test-{test}"] + common, env=make_env(),
+                           stdin=subprocess.DEVNULL, stdout=handle, stderr=subprocess.STDOUT,
+                           timeout=3600)
+        except subprocess.TimeoutExpired:
+            return "timeout", "the build took over 3600 s"
+        # The build is phony, so make must be told not to build again for every seed; a new
+        # build would also delete the results of the seeds before
+        for number, seed in enumerate(seeds, start=1):
+            try:
+                subprocess.run(["make", "-C", directory, "-o", f"build-test-{test}",
+                                f"run-test-{test}-{seed}"] + common,
+                               env=make_env(), stdin=subprocess.DEVNULL, stdout=handle,
+                               stderr=subprocess.STDOUT, timeout=timeout + 600)
+            except subprocess.TimeoutExpired:
+                return "timeout", f"seed {seed} did not end"
+            status, detail = testrun.outcome(folder, [seed])
+            if status == "fail":
+                left = len(seeds) - number
+                return status, detail + (f" ({left} later seeds not run)" if left else "")
+            if status == "build":
+                return status, detail
+    return testrun.outcome(folder, seeds)
+
+
 def clean_seconds(base, test):
     """Longest clean run of a test, from its result files."""
     longest = 0.0
@@ -228,8 +265,8 @@ def mutate(row, out, limits, prover, known):
     problem = apply(row, directory)
     if problem:
         return row, "not applied", problem, time.monotonic() - start
-    status, detail = run_tests(directory, [row["test"]], os.path.join(directory, "make.log"),
-                               timeout=limits[row["test"]])[0]
+    status, detail = run_until_killed(directory, row["test"], os.path.join(directory, "make.log"),
+                                      limits[row["test"]])
     if status in ("pass", "fail"):
         # A settled mutant's tree is not looked at again; its builds would take gigabytes
         # over all rows, so only the make log stays
@@ -247,6 +284,8 @@ def main():
     parser.add_argument("--build", required=True)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--known", required=True)
+    parser.add_argument("--rows", nargs="+", metavar="ID",
+                        help="run only these rows; the table and known-issues checks still apply")
     args = parser.parse_args()
     out = os.path.abspath(args.build)
     began = time.monotonic()
@@ -269,6 +308,14 @@ def main():
     for name in sorted(set(known) - {row["id"] for row in rows}):
         problems.append(f"the known-issues list names mutant {name}, which the table does not have")
     chosen = [row for row in rows if row["unit"] in active]
+    if args.rows:
+        names = {row["id"] for row in rows}
+        for name in args.rows:
+            if name not in names:
+                problems.append(f"--rows names {name}, which the table does not have")
+            elif not any(row["id"] == name for row in chosen):
+                problems.append(f"--rows names {name}, whose unit is not active")
+        chosen = [row for row in chosen if row["id"] in args.rows]
     for unit in active:
         if not any(row["unit"] == unit for row in rows):
             problems.append(f"unit {unit} is active but has no row in {args.table}")
@@ -355,7 +402,8 @@ def main():
     for problem in problems:
         print(f"mutants: error: {problem}")
     skipped = len(rows) - len(chosen)
-    print(f"mutants: {len(chosen)} rows of active units run, {skipped} rows of other units not run")
+    others = "rows not asked for" if args.rows else "rows of other units"
+    print(f"mutants: {len(chosen)} rows of active units run, {skipped} {others} not run")
     for name in failed:
         print(f"FAILED: {name}")
     print("mutants: " + ", ".join(f"{count} {word}" for word, count in tally.items()) +
