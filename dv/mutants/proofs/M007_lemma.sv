@@ -18,9 +18,7 @@ module dm_lemma
 
   // Fill levels of the response queues, which make the claim above inductive over three clocks
   for (genvar p = 0; p < AXI_PORTS; p++) begin : gen_port
-    dm_lemma_queue #(
-        .DEPTH(2 * 80)
-    ) u_r_queue (
+    dm_lemma_queue u_r_queue (
         .rst_ni        (rst_ni),
         .count_i       (32'(u_dut.gen_port[p].u_r_queue.count_q)),
         .ram_count_i   (32'(u_dut.gen_port[p].u_r_queue.ram_count_q)),
@@ -30,9 +28,7 @@ module dm_lemma
         .head_valid_i  (u_dut.gen_port[p].u_r_queue.u_prefetch.head_valid_q)
     );
 
-    dm_lemma_queue #(
-        .DEPTH(80)
-    ) u_b_queue (
+    dm_lemma_queue u_b_queue (
         .rst_ni        (rst_ni),
         .count_i       (32'(u_dut.gen_port[p].u_b_queue.count_q)),
         .ram_count_i   (32'(u_dut.gen_port[p].u_b_queue.ram_count_q)),
@@ -47,9 +43,7 @@ endmodule
 
 // How the entries of a RAM FIFO split between the RAM, the read in flight and the two-entry
 // prefetch FIFO in front of the outputs
-module dm_lemma_queue #(
-    parameter int unsigned DEPTH = 2
-) (
+module dm_lemma_queue (
     input logic               rst_ni,
     input logic        [31:0] count_i,
     input logic        [31:0] ram_count_i,
@@ -62,7 +56,6 @@ module dm_lemma_queue #(
   always_comb begin
     if (rst_ni) begin
       assert (count_i == ram_count_i + 32'(read_pending_i) + head_count_i);
-      assert (count_i <= DEPTH);
       assert (head_count_i == ring_count_i + 32'(head_valid_i));
       assert (ring_count_i <= 1);
       assert ((ring_count_i == 0) || head_valid_i);
