@@ -71,8 +71,8 @@ module dm_depth_eval
     logic [23:0] significand;
     int signed exponent;
     int signed shift;
-    logic [23:0] remainder;
-    logic [23:0] half;
+    logic guard;
+    logic sticky;
     magnitude = '0;
     round_up  = 1'b0;
     exponent  = int'(v[30:23]);
@@ -86,9 +86,9 @@ module dm_depth_eval
         magnitude = FixW'(significand) << shift;
       end else if (shift >= -24) begin
         magnitude = FixW'(significand >> (-shift));
-        remainder = significand & ((24'(1) << (-shift)) - 1);
-        half = 24'(1) << (-shift - 1);
-        round_up = remainder > half || (remainder == half && magnitude[0]);
+        guard = significand[-shift-1];
+        sticky = |(significand & ((24'(1) << (-shift - 1)) - 1));
+        round_up = guard && (sticky || magnitude[0]);
       end
     end
     result.value = magnitude ^ {FixW{v[31]}};
