@@ -96,8 +96,19 @@ module dm_depth_eval
     return result;
   endfunction
 
+  // The carry into the upper half is taken from the lower bits directly, so that both halves
+  // increment side by side. Synthesis builds one increment of this width as a chain that
+  // misses the clock.
+  localparam int unsigned FixLow = FixW / 2;
+
   function automatic fix_t to_fix(unrounded_t u);
-    return $signed(u.value + FixW'(u.carry));
+    logic [FixLow-1:0] low;
+    logic [FixW-FixLow-1:0] high;
+    logic wrap;
+    low  = u.value[FixLow-1:0] + FixLow'(u.carry);
+    wrap = u.carry && (&u.value[FixLow-1:0]);
+    high = u.value[FixW-1:FixLow] + (FixW - FixLow)'(wrap);
+    return $signed({high, low});
   endfunction
 
   // Slope times anchor offset as a carry-save pair. There is one partial product per offset bit,
