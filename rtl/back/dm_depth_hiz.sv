@@ -126,6 +126,42 @@ module dm_depth_hiz
     return (a > b) ? a : b;
   endfunction
 
+  // Least and greatest of four from the six pairwise compares in parallel, so the select waits
+  // for one compare and not for a tree of them. A tie goes to the lower index.
+  function automatic depth_t min4(depth_t [3:0] v);
+    logic [3:0] pick;
+    depth_t result;
+    pick = '1;
+    for (int unsigned i = 0; i < 4; i++) begin
+      for (int unsigned j = i + 1; j < 4; j++) begin
+        if (v[j] < v[i]) pick[i] = 1'b0;
+        else pick[j] = 1'b0;
+      end
+    end
+    result = '0;
+    for (int unsigned i = 0; i < 4; i++) begin
+      result |= v[i] & {DEPTH_W{pick[i]}};
+    end
+    return result;
+  endfunction
+
+  function automatic depth_t max4(depth_t [3:0] v);
+    logic [3:0] pick;
+    depth_t result;
+    pick = '1;
+    for (int unsigned i = 0; i < 4; i++) begin
+      for (int unsigned j = i + 1; j < 4; j++) begin
+        if (v[j] > v[i]) pick[i] = 1'b0;
+        else pick[j] = 1'b0;
+      end
+    end
+    result = '0;
+    for (int unsigned i = 0; i < 4; i++) begin
+      result |= v[i] & {DEPTH_W{pick[i]}};
+    end
+    return result;
+  endfunction
+
   // Unused lanes and banks count as an empty range
   logic [QuadsPerBlock-1:0] write_seen;
   depth_t [TB_BANKS-1:0][Partial-1:0] part_low;
@@ -136,16 +172,20 @@ module dm_depth_hiz
     for (int unsigned k = 0; k < TB_BANKS; k++) begin
       if (write_valid_i[k]) write_seen[{write_i[k].addr[1:0], 2'(k)}] = 1'b1;
       for (int unsigned p = 0; p < Partial; p++) begin
-        part_low[k][p]  = '1;
-        part_high[k][p] = '0;
+        depth_t [SAMPLES_PER_PIXEL-1:0] low_in;
+        depth_t [SAMPLES_PER_PIXEL-1:0] high_in;
         for (int unsigned s = 0; s < SAMPLES_PER_PIXEL; s++) begin
           depth_t z;
           z = write_i[k].data[TB_LANE_W*(4*p+s)+:DEPTH_W];
+          low_in[s] = '1;
+          high_in[s] = '0;
           if (write_valid_i[k] && (write_msaa4_i || s == 0)) begin
-            part_low[k][p]  = min2(part_low[k][p], z);
-            part_high[k][p] = max2(part_high[k][p], z);
+            low_in[s]  = z;
+            high_in[s] = z;
           end
         end
+        part_low[k][p]  = min4(low_in);
+        part_high[k][p] = max4(high_in);
       end
     end
   end
@@ -166,17 +206,11 @@ module dm_depth_hiz
     part_low_q   <= part_low;
     part_high_q  <= part_high;
     for (int unsigned k = 0; k < TB_BANKS; k++) begin
-      bank_low_q[k] <= min2(
-          min2(part_low_q[k][0], part_low_q[k][1]), min2(part_low_q[k][2], part_low_q[k][3])
-      );
-      bank_high_q[k] <= max2(
-          max2(part_high_q[k][0], part_high_q[k][1]), max2(part_high_q[k][2], part_high_q[k][3])
-      );
+      bank_low_q[k]  <= min4(part_low_q[k]);
+      bank_high_q[k] <= max4(part_high_q[k]);
     end
-    group_low_q <= min2(min2(bank_low_q[0], bank_low_q[1]), min2(bank_low_q[2], bank_low_q[3]));
-    group_high_q <= max2(
-        max2(bank_high_q[0], bank_high_q[1]), max2(bank_high_q[2], bank_high_q[3])
-    );
+    group_low_q  <= min4(bank_low_q);
+    group_high_q <= max4(bank_high_q);
   end
 
   // Block state updates
