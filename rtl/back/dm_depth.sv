@@ -297,15 +297,10 @@ module dm_depth
     end
   end
 
+  // Item registers load every clock like the evaluation beside them, so the valid bits do not
+  // fan out to their enables
   always_ff @(posedge clk_i) begin
-    if (admit_valid_q) begin
-      eval_items_q[0] <= admit_q;
-    end
-    for (int unsigned i = 1; i < EvalStages; i++) begin
-      if (eval_valid_q[i-1]) begin
-        eval_items_q[i] <= eval_items_q[i-1];
-      end
-    end
+    eval_items_q <= {eval_items_q[EvalStages-2:0], admit_q};
   end
 
   // Coverage to test: rasterized, in depth range, and not discarded by the shader
@@ -382,14 +377,7 @@ module dm_depth
   end
 
   always_ff @(posedge clk_i) begin
-    if (tested_valid) begin
-      test_items_q[0] <= tested;
-    end
-    for (int unsigned i = 1; i < TestStages; i++) begin
-      if (test_valid_q[i-1]) begin
-        test_items_q[i] <= test_items_q[i-1];
-      end
-    end
+    test_items_q <= {test_items_q[TestStages-2:0], tested};
   end
 
   // Group and beat payloads queue in admission order

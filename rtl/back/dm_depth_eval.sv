@@ -154,6 +154,9 @@ module dm_depth_eval
     end
   end
 
+  // The data registers load every clock. A held input settles the pipeline within its length,
+  // and without the enables the valid bits do not drive thousands of flops.
+
   // Stage one: unrounded plane and anchor offsets
   logic nan_q1;
   logic msaa4_q1;
@@ -167,24 +170,22 @@ module dm_depth_eval
   logic [QUADS_PER_GROUP-1:0][1:0] qy_q1;
 
   always_ff @(posedge clk_i) begin
-    if (valid_i) begin
-      nan_q1 <= is_nan(
-          plane_i.z_ref[30:0]
-      ) || is_nan(
-          plane_i.dzdx[30:0]
-      ) || is_nan(
-          plane_i.dzdy[30:0]
-      );
-      msaa4_q1 <= msaa4_i;
-      clamp_q1 <= plane_i.clamp;
-      z_q1 <= to_unrounded(plane_i.z_ref);
-      dx_q1 <= to_unrounded(plane_i.dzdx);
-      dy_q1 <= to_unrounded(plane_i.dzdy);
-      off_x_q1 <= $signed(OffsetW'({block_x_i, 11'd128})) - OffsetW'(plane_i.x_ref);
-      off_y_q1 <= $signed(OffsetW'({block_y_i, 11'd128})) - OffsetW'(plane_i.y_ref);
-      qx_q1 <= qx_i;
-      qy_q1 <= qy_i;
-    end
+    nan_q1 <= is_nan(
+        plane_i.z_ref[30:0]
+    ) || is_nan(
+        plane_i.dzdx[30:0]
+    ) || is_nan(
+        plane_i.dzdy[30:0]
+    );
+    msaa4_q1 <= msaa4_i;
+    clamp_q1 <= plane_i.clamp;
+    z_q1 <= to_unrounded(plane_i.z_ref);
+    dx_q1 <= to_unrounded(plane_i.dzdx);
+    dy_q1 <= to_unrounded(plane_i.dzdy);
+    off_x_q1 <= $signed(OffsetW'({block_x_i, 11'd128})) - OffsetW'(plane_i.x_ref);
+    off_y_q1 <= $signed(OffsetW'({block_y_i, 11'd128})) - OffsetW'(plane_i.y_ref);
+    qx_q1 <= qx_i;
+    qy_q1 <= qy_i;
   end
 
   // Stage two: rounded fixed-point plane
@@ -200,18 +201,16 @@ module dm_depth_eval
   logic [QUADS_PER_GROUP-1:0][1:0] qy_q2;
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[1]) begin
-      nan_q2 <= nan_q1;
-      msaa4_q2 <= msaa4_q1;
-      clamp_q2 <= clamp_q1;
-      z_q2 <= to_fix(z_q1);
-      dx_q2 <= to_fix(dx_q1);
-      dy_q2 <= to_fix(dy_q1);
-      off_x_q2 <= off_x_q1;
-      off_y_q2 <= off_y_q1;
-      qx_q2 <= qx_q1;
-      qy_q2 <= qy_q1;
-    end
+    nan_q2 <= nan_q1;
+    msaa4_q2 <= msaa4_q1;
+    clamp_q2 <= clamp_q1;
+    z_q2 <= to_fix(z_q1);
+    dx_q2 <= to_fix(dx_q1);
+    dy_q2 <= to_fix(dy_q1);
+    off_x_q2 <= off_x_q1;
+    off_y_q2 <= off_y_q1;
+    qx_q2 <= qx_q1;
+    qy_q2 <= qy_q1;
   end
 
   // Stage three: slope products with the anchor offsets
@@ -227,18 +226,16 @@ module dm_depth_eval
   logic [QUADS_PER_GROUP-1:0][1:0] qy_q3;
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[2]) begin
-      nan_q3 <= nan_q2;
-      msaa4_q3 <= msaa4_q2;
-      clamp_q3 <= clamp_q2;
-      z_q3 <= ZW'(z_q2);
-      dx_q3 <= dx_q2;
-      dy_q3 <= dy_q2;
-      px_q3 <= product(dx_q2, off_x_q2);
-      py_q3 <= product(dy_q2, off_y_q2);
-      qx_q3 <= qx_q2;
-      qy_q3 <= qy_q2;
-    end
+    nan_q3 <= nan_q2;
+    msaa4_q3 <= msaa4_q2;
+    clamp_q3 <= clamp_q2;
+    z_q3 <= ZW'(z_q2);
+    dx_q3 <= dx_q2;
+    dy_q3 <= dy_q2;
+    px_q3 <= product(dx_q2, off_x_q2);
+    py_q3 <= product(dy_q2, off_y_q2);
+    qx_q3 <= qx_q2;
+    qy_q3 <= qy_q2;
   end
 
   // Stage four: anchor value of the five partial terms, kept in carry-save form so that the
@@ -264,17 +261,15 @@ module dm_depth_eval
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[3]) begin
-      nan_q4 <= nan_q3;
-      msaa4_q4 <= msaa4_q3;
-      clamp_q4 <= clamp_q3;
-      anchor_sum_q4 <= anchor_whole.sum;
-      anchor_carry_q4 <= anchor_whole.carry;
-      dx_q4 <= dx_q3;
-      dy_q4 <= dy_q3;
-      qx_q4 <= qx_q3;
-      qy_q4 <= qy_q3;
-    end
+    nan_q4 <= nan_q3;
+    msaa4_q4 <= msaa4_q3;
+    clamp_q4 <= clamp_q3;
+    anchor_sum_q4 <= anchor_whole.sum;
+    anchor_carry_q4 <= anchor_whole.carry;
+    dx_q4 <= dx_q3;
+    dy_q4 <= dy_q3;
+    qx_q4 <= qx_q3;
+    qy_q4 <= qy_q3;
   end
 
   // Stage five: anchor value and the per-column, per-row and per-sample multiples
@@ -318,25 +313,23 @@ module dm_depth_eval
   endfunction
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[4]) begin
-      nan_q5 <= nan_q4;
-      msaa4_q5 <= msaa4_q4;
-      clamp_q5 <= clamp_q4;
-      anchor_q5 <= anchor_sum_q4 + anchor_carry_q4;
-      for (int c = 0; c < 8; c++) begin
-        column_q5[c] <= column_multiple(dx_q4, 32'(c));
-        row_q5[c] <= column_multiple(dy_q4, 32'(c));
-      end
-      for (int unsigned s = 0; s < SAMPLES_PER_PIXEL; s++) begin
-        sample_x_q5[s] <= offset_multiple(dx_q4, OffX[s]);
-        sample_y_q5[s] <= offset_multiple(dy_q4, OffY[s]);
-      end
-      // Synthesis merges the quad position registers with the item pipeline, where they fan out
-      // widely, so the selects are decoded into one-hot registers of their own here.
-      for (int unsigned k = 0; k < QUADS_PER_GROUP; k++) begin
-        column_select_q5[k] <= 4'b0001 << qx_q4[k];
-        row_select_q5[k] <= 4'b0001 << qy_q4[k];
-      end
+    nan_q5 <= nan_q4;
+    msaa4_q5 <= msaa4_q4;
+    clamp_q5 <= clamp_q4;
+    anchor_q5 <= anchor_sum_q4 + anchor_carry_q4;
+    for (int c = 0; c < 8; c++) begin
+      column_q5[c] <= column_multiple(dx_q4, 32'(c));
+      row_q5[c] <= column_multiple(dy_q4, 32'(c));
+    end
+    for (int unsigned s = 0; s < SAMPLES_PER_PIXEL; s++) begin
+      sample_x_q5[s] <= offset_multiple(dx_q4, OffX[s]);
+      sample_y_q5[s] <= offset_multiple(dy_q4, OffY[s]);
+    end
+    // Synthesis merges the quad position registers with the item pipeline, where they fan out
+    // widely, so the selects are decoded into one-hot registers of their own here.
+    for (int unsigned k = 0; k < QUADS_PER_GROUP; k++) begin
+      column_select_q5[k] <= 4'b0001 << qx_q4[k];
+      row_select_q5[k] <= 4'b0001 << qy_q4[k];
     end
   end
 
@@ -357,21 +350,19 @@ module dm_depth_eval
   z_t [SAMPLES_PER_PIXEL-1:0] sample_q6;
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[5]) begin
-      nan_q6   <= nan_q5;
-      clamp_q6 <= clamp_q5;
-      for (int unsigned k = 0; k < QUADS_PER_GROUP; k++) begin
-        for (int unsigned p = 0; p < PIXELS_PER_QUAD; p++) begin
-          carry_save_t pixel;
-          pixel = compress(anchor_q5, pick(column_q5, column_select_q5[k], p[0]),
-                           pick(row_q5, row_select_q5[k], p[1]));
-          pixel_sum_q6[k][p] <= pixel.sum;
-          pixel_carry_q6[k][p] <= pixel.carry;
-        end
+    nan_q6   <= nan_q5;
+    clamp_q6 <= clamp_q5;
+    for (int unsigned k = 0; k < QUADS_PER_GROUP; k++) begin
+      for (int unsigned p = 0; p < PIXELS_PER_QUAD; p++) begin
+        carry_save_t pixel;
+        pixel = compress(anchor_q5, pick(column_q5, column_select_q5[k], p[0]),
+                         pick(row_q5, row_select_q5[k], p[1]));
+        pixel_sum_q6[k][p] <= pixel.sum;
+        pixel_carry_q6[k][p] <= pixel.carry;
       end
-      for (int unsigned s = 0; s < SAMPLES_PER_PIXEL; s++) begin
-        sample_q6[s] <= msaa4_q5 ? sample_x_q5[s] + sample_y_q5[s] : '0;
-      end
+    end
+    for (int unsigned s = 0; s < SAMPLES_PER_PIXEL; s++) begin
+      sample_q6[s] <= msaa4_q5 ? sample_x_q5[s] + sample_y_q5[s] : '0;
     end
   end
 
@@ -382,14 +373,12 @@ module dm_depth_eval
   z_t [SAMPLES_PER_PIXEL-1:0] sample_q7;
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[6]) begin
-      nan_q7 <= nan_q6;
-      clamp_q7 <= clamp_q6;
-      sample_q7 <= sample_q6;
-      for (int unsigned k = 0; k < QUADS_PER_GROUP; k++) begin
-        for (int unsigned p = 0; p < PIXELS_PER_QUAD; p++) begin
-          pixel_q7[k][p] <= pixel_sum_q6[k][p] + pixel_carry_q6[k][p];
-        end
+    nan_q7 <= nan_q6;
+    clamp_q7 <= clamp_q6;
+    sample_q7 <= sample_q6;
+    for (int unsigned k = 0; k < QUADS_PER_GROUP; k++) begin
+      for (int unsigned p = 0; p < PIXELS_PER_QUAD; p++) begin
+        pixel_q7[k][p] <= pixel_sum_q6[k][p] + pixel_carry_q6[k][p];
       end
     end
   end
@@ -403,24 +392,22 @@ module dm_depth_eval
   logic [QUADS_PER_GROUP-1:0][SAMPLES_PER_QUAD-1:0][Frac:0] clamped_q8;
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[7]) begin
-      for (int unsigned k = 0; k < QUADS_PER_GROUP; k++) begin
-        for (int unsigned p = 0; p < PIXELS_PER_QUAD; p++) begin
-          for (int unsigned s = 0; s < SAMPLES_PER_PIXEL; s++) begin
-            z_t value;
-            z_t excess;
-            value  = pixel_q7[k][p] + sample_q7[s];
-            excess = pixel_q7[k][p] + sample_q7[s] + AboveOne;
-            if (value < 0) begin
-              range_q8[k][4*p+s]   <= clamp_q7 && !nan_q7;
-              clamped_q8[k][4*p+s] <= '0;
-            end else if (excess >= 0) begin
-              range_q8[k][4*p+s]   <= clamp_q7 && !nan_q7;
-              clamped_q8[k][4*p+s] <= (Frac + 1)'(One);
-            end else begin
-              range_q8[k][4*p+s]   <= !nan_q7;
-              clamped_q8[k][4*p+s] <= (Frac + 1)'(value);
-            end
+    for (int unsigned k = 0; k < QUADS_PER_GROUP; k++) begin
+      for (int unsigned p = 0; p < PIXELS_PER_QUAD; p++) begin
+        for (int unsigned s = 0; s < SAMPLES_PER_PIXEL; s++) begin
+          z_t value;
+          z_t excess;
+          value  = pixel_q7[k][p] + sample_q7[s];
+          excess = pixel_q7[k][p] + sample_q7[s] + AboveOne;
+          if (value < 0) begin
+            range_q8[k][4*p+s]   <= clamp_q7 && !nan_q7;
+            clamped_q8[k][4*p+s] <= '0;
+          end else if (excess >= 0) begin
+            range_q8[k][4*p+s]   <= clamp_q7 && !nan_q7;
+            clamped_q8[k][4*p+s] <= (Frac + 1)'(One);
+          end else begin
+            range_q8[k][4*p+s]   <= !nan_q7;
+            clamped_q8[k][4*p+s] <= (Frac + 1)'(value);
           end
         end
       end
@@ -432,16 +419,14 @@ module dm_depth_eval
   logic [QUADS_PER_GROUP-1:0][SAMPLES_PER_QUAD-1:0][DEPTH_W-1:0] depth_q9;
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[8]) begin
-      range_q9 <= range_q8;
-      for (int unsigned k = 0; k < QUADS_PER_GROUP; k++) begin
-        for (int unsigned l = 0; l < SAMPLES_PER_QUAD; l++) begin
-          logic [Frac+DEPTH_W:0] scaled;
-          scaled = ((Frac + DEPTH_W + 1)'(clamped_q8[k][l]) << DEPTH_W)
-                 - (Frac + DEPTH_W + 1)'(clamped_q8[k][l])
-                 + ((Frac + DEPTH_W + 1)'(1) << (Frac - 1));
-          depth_q9[k][l] <= DEPTH_W'(scaled >> Frac);
-        end
+    range_q9 <= range_q8;
+    for (int unsigned k = 0; k < QUADS_PER_GROUP; k++) begin
+      for (int unsigned l = 0; l < SAMPLES_PER_QUAD; l++) begin
+        logic [Frac+DEPTH_W:0] scaled;
+        scaled = ((Frac + DEPTH_W + 1)'(clamped_q8[k][l]) << DEPTH_W)
+               - (Frac + DEPTH_W + 1)'(clamped_q8[k][l])
+               + ((Frac + DEPTH_W + 1)'(1) << (Frac - 1));
+        depth_q9[k][l] <= DEPTH_W'(scaled >> Frac);
       end
     end
   end

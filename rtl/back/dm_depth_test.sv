@@ -123,15 +123,10 @@ module dm_depth_test
     end
   end
 
+  // The stage registers load every clock. Their valid bits would otherwise enable some 1700
+  // flops each.
   always_ff @(posedge clk_i) begin
-    if (in_stage.valid) begin
-      stage_q[0] <= in_stage;
-    end
-    for (int unsigned i = 1; i < Stages; i++) begin
-      if (stage_valid_q[i-1]) begin
-        stage_q[i] <= stage_q[i-1];
-      end
-    end
+    stage_q <= {stage_q[Stages-2:0], in_stage};
   end
 
   for (genvar k = 0; k < TB_BANKS; k++) begin : gen_read
