@@ -437,5 +437,6 @@ module dm_depth_eval
 
   // Checks
   `DM_ASSERT_KNOWN(a_valid_known, valid_i)
+  `DM_ASSERT_IMPL(a_result_known, valid_o, !$isunknown({in_range_o, depth_o}))
 
 endmodule

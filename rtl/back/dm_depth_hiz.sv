@@ -283,5 +283,7 @@ module dm_depth_hiz
   `DM_ASSERT_NEVER(a_pending_underflow,
                    update && obs_writer_q[2] && pending_q[update_buffer][update_block] == '0)
   `DM_ASSERT_NEVER(a_reject_late, reject_o && !check_early_i)
+  `DM_ASSERT_IMPL(a_writer_tests, writer_o, check_rmw_i && check_state_i.depth_write)
+  `DM_ASSERT_IMPL(a_range_ordered, check_valid_i && known, low <= high)
 
 endmodule

@@ -279,5 +279,10 @@ module dm_depth_test
   // Checks
   `DM_ASSERT_KNOWN(a_valid_known, valid_i)
   `DM_ASSERT_IMPL(a_read_known, |tb_rd_valid_o, !$isunknown(tb_rd_o))
+  `DM_ASSERT_IMPL(a_write_known, |tb_wr_valid_o, !$isunknown(tb_wr_o))
+  `DM_ASSERT_IMPL(a_survivors_covered, valid_o, (coverage_o & ~$past(test.coverage)) == '0)
+  for (genvar k = 0; k < TB_BANKS; k++) begin : gen_checks
+    `DM_ASSERT_IMPL(a_write_after_read, tb_wr_valid_o[k], $past(tb_rd_valid_o[k], Stages))
+  end
 
 endmodule
