@@ -274,7 +274,6 @@ module dm_depth_eval
 
   // Stage five: anchor value and the per-column, per-row and per-sample multiples
   logic nan_q5;
-  logic msaa4_q5;
   logic clamp_q5;
   z_t anchor_q5;
   z_t [7:0] column_q5;
@@ -312,9 +311,17 @@ module dm_depth_eval
     endcase
   endfunction
 
+  // The sample offsets are zero without 4x sampling. The mode gates the slopes here, where it
+  // drives some 180 loads, and not the four offset sums, where it drove over 400 and shares its
+  // register with the item pipeline.
+  fix_t sample_dx;
+  fix_t sample_dy;
+
+  assign sample_dx = dx_q4 & {FixW{msaa4_q4}};
+  assign sample_dy = dy_q4 & {FixW{msaa4_q4}};
+
   always_ff @(posedge clk_i) begin
     nan_q5 <= nan_q4;
-    msaa4_q5 <= msaa4_q4;
     clamp_q5 <= clamp_q4;
     anchor_q5 <= anchor_sum_q4 + anchor_carry_q4;
     for (int c = 0; c < 8; c++) begin
@@ -322,8 +329,8 @@ module dm_depth_eval
       row_q5[c] <= column_multiple(dy_q4, 32'(c));
     end
     for (int unsigned s = 0; s < SAMPLES_PER_PIXEL; s++) begin
-      sample_x_q5[s] <= offset_multiple(dx_q4, OffX[s]);
-      sample_y_q5[s] <= offset_multiple(dy_q4, OffY[s]);
+      sample_x_q5[s] <= offset_multiple(sample_dx, OffX[s]);
+      sample_y_q5[s] <= offset_multiple(sample_dy, OffY[s]);
     end
     // Synthesis merges the quad position registers with the item pipeline, where they fan out
     // widely, so the selects are decoded into one-hot registers of their own here.
@@ -362,7 +369,7 @@ module dm_depth_eval
       end
     end
     for (int unsigned s = 0; s < SAMPLES_PER_PIXEL; s++) begin
-      sample_q6[s] <= msaa4_q5 ? sample_x_q5[s] + sample_y_q5[s] : '0;
+      sample_q6[s] <= sample_x_q5[s] + sample_y_q5[s];
     end
   end
 
