@@ -123,15 +123,10 @@ module dm_depth_test
     end
   end
 
+  // The stage registers load every clock. Their valid bits would otherwise enable some 1700
+  // flops each.
   always_ff @(posedge clk_i) begin
-    if (in_stage.valid) begin
-      stage_q[0] <= in_stage;
-    end
-    for (int unsigned i = 1; i < Stages; i++) begin
-      if (stage_valid_q[i-1]) begin
-        stage_q[i] <= stage_q[i-1];
-      end
-    end
+    stage_q <= {stage_q[Stages-2:0], in_stage};
   end
 
   for (genvar k = 0; k < TB_BANKS; k++) begin : gen_read
@@ -284,5 +279,10 @@ module dm_depth_test
   // Checks
   `DM_ASSERT_KNOWN(a_valid_known, valid_i)
   `DM_ASSERT_IMPL(a_read_known, |tb_rd_valid_o, !$isunknown(tb_rd_o))
+  `DM_ASSERT_IMPL(a_write_known, |tb_wr_valid_o, !$isunknown(tb_wr_o))
+  `DM_ASSERT_IMPL(a_survivors_covered, valid_o, (coverage_o & ~$past(test.coverage)) == '0)
+  for (genvar k = 0; k < TB_BANKS; k++) begin : gen_checks
+    `DM_ASSERT_IMPL(a_write_after_read, tb_wr_valid_o[k], $past(tb_rd_valid_o[k], Stages))
+  end
 
 endmodule
