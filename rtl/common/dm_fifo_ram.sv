@@ -49,7 +49,9 @@ module dm_fifo_ram #(
   logic                          ram_write;
   logic                          ram_read;
   logic [PrefetchCountWidth-1:0] prefetch_count;
-  logic [PrefetchCountWidth-1:0] prefetch_next;
+  logic [PrefetchCountWidth-1:0] prefetch_held;
+  logic [        CountWidth-1:0] count_next;
+  logic [        CountWidth-1:0] ram_count_next;
   logic                          prefetch_in_valid;
   logic                          prefetch_in_ready;
   T                              prefetch_in_data;
@@ -64,9 +66,25 @@ module dm_fifo_ram #(
   assign ram_empty = (ram_count_q == '0);
   assign bypass = push && ram_empty && !read_pending_q && prefetch_in_ready;
   assign ram_write = push && !bypass;
-  assign prefetch_next = prefetch_count + PrefetchCountWidth'(read_pending_q || bypass)
-                       - PrefetchCountWidth'(pop);
-  assign ram_read = !ram_empty && (prefetch_next < PrefetchCountWidth'(PrefetchDepth));
+
+  // The pop comes from the consumer late in the clock, so it only selects between
+  // read and count results worked out from registers and the push.
+  assign prefetch_held = prefetch_count + PrefetchCountWidth'(read_pending_q || bypass);
+  assign ram_read = !ram_empty && ((prefetch_held < PrefetchCountWidth'(PrefetchDepth)) ||
+                                   (pop && (prefetch_held == PrefetchCountWidth'(PrefetchDepth))));
+
+  always_comb begin
+    case ({ram_write, ram_read})
+      2'b10:   ram_count_next = ram_count_q + 1'b1;
+      2'b01:   ram_count_next = ram_count_q - 1'b1;
+      default: ram_count_next = ram_count_q;
+    endcase
+    case ({push, pop})
+      2'b10:   count_next = count_q + 1'b1;
+      2'b01:   count_next = count_q - 1'b1;
+      default: count_next = count_q;
+    endcase
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -82,8 +100,8 @@ module dm_fifo_ram #(
       rd_ptr_q       <= '0;
       read_pending_q <= 1'b0;
     end else begin
-      count_q        <= count_q + CountWidth'(push) - CountWidth'(pop);
-      ram_count_q    <= ram_count_q + CountWidth'(ram_write) - CountWidth'(ram_read);
+      count_q        <= count_next;
+      ram_count_q    <= ram_count_next;
       read_pending_q <= ram_read;
       if (ram_write) begin
         wr_ptr_q <= (wr_ptr_q == AddrWidth'(DEPTH - 1)) ? '0 : wr_ptr_q + 1'b1;
