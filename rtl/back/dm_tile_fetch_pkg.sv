@@ -44,6 +44,16 @@ package dm_tile_fetch_pkg;
     logic error;
   } fetch_item_t;
 
+  // What a record buffer slot knows of its item
+  typedef struct packed {
+    item_kind_e kind;
+    logic [FETCH_TILE_W-1:0] tile;
+    logic homog;
+    logic second;
+    logic job;
+    logic end_error;
+  } rec_meta_t;
+
   // Pointer error found by one of the fetch stages
   typedef struct packed {
     logic [FETCH_TILE_W-1:0] tile;

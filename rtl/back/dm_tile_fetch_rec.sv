@@ -1,12 +1,10 @@
 // Record stage of the tile fetcher: record reads, state lookup and the primitive stream.
 //
-// Every item from the list reader takes record buffer slots in list order (two for a
-// homogeneous record, one for anything else), and each record read takes a tag from a free list
-// that maps it back to its slot. Once a record has arrived, the state stage looks its state line
-// up in a sixteen-line cache and starts a fill on a miss without blocking later records. The
-// output stage reads slots in order and drops the rest of a tile after the first primitive that
-// failed. Responses arrive on one lane per memory port, and every buffer written by responses has
-// a bank per lane, so each slot and cache line remembers the lane that filled it.
+// Every item from the list reader takes record buffer slots in list order, and each record read
+// takes a tag from a free list that maps it back to its slot. The state stage then finds each
+// record's state line in the cache, and the output stage delivers the items in slot order.
+// Responses arrive on one lane per memory port, and every buffer written by responses has a bank
+// per lane, so each slot and cache line remembers the lane that filled it.
 
 `include "dm_assert.svh"
 
@@ -57,31 +55,9 @@ module dm_tile_fetch_rec
     output logic busy_o
 );
 
-  localparam int unsigned CountW = $clog2(REC_SLOTS + 1);
-  localparam int unsigned StateW = $bits(be_state_t);
-  localparam int unsigned RefW = REC_SLOT_W + 1;
-  localparam int unsigned GenW = 2;
-  localparam logic [7:0] TagStateBase = 8'(TAG_STATE_BASE);
 
   typedef logic [REC_SLOT_W-1:0] slot_t;
-  typedef logic [STATE_LINE_IDX_W-1:0] line_idx_t;
   typedef logic [RING_LINE_W-1:0] ring_line_t;
-
-  typedef struct packed {
-    item_kind_e kind;
-    logic [FETCH_TILE_W-1:0] tile;
-    // Only some fields are used here
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic homog;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic second;
-    logic job;
-    logic end_error;
-  } rec_meta_t;
-
-  function automatic slot_t slot_inc(slot_t s);
-    return (s == slot_t'(REC_SLOTS - 1)) ? '0 : s + 1'b1;
-  endfunction
 
   function automatic slot_t slot_dec(slot_t s);
     return (s == '0) ? slot_t'(REC_SLOTS - 1) : s - 1'b1;
@@ -95,27 +71,6 @@ module dm_tile_fetch_rec
   localparam homog_record_t HomogBeat2 = homog_record_t'({256'd0, {256{1'b1}}, 512'd0});
   localparam homog_record_t HomogBeat3 = homog_record_t'({{256{1'b1}}, 768'd0});
 
-  // ---------------------------------------------------------------------------------------------
-  // Slots
-  // ---------------------------------------------------------------------------------------------
-
-  rec_meta_t                 meta_q        [REC_SLOTS];
-  logic      [REC_SLOTS-1:0] beat0_q;
-  logic      [REC_SLOTS-1:0] beat1_q;
-  logic      [REC_SLOTS-1:0] noread_q;
-  logic      [REC_SLOTS-1:0] err_q;
-  logic      [REC_SLOTS-1:0] rec_lane_q;
-  logic      [REC_SLOTS-1:0] side_lane_q;
-  line_idx_t                 ann_line_q    [REC_SLOTS];
-  logic      [REC_SLOTS-1:0] ann_ref_q;
-  logic      [REC_SLOTS-1:0] ann_serr_q;
-  slot_t                     alloc_ptr_q;
-  slot_t                     state_ptr_q;
-  slot_t                     out_ptr_q;
-  logic      [   CountW-1:0] alloc_count_q;
-  logic      [   CountW-1:0] state_count_q;
-  logic      [   CountW-1:0] ann_count_q;
-
   typedef struct packed {
     slot_t slot;
     slot_t side_slot;
@@ -124,16 +79,13 @@ module dm_tile_fetch_rec
     logic  job;
   } rec_tag_info_t;
 
-  function automatic logic slot_complete(input logic b0, input logic b1, input logic nr);
-    return (b0 && b1) || nr;
-  endfunction
-
   // ---------------------------------------------------------------------------------------------
   // Record stage: one slot per clock
   // ---------------------------------------------------------------------------------------------
 
   logic                          rs_second_q;
   logic                          rs_slot_free;
+  slot_t                         alloc_slot;
   logic                          rs_homog;
   logic                          rs_prim;
   logic                          rs_take_slot;
@@ -182,7 +134,6 @@ module dm_tile_fetch_rec
   assign rs_line = item_i.entry.record_line + ring_line_t'(rs_second_q);
   assign rs_offset = {1'b0, rs_line, LINE_SHIFT'(0)};
   assign rs_bad = rs_prim && (rs_offset >= {1'b0, rs_pass.ring_size});
-  assign rs_slot_free = (alloc_count_q != CountW'(REC_SLOTS));
   assign rreq_free = !rreq_valid_q || rreq_ready_i;
 
   // A bad line waits for the error register, a good one for the request register
@@ -263,12 +214,14 @@ module dm_tile_fetch_rec
   rec_tag_info_t [AXI_PORTS-1:0]                  rsp_info_q;
   logic          [AXI_PORTS-1:0]                  rsp_rec;
   logic          [AXI_PORTS-1:0]                  rsp_state;
+  logic          [AXI_PORTS-1:0]                  rsp_state_job;
+  logic          [AXI_PORTS-1:0]                  rsp_final;
+  logic          [AXI_PORTS-1:0]                  side_wr;
   slot_t         [AXI_PORTS-1:0]                  rsp_slot;
   logic          [AXI_PORTS-1:0]                  rsp_error;
   logic          [AXI_PORTS-1:0][RING_LINE_W-1:0] side_wr_data;
   logic          [AXI_PORTS-1:0][RING_LINE_W-1:0] side_wr_mask;
   slot_t         [AXI_PORTS-1:0]                  side_wr_addr;
-  line_idx_t     [AXI_PORTS-1:0]                  rsp_line;
 
   assign take_tag = free_tag_q[free_head_q];
 
@@ -292,12 +245,9 @@ module dm_tile_fetch_rec
     end
 
     assign rsp_rec[p] = rsp_valid_q[p] && (rsp_q[p].tag < 8'(TAG_REC_BASE + REC_TAGS));
-    assign rsp_state[p] = rsp_valid_q[p] && (rsp_q[p].tag >= TagStateBase);
     assign release_tag[p] = rec_tag_t'(rsp_q[p].tag - 8'(TAG_REC_BASE));
     assign rsp_slot[p] = rsp_info_q[p].slot;
-    assign tag_release[p] = rsp_rec[p] &&
-        (rsp_q[p].last ? beat0_q[rsp_slot[p]] : beat1_q[rsp_slot[p]]);
-    assign rsp_line[p] = line_idx_t'(rsp_q[p].tag - TagStateBase);
+    assign tag_release[p] = rsp_rec[p] && rsp_final[p];
     assign rsp_error[p] = (rsp_q[p].resp != AXI_OKAY) && (rsp_q[p].resp != AXI_EXOKAY);
 
     // State line of a record, kept per record in its first slot
@@ -326,552 +276,19 @@ module dm_tile_fetch_rec
       end
     end
 
+    assign side_wr[p] = rsp_rec[p] && (side_wr_mask[p] != '0);
     assign rsp_done_o[p] = rsp_rec[p] || rsp_state[p];
-
-    `DM_ASSERT_NEVER(a_rec_unexpected, rsp_rec[p] && noread_q[rsp_slot[p]])
+    assign rsp_job_o[p] = rsp_state[p] ? rsp_state_job[p] : rsp_info_q[p].job;
   end
 
   // A state record lies within one line, so one lane writes it
-  `DM_ASSERT_NEVER(
-      a_side_one_lane,
-      (rsp_rec == '1) && (side_wr_mask[0] != '0) && (side_wr_mask[1] != '0) && (side_wr_addr[0] == side_wr_addr[1]))
+  `DM_ASSERT_NEVER(a_side_one_lane, (side_wr == '1) && (side_wr_addr[0] == side_wr_addr[1]))
 
   // ---------------------------------------------------------------------------------------------
-  // State cache
+  // Record tags
   // ---------------------------------------------------------------------------------------------
 
-  ring_line_t                               line_tag_q     [STATE_LINES];
-  logic       [       GenW-1:0]             line_gen_q     [STATE_LINES];
-  logic       [       RefW-1:0]             line_ref_q     [STATE_LINES];
-  logic       [STATE_LINES-1:0]             line_valid_q;
-  logic       [STATE_LINES-1:0]             line_pending_q;
-  logic       [STATE_LINES-1:0]             line_err_q;
-  logic       [STATE_LINES-1:0]             line_job_q;
-  logic       [STATE_LINES-1:0]             line_beat0_q;
-  logic       [STATE_LINES-1:0]             line_beat1_q;
-  // Upper part of a state record line is reserved
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic       [  AXI_PORTS-1:0][LINE_W-1:0] state_rd_data;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic       [STATE_LINES-1:0]             line_lane_q;
-  logic       [       GenW-1:0]             gen_q;
-  logic                                     new_job_q;
-
-  for (genvar p = 0; p < AXI_PORTS; p++) begin : gen_rsp_job
-    assign rsp_job_o[p] = rsp_state[p] ? line_job_q[rsp_line[p]] : rsp_info_q[p].job;
-
-    `DM_ASSERT_NEVER(a_state_unexpected, rsp_state[p] && !line_pending_q[rsp_line[p]])
-  end
-
-
-  // ---------------------------------------------------------------------------------------------
-  // State stage: S0 picks the next complete item and reads its state line, S1 looks it up
-  // ---------------------------------------------------------------------------------------------
-
-  rec_meta_t                                         s0_meta;
-  logic                                              s0_ready_item;
-  logic                                              s0_fire;
-  logic                                              s0_rec_err;
-  slot_t                                             s0_next;
-  logic                                              s1_valid_q;
-  slot_t                                             s1_slot_q;
-  // Only some fields are used here
-  /* verilator lint_off UNUSEDSIGNAL */
-  rec_meta_t                                         s1_meta_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                              s1_rec_err_q;
-  logic                                              s1_first_q;
-  ring_line_t                                        s1_sl_q;
-  ring_line_t                                        s1_sl;
-  logic           [  AXI_PORTS-1:0][RING_LINE_W-1:0] side_rd_data;
-  logic                                              s1_side_lane_q;
-  logic                                              s1_done;
-  logic                                              s1_lookup;
-  logic                                              s1_bad;
-  logic           [RING_OFFSET_W:0]                  s1_offset;
-  // Only some fields are used here
-  /* verilator lint_off UNUSEDSIGNAL */
-  pass_state_t                                       s1_pass;
-  /* verilator lint_on UNUSEDSIGNAL */
-  // Only some fields are used here
-  /* verilator lint_off UNUSEDSIGNAL */
-  tile_t                                             s1_tile;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic           [STATE_LINES-1:0]                  s1_hit_vec;
-  logic                                              s1_hit;
-  line_idx_t                                         s1_hit_line;
-  logic                                              s1_victim_ok;
-  line_idx_t                                         s1_victim;
-  logic                                              s1_miss_go;
-  logic                                              s1_job_end;
-  logic                                              sreq_valid_q;
-  mem_rd_req_t                                       sreq_q;
-  logic                                              sreq_job_q;
-  logic                                              sperr_valid_q;
-  fetch_ptr_err_t                                    sperr_q;
-
-  assign s0_meta = meta_q[state_ptr_q];
-  assign s0_next = slot_inc(state_ptr_q);
-  always_comb begin
-    s0_ready_item = 1'b0;
-    s0_rec_err = err_q[state_ptr_q];
-    if (state_count_q != '0) begin
-      if (s0_meta.kind != ITEM_PRIM) begin
-        s0_ready_item = 1'b1;
-      end else if (!s0_meta.homog) begin
-        s0_ready_item =
-            slot_complete(beat0_q[state_ptr_q], beat1_q[state_ptr_q], noread_q[state_ptr_q]);
-      end else begin
-        s0_ready_item = (state_count_q >= CountW'(2)) &&
-            slot_complete(beat0_q[state_ptr_q], beat1_q[state_ptr_q], noread_q[state_ptr_q]) &&
-            slot_complete(beat0_q[s0_next], beat1_q[s0_next], noread_q[s0_next]);
-        s0_rec_err = err_q[state_ptr_q] || err_q[s0_next];
-      end
-    end
-  end
-
-  assign s0_fire = s0_ready_item && (!s1_valid_q || s1_done);
-
-  for (genvar p = 0; p < AXI_PORTS; p++) begin : gen_side_bank
-    dm_ram_1r1w #(
-        .DEPTH(REC_SLOTS),
-        .WIDTH(RING_LINE_W),
-        .LANE (1)
-    ) u_side_ram (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .wr_en_i     (rsp_rec[p] && (side_wr_mask[p] != '0)),
-        .wr_addr_i   (side_wr_addr[p]),
-        .wr_lane_en_i(side_wr_mask[p]),
-        .wr_data_i   (side_wr_data[p]),
-        .rd_en_i     (s0_fire),
-        .rd_addr_i   (state_ptr_q),
-        .rd_data_o   (side_rd_data[p])
-    );
-  end
-
-  assign s1_sl = s1_first_q ? side_rd_data[s1_side_lane_q] : s1_sl_q;
-  assign s1_tile = tile_info_i[s1_meta_q.tile];
-  assign s1_pass = job_table_i[s1_tile.job_slot].pass;
-  assign s1_offset = {1'b0, s1_sl, LINE_SHIFT'(0)};
-  assign s1_lookup = s1_valid_q && (s1_meta_q.kind == ITEM_PRIM) && !s1_rec_err_q;
-  assign s1_bad = s1_lookup && (s1_offset >= {1'b0, s1_pass.ring_size});
-
-  always_comb begin
-    for (int unsigned l = 0; l < STATE_LINES; l++) begin
-      s1_hit_vec[l] = (line_tag_q[l] == s1_sl) && (line_gen_q[l] == gen_q) &&
-          (line_valid_q[l] || line_pending_q[l]) && !line_err_q[l];
-    end
-    s1_hit = |s1_hit_vec;
-    s1_hit_line = '0;
-    for (int l = STATE_LINES - 1; l >= 0; l--) begin
-      if (s1_hit_vec[l]) begin
-        s1_hit_line = line_idx_t'(l);
-      end
-    end
-    // Victim: an unreferenced line, one of an old job first
-    s1_victim_ok = 1'b0;
-    s1_victim = '0;
-    for (int l = STATE_LINES - 1; l >= 0; l--) begin
-      if ((line_ref_q[l] == '0) && !line_pending_q[l]) begin
-        s1_victim_ok = 1'b1;
-        s1_victim = line_idx_t'(l);
-      end
-    end
-    for (int l = STATE_LINES - 1; l >= 0; l--) begin
-      if ((line_ref_q[l] == '0) && !line_pending_q[l] &&
-          !(line_valid_q[l] && (line_gen_q[l] == gen_q))) begin
-        s1_victim = line_idx_t'(l);
-      end
-    end
-  end
-
-  assign s1_miss_go = s1_lookup && !s1_bad && !s1_hit && s1_victim_ok &&
-      (!sreq_valid_q || sreq_ready_i);
-
-  always_comb begin
-    s1_done = 1'b0;
-    if (s1_valid_q) begin
-      if (!s1_lookup) begin
-        s1_done = 1'b1;
-      end else if (s1_bad) begin
-        s1_done = !sperr_valid_q || sperr_ready_i;
-      end else if (s1_hit) begin
-        s1_done = 1'b1;
-      end else begin
-        s1_done = s1_miss_go;
-      end
-    end
-  end
-
-  assign s1_job_end = s1_done && ((s1_meta_q.kind == ITEM_MARKER) ||
-      ((s1_meta_q.kind == ITEM_END) && s1_tile.last_of_job));
-  assign job_end_o = s1_job_end;
-  assign job_end_slot_o = s1_tile.job_slot;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_valid_q     <= 1'b0;
-      s1_first_q     <= 1'b0;
-      s1_slot_q      <= '0;
-      s1_meta_q      <= '0;
-      s1_rec_err_q   <= 1'b0;
-      s1_sl_q        <= '0;
-      s1_side_lane_q <= 1'b0;
-      sreq_valid_q   <= 1'b0;
-      sperr_valid_q  <= 1'b0;
-      gen_q          <= '0;
-      new_job_q      <= 1'b1;
-    end else begin
-      if (s0_fire) begin
-        s1_valid_q   <= 1'b1;
-        s1_first_q   <= 1'b1;
-        s1_slot_q    <= state_ptr_q;
-        s1_meta_q    <= s0_meta;
-        s1_rec_err_q <= s0_rec_err;
-        s1_side_lane_q <= side_lane_q[state_ptr_q];
-      end else begin
-        if (s1_done) begin
-          s1_valid_q <= 1'b0;
-        end
-        s1_first_q <= 1'b0;
-      end
-      if (s1_first_q) begin
-        s1_sl_q <= s1_sl;
-      end
-      if (s1_miss_go) begin
-        sreq_valid_q <= 1'b1;
-      end else if (sreq_ready_i) begin
-        sreq_valid_q <= 1'b0;
-      end
-      if (s1_bad && s1_done) begin
-        sperr_valid_q <= 1'b1;
-      end else if (sperr_ready_i) begin
-        sperr_valid_q <= 1'b0;
-      end
-      // A new job starts with a new cache generation
-      if (s1_done && (s1_meta_q.kind == ITEM_BEGIN) && new_job_q) begin
-        gen_q     <= gen_q + 1'b1;
-        new_job_q <= 1'b0;
-      end
-      if (s1_job_end) begin
-        new_job_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s1_miss_go) begin
-      sreq_q.line <= s1_pass.ring_base[ADDR_W-1:LINE_SHIFT] + LINE_ADDR_W'(s1_sl);
-      sreq_q.tag  <= TagStateBase + 8'(s1_victim);
-      sreq_job_q  <= s1_tile.job_slot;
-    end
-    if (s1_bad && s1_done) begin
-      sperr_q.tile <= s1_meta_q.tile;
-      sperr_q.addr <= s1_pass.ring_base + ADDR_W'(s1_offset);
-    end
-  end
-
-  assign sreq_valid_o = sreq_valid_q;
-  assign sreq_o = sreq_q;
-  assign sreq_job_o = sreq_job_q;
-  assign sperr_valid_o = sperr_valid_q;
-  assign sperr_o = sperr_q;
-
-  // ---------------------------------------------------------------------------------------------
-  // Output stage: O0 reads the record buffer, O1 builds the primitive
-  // ---------------------------------------------------------------------------------------------
-
-  rec_meta_t                             o0_meta;
-  logic                                  o0_ready_item;
-  logic                                  o0_fire;
-  logic                                  o0_credit;
-  logic                                  o0_state_ready;
-  logic                                  o0_report_wait;
-  logic                                  o0_second_q;
-  logic                                  o1_valid_q;
-  // Only some fields are used here
-  /* verilator lint_off UNUSEDSIGNAL */
-  rec_meta_t                             o1_meta_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                  o1_second_q;
-  logic                                  o1_err_q;
-  logic                                  o1_ref_q;
-  line_idx_t                             o1_line_q;
-  logic                                  o1_push;
-  logic                                  o1_last_part;
-  logic      [AXI_PORTS-1:0][LINE_W-1:0] rec_bank_rd_data;
-  logic      [   LINE_W-1:0]             rec_rd_data;
-  logic                                  o1_rec_lane_q;
-  logic                                  o1_state_lane_q;
-  line_idx_t                             o0_state_addr;
-  logic      [   LINE_W-1:0]             hold_q;
-  logic                                  dead_q;
-  logic                                  fifo_in_valid;
-  logic                                  fifo_in_ready;
-  bk_prim_t                              fifo_in;
-  logic      [          1:0]             fifo_count;
-  logic                                  fifo_pop;
-  line_idx_t                             o0_line;
-
-  assign o0_meta = meta_q[out_ptr_q];
-  assign o0_line = ann_line_q[out_ptr_q];
-  assign o0_state_ready = (o0_meta.kind != ITEM_PRIM) || o0_second_q || !ann_ref_q[out_ptr_q] ||
-      !line_pending_q[o0_line];
-  // A tile end waits until the tile's pointer error report has left, so that the report never
-  // names a tile that has gone
-  assign o0_report_wait = (o0_meta.kind == ITEM_END) &&
-      ((rperr_valid_q && (rperr_q.tile == o0_meta.tile)) ||
-       (sperr_valid_q && (sperr_q.tile == o0_meta.tile)));
-  assign o0_ready_item = (ann_count_q != '0) && o0_state_ready && !o0_report_wait;
-  assign fifo_pop = prim_valid_o && prim_ready_i;
-  assign o1_push = o1_valid_q && fifo_in_valid;
-  assign o0_credit = (2'(fifo_count) + 2'(o1_push) - 2'(fifo_pop)) <= 2'd1;
-  assign o0_fire = o0_ready_item && o0_credit;
-
-  for (genvar p = 0; p < AXI_PORTS; p++) begin : gen_rec_bank
-    dm_ram_1r1w #(
-        .DEPTH(REC_SLOTS),
-        .WIDTH(LINE_W),
-        .LANE (AXI_DATA_W)
-    ) u_rec_ram (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .wr_en_i     (rsp_rec[p]),
-        .wr_addr_i   (rsp_slot[p]),
-        .wr_lane_en_i({rsp_q[p].last, !rsp_q[p].last}),
-        .wr_data_i   ({rsp_q[p].data, rsp_q[p].data}),
-        .rd_en_i     (o0_fire),
-        .rd_addr_i   (out_ptr_q),
-        .rd_data_o   (rec_bank_rd_data[p])
-    );
-  end
-
-  assign rec_rd_data   = rec_bank_rd_data[o1_rec_lane_q];
-  assign o0_state_addr = o0_second_q ? o1_line_q : o0_line;
-
-  assign o1_last_part  = !o1_meta_q.homog || o1_second_q;
-
-  always_comb begin
-    fifo_in = '0;
-    fifo_in.tile = tile_info_i[o1_meta_q.tile];
-    fifo_in_valid = 1'b0;
-    unique case (o1_meta_q.kind)
-      ITEM_BEGIN: begin
-        fifo_in.kind  = BK_TILE_BEGIN;
-        fifo_in_valid = 1'b1;
-      end
-      ITEM_PRIM: begin
-        fifo_in.kind = BK_PRIM;
-        fifo_in.rec_kind = o1_meta_q.homog ? REC_HOMOGENEOUS : REC_SCREEN;
-        fifo_in.record = o1_meta_q.homog ? {rec_rd_data, hold_q} : {{LINE_W{1'b0}}, rec_rd_data};
-        fifo_in.state = be_state_t'(state_rd_data[o1_state_lane_q][StateW-1:0]);
-        fifo_in_valid = o1_last_part && !dead_q && !o1_err_q &&
-            !(o1_ref_q && line_err_q[o1_line_q]);
-      end
-      ITEM_END: begin
-        fifo_in.kind = BK_TILE_END;
-        fifo_in.read_error = dead_q || o1_meta_q.end_error;
-        fifo_in_valid = 1'b1;
-      end
-      default: begin
-        fifo_in_valid = 1'b0;
-      end
-    endcase
-  end
-
-  dm_fifo #(
-      .T    (bk_prim_t),
-      .DEPTH(2)
-  ) u_out_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (o1_push),
-      .in_ready_o (fifo_in_ready),
-      .in_data_i  (fifo_in),
-      .out_valid_o(prim_valid_o),
-      .out_ready_i(prim_ready_i),
-      .out_data_o (prim_o),
-      .count_o    (fifo_count)
-  );
-
-  assign tile_free_o = o1_valid_q && ((o1_meta_q.kind == ITEM_END) ||
-      (o1_meta_q.kind == ITEM_MARKER));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      o0_second_q     <= 1'b0;
-      o1_valid_q      <= 1'b0;
-      o1_meta_q       <= '0;
-      o1_second_q     <= 1'b0;
-      o1_err_q        <= 1'b0;
-      o1_ref_q        <= 1'b0;
-      o1_line_q       <= '0;
-      o1_rec_lane_q   <= 1'b0;
-      o1_state_lane_q <= 1'b0;
-      dead_q          <= 1'b0;
-    end else begin
-      o1_valid_q <= o0_fire;
-      if (o0_fire) begin
-        o1_rec_lane_q <= rec_lane_q[out_ptr_q];
-        o1_state_lane_q <= line_lane_q[o0_state_addr];
-        o0_second_q <= o0_meta.homog && !o0_second_q;
-        o1_meta_q <= o0_meta;
-        o1_second_q <= o0_second_q;
-        if (o0_second_q) begin
-          o1_err_q <= o1_err_q || err_q[out_ptr_q];
-        end else begin
-          o1_err_q  <= err_q[out_ptr_q] || ann_serr_q[out_ptr_q];
-          o1_ref_q  <= ann_ref_q[out_ptr_q];
-          o1_line_q <= o0_line;
-        end
-      end
-      if (o1_valid_q) begin
-        unique case (o1_meta_q.kind)
-          ITEM_BEGIN: dead_q <= 1'b0;
-          ITEM_PRIM: begin
-            if (o1_last_part && (o1_err_q || (o1_ref_q && line_err_q[o1_line_q]))) begin
-              dead_q <= 1'b1;
-            end
-          end
-          default: ;
-        endcase
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (o1_valid_q && o1_meta_q.homog && !o1_second_q) begin
-      hold_q <= rec_rd_data;
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Slot and cache state
-  // ---------------------------------------------------------------------------------------------
-
-  logic [CountW-1:0] s0_step;
-  assign s0_step = (s0_meta.kind == ITEM_PRIM && s0_meta.homog) ? CountW'(2) : CountW'(1);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alloc_ptr_q    <= '0;
-      state_ptr_q    <= '0;
-      out_ptr_q      <= '0;
-      alloc_count_q  <= '0;
-      state_count_q  <= '0;
-      ann_count_q    <= '0;
-      beat0_q        <= '0;
-      beat1_q        <= '0;
-      noread_q       <= '0;
-      err_q          <= '0;
-      rec_lane_q     <= '0;
-      side_lane_q    <= '0;
-      line_lane_q    <= '0;
-      ann_ref_q      <= '0;
-      ann_serr_q     <= '0;
-      line_valid_q   <= '0;
-      line_pending_q <= '0;
-      line_err_q     <= '0;
-      line_job_q     <= '0;
-      line_beat0_q   <= '0;
-      line_beat1_q   <= '0;
-      for (int unsigned l = 0; l < STATE_LINES; l++) begin
-        line_tag_q[l] <= '0;
-        line_gen_q[l] <= '0;
-        line_ref_q[l] <= '0;
-      end
-    end else begin
-      // Allocation
-      if (rs_take_slot) begin
-        alloc_ptr_q           <= slot_inc(alloc_ptr_q);
-        beat0_q[alloc_ptr_q]  <= 1'b0;
-        beat1_q[alloc_ptr_q]  <= 1'b0;
-        noread_q[alloc_ptr_q] <= !rs_read;
-        err_q[alloc_ptr_q]    <= rs_bad;
-      end
-
-      // Record responses
-      for (int unsigned p = 0; p < AXI_PORTS; p++) begin
-        if (rsp_rec[p]) begin
-          rec_lane_q[rsp_slot[p]] <= 1'(p);
-          if (side_wr_mask[p] != '0) begin
-            side_lane_q[side_wr_addr[p]] <= 1'(p);
-          end
-          if (rsp_q[p].last) begin
-            beat1_q[rsp_slot[p]] <= 1'b1;
-          end else begin
-            beat0_q[rsp_slot[p]] <= 1'b1;
-          end
-          if (rsp_error[p]) begin
-            err_q[rsp_slot[p]] <= 1'b1;
-          end
-        end
-      end
-
-      // State stage
-      if (s0_fire) begin
-        state_ptr_q <= (s0_step == CountW'(2)) ? slot_inc(s0_next) : s0_next;
-      end
-      if (s1_done) begin
-        ann_ref_q[s1_slot_q]  <= s1_lookup && !s1_bad;
-        ann_serr_q[s1_slot_q] <= s1_bad;
-        ann_line_q[s1_slot_q] <= s1_hit ? s1_hit_line : s1_victim;
-      end
-
-      // Cache lines
-      if (s1_done && (s1_meta_q.kind == ITEM_BEGIN) && new_job_q) begin
-        line_valid_q <= '0;
-      end
-      if (s1_miss_go) begin
-        line_tag_q[s1_victim]     <= s1_sl;
-        line_gen_q[s1_victim]     <= gen_q;
-        line_valid_q[s1_victim]   <= 1'b0;
-        line_pending_q[s1_victim] <= 1'b1;
-        line_err_q[s1_victim]     <= 1'b0;
-        line_job_q[s1_victim]     <= s1_tile.job_slot;
-        line_beat0_q[s1_victim]   <= 1'b0;
-        line_beat1_q[s1_victim]   <= 1'b0;
-      end
-      for (int unsigned p = 0; p < AXI_PORTS; p++) begin
-        if (rsp_state[p]) begin
-          line_lane_q[rsp_line[p]] <= 1'(p);
-          if (rsp_q[p].last) begin
-            line_beat1_q[rsp_line[p]] <= 1'b1;
-          end else begin
-            line_beat0_q[rsp_line[p]] <= 1'b1;
-          end
-          if (rsp_error[p]) begin
-            line_err_q[rsp_line[p]] <= 1'b1;
-          end
-          if (rsp_q[p].last ? line_beat0_q[rsp_line[p]] : line_beat1_q[rsp_line[p]]) begin
-            line_pending_q[rsp_line[p]] <= 1'b0;
-            line_valid_q[rsp_line[p]] <= (line_gen_q[rsp_line[p]] == gen_q) && !rsp_error[p] &&
-                !line_err_q[rsp_line[p]];
-          end
-        end
-      end
-      for (int unsigned l = 0; l < STATE_LINES; l++) begin
-        line_ref_q[l] <= line_ref_q[l]
-            + RefW'(s1_done && s1_lookup && !s1_bad &&
-                    ((s1_hit ? s1_hit_line : s1_victim) == line_idx_t'(l)))
-            - RefW'(o1_valid_q && o1_last_part && o1_ref_q && (o1_line_q == line_idx_t'(l)));
-      end
-
-      // Output
-      if (o0_fire) begin
-        out_ptr_q <= slot_inc(out_ptr_q);
-      end
-
-      alloc_count_q <= alloc_count_q + CountW'(rs_take_slot) - CountW'(o0_fire);
-      state_count_q <= state_count_q + CountW'(rs_take_slot) - (s0_fire ? s0_step : '0);
-      ann_count_q <= ann_count_q + (s1_done ? ((s1_meta_q.kind == ITEM_PRIM && s1_meta_q.homog) ?
-          CountW'(2) : CountW'(1)) : '0) - CountW'(o0_fire);
-    end
-  end
-
-  // Tag free list, full after reset
+  // Full after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_head_q  <= '0;
@@ -903,52 +320,175 @@ module dm_tile_fetch_rec
 
   always_ff @(posedge clk_i) begin
     if (rs_read) begin
-      tag_info_q[take_tag].slot      <= alloc_ptr_q;
-      tag_info_q[take_tag].side_slot <= rs_second_q ? slot_dec(alloc_ptr_q) : alloc_ptr_q;
+      tag_info_q[take_tag].slot      <= alloc_slot;
+      tag_info_q[take_tag].side_slot <= rs_second_q ? slot_dec(alloc_slot) : alloc_slot;
       tag_info_q[take_tag].homog     <= rs_homog;
       tag_info_q[take_tag].second    <= rs_second_q;
       tag_info_q[take_tag].job       <= rs_tile.job_slot;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (rs_take_slot) begin
-      meta_q[alloc_ptr_q] <= rs_meta;
-    end
-  end
+  // ---------------------------------------------------------------------------------------------
+  // Slot buffer, state stage and output stage
+  // ---------------------------------------------------------------------------------------------
 
-  // State record lines of the cache, a bank per lane
-  for (genvar p = 0; p < AXI_PORTS; p++) begin : gen_state_bank
-    dm_ram_1r1w #(
-        .DEPTH(STATE_LINES),
-        .WIDTH(LINE_W),
-        .LANE (AXI_DATA_W)
-    ) u_state_ram (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .wr_en_i     (rsp_state[p]),
-        .wr_addr_i   (rsp_line[p]),
-        .wr_lane_en_i({rsp_q[p].last, !rsp_q[p].last}),
-        .wr_data_i   ({rsp_q[p].data, rsp_q[p].data}),
-        .rd_en_i     (o0_fire),
-        .rd_addr_i   (o0_state_addr),
-        .rd_data_o   (state_rd_data[p])
-    );
-  end
+  logic                             state_valid;
+  rec_meta_t                        state_meta;
+  slot_t                            state_slot;
+  logic                             state_error;
+  logic                             state_side_lane;
+  logic                             state_take;
+  logic                             ann_valid;
+  slot_t                            ann_slot;
+  logic                             ann_pair;
+  logic                             ann_ref;
+  logic                             ann_serr;
+  logic      [STATE_LINE_IDX_W-1:0] ann_line;
+  logic                             head_valid;
+  rec_meta_t                        head_meta;
+  slot_t                            head_slot;
+  logic                             head_error;
+  logic                             head_serr;
+  logic                             head_ref;
+  logic      [STATE_LINE_IDX_W-1:0] head_line;
+  logic                             head_rec_lane;
+  logic                             head_take;
+  logic      [     STATE_LINES-1:0] line_pending;
+  logic      [     STATE_LINES-1:0] line_error;
+  logic                             state_rd;
+  logic      [STATE_LINE_IDX_W-1:0] state_rd_line;
+  be_state_t                        state;
+  logic                             release_ref;
+  logic      [STATE_LINE_IDX_W-1:0] release_line;
+  logic                             slots_busy;
 
-  assign busy_o = (alloc_count_q != '0) || sreq_valid_q || rreq_valid_q || (rsp_valid_q != '0);
+  dm_tile_fetch_slots u_slots (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .alloc_i          (rs_take_slot),
+      .alloc_read_i     (rs_read),
+      .alloc_error_i    (rs_bad),
+      .alloc_meta_i     (rs_meta),
+      .alloc_room_o     (rs_slot_free),
+      .alloc_slot_o     (alloc_slot),
+      .rsp_rec_i        (rsp_rec),
+      .rsp_slot_i       (rsp_slot),
+      .rsp_last_i       ({rsp_q[1].last, rsp_q[0].last}),
+      .rsp_error_i      (rsp_error),
+      .side_wr_i        (side_wr),
+      .side_slot_i      (side_wr_addr),
+      .rsp_final_o      (rsp_final),
+      .state_valid_o    (state_valid),
+      .state_meta_o     (state_meta),
+      .state_slot_o     (state_slot),
+      .state_error_o    (state_error),
+      .state_side_lane_o(state_side_lane),
+      .state_take_i     (state_take),
+      .ann_valid_i      (ann_valid),
+      .ann_slot_i       (ann_slot),
+      .ann_pair_i       (ann_pair),
+      .ann_ref_i        (ann_ref),
+      .ann_serr_i       (ann_serr),
+      .ann_line_i       (ann_line),
+      .head_valid_o     (head_valid),
+      .head_meta_o      (head_meta),
+      .head_slot_o      (head_slot),
+      .head_error_o     (head_error),
+      .head_serr_o      (head_serr),
+      .head_ref_o       (head_ref),
+      .head_line_o      (head_line),
+      .head_rec_lane_o  (head_rec_lane),
+      .head_take_i      (head_take),
+      .busy_o           (slots_busy)
+  );
+
+  dm_tile_fetch_state u_state (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .job_table_i     (job_table_i),
+      .tile_info_i     (tile_info_i),
+      .slot_valid_i    (state_valid),
+      .slot_meta_i     (state_meta),
+      .slot_i          (state_slot),
+      .slot_error_i    (state_error),
+      .slot_side_lane_i(state_side_lane),
+      .slot_take_o     (state_take),
+      .side_wr_i       (side_wr),
+      .side_wr_slot_i  (side_wr_addr),
+      .side_wr_mask_i  (side_wr_mask),
+      .side_wr_data_i  (side_wr_data),
+      .ann_valid_o     (ann_valid),
+      .ann_slot_o      (ann_slot),
+      .ann_pair_o      (ann_pair),
+      .ann_ref_o       (ann_ref),
+      .ann_serr_o      (ann_serr),
+      .ann_line_o      (ann_line),
+      .sreq_valid_o    (sreq_valid_o),
+      .sreq_ready_i    (sreq_ready_i),
+      .sreq_o          (sreq_o),
+      .sreq_job_o      (sreq_job_o),
+      .rsp_valid_i     (rsp_valid_q),
+      .rsp_i           (rsp_q),
+      .rsp_state_o     (rsp_state),
+      .rsp_job_o       (rsp_state_job),
+      .line_pending_o  (line_pending),
+      .line_error_o    (line_error),
+      .state_rd_i      (state_rd),
+      .state_rd_line_i (state_rd_line),
+      .state_o         (state),
+      .release_i       (release_ref),
+      .release_line_i  (release_line),
+      .sperr_valid_o   (sperr_valid_o),
+      .sperr_ready_i   (sperr_ready_i),
+      .sperr_o         (sperr_o),
+      .job_end_o       (job_end_o),
+      .job_end_slot_o  (job_end_slot_o)
+  );
+
+  dm_tile_fetch_out u_out (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .tile_info_i    (tile_info_i),
+      .head_valid_i   (head_valid),
+      .head_meta_i    (head_meta),
+      .head_slot_i    (head_slot),
+      .head_error_i   (head_error),
+      .head_serr_i    (head_serr),
+      .head_ref_i     (head_ref),
+      .head_line_i    (head_line),
+      .head_rec_lane_i(head_rec_lane),
+      .head_take_o    (head_take),
+      .line_pending_i (line_pending),
+      .line_error_i   (line_error),
+      .state_rd_o     (state_rd),
+      .state_rd_line_o(state_rd_line),
+      .state_i        (state),
+      .release_o      (release_ref),
+      .release_line_o (release_line),
+      .rsp_rec_i      (rsp_rec),
+      .rsp_slot_i     (rsp_slot),
+      .rsp_i          (rsp_q),
+      .rperr_valid_i  (rperr_valid_q),
+      .rperr_tile_i   (rperr_q.tile),
+      .sperr_valid_i  (sperr_valid_o),
+      .sperr_tile_i   (sperr_o.tile),
+      .prim_valid_o   (prim_valid_o),
+      .prim_ready_i   (prim_ready_i),
+      .prim_o         (prim_o),
+      .tile_free_o    (tile_free_o)
+  );
+
+  assign busy_o = slots_busy || sreq_valid_o || rreq_valid_q || (rsp_valid_q != '0);
 
   // ---------------------------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------------------------
 
-  `DM_ASSERT(a_count_order, (ann_count_q <= alloc_count_q) && (state_count_q <= alloc_count_q))
-  `DM_ASSERT_IMPL(a_push_room, o1_push, fifo_in_ready)
+  `DM_ASSERT_STABLE_HS(a_item_stable, item_valid_i, item_ready_o, item_i)
   `DM_ASSERT_STABLE_HS(a_rreq_stable, rreq_valid_o, rreq_ready_i, rreq_o)
-  `DM_ASSERT_STABLE_HS(a_sreq_stable, sreq_valid_o, sreq_ready_i, sreq_o)
-  `DM_ASSERT_STABLE_HS(a_prim_stable, prim_valid_o, prim_ready_i, prim_o)
+  `DM_ASSERT_STABLE_HS(a_rperr_stable, rperr_valid_o, rperr_ready_i, rperr_o)
   `DM_ASSERT(a_free_bound, free_count_q <= TagCountW'(REC_TAGS))
-  `DM_ASSERT_IMPL(a_homog_pair, o0_fire && o0_second_q, o0_meta.second)
+  `DM_ASSERT_NEVER(a_tag_underflow, rs_read && (free_count_q == '0))
 
   `DM_STATIC_ASSERT(gen_ports_check, AXI_PORTS == 2)
 

@@ -38,6 +38,9 @@ rtl/back/dm_tile_sched_walk.sv
 rtl/back/dm_tile_sched.sv
 rtl/back/dm_tile_fetch_pkg.sv
 rtl/back/dm_tile_fetch_list.sv
+rtl/back/dm_tile_fetch_slots.sv
+rtl/back/dm_tile_fetch_state.sv
+rtl/back/dm_tile_fetch_out.sv
 rtl/back/dm_tile_fetch_rec.sv
 rtl/back/dm_tile_fetch.sv
 rtl/back/dm_raster_pkg.sv

@@ -1,0 +1,218 @@
+// Record buffer slots of the tile fetcher: everything a slot holds besides its record data.
+//
+// Items take slots in list order at the allocation pointer, two for a homogeneous record and one
+// for anything else. The state stage walks behind allocation and takes an item once its record
+// beats are in, then annotates the item with its state line. The output stage walks behind the
+// annotations. Three counts keep the pointers in that order.
+
+`include "dm_assert.svh"
+
+module dm_tile_fetch_slots
+  import dm_tbr_pkg::*;
+  import dm_tile_fetch_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic                       alloc_i,
+    input  logic                       alloc_read_i,
+    input  logic                       alloc_error_i,
+    input  rec_meta_t                  alloc_meta_i,
+    output logic                       alloc_room_o,
+    output logic      [REC_SLOT_W-1:0] alloc_slot_o,
+
+    input  logic [AXI_PORTS-1:0]                 rsp_rec_i,
+    input  logic [AXI_PORTS-1:0][REC_SLOT_W-1:0] rsp_slot_i,
+    input  logic [AXI_PORTS-1:0]                 rsp_last_i,
+    input  logic [AXI_PORTS-1:0]                 rsp_error_i,
+    input  logic [AXI_PORTS-1:0]                 side_wr_i,
+    input  logic [AXI_PORTS-1:0][REC_SLOT_W-1:0] side_slot_i,
+    output logic [AXI_PORTS-1:0]                 rsp_final_o,
+
+    output logic                       state_valid_o,
+    output rec_meta_t                  state_meta_o,
+    output logic      [REC_SLOT_W-1:0] state_slot_o,
+    output logic                       state_error_o,
+    output logic                       state_side_lane_o,
+    input  logic                       state_take_i,
+
+    input logic                        ann_valid_i,
+    input logic [      REC_SLOT_W-1:0] ann_slot_i,
+    input logic                        ann_pair_i,
+    input logic                        ann_ref_i,
+    input logic                        ann_serr_i,
+    input logic [STATE_LINE_IDX_W-1:0] ann_line_i,
+
+    output logic                             head_valid_o,
+    output rec_meta_t                        head_meta_o,
+    output logic      [      REC_SLOT_W-1:0] head_slot_o,
+    output logic                             head_error_o,
+    output logic                             head_serr_o,
+    output logic                             head_ref_o,
+    output logic      [STATE_LINE_IDX_W-1:0] head_line_o,
+    output logic                             head_rec_lane_o,
+    input  logic                             head_take_i,
+
+    output logic busy_o
+);
+
+  localparam int unsigned CountW = $clog2(REC_SLOTS + 1);
+
+  typedef logic [REC_SLOT_W-1:0] slot_t;
+  typedef logic [STATE_LINE_IDX_W-1:0] line_idx_t;
+
+  function automatic slot_t slot_inc(slot_t s);
+    return (s == slot_t'(REC_SLOTS - 1)) ? '0 : s + 1'b1;
+  endfunction
+
+  function automatic logic slot_complete(input logic b0, input logic b1, input logic nr);
+    return (b0 && b1) || nr;
+  endfunction
+
+  rec_meta_t                 meta_q        [REC_SLOTS];
+  logic      [REC_SLOTS-1:0] beat0_q;
+  logic      [REC_SLOTS-1:0] beat1_q;
+  logic      [REC_SLOTS-1:0] noread_q;
+  logic      [REC_SLOTS-1:0] err_q;
+  logic      [REC_SLOTS-1:0] rec_lane_q;
+  logic      [REC_SLOTS-1:0] side_lane_q;
+  line_idx_t                 ann_line_q    [REC_SLOTS];
+  logic      [REC_SLOTS-1:0] ann_ref_q;
+  logic      [REC_SLOTS-1:0] ann_serr_q;
+  slot_t                     alloc_ptr_q;
+  slot_t                     state_ptr_q;
+  slot_t                     out_ptr_q;
+  logic      [   CountW-1:0] alloc_count_q;
+  logic      [   CountW-1:0] state_count_q;
+  logic      [   CountW-1:0] ann_count_q;
+
+  assign alloc_room_o = (alloc_count_q != CountW'(REC_SLOTS));
+  assign alloc_slot_o = alloc_ptr_q;
+
+  for (genvar p = 0; p < AXI_PORTS; p++) begin : gen_final
+    assign rsp_final_o[p] = rsp_last_i[p] ? beat0_q[rsp_slot_i[p]] : beat1_q[rsp_slot_i[p]];
+
+    `DM_ASSERT_NEVER(a_rec_unexpected, rsp_rec_i[p] && noread_q[rsp_slot_i[p]])
+  end
+
+  // State stage head: a homogeneous record waits for both of its slots
+  slot_t              state_next;
+  logic  [CountW-1:0] state_step;
+
+  assign state_meta_o = meta_q[state_ptr_q];
+  assign state_slot_o = state_ptr_q;
+  assign state_side_lane_o = side_lane_q[state_ptr_q];
+  assign state_next = slot_inc(state_ptr_q);
+  assign state_step = (state_meta_o.kind == ITEM_PRIM && state_meta_o.homog) ? CountW'(2) :
+      CountW'(1);
+
+  always_comb begin
+    state_valid_o = 1'b0;
+    state_error_o = err_q[state_ptr_q];
+    if (state_count_q != '0) begin
+      if (state_meta_o.kind != ITEM_PRIM) begin
+        state_valid_o = 1'b1;
+      end else if (!state_meta_o.homog) begin
+        state_valid_o =
+            slot_complete(beat0_q[state_ptr_q], beat1_q[state_ptr_q], noread_q[state_ptr_q]);
+      end else begin
+        state_valid_o = (state_count_q >= CountW'(2)) &&
+            slot_complete(beat0_q[state_ptr_q], beat1_q[state_ptr_q], noread_q[state_ptr_q]) &&
+            slot_complete(beat0_q[state_next], beat1_q[state_next], noread_q[state_next]);
+        state_error_o = err_q[state_ptr_q] || err_q[state_next];
+      end
+    end
+  end
+
+  // Output stage head
+  assign head_valid_o = (ann_count_q != '0);
+  assign head_meta_o = meta_q[out_ptr_q];
+  assign head_slot_o = out_ptr_q;
+  assign head_error_o = err_q[out_ptr_q];
+  assign head_serr_o = ann_serr_q[out_ptr_q];
+  assign head_ref_o = ann_ref_q[out_ptr_q];
+  assign head_line_o = ann_line_q[out_ptr_q];
+  assign head_rec_lane_o = rec_lane_q[out_ptr_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_ptr_q   <= '0;
+      state_ptr_q   <= '0;
+      out_ptr_q     <= '0;
+      alloc_count_q <= '0;
+      state_count_q <= '0;
+      ann_count_q   <= '0;
+      beat0_q       <= '0;
+      beat1_q       <= '0;
+      noread_q      <= '0;
+      err_q         <= '0;
+      rec_lane_q    <= '0;
+      side_lane_q   <= '0;
+      ann_ref_q     <= '0;
+      ann_serr_q    <= '0;
+    end else begin
+      // Allocation
+      if (alloc_i) begin
+        alloc_ptr_q           <= slot_inc(alloc_ptr_q);
+        beat0_q[alloc_ptr_q]  <= 1'b0;
+        beat1_q[alloc_ptr_q]  <= 1'b0;
+        noread_q[alloc_ptr_q] <= !alloc_read_i;
+        err_q[alloc_ptr_q]    <= alloc_error_i;
+      end
+
+      // Record responses
+      for (int unsigned p = 0; p < AXI_PORTS; p++) begin
+        if (rsp_rec_i[p]) begin
+          rec_lane_q[rsp_slot_i[p]] <= 1'(p);
+          if (side_wr_i[p]) begin
+            side_lane_q[side_slot_i[p]] <= 1'(p);
+          end
+          if (rsp_last_i[p]) begin
+            beat1_q[rsp_slot_i[p]] <= 1'b1;
+          end else begin
+            beat0_q[rsp_slot_i[p]] <= 1'b1;
+          end
+          if (rsp_error_i[p]) begin
+            err_q[rsp_slot_i[p]] <= 1'b1;
+          end
+        end
+      end
+
+      // State stage
+      if (state_take_i) begin
+        state_ptr_q <= (state_step == CountW'(2)) ? slot_inc(state_next) : state_next;
+      end
+      if (ann_valid_i) begin
+        ann_ref_q[ann_slot_i]  <= ann_ref_i;
+        ann_serr_q[ann_slot_i] <= ann_serr_i;
+      end
+
+      // Output
+      if (head_take_i) begin
+        out_ptr_q <= slot_inc(out_ptr_q);
+      end
+
+      alloc_count_q <= alloc_count_q + CountW'(alloc_i) - CountW'(head_take_i);
+      state_count_q <= state_count_q + CountW'(alloc_i) - (state_take_i ? state_step : '0);
+      ann_count_q <= ann_count_q + (ann_valid_i ? (ann_pair_i ? CountW'(2) : CountW'(1)) : '0)
+          - CountW'(head_take_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_i) begin
+      meta_q[alloc_ptr_q] <= alloc_meta_i;
+    end
+    if (ann_valid_i) begin
+      ann_line_q[ann_slot_i] <= ann_line_i;
+    end
+  end
+
+  assign busy_o = (alloc_count_q != '0);
+
+  `DM_ASSERT(a_count_order, (ann_count_q <= alloc_count_q) && (state_count_q <= alloc_count_q))
+  `DM_ASSERT_NEVER(a_alloc_overflow, alloc_i && !alloc_room_o)
+  `DM_ASSERT_NEVER(a_state_underflow, state_take_i && !state_valid_o)
+  `DM_ASSERT_NEVER(a_head_underflow, head_take_i && !head_valid_o)
+
+endmodule
