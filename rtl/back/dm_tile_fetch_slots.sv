@@ -84,7 +84,6 @@ module dm_tile_fetch_slots
   slot_t                     out_ptr_q;
   logic      [   CountW-1:0] alloc_count_q;
   logic      [   CountW-1:0] state_count_q;
-  logic      [   CountW-1:0] ann_count_q;
 
   assign alloc_room_o = (alloc_count_q != CountW'(REC_SLOTS));
   assign alloc_slot_o = alloc_ptr_q;
@@ -125,23 +124,79 @@ module dm_tile_fetch_slots
   end
 
   // Output stage head
-  assign head_valid_o = (ann_count_q != '0);
-  assign head_meta_o = meta_q[out_ptr_q];
+  //
+  // The head slot's fields sit in registers loaded a clock ahead, from the slot behind the head
+  // when the head leaves and from the head itself otherwise, so the output stage decides from
+  // registers alone. An annotation thus reaches the head registers a clock after it reaches the
+  // slot, and the head count takes each annotation a clock late to match.
+  typedef struct packed {
+    rec_meta_t meta;
+    logic      error;
+    logic      state_error;
+    logic      referenced;
+    line_idx_t line;
+    logic      rec_lane;
+  } head_t;
+
+  slot_t              out_next_q;
+  head_t              head_q;
+  head_t              head_current;
+  head_t              head_following;
+  logic               ann_added_q;
+  logic               ann_added_pair_q;
+  logic  [CountW-1:0] head_count_q;
+
+  always_comb begin
+    head_current.meta = meta_q[out_ptr_q];
+    head_current.error = err_q[out_ptr_q];
+    head_current.state_error = ann_serr_q[out_ptr_q];
+    head_current.referenced = ann_ref_q[out_ptr_q];
+    head_current.line = ann_line_q[out_ptr_q];
+    head_current.rec_lane = rec_lane_q[out_ptr_q];
+    head_following.meta = meta_q[out_next_q];
+    head_following.error = err_q[out_next_q];
+    head_following.state_error = ann_serr_q[out_next_q];
+    head_following.referenced = ann_ref_q[out_next_q];
+    head_following.line = ann_line_q[out_next_q];
+    head_following.rec_lane = rec_lane_q[out_next_q];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_ptr_q        <= '0;
+      out_next_q       <= slot_t'(1);
+      head_q           <= '0;
+      ann_added_q      <= 1'b0;
+      ann_added_pair_q <= 1'b0;
+      head_count_q     <= '0;
+    end else begin
+      if (head_take_i) begin
+        out_ptr_q  <= out_next_q;
+        out_next_q <= slot_inc(out_next_q);
+      end
+      head_q <= head_take_i ? head_following : head_current;
+      ann_added_q <= ann_valid_i;
+      ann_added_pair_q <= ann_pair_i;
+      head_count_q <= head_count_q + (ann_added_q ? (ann_added_pair_q ? CountW'(2) : CountW'(1)) :
+          '0) - CountW'(head_take_i);
+    end
+  end
+
+  assign head_valid_o = (head_count_q != '0);
+  assign head_meta_o = head_q.meta;
   assign head_slot_o = out_ptr_q;
-  assign head_error_o = err_q[out_ptr_q];
-  assign head_serr_o = ann_serr_q[out_ptr_q];
-  assign head_ref_o = ann_ref_q[out_ptr_q];
-  assign head_line_o = ann_line_q[out_ptr_q];
-  assign head_rec_lane_o = rec_lane_q[out_ptr_q];
+  assign head_error_o = head_q.error;
+  assign head_serr_o = head_q.state_error;
+  assign head_ref_o = head_q.referenced;
+  assign head_line_o = head_q.line;
+  assign head_rec_lane_o = head_q.rec_lane;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_ptr_q   <= '0;
       state_ptr_q   <= '0;
-      out_ptr_q     <= '0;
       alloc_count_q <= '0;
       state_count_q <= '0;
-      ann_count_q   <= '0;
       beat0_q       <= '0;
       beat1_q       <= '0;
       noread_q      <= '0;
@@ -187,15 +242,8 @@ module dm_tile_fetch_slots
         ann_serr_q[ann_slot_i] <= ann_serr_i;
       end
 
-      // Output
-      if (head_take_i) begin
-        out_ptr_q <= slot_inc(out_ptr_q);
-      end
-
       alloc_count_q <= alloc_count_q + CountW'(alloc_i) - CountW'(head_take_i);
       state_count_q <= state_count_q + CountW'(alloc_i) - (state_take_i ? state_step : '0);
-      ann_count_q <= ann_count_q + (ann_valid_i ? (ann_pair_i ? CountW'(2) : CountW'(1)) : '0)
-          - CountW'(head_take_i);
     end
   end
 
@@ -210,7 +258,8 @@ module dm_tile_fetch_slots
 
   assign busy_o = (alloc_count_q != '0);
 
-  `DM_ASSERT(a_count_order, (ann_count_q <= alloc_count_q) && (state_count_q <= alloc_count_q))
+  `DM_ASSERT(a_count_order, (head_count_q <= alloc_count_q) && (state_count_q <= alloc_count_q))
+  `DM_ASSERT_IMPL(a_head_current, head_valid_o, head_q == head_current)
   `DM_ASSERT_NEVER(a_alloc_overflow, alloc_i && !alloc_room_o)
   `DM_ASSERT_NEVER(a_state_underflow, state_take_i && !state_valid_o)
   `DM_ASSERT_NEVER(a_head_underflow, head_take_i && !head_valid_o)
