@@ -71,6 +71,21 @@ module dm_tile_fetch_rec
   localparam homog_record_t HomogBeat2 = homog_record_t'({256'd0, {256{1'b1}}, 512'd0});
   localparam homog_record_t HomogBeat3 = homog_record_t'({{256{1'b1}}, 768'd0});
 
+  // Whether a beat carries bits of the state line
+  function automatic logic side_beat(input logic homog, input logic second, input logic last);
+    if (!homog) begin
+      return ((last ? ScreenBeat1.state_line : ScreenBeat0.state_line) != '0);
+    end
+    unique case ({
+      second, last
+    })
+      2'd0: return (HomogBeat0.state_line != '0);
+      2'd1: return (HomogBeat1.state_line != '0);
+      2'd2: return (HomogBeat2.state_line != '0);
+      default: return (HomogBeat3.state_line != '0);
+    endcase
+  endfunction
+
   typedef struct packed {
     slot_t slot;
     slot_t side_slot;
@@ -106,14 +121,16 @@ module dm_tile_fetch_rec
   // Record tags: free list and what each tag's beats write
   localparam int unsigned TagCountW = $clog2(REC_TAGS + 1);
   typedef logic [$clog2(REC_TAGS)-1:0] rec_tag_t;
-  rec_tag_t                      free_tag_q   [REC_TAGS];
+  rec_tag_t                      free_tag_q    [REC_TAGS];
   rec_tag_t                      free_head_q;
   rec_tag_t                      free_tail_q;
   logic          [TagCountW-1:0] free_count_q;
-  rec_tag_info_t                 tag_info_q   [REC_TAGS];
+  rec_tag_info_t                 tag_info_q    [REC_TAGS];
   rec_tag_t                      take_tag;
   logic          [AXI_PORTS-1:0] tag_release;
   rec_tag_t      [AXI_PORTS-1:0] release_tag;
+  logic          [AXI_PORTS-1:0] tag_release_q;
+  rec_tag_t      [AXI_PORTS-1:0] release_tag_q;
 
   function automatic rec_tag_t tag_inc(rec_tag_t t);
     return (t == rec_tag_t'(REC_TAGS - 1)) ? '0 : t + 1'b1;
@@ -213,6 +230,8 @@ module dm_tile_fetch_rec
   mem_rd_rsp_t   [AXI_PORTS-1:0]                  rsp_q;
   rec_tag_info_t [AXI_PORTS-1:0]                  rsp_info_q;
   logic          [AXI_PORTS-1:0]                  rsp_rec;
+  logic          [AXI_PORTS-1:0]                  rsp_rec_q;
+  logic          [AXI_PORTS-1:0]                  side_wr_q;
   logic          [AXI_PORTS-1:0]                  rsp_state;
   logic          [AXI_PORTS-1:0]                  rsp_state_job;
   logic          [AXI_PORTS-1:0]                  rsp_final;
@@ -226,12 +245,22 @@ module dm_tile_fetch_rec
   assign take_tag = free_tag_q[free_head_q];
 
   for (genvar p = 0; p < AXI_PORTS; p++) begin : gen_rsp
+    rec_tag_info_t info;
+    logic          rec;
+
+    assign info = tag_info_q[rec_tag_t'(rsp_i[p].tag-8'(TAG_REC_BASE))];
+    assign rec  = rsp_valid_i[p] && (rsp_i[p].tag < 8'(TAG_REC_BASE + REC_TAGS));
+
     // Response register
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         rsp_valid_q[p] <= 1'b0;
+        rsp_rec_q[p]   <= 1'b0;
+        side_wr_q[p]   <= 1'b0;
       end else begin
         rsp_valid_q[p] <= rsp_valid_i[p];
+        rsp_rec_q[p]   <= rec;
+        side_wr_q[p]   <= rec && side_beat(info.homog, info.second, rsp_i[p].last);
       end
     end
 
@@ -240,11 +269,11 @@ module dm_tile_fetch_rec
     always_ff @(posedge clk_i) begin
       if (rsp_valid_i[p]) begin
         rsp_q[p]      <= rsp_i[p];
-        rsp_info_q[p] <= tag_info_q[rec_tag_t'(rsp_i[p].tag-8'(TAG_REC_BASE))];
+        rsp_info_q[p] <= info;
       end
     end
 
-    assign rsp_rec[p] = rsp_valid_q[p] && (rsp_q[p].tag < 8'(TAG_REC_BASE + REC_TAGS));
+    assign rsp_rec[p] = rsp_rec_q[p];
     assign release_tag[p] = rec_tag_t'(rsp_q[p].tag - 8'(TAG_REC_BASE));
     assign rsp_slot[p] = rsp_info_q[p].slot;
     assign tag_release[p] = rsp_rec[p] && rsp_final[p];
@@ -276,9 +305,11 @@ module dm_tile_fetch_rec
       end
     end
 
-    assign side_wr[p] = rsp_rec[p] && (side_wr_mask[p] != '0);
+    assign side_wr[p] = side_wr_q[p];
+
+    `DM_ASSERT(a_side_write, side_wr[p] == (rsp_rec[p] && (side_wr_mask[p] != '0)))
     assign rsp_done_o[p] = rsp_rec[p] || rsp_state[p];
-    assign rsp_job_o[p] = rsp_state[p] ? rsp_state_job[p] : rsp_info_q[p].job;
+    assign rsp_job_o[p]  = rsp_state[p] ? rsp_state_job[p] : rsp_info_q[p].job;
   end
 
   // A state record lies within one line, so one lane writes it
@@ -291,9 +322,11 @@ module dm_tile_fetch_rec
   // Full after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_head_q  <= '0;
-      free_tail_q  <= '0;
-      free_count_q <= TagCountW'(REC_TAGS);
+      free_head_q   <= '0;
+      free_tail_q   <= '0;
+      free_count_q  <= TagCountW'(REC_TAGS);
+      tag_release_q <= '0;
+      release_tag_q <= '0;
       for (int unsigned t = 0; t < REC_TAGS; t++) begin
         free_tag_q[t] <= rec_tag_t'(t);
       end
@@ -301,19 +334,22 @@ module dm_tile_fetch_rec
       if (rs_read) begin
         free_head_q <= tag_inc(free_head_q);
       end
-      // Lane 1's tag goes behind lane 0's when both lanes release one
-      if (tag_release[0]) begin
-        free_tag_q[free_tail_q] <= release_tag[0];
+      // A tag returns to the list a clock after its last beat, which keeps the beat flag lookup
+      // off the list write. Lane 1's tag goes behind lane 0's when both lanes release one.
+      tag_release_q <= tag_release;
+      release_tag_q <= release_tag;
+      if (tag_release_q[0]) begin
+        free_tag_q[free_tail_q] <= release_tag_q[0];
       end
-      if (tag_release[1]) begin
-        free_tag_q[tag_release[0]?tag_inc(free_tail_q) : free_tail_q] <= release_tag[1];
+      if (tag_release_q[1]) begin
+        free_tag_q[tag_release_q[0]?tag_inc(free_tail_q) : free_tail_q] <= release_tag_q[1];
       end
-      free_tail_q <= (tag_release == 2'b11) ? tag_inc(
+      free_tail_q <= (tag_release_q == 2'b11) ? tag_inc(
           tag_inc(free_tail_q)
-      ) : ((tag_release != '0) ? tag_inc(
+      ) : ((tag_release_q != '0) ? tag_inc(
           free_tail_q
       ) : free_tail_q);
-      free_count_q <= free_count_q + TagCountW'(tag_release[0]) + TagCountW'(tag_release[1])
+      free_count_q <= free_count_q + TagCountW'(tag_release_q[0]) + TagCountW'(tag_release_q[1])
           - TagCountW'(rs_read);
     end
   end
