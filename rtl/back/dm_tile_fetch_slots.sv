@@ -138,33 +138,47 @@ module dm_tile_fetch_slots
     logic      rec_lane;
   } head_t;
 
-  slot_t              out_next_q;
-  head_t              head_q;
-  head_t              head_current;
-  head_t              head_following;
-  logic               ann_added_q;
-  logic               ann_added_pair_q;
-  logic  [CountW-1:0] head_count_q;
+  slot_t                 out_next_q;
+  head_t                 head_q;
+  head_t                 head_current;
+  head_t                 head_following;
+  logic                  ann_added_q;
+  logic                  ann_added_pair_q;
+  logic  [   CountW-1:0] head_count_q;
+
+  // Both reads go through a one-hot copy of the output pointer, since a binary select would fan
+  // out to every slot's read multiplexer
+  logic  [REC_SLOTS-1:0] out_hot_q;
+  logic  [REC_SLOTS-1:0] next_hot;
+  head_t                 slot_view        [REC_SLOTS];
+
+  assign next_hot = {out_hot_q[REC_SLOTS-2:0], out_hot_q[REC_SLOTS-1]};
+
+  for (genvar s = 0; s < REC_SLOTS; s++) begin : gen_view
+    assign slot_view[s] = '{
+            meta: meta_q[s],
+            error: err_q[s],
+            state_error: ann_serr_q[s],
+            referenced: ann_ref_q[s],
+            line: ann_line_q[s],
+            rec_lane: rec_lane_q[s]
+        };
+  end
 
   always_comb begin
-    head_current.meta = meta_q[out_ptr_q];
-    head_current.error = err_q[out_ptr_q];
-    head_current.state_error = ann_serr_q[out_ptr_q];
-    head_current.referenced = ann_ref_q[out_ptr_q];
-    head_current.line = ann_line_q[out_ptr_q];
-    head_current.rec_lane = rec_lane_q[out_ptr_q];
-    head_following.meta = meta_q[out_next_q];
-    head_following.error = err_q[out_next_q];
-    head_following.state_error = ann_serr_q[out_next_q];
-    head_following.referenced = ann_ref_q[out_next_q];
-    head_following.line = ann_line_q[out_next_q];
-    head_following.rec_lane = rec_lane_q[out_next_q];
+    head_current   = '0;
+    head_following = '0;
+    for (int unsigned s = 0; s < REC_SLOTS; s++) begin
+      head_current   = head_current | ({$bits(head_t) {out_hot_q[s]}} & slot_view[s]);
+      head_following = head_following | ({$bits(head_t) {next_hot[s]}} & slot_view[s]);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_ptr_q        <= '0;
       out_next_q       <= slot_t'(1);
+      out_hot_q        <= REC_SLOTS'(1);
       head_q           <= '0;
       ann_added_q      <= 1'b0;
       ann_added_pair_q <= 1'b0;
@@ -173,6 +187,7 @@ module dm_tile_fetch_slots
       if (head_take_i) begin
         out_ptr_q  <= out_next_q;
         out_next_q <= slot_inc(out_next_q);
+        out_hot_q  <= next_hot;
       end
       head_q <= head_take_i ? head_following : head_current;
       ann_added_q <= ann_valid_i;
@@ -260,6 +275,7 @@ module dm_tile_fetch_slots
 
   `DM_ASSERT(a_count_order, (head_count_q <= alloc_count_q) && (state_count_q <= alloc_count_q))
   `DM_ASSERT_IMPL(a_head_current, head_valid_o, head_q == head_current)
+  `DM_ASSERT(a_out_hot, $onehot(out_hot_q) && out_hot_q[out_ptr_q])
   `DM_ASSERT_NEVER(a_alloc_overflow, alloc_i && !alloc_room_o)
   `DM_ASSERT_NEVER(a_state_underflow, state_take_i && !state_valid_o)
   `DM_ASSERT_NEVER(a_head_underflow, head_take_i && !head_valid_o)
