@@ -264,16 +264,18 @@ module dm_tile_fetch_list
 
   logic        [FETCH_CONTEXTS-1:0] elig;
   logic        [FETCH_CONTEXTS-1:0] elig_rot;
+  chunk_meta_t                      ctx_meta        [FETCH_CONTEXTS];
+  ring_line_t                       ctx_line        [FETCH_CONTEXTS];
   logic                             sel_valid;
   ctx_t                             sel_ctx;
   ctx_t                             sel_offset;
   slot_t                            sel_slot;
+  logic                             sel_needs_next;
   // Only some fields are used here
   /* verilator lint_off UNUSEDSIGNAL */
   chunk_meta_t                      sel_meta;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                             sel_noread;
-  logic                             sel_needs_next;
   logic                             sel_issue;
   ring_line_t                       sel_line;
 
@@ -300,6 +302,8 @@ module dm_tile_fetch_list
       needs_next = m.first_of_chunk && !m.chunk0;
       elig[c] = ctx_valid_q[c] && (pend_q[c] != '0) &&
           (m.marker || dead_q[c] || !needs_next || next_valid_q[c]);
+      ctx_meta[c] = m;
+      ctx_line[c] = (needs_next ? next_q[c] : base_q[c]) + ring_line_t'(m.line);
     end
   end
 
@@ -319,14 +323,27 @@ module dm_tile_fetch_list
 
   assign sel_ctx = ctx_head_q + sel_offset;
   assign sel_slot = iss_slot_q[sel_ctx];
-  assign sel_meta = meta_q[sel_slot];
+  assign sel_meta = ctx_meta[sel_ctx];
   assign sel_noread = sel_meta.marker || dead_q[sel_ctx];
   assign sel_needs_next = sel_meta.first_of_chunk && !sel_meta.chunk0;
-  assign sel_line = (sel_needs_next ? next_q[sel_ctx] : base_q[sel_ctx])
-      + ring_line_t'(sel_meta.line);
+
+  // Each context's line is formed ahead of the pick, and a one-hot pick selects it, so that the
+  // line does not wait for the context number
+  logic [FETCH_CONTEXTS-1:0] pick_rot;
+  logic [FETCH_CONTEXTS-1:0] pick;
+
+  assign pick_rot = elig_rot & ~(elig_rot - 1'b1);
+  assign pick = FETCH_CONTEXTS'({pick_rot, pick_rot} >> (FETCH_CONTEXTS - 32'(ctx_head_q)));
+
+  always_comb begin
+    sel_line = '0;
+    for (int unsigned c = 0; c < FETCH_CONTEXTS; c++) begin
+      sel_line = sel_line | ({RING_LINE_W{pick[c]}} & ctx_line[c]);
+    end
+  end
   assign creq_leave = creq_valid_q && (creq_bad ? perr_ready_i : req_ready_i);
-  assign creq_load = !creq_valid_q || creq_leave;
-  assign sel_issue = sel_valid && ((sel_noread) || creq_load);
+  assign creq_load  = !creq_valid_q || creq_leave;
+  assign sel_issue  = sel_valid && ((sel_noread) || creq_load);
 
   // ---------------------------------------------------------------------------------------------
   // Issue, stage 2: range check and request
@@ -701,6 +718,7 @@ module dm_tile_fetch_list
   `DM_ASSERT(a_slot_bound, slot_count_q <= ChunkCountW'(CHUNK_SLOTS))
   `DM_ASSERT(a_alloc_bound, alc_count_q <= ctx_count_q)
   `DM_ASSERT_IMPL(a_issue_pending, sel_issue, pend_q[sel_ctx] != '0)
+  `DM_ASSERT_IMPL(a_pick_context, sel_valid, pick == FETCH_CONTEXTS'(1 << sel_ctx))
   `DM_ASSERT_STABLE_HS(a_req_stable, req_valid_o, req_ready_i, req_o)
   `DM_ASSERT_STABLE_HS(a_perr_stable, perr_valid_o, perr_ready_i, perr_o)
   `DM_ASSERT_NEVER(a_tile_unknown, tile_valid_i && $isunknown(tile_i.entry_count))
