@@ -124,6 +124,11 @@ issues the request. The slave may return responses of different IDs in any order
 interleave read beats of different IDs. W beats on a port follow the order of AW on that port.
 Which port a line goes to is given in the memory section below.
 
+The block relies on the slave keeping to the AXI protocol. Read data comes only for a read in
+flight on that port with that ID, and a write response only for a write in flight. A response
+whose ID has nothing in flight is not detected, and it can corrupt the state of the client that
+the ID names.
+
 Vertex port
 ~~~~~~~~~~~
 
