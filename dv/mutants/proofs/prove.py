@@ -48,11 +48,16 @@ def source_list(tree, unit):
     return "\n".join(lines) + "\n"
 
 
-def ports_of(work, top):
+def overrides(setup):
+    """read_slang options that set the top module's parameters named in the .miter file."""
+    return "".join(f" -G {value}" for value in setup.get("parameter", []))
+
+
+def ports_of(work, top, options=""):
     """Name, direction and width of every port of the top module."""
     script = os.path.join(work, "ports.ys")
     with open(script, "w", encoding="utf-8") as handle:
-        handle.write(f"read_slang -DSYNTHESIS --ignore-initial -f gold.f --top {top}\n")
+        handle.write(f"read_slang -DSYNTHESIS --ignore-initial -f gold.f --top {top}{options}\n")
         handle.write(f"hierarchy -top {top}\n")
         handle.write("write_json -selected ports.json\n")
     subprocess.run(["yosys", "-q", "-l", "ports.log", "ports.ys"], cwd=work, check=True,
@@ -82,15 +87,21 @@ def power_on(top, ports):
 
 
 def read_setup(path):
-    """Keywords of a .miter file: top, and optionally environment."""
+    """Keywords of a .miter file: top, and optionally environment, engine (dprove or pdr) and
+    parameter NAME=VALUE lines."""
     setup = {}
     with open(path, encoding="utf-8") as handle:
         for line in handle:
             words = line.split("#", 1)[0].split()
             if words:
-                if len(words) != 2 or words[0] not in ("top", "environment"):
+                if len(words) != 2 or words[0] not in ("top", "environment", "parameter", "engine") or \
+                        (words[0] == "parameter" and not re.fullmatch(r"\w+=\w+", words[1])) or \
+                        (words[0] == "engine" and words[1] not in ("dprove", "pdr")):
                     raise ValueError(f"{os.path.relpath(path)}: cannot read '{line.strip()}'")
-                setup[words[0]] = words[1]
+                if words[0] == "parameter":
+                    setup.setdefault("parameter", []).append(words[1])
+                else:
+                    setup[words[0]] = words[1]
     if "top" not in setup:
         raise ValueError(f"{os.path.relpath(path)} names no top module")
     return setup
@@ -106,14 +117,14 @@ def environment_ports(path):
     return re.findall(r"(\w+)\s*(?:,|$)", header.group(1), re.M)
 
 
-def side_script(side, top, environment):
+def side_script(side, top, environment, options=""):
     """Yosys script that turns one copy into a flat module with its RAM wrappers cut out.
 
     Undriven bits, such as the words past the end of an array whose size is no power of two, are
     tied to zero, or each copy would read its own free value there.
     """
     extra = " env.sv --top dm_miter_env" if environment else ""
-    return f"""read_slang -DSYNTHESIS --ignore-initial --keep-hierarchy -f {side}.f{extra} --top {top}
+    return f"""read_slang -DSYNTHESIS --ignore-initial --keep-hierarchy -f {side}.f{extra} --top {top}{options}
 read_verilog -sv power_on.v
 blackbox dm_ram_*
 hierarchy -top dm_miter_top
@@ -295,7 +306,7 @@ def prove_miter(row, work, config, jobs):
     try:
         setup = read_setup(config)
         top = setup["top"]
-        ports = ports_of(work, top)
+        ports = ports_of(work, top, overrides(setup))
     except (subprocess.SubprocessError, OSError, KeyError, ValueError, RuntimeError) as error:
         return False, f"could not set up the miter: {error}"
 
@@ -321,7 +332,8 @@ def prove_miter(row, work, config, jobs):
     # Both copies flat, then one miter
     started = []
     for side in ("gold", "gate"):
-        started.append(yosys(work, side, side_script(side, top, environment), deadline))
+        started.append(yosys(work, side, side_script(side, top, environment, overrides(setup)),
+                             deadline))
         if jobs < 2:
             failed = finish(started[-1:])
             if failed:
@@ -347,8 +359,15 @@ def prove_miter(row, work, config, jobs):
     if failed:
         return False, f"yosys failed on {failed} (log {os.path.relpath(work)}/aiger.log)"
 
-    # Assumptions reach ABC as constraint outputs, which fold turns into the property
-    commands = "read_aiger miter.aig; print_stats; fold; print_stats; dprove -v"
+    # Assumptions reach ABC as constraint outputs, which fold turns into the property. The pdr
+    # engine pairs registers with scorr and hands the rest to PDR alone, whose invariant ABC checks.
+    if setup.get("engine", "dprove") == "pdr":
+        seconds = max(1, int(deadline - time.monotonic()) - 10)
+        commands = f"read_aiger miter.aig; print_stats; fold; scorr; print_stats; pdr -v -T {seconds}"
+        verdicts = (r"^Property proved\.", r"^Verification of invariant with \d+ clauses was successful")
+    else:
+        commands = "read_aiger miter.aig; print_stats; fold; print_stats; dprove -v"
+        verdicts = (r"^Networks are equivalent\.",)
     with open(os.path.join(work, "abc.log"), "w", encoding="utf-8") as log:
         try:
             result = subprocess.run([ABC, "-c", commands], cwd=work, stdin=subprocess.DEVNULL,
@@ -360,8 +379,9 @@ def prove_miter(row, work, config, jobs):
             return False, f"{ABC} did not start: {error}"
     with open(os.path.join(work, "abc.log"), encoding="utf-8") as handle:
         output = handle.read()
-    proved = re.search(r"^Networks are equivalent\.", output, re.M)
-    refuted = re.search(r"not equivalent|UNDECIDED|asserted in frame", output, re.I)
+    proved = all(re.search(verdict, output, re.M) for verdict in verdicts)
+    # dprove has printed "equivalent" after a PDR run whose invariant failed its check
+    refuted = re.search(r"not equivalent|UNDECIDED|asserted in frame|has failed", output, re.I)
     if result.returncode != 0 or not proved or refuted:
         return False, f"not proved (log {os.path.relpath(work)}/abc.log)"
     note = f" [{row['note']}]" if row.get("note") else ""
