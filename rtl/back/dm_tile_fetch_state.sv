@@ -11,31 +11,37 @@
 module dm_tile_fetch_state
   import dm_tbr_pkg::*;
   import dm_tile_fetch_pkg::*;
-(
+#(
+    // Fewer lines and slots only for proofs at reduced size
+    parameter  int unsigned Lines = STATE_LINES,
+    parameter  int unsigned Slots = REC_SLOTS,
+    localparam int unsigned LineW = $clog2(Lines),
+    localparam int unsigned SlotW = $clog2(Slots)
+) (
     input logic clk_i,
     input logic rst_ni,
 
     input job_t  [            1:0] job_table_i,
     input tile_t [FETCH_TILES-1:0] tile_info_i,
 
-    input  logic                       slot_valid_i,
-    input  rec_meta_t                  slot_meta_i,
-    input  logic      [REC_SLOT_W-1:0] slot_i,
-    input  logic                       slot_error_i,
-    input  logic                       slot_side_lane_i,
-    output logic                       slot_take_o,
+    input  logic                  slot_valid_i,
+    input  rec_meta_t             slot_meta_i,
+    input  logic      [SlotW-1:0] slot_i,
+    input  logic                  slot_error_i,
+    input  logic                  slot_side_lane_i,
+    output logic                  slot_take_o,
 
     input logic [AXI_PORTS-1:0]                  side_wr_i,
-    input logic [AXI_PORTS-1:0][ REC_SLOT_W-1:0] side_wr_slot_i,
+    input logic [AXI_PORTS-1:0][      SlotW-1:0] side_wr_slot_i,
     input logic [AXI_PORTS-1:0][RING_LINE_W-1:0] side_wr_mask_i,
     input logic [AXI_PORTS-1:0][RING_LINE_W-1:0] side_wr_data_i,
 
-    output logic                        ann_valid_o,
-    output logic [      REC_SLOT_W-1:0] ann_slot_o,
-    output logic                        ann_pair_o,
-    output logic                        ann_ref_o,
-    output logic                        ann_serr_o,
-    output logic [STATE_LINE_IDX_W-1:0] ann_line_o,
+    output logic             ann_valid_o,
+    output logic [SlotW-1:0] ann_slot_o,
+    output logic             ann_pair_o,
+    output logic             ann_ref_o,
+    output logic             ann_serr_o,
+    output logic [LineW-1:0] ann_line_o,
 
     output logic        sreq_valid_o,
     input  logic        sreq_ready_i,
@@ -47,15 +53,15 @@ module dm_tile_fetch_state
     output logic        [AXI_PORTS-1:0] rsp_state_o,
     output logic        [AXI_PORTS-1:0] rsp_job_o,
 
-    output logic [STATE_LINES-1:0] line_pending_o,
-    output logic [STATE_LINES-1:0] line_error_o,
+    output logic [Lines-1:0] line_pending_o,
+    output logic [Lines-1:0] line_error_o,
 
-    input  logic                             state_rd_i,
-    input  logic      [STATE_LINE_IDX_W-1:0] state_rd_line_i,
-    output be_state_t                        state_o,
+    input  logic                  state_rd_i,
+    input  logic      [LineW-1:0] state_rd_line_i,
+    output be_state_t             state_o,
 
-    input logic                        release_i,
-    input logic [STATE_LINE_IDX_W-1:0] release_line_i,
+    input logic             release_i,
+    input logic [LineW-1:0] release_line_i,
 
     output logic           sperr_valid_o,
     input  logic           sperr_ready_i,
@@ -66,37 +72,37 @@ module dm_tile_fetch_state
 );
 
   localparam int unsigned StateW = $bits(be_state_t);
-  localparam int unsigned RefW = REC_SLOT_W + 1;
+  localparam int unsigned RefW = SlotW + 1;
   localparam int unsigned GenW = 2;
   localparam logic [7:0] TagStateBase = 8'(TAG_STATE_BASE);
 
-  typedef logic [REC_SLOT_W-1:0] slot_t;
-  typedef logic [STATE_LINE_IDX_W-1:0] line_idx_t;
+  typedef logic [SlotW-1:0] slot_t;
+  typedef logic [LineW-1:0] line_idx_t;
   typedef logic [RING_LINE_W-1:0] ring_line_t;
 
   // ---------------------------------------------------------------------------------------------
   // Cache lines
   // ---------------------------------------------------------------------------------------------
 
-  ring_line_t                               line_tag_q     [STATE_LINES];
-  logic       [       GenW-1:0]             line_gen_q     [STATE_LINES];
-  logic       [       RefW-1:0]             line_ref_q     [STATE_LINES];
-  logic       [STATE_LINES-1:0]             line_valid_q;
-  logic       [STATE_LINES-1:0]             line_pending_q;
-  logic       [STATE_LINES-1:0]             line_err_q;
-  logic       [STATE_LINES-1:0]             line_job_q;
-  logic       [STATE_LINES-1:0]             line_beat0_q;
-  logic       [STATE_LINES-1:0]             line_beat1_q;
-  logic       [STATE_LINES-1:0]             line_lane_q;
-  logic       [       GenW-1:0]             gen_q;
-  logic                                     new_job_q;
-  logic       [  AXI_PORTS-1:0]             rsp_error;
-  line_idx_t  [  AXI_PORTS-1:0]             rsp_line;
+  ring_line_t                             line_tag_q     [Lines];
+  logic       [     GenW-1:0]             line_gen_q     [Lines];
+  logic       [     RefW-1:0]             line_ref_q     [Lines];
+  logic       [    Lines-1:0]             line_valid_q;
+  logic       [    Lines-1:0]             line_pending_q;
+  logic       [    Lines-1:0]             line_err_q;
+  logic       [    Lines-1:0]             line_job_q;
+  logic       [    Lines-1:0]             line_beat0_q;
+  logic       [    Lines-1:0]             line_beat1_q;
+  logic       [    Lines-1:0]             line_lane_q;
+  logic       [     GenW-1:0]             gen_q;
+  logic                                   new_job_q;
+  logic       [AXI_PORTS-1:0]             rsp_error;
+  line_idx_t  [AXI_PORTS-1:0]             rsp_line;
   // Upper part of a state record line is reserved
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [  AXI_PORTS-1:0][LINE_W-1:0] state_rd_data;
+  logic       [AXI_PORTS-1:0][LINE_W-1:0] state_rd_data;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                     state_lane_q;
+  logic                                   state_lane_q;
 
   for (genvar p = 0; p < AXI_PORTS; p++) begin : gen_rsp
     assign rsp_state_o[p] = rsp_valid_i[p] && (rsp_i[p].tag >= TagStateBase);
@@ -135,7 +141,7 @@ module dm_tile_fetch_state
   pass_state_t                                       s1_pass;
   tile_t                                             s1_tile;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           [STATE_LINES-1:0]                  s1_hit_vec;
+  logic           [      Lines-1:0]                  s1_hit_vec;
   logic                                              s1_hit;
   line_idx_t                                         s1_hit_line;
   logic                                              s1_victim_ok;
@@ -152,7 +158,7 @@ module dm_tile_fetch_state
 
   for (genvar p = 0; p < AXI_PORTS; p++) begin : gen_side_bank
     dm_ram_1r1w #(
-        .DEPTH(REC_SLOTS),
+        .DEPTH(Slots),
         .WIDTH(RING_LINE_W),
         .LANE (1)
     ) u_side_ram (
@@ -180,13 +186,13 @@ module dm_tile_fetch_state
   assign s1_bad = s1_lookup && (s1_offset >= {1'b0, s1_pass.ring_size});
 
   always_comb begin
-    for (int unsigned l = 0; l < STATE_LINES; l++) begin
+    for (int unsigned l = 0; l < Lines; l++) begin
       s1_hit_vec[l] = (line_tag_q[l] == s1_sl) && (line_gen_q[l] == gen_q) &&
           (line_valid_q[l] || line_pending_q[l]) && !line_err_q[l];
     end
     s1_hit = |s1_hit_vec;
     s1_hit_line = '0;
-    for (int l = STATE_LINES - 1; l >= 0; l--) begin
+    for (int l = Lines - 1; l >= 0; l--) begin
       if (s1_hit_vec[l]) begin
         s1_hit_line = line_idx_t'(l);
       end
@@ -194,13 +200,13 @@ module dm_tile_fetch_state
     // Victim: an unreferenced line, one of an old job first
     s1_victim_ok = 1'b0;
     s1_victim = '0;
-    for (int l = STATE_LINES - 1; l >= 0; l--) begin
+    for (int l = Lines - 1; l >= 0; l--) begin
       if ((line_ref_q[l] == '0) && !line_pending_q[l]) begin
         s1_victim_ok = 1'b1;
         s1_victim = line_idx_t'(l);
       end
     end
-    for (int l = STATE_LINES - 1; l >= 0; l--) begin
+    for (int l = Lines - 1; l >= 0; l--) begin
       if ((line_ref_q[l] == '0) && !line_pending_q[l] &&
           !(line_valid_q[l] && (line_gen_q[l] == gen_q))) begin
         s1_victim = line_idx_t'(l);
@@ -320,7 +326,7 @@ module dm_tile_fetch_state
       line_job_q     <= '0;
       line_beat0_q   <= '0;
       line_beat1_q   <= '0;
-      for (int unsigned l = 0; l < STATE_LINES; l++) begin
+      for (int unsigned l = 0; l < Lines; l++) begin
         line_tag_q[l] <= '0;
         line_gen_q[l] <= '0;
         line_ref_q[l] <= '0;
@@ -357,7 +363,7 @@ module dm_tile_fetch_state
           end
         end
       end
-      for (int unsigned l = 0; l < STATE_LINES; l++) begin
+      for (int unsigned l = 0; l < Lines; l++) begin
         line_ref_q[l] <= line_ref_q[l]
             + RefW'(s1_done && s1_lookup && !s1_bad && (ann_line_o == line_idx_t'(l)))
             - RefW'(release_i && (release_line_i == line_idx_t'(l)));
@@ -371,7 +377,7 @@ module dm_tile_fetch_state
 
   for (genvar p = 0; p < AXI_PORTS; p++) begin : gen_state_bank
     dm_ram_1r1w #(
-        .DEPTH(STATE_LINES),
+        .DEPTH(Lines),
         .WIDTH(LINE_W),
         .LANE (AXI_DATA_W)
     ) u_state_ram (

@@ -27,7 +27,8 @@ module dm_miter_env
     for (int unsigned p = 0; p < AXI_PORTS; p++) begin
       legal[p] = 1'b1;
       if (rsp_valid_i[p] && (rsp_i[p].tag >= StateBase)) begin
-        legal[p] = (rsp_i[p].tag < StateBase + 8'(STATE_LINES)) &&
+        // The tag range is compared at 32 bits, since the end of the range wraps at 8
+        legal[p] = (32'(rsp_i[p].tag) < TAG_STATE_BASE + STATE_LINES) &&
             owed_q[rsp_i[p].tag-StateBase][rsp_i[p].last] &&
             !answered[rsp_i[p].tag-StateBase][rsp_i[p].last];
         answered[rsp_i[p].tag-StateBase][rsp_i[p].last] = 1'b1;
