@@ -55,7 +55,6 @@ module dm_tile_fetch_rec
     output logic busy_o
 );
 
-
   typedef logic [REC_SLOT_W-1:0] slot_t;
   typedef logic [RING_LINE_W-1:0] ring_line_t;
 

@@ -125,9 +125,9 @@ module dm_tile_fetch_slots
 
   // Output stage head
   //
-  // The head slot's fields sit in registers loaded a clock ahead, from the slot behind the head
-  // when the head leaves and from the head itself otherwise, so the output stage decides from
-  // registers alone. An annotation thus reaches the head registers a clock after it reaches the
+  // The head slot's fields sit in registers loaded a clock ahead, from the next slot when the
+  // head leaves and from the head itself otherwise, so the output stage decides from registers
+  // alone. An annotation thus reaches the head registers a clock after it reaches the
   // slot, and the head count takes each annotation a clock late to match.
   typedef struct packed {
     rec_meta_t meta;
