@@ -18,6 +18,7 @@ module fv_ms_sched
   localparam int unsigned ClientW = (CLIENTS > 1) ? $clog2(CLIENTS) : 1;
 
   logic init_q = 1'b1;
+  logic rst_q = 1'b0;
   logic rst_n;
   logic [SLOTS-1:0][CLIENTS-1:0] owner_q;
   logic [CLIENTS-1:0][AXI_PORTS-1:0][CountW-1:0] count_q;
@@ -28,7 +29,9 @@ module fv_ms_sched
   logic [CLIENTS-1:0][AXI_PORTS-1:0] claim;
   logic busy;
 
-  assign rst_n = !init_q;
+  // The counters clear and the matcher stays in reset for two clocks. Released at the first
+  // edge, the matcher's assertions would sample the counters' power-up values in that clock.
+  assign rst_n = rst_q;
 
   dm_ms_sched #(
       .CLIENTS(CLIENTS),
@@ -47,9 +50,10 @@ module fv_ms_sched
       .busy_o       (busy)
   );
 
-  // Reset in the first cycle, then a fixed slot table with one owner at most per slot
+  // Reset in the first two cycles, then a fixed slot table with one owner at most per slot
   always_ff @(posedge clk_i) begin
     init_q  <= 1'b0;
+    rst_q   <= !init_q;
     owner_q <= owner_i;
     if (!init_q) begin
       assume (owner_i == owner_q);
@@ -67,12 +71,12 @@ module fv_ms_sched
         logic push;
         pop  = xfer[p] && (xfer_client[p] == ClientW'(c));
         push = push_i[c][p] && (count_q[c][p] < CountW'(DEPTH));
-        if (init_q) begin
+        if (!rst_n) begin
           count_q[c][p] <= '0;
         end else begin
           count_q[c][p] <= count_q[c][p] + CountW'(push) - CountW'(pop);
         end
-        if (!init_q && pop) begin
+        if (rst_n && pop) begin
           assert (count_q[c][p] != '0);
         end
       end
@@ -102,7 +106,7 @@ module fv_ms_sched
   always_ff @(posedge clk_i) begin
     for (int unsigned c = 0; c < CLIENTS; c++) begin
       for (int unsigned p = 0; p < AXI_PORTS; p++) begin
-        if (init_q || claim[c][p]) begin
+        if (!rst_n || claim[c][p]) begin
           wait_q[c][p] <= '0;
         end else if (wait_open[c][p]) begin
           if (wait_q[c][p] <= bound[c]) begin
@@ -111,7 +115,7 @@ module fv_ms_sched
         end else if (room_i[p]) begin
           wait_q[c][p] <= '0;
         end
-        if (!init_q) begin
+        if (rst_n) begin
           assert (wait_q[c][p] <= bound[c]);
         end
       end
@@ -164,7 +168,7 @@ module fv_ms_sched
   end
 
   always_ff @(posedge clk_i) begin
-    if (!init_q) begin
+    if (rst_n) begin
       for (int unsigned c = 0; c < CLIENTS; c++) begin
         logic [AXI_PORTS-1:0] aptr;
         logic [AXI_PORTS-1:0] b_aptr;
@@ -192,7 +196,7 @@ module fv_ms_sched
 
   // One client per port in the pipeline registers
   always_ff @(posedge clk_i) begin
-    if (!init_q) begin
+    if (rst_n) begin
       for (int unsigned p = 0; p < AXI_PORTS; p++) begin
         logic [CLIENTS-1:0] b_col;
         logic [CLIENTS-1:0] c_col;
@@ -208,7 +212,7 @@ module fv_ms_sched
 
   // One port per client and one client per port in every transfer
   always_ff @(posedge clk_i) begin
-    if (!init_q && (xfer == '1)) begin
+    if (rst_n && (xfer == '1)) begin
       assert (xfer_client[0] != xfer_client[1]);
     end
   end

@@ -74,7 +74,7 @@ module tb_ms_sched_check;
   // Longest wait seen, as a sign that the traffic pressed on the bound. The counters hold
   // their random power-up values until the harness's first clock.
   always @(posedge clk) begin
-    if (!u_harness.init_q) begin
+    if (u_harness.rst_n) begin
       for (int unsigned c = 0; c < Clients; c++) begin
         for (int unsigned p = 0; p < AXI_PORTS; p++) begin
           if (32'(u_harness.wait_q[c][p]) > longest) longest = 32'(u_harness.wait_q[c][p]);
