@@ -254,7 +254,9 @@ coverage-report:
 #
 # Every task of every dv/formal/*/*.sby must prove within FORMAL_TIMEOUT seconds. A sim.mk
 # next to it declares, as a test.mk does, the simulations that run the same properties as
-# concurrent assertions.
+# concurrent assertions. Each of them runs in Verilator and again, as NAME_fourstate, in the
+# four-state simulator set up in tools/formal.mk, which checks every sequence operator and
+# unknown values.
 
 FORMAL_DIR     := $(BUILD)/formal
 FORMAL_PROOFS  := $(sort $(wildcard dv/formal/*/*.sby))
@@ -262,17 +264,20 @@ FORMAL_TIMEOUT ?= 1800
 FORMAL_JOBS    ?= 3
 FORMAL_SIMS    :=
 include $(sort $(wildcard dv/formal/*/sim.mk))
+include tools/formal.mk
 
 $(foreach name,$(sort $(FORMAL_SIMS)),$(eval $(call test_rules,$(name))) \
   $(foreach seed,$(call test_seeds,$(name)),$(eval $(call seed_rule,$(name),$(seed)))))
 
-formal: $(addprefix check-test-,$(sort $(FORMAL_SIMS)))
+FORMAL_RUNS := $(sort $(FORMAL_SIMS) $(FORMAL_FOURSTATE_SIMS))
+
+formal: $(addprefix check-test-,$(sort $(FORMAL_SIMS))) $(addprefix check-fourstate-,$(sort $(FORMAL_SIMS)))
 	@status=0; \
 	$(PYTHON) $(SCRIPTS)/formal.py --out $(FORMAL_DIR) --timeout $(FORMAL_TIMEOUT) --jobs $(FORMAL_JOBS) \
 	  $(FORMAL_PROOFS) || status=1; \
 	$(PYTHON) $(SCRIPTS)/testrun.py summary --dir $(TEST_DIR) --known $(KNOWN_ISSUES) \
-	  --declared "$(UNIT_TESTS) $(FORMAL_SIMS)" \
-	  $(foreach name,$(sort $(FORMAL_SIMS)),--test $(name)=$(subst $() ,$(comma),$(call test_seeds,$(name)))) \
+	  --declared "$(UNIT_TESTS) $(FORMAL_RUNS)" \
+	  $(foreach name,$(FORMAL_RUNS),--test $(name)=$(subst $() ,$(comma),$(call test_seeds,$(name)))) \
 	  || status=1; \
 	exit $$status
 
