@@ -20,27 +20,57 @@ Register map
 Register             Offset  Access Reset        Contents
 ==================== ======= ====== ============ ===================================================
 ID                   0x000   RO     0x444D5442   Block identifier, "DMTB"
-VERSION              0x004   RO     0x00010000   Major version in bits 31:16, minor in 15:0
-CTRL                 0x008   RW     0            Bit 0 ENABLE, bit 1 STOP
+VERSION              0x004   RO     0x00010000   Major and minor version
+CTRL                 0x008   RW     0            Enable and stop
 STATUS               0x00C   RO     see below    Idle, halted and busy bits
-CMD_RING_BASE_LO     0x010   RW     0            Ring base address bits 31:6 in bits 31:6
-CMD_RING_BASE_HI     0x014   RW     0            Ring base address bits 39:32 in bits 7:0
-CMD_RING_SIZE        0x018   RW     0            Ring size in bytes, bits 31:6
-CMD_WPTR             0x01C   RW     0            Write offset in bytes, bits 31:2
+CMD_RING_BASE_LO     0x010   RW     0            Ring base address, bits 31:6
+CMD_RING_BASE_HI     0x014   RW     0            Ring base address, bits 39:32
+CMD_RING_SIZE        0x018   RW     0            Ring size in bytes
+CMD_WPTR             0x01C   RW     0            Write offset in bytes
 CMD_RPTR             0x020   RO     0            Read offset in bytes
 IRQ_STATUS           0x024   W1C    0            Pending causes, one bit per ``irq_cause_e``
 IRQ_ENABLE           0x028   RW     0            Enabled causes, one bit per ``irq_cause_e``
-CMD_ERROR            0x030   RO     0            First command error code in bits 3:0
+CMD_ERROR            0x030   RO     0            First command error code
 CMD_ERROR_OFFSET     0x034   RO     0            Ring offset of that error
-CFG_ERROR            0x038   RO     0            First configuration error code in bits 3:0
+CFG_ERROR            0x038   RO     0            First configuration error code
 AXI_ERROR            0x040   RO     0            Recorded memory error, see below
 AXI_ERROR_ADDR_LO    0x044   RO     0            Its byte address, bits 31:0
-AXI_ERROR_ADDR_HI    0x048   RO     0            Its byte address bits 39:32 in bits 7:0
-TAG_ERROR            0x04C   RO     0            First bad return tag in bits 6:0, count in 31:16
-SHARE0 .. SHARE4     0x050   RW     4,3,4,2,3    Switch share of client n at 0x050 + 4n, bits 4:0
-AXI_ATTR             0x064   RW     0            ARCACHE in bits 3:0, AWCACHE in 7:4, PROT in 10:8
+AXI_ERROR_ADDR_HI    0x048   RO     0            Its byte address, bits 39:32
+TAG_ERROR            0x04C   RO     0            First bad return tag and the count of bad returns
+SHARE0 .. SHARE4     0x050   RW     4,3,4,2,3    Switch share of client n at 0x050 + 4n
+AXI_ATTR             0x064   RW     0            Cache and protection attributes of every transaction
 COUNTERn             0x080   RO     0            Counter n (``counter_e``) at 0x080 + 4n, n = 0..11
 ==================== ======= ====== ============ ===================================================
+
+The fields of every register but ``STATUS``, ``IRQ_STATUS``, ``IRQ_ENABLE`` and ``AXI_ERROR``
+are listed below. Those four have tables of their own in the sections that follow.
+
+==================== ====== ========== ========================================================
+Register             Bits   Field      Contents
+==================== ====== ========== ========================================================
+ID                   31:0   VALUE      "DMTB" in ASCII
+VERSION              31:16  MAJOR      Major version
+VERSION              15:0   MINOR      Minor version
+CTRL                 0      ENABLE     Let the command processor fetch from the ring
+CTRL                 1      STOP       Stop at the next packet boundary outside a draw
+CMD_RING_BASE_LO     31:6   ADDR       Ring base address bits 31:6
+CMD_RING_BASE_HI     7:0    ADDR       Ring base address bits 39:32
+CMD_RING_SIZE        31:6   SIZE       Ring size in bytes, bits 31:6
+CMD_WPTR             31:2   OFFSET     Write offset in bytes, bits 31:2
+CMD_RPTR             31:0   OFFSET     Read offset in bytes
+CMD_ERROR            3:0    CODE       Code of the first command error (see the command processor)
+CMD_ERROR_OFFSET     31:0   OFFSET     Ring offset of that error
+CFG_ERROR            3:0    CODE       Code of the first invalid pass (see pass validation)
+AXI_ERROR_ADDR_LO    31:0   ADDR       Byte address bits 31:0
+AXI_ERROR_ADDR_HI    7:0    ADDR       Byte address bits 39:32
+TAG_ERROR            6:0    TAG        First bad return tag
+TAG_ERROR            31:16  COUNT      Bad returns since reset
+SHAREn               4:0    SLOTS      Slots of client n in the switch schedule
+AXI_ATTR             3:0    ARCACHE    ``arcache`` of every read
+AXI_ATTR             7:4    AWCACHE    ``awcache`` of every write
+AXI_ATTR             10:8   PROT       ``arprot`` and ``awprot``
+COUNTERn             31:0   COUNT      Events of ``counter_e`` value n
+==================== ====== ========== ========================================================
 
 Bits not named in a register read as zero and are ignored on write, so the low bits of
 ``CMD_RING_BASE_LO``, ``CMD_RING_SIZE`` and ``CMD_WPTR`` always read as zero.
@@ -100,15 +130,15 @@ its ring, together with its address. It keeps it until software writes one to
 ``IRQ_STATUS`` bit 2, and the next error after that is recorded again. An error arriving in
 the cycle of that write is recorded. When both kinds arrive in one cycle the AXI response wins.
 
-===== ======== ==============================================================
-Bits  Field    Meaning
-===== ======== ==============================================================
-2:0   CLIENT   ``client_e`` of the request
-5:4   RESP     The response (``SLVERR`` or ``DECERR``), as the fetcher reports
-               it for a pointer error
-8     POINTER  One for a list pointer outside its ring
-31    VALID    A record is held
-===== ======== ==============================================================
+===== =============== =======================================================
+Bits  AXI_ERROR field Meaning
+===== =============== =======================================================
+2:0   CLIENT          ``client_e`` of the request
+5:4   RESP            The response (``SLVERR`` or ``DECERR``), as the fetcher
+                      reports it for a pointer error
+8     POINTER         One for a list pointer outside its ring
+31    VALID           A record is held
+===== =============== =======================================================
 
 ``TAG_ERROR`` holds the tag of the first bad return since reset and, in bits 31:16, the number of
 bad returns since reset, which stops at 65535.
