@@ -5,8 +5,9 @@ POPPY ?= poppy
 # Every declared simulation runs again in Poppy, in four states, as NAME_fourstate
 FORMAL_FOURSTATE_SIMS := $(addsuffix _fourstate,$(FORMAL_SIMS))
 
-# Verilator's warning waivers mean nothing to Poppy, so only the other options are passed on
-fourstate_args = $(filter-out -W%,$($(1)_VFLAGS)) $($(1)_FILES) --top $($(1)_TOP)
+# Verilator's warning waivers mean nothing to Poppy, so only the other options are passed on.
+# Reports in Verilator's words put each failed assertion in front of the test runner's check.
+fourstate_args = --messages verilator $(filter-out -W%,$($(1)_VFLAGS)) $($(1)_FILES) --top $($(1)_TOP)
 
 # $(1) the declared simulation. The build step only elaborates, because poppy sim compiles
 # again at every run.
