@@ -11,6 +11,7 @@
 #include "Vdm_tbr.h"
 #include "dm_shader.h"
 #include "dm_stages.h"
+#include "sw/include/dm_tbr_regs.h"
 #include "tb_env.h"
 #include "tb_run.h"
 #include "tb_scenes.h"
@@ -457,133 +458,207 @@ void test_reset_quiesce(Context& c) {
   }
 }
 
-// Register map through the APB slave
+// Register map through the APB slave, with every offset, field and reset value from the header
+
+struct RegisterInfo {
+  uint32_t addr;
+  unsigned access;
+  uint32_t reset;
+  uint32_t fields;
+  std::string name;
+};
+
+uint32_t irq_causes() {
+  return DM_TBR_IRQ_CMD_ERROR | DM_TBR_IRQ_CONFIG_ERROR | DM_TBR_IRQ_AXI_ERROR |
+         DM_TBR_IRQ_PARTIAL | DM_TBR_IRQ_TAG_ERROR | DM_TBR_IRQ_PASS_DONE | DM_TBR_IRQ_RING_ERROR;
+}
+
+// STATUS has no fixed reset value, so its entry holds the value once the block is idle
+std::vector<RegisterInfo> register_map() {
+  std::vector<RegisterInfo> map = {
+      {DM_TBR_ID_OFFSET, DM_TBR_ID_ACCESS, DM_TBR_ID_RESET, DM_TBR_ID_VALUE_MASK, "ID"},
+      {DM_TBR_VERSION_OFFSET, DM_TBR_VERSION_ACCESS, DM_TBR_VERSION_RESET,
+       DM_TBR_VERSION_MAJOR_MASK | DM_TBR_VERSION_MINOR_MASK, "VERSION"},
+      {DM_TBR_CTRL_OFFSET, DM_TBR_CTRL_ACCESS, DM_TBR_CTRL_RESET,
+       DM_TBR_CTRL_ENABLE | DM_TBR_CTRL_STOP, "CTRL"},
+      {DM_TBR_STATUS_OFFSET, DM_TBR_STATUS_ACCESS, DM_TBR_STATUS_IDLE,
+       DM_TBR_STATUS_IDLE | DM_TBR_STATUS_HALTED | DM_TBR_STATUS_BUSY_CMD |
+           DM_TBR_STATUS_BUSY_FRONT | DM_TBR_STATUS_BUSY_LIST | DM_TBR_STATUS_BUSY_BACK |
+           DM_TBR_STATUS_BUSY_SHADER | DM_TBR_STATUS_BUSY_MEMORY,
+       "STATUS"},
+      {DM_TBR_CMD_RING_BASE_LO_OFFSET, DM_TBR_CMD_RING_BASE_LO_ACCESS,
+       DM_TBR_CMD_RING_BASE_LO_RESET, DM_TBR_CMD_RING_BASE_LO_ADDR_MASK, "CMD_RING_BASE_LO"},
+      {DM_TBR_CMD_RING_BASE_HI_OFFSET, DM_TBR_CMD_RING_BASE_HI_ACCESS,
+       DM_TBR_CMD_RING_BASE_HI_RESET, DM_TBR_CMD_RING_BASE_HI_ADDR_MASK, "CMD_RING_BASE_HI"},
+      {DM_TBR_CMD_RING_SIZE_OFFSET, DM_TBR_CMD_RING_SIZE_ACCESS, DM_TBR_CMD_RING_SIZE_RESET,
+       DM_TBR_CMD_RING_SIZE_SIZE_MASK, "CMD_RING_SIZE"},
+      {DM_TBR_CMD_WPTR_OFFSET, DM_TBR_CMD_WPTR_ACCESS, DM_TBR_CMD_WPTR_RESET,
+       DM_TBR_CMD_WPTR_OFFSET_MASK, "CMD_WPTR"},
+      {DM_TBR_CMD_RPTR_OFFSET, DM_TBR_CMD_RPTR_ACCESS, DM_TBR_CMD_RPTR_RESET,
+       DM_TBR_CMD_RPTR_OFFSET_MASK, "CMD_RPTR"},
+      {DM_TBR_IRQ_STATUS_OFFSET, DM_TBR_IRQ_STATUS_ACCESS, DM_TBR_IRQ_STATUS_RESET,
+       irq_causes(), "IRQ_STATUS"},
+      {DM_TBR_IRQ_ENABLE_OFFSET, DM_TBR_IRQ_ENABLE_ACCESS, DM_TBR_IRQ_ENABLE_RESET,
+       irq_causes(), "IRQ_ENABLE"},
+      {DM_TBR_CMD_ERROR_OFFSET, DM_TBR_CMD_ERROR_ACCESS, DM_TBR_CMD_ERROR_RESET,
+       DM_TBR_CMD_ERROR_CODE_MASK, "CMD_ERROR"},
+      {DM_TBR_CMD_ERROR_OFFSET_OFFSET, DM_TBR_CMD_ERROR_OFFSET_ACCESS,
+       DM_TBR_CMD_ERROR_OFFSET_RESET, DM_TBR_CMD_ERROR_OFFSET_OFFSET_MASK, "CMD_ERROR_OFFSET"},
+      {DM_TBR_CFG_ERROR_OFFSET, DM_TBR_CFG_ERROR_ACCESS, DM_TBR_CFG_ERROR_RESET,
+       DM_TBR_CFG_ERROR_CODE_MASK, "CFG_ERROR"},
+      {DM_TBR_AXI_ERROR_OFFSET, DM_TBR_AXI_ERROR_ACCESS, DM_TBR_AXI_ERROR_RESET,
+       DM_TBR_AXI_ERROR_CLIENT_MASK | DM_TBR_AXI_ERROR_RESP_MASK | DM_TBR_AXI_ERROR_POINTER |
+           DM_TBR_AXI_ERROR_VALID,
+       "AXI_ERROR"},
+      {DM_TBR_AXI_ERROR_ADDR_LO_OFFSET, DM_TBR_AXI_ERROR_ADDR_LO_ACCESS,
+       DM_TBR_AXI_ERROR_ADDR_LO_RESET, DM_TBR_AXI_ERROR_ADDR_LO_ADDR_MASK, "AXI_ERROR_ADDR_LO"},
+      {DM_TBR_AXI_ERROR_ADDR_HI_OFFSET, DM_TBR_AXI_ERROR_ADDR_HI_ACCESS,
+       DM_TBR_AXI_ERROR_ADDR_HI_RESET, DM_TBR_AXI_ERROR_ADDR_HI_ADDR_MASK, "AXI_ERROR_ADDR_HI"},
+      {DM_TBR_TAG_ERROR_OFFSET, DM_TBR_TAG_ERROR_ACCESS, DM_TBR_TAG_ERROR_RESET,
+       DM_TBR_TAG_ERROR_TAG_MASK | DM_TBR_TAG_ERROR_COUNT_MASK, "TAG_ERROR"},
+      {DM_TBR_AXI_ATTR_OFFSET, DM_TBR_AXI_ATTR_ACCESS, DM_TBR_AXI_ATTR_RESET,
+       DM_TBR_AXI_ATTR_ARCACHE_MASK | DM_TBR_AXI_ATTR_AWCACHE_MASK | DM_TBR_AXI_ATTR_PROT_MASK,
+       "AXI_ATTR"},
+  };
+  const uint32_t share_resets[DM_TBR_NUM_SHARES] = {DM_TBR_SHARE0_RESET, DM_TBR_SHARE1_RESET,
+                                                    DM_TBR_SHARE2_RESET, DM_TBR_SHARE3_RESET,
+                                                    DM_TBR_SHARE4_RESET};
+  for (unsigned n = 0; n < DM_TBR_NUM_SHARES; n++) {
+    map.push_back({DM_TBR_SHARE_OFFSET(n), DM_TBR_SHARE_ACCESS, share_resets[n],
+                   DM_TBR_SHARE_SLOTS_MASK, "SHARE" + std::to_string(n)});
+  }
+  for (unsigned n = 0; n < DM_TBR_NUM_COUNTERS; n++) {
+    map.push_back({DM_TBR_COUNTER_OFFSET(n), DM_TBR_COUNTER_ACCESS, DM_TBR_COUNTER_RESET,
+                   DM_TBR_COUNTER_COUNT_MASK, "COUNTER" + std::to_string(n)});
+  }
+  return map;
+}
+
+// Bytes of a write that its strobes let through
+uint32_t strobed(uint32_t old, uint32_t data, uint8_t strb) {
+  uint32_t lanes = 0;
+  for (unsigned b = 0; b < 4; b++) {
+    if ((strb >> b) & 1) lanes |= 0xFFu << (8 * b);
+  }
+  return (old & ~lanes) | (data & lanes);
+}
 
 void test_registers(Context& c) {
   Env env(c.argc, c.argv, c.config);
   env.reset(8, true);
-  auto expect = [&](uint16_t addr, uint32_t value, const char* name) {
-    const uint32_t seen = env.read_reg(addr);
+  auto expect = [&](uint32_t addr, uint32_t value, const std::string& name) {
+    const uint32_t seen = env.read_reg(uint16_t(addr));
     if (seen != value) {
-      Errors::report("%s (0x%03x) reads 0x%08x, expected 0x%08x", name, addr, seen, value);
+      Errors::report("%s (0x%03x) reads 0x%08x, expected 0x%08x", name.c_str(), addr, seen, value);
     }
   };
+  const std::vector<RegisterInfo> map = register_map();
+  if (DM_TBR_NUM_COUNTERS != dm::kNumCounters) {
+    Errors::report("the header has %u counters and the model %u", DM_TBR_NUM_COUNTERS,
+                   dm::kNumCounters);
+  }
 
-  // Reset values
-  struct Reset {
-    uint16_t addr;
-    uint32_t value;
-    const char* name;
-  };
-  const std::vector<Reset> resets = {
-      {reg::kId, 0x444D5442u, "ID"},
-      {reg::kVersion, 0x00010000u, "VERSION"},
-      {reg::kCtrl, 0, "CTRL"},
-      {reg::kStatus, reg::kStatusIdle, "STATUS"},
-      {reg::kCmdRingBaseLo, 0, "CMD_RING_BASE_LO"},
-      {reg::kCmdRingBaseHi, 0, "CMD_RING_BASE_HI"},
-      {reg::kCmdRingSize, 0, "CMD_RING_SIZE"},
-      {reg::kCmdWptr, 0, "CMD_WPTR"},
-      {reg::kCmdRptr, 0, "CMD_RPTR"},
-      {reg::kIrqStatus, 0, "IRQ_STATUS"},
-      {reg::kIrqEnable, 0, "IRQ_ENABLE"},
-      {reg::kCmdError, 0, "CMD_ERROR"},
-      {reg::kCmdErrorOffset, 0, "CMD_ERROR_OFFSET"},
-      {reg::kCfgError, 0, "CFG_ERROR"},
-      {reg::kAxiError, 0, "AXI_ERROR"},
-      {reg::kAxiErrorAddrLo, 0, "AXI_ERROR_ADDR_LO"},
-      {reg::kAxiErrorAddrHi, 0, "AXI_ERROR_ADDR_HI"},
-      {reg::kTagError, 0, "TAG_ERROR"},
-      {reg::kShare0, 4, "SHARE0"},
-      {reg::kShare0 + 4, 3, "SHARE1"},
-      {reg::kShare0 + 8, 4, "SHARE2"},
-      {reg::kShare0 + 12, 2, "SHARE3"},
-      {reg::kShare0 + 16, 3, "SHARE4"},
-      {reg::kAxiAttr, 0, "AXI_ATTR"},
-  };
   // The list writer sweeps its bin tail table after reset, with BUSY_LIST set meanwhile
   const uint64_t released = env.cycle();
-  uint32_t status = env.read_reg(reg::kStatus);
-  while (status != reg::kStatusIdle && env.cycle() < released + 4096) {
-    if (status != (1u << 10)) Errors::report("STATUS reads 0x%08x after reset", status);
+  uint32_t status = env.read_reg(DM_TBR_STATUS_OFFSET);
+  while (status != DM_TBR_STATUS_IDLE && env.cycle() < released + 4096) {
+    if (status != DM_TBR_STATUS_BUSY_LIST) Errors::report("STATUS reads 0x%08x after reset", status);
     env.run(64);
-    status = env.read_reg(reg::kStatus);
+    status = env.read_reg(DM_TBR_STATUS_OFFSET);
   }
   Errors::note("STATUS reads 0x%08x %llu cycles after reset", status,
                (unsigned long long)(env.cycle() - released));
-  for (const Reset& r : resets) expect(r.addr, r.value, r.name);
-  for (unsigned n = 0; n < dm::kNumCounters; n++) {
-    expect(uint16_t(reg::kCounter0 + 4 * n), 0, "COUNTER");
-  }
 
-  // Unmapped and unaligned addresses
-  const uint16_t unmapped[] = {0x02C, 0x03C, 0x068, 0x07C, 0x0B0, 0x100, 0xFFC, 0x001, 0x006};
-  for (uint16_t addr : unmapped) {
-    const uint32_t value = env.read_reg(addr, 1);
+  // Reset values
+  auto expect_resets = [&] {
+    for (const RegisterInfo& r : map) {
+      expect(r.addr, r.reset, r.name);
+    }
+  };
+  expect_resets();
+
+  // Unmapped dwords up to the end of the counters, two beyond and two unaligned addresses
+  std::set<uint32_t> mapped;
+  for (const RegisterInfo& r : map) mapped.insert(r.addr);
+  std::vector<uint32_t> unmapped = {0x100, 0xFFC, DM_TBR_ID_OFFSET + 1, DM_TBR_VERSION_OFFSET + 2};
+  for (uint32_t addr = 0; addr <= DM_TBR_COUNTER_OFFSET(DM_TBR_NUM_COUNTERS); addr += 4) {
+    if (mapped.count(addr) == 0) unmapped.push_back(addr);
+  }
+  for (uint32_t addr : unmapped) {
+    const uint32_t value = env.read_reg(uint16_t(addr), 1);
     if (value != 0) Errors::report("unmapped read at 0x%03x gives 0x%08x", addr, value);
-    env.write_reg(addr, 0xFFFFFFFFu, 1);
+    env.write_reg(uint16_t(addr), 0xFFFFFFFFu, 1);
   }
 
   // Read-only registers refuse writes
-  const uint16_t read_only[] = {reg::kId,       reg::kVersion,   reg::kStatus,   reg::kCmdRptr,
-                                reg::kCmdError, reg::kCfgError,  reg::kAxiError, reg::kTagError,
-                                reg::kCounter0, uint16_t(reg::kCounter0 + 4 * (dm::kNumCounters - 1))};
-  for (uint16_t addr : read_only) env.write_reg(addr, 0xFFFFFFFFu, 1);
-  for (const Reset& r : resets) expect(r.addr, r.value, r.name);
+  for (const RegisterInfo& r : map) {
+    if (r.access == DM_TBR_ACCESS_RO) env.write_reg(uint16_t(r.addr), 0xFFFFFFFFu, 1);
+  }
+  expect_resets();
 
-  // Writable bits only
-  struct Field {
-    uint16_t addr;
-    uint32_t mask;
-    const char* name;
-  };
-  const std::vector<Field> fields = {
-      {reg::kCmdRingBaseLo, 0xFFFFFFC0u, "CMD_RING_BASE_LO"},
-      {reg::kCmdRingBaseHi, 0x000000FFu, "CMD_RING_BASE_HI"},
-      {reg::kCmdRingSize, 0xFFFFFFC0u, "CMD_RING_SIZE"},
-      {reg::kIrqEnable, 0x0000007Fu, "IRQ_ENABLE"},
-      {reg::kAxiAttr, 0x000007FFu, "AXI_ATTR"},
-  };
-  for (const Field& f : fields) {
-    env.write_reg(f.addr, 0xFFFFFFFFu);
-    expect(f.addr, f.mask, f.name);
+  // Writable bits only. CTRL would start the command processor, and the shares have a limit
+  // of their own.
+  for (const RegisterInfo& r : map) {
+    const bool share =
+        r.addr >= DM_TBR_SHARE_OFFSET(0) && r.addr < DM_TBR_SHARE_OFFSET(DM_TBR_NUM_SHARES);
+    if (r.access != DM_TBR_ACCESS_RW || r.addr == DM_TBR_CTRL_OFFSET || share) continue;
+    env.write_reg(uint16_t(r.addr), 0xFFFFFFFFu);
+    expect(r.addr, r.fields, r.name);
     const uint32_t pattern = uint32_t(c.random.next());
-    env.write_reg(f.addr, pattern);
-    expect(f.addr, pattern & f.mask, f.name);
-    env.write_reg(f.addr, 0);
-    expect(f.addr, 0, f.name);
+    env.write_reg(uint16_t(r.addr), pattern);
+    expect(r.addr, pattern & r.fields, r.name);
+    env.write_reg(uint16_t(r.addr), r.reset);
+    expect(r.addr, r.reset, r.name);
   }
 
   // Byte strobes
-  env.write_reg(reg::kAxiAttr, 0xFFFFFF55u, 0, 0x1);
-  expect(reg::kAxiAttr, 0x055, "AXI_ATTR after a byte 0 write");
-  env.write_reg(reg::kAxiAttr, 0xFFFF06FFu, 0, 0x2);
-  expect(reg::kAxiAttr, 0x655, "AXI_ATTR after a byte 1 write");
-  env.write_reg(reg::kAxiAttr, 0xFFFFFFFFu, 0, 0xC);
-  expect(reg::kAxiAttr, 0x655, "AXI_ATTR after a write of bytes 2 and 3");
-  env.write_reg(reg::kAxiAttr, 0);
+  const uint32_t attr_fields =
+      DM_TBR_AXI_ATTR_ARCACHE_MASK | DM_TBR_AXI_ATTR_AWCACHE_MASK | DM_TBR_AXI_ATTR_PROT_MASK;
+  uint32_t attr = DM_TBR_AXI_ATTR_RESET;
+  const struct {
+    uint32_t data;
+    uint8_t strb;
+  } strobe_writes[] = {{0xFFFFFF55u, 0x1}, {0xFFFF06FFu, 0x2}, {0xFFFFFFFFu, 0xC}, {0x12345678u, 0x6}};
+  for (const auto& w : strobe_writes) {
+    env.write_reg(DM_TBR_AXI_ATTR_OFFSET, w.data, 0, w.strb);
+    attr = strobed(attr, w.data, w.strb) & attr_fields;
+    expect(DM_TBR_AXI_ATTR_OFFSET, attr, "AXI_ATTR after a write with strobes " +
+                                             std::to_string(w.strb));
+  }
+  env.write_reg(DM_TBR_AXI_ATTR_OFFSET, DM_TBR_AXI_ATTR_RESET);
 
-  // Share limit
-  const uint16_t share = reg::kShare0;
-  env.write_reg(share, 5, 1);
-  expect(share, 4, "SHARE0 after a refused write");
-  env.write_reg(share + 12, 0);
-  env.write_reg(share, 6);
-  expect(share, 6, "SHARE0");
-  env.write_reg(share + 4, 4, 1);
-  expect(share + 4, 3, "SHARE1 after a refused write");
-  env.write_reg(share + 16, 0xFFFFFFE0u);
-  expect(share + 16, 0, "SHARE4 written with bits 4:0 zero");
-  env.write_reg(share + 4, 6);
-  expect(share + 4, 6, "SHARE1");
-  env.write_reg(share + 8, 0);
-  env.write_reg(share + 16, 16, 1);
-  expect(share + 16, 0, "SHARE4 after a refused write");
+  // Share limit, starting from the reset shares
+  uint32_t shares[DM_TBR_NUM_SHARES] = {DM_TBR_SHARE0_RESET, DM_TBR_SHARE1_RESET,
+                                        DM_TBR_SHARE2_RESET, DM_TBR_SHARE3_RESET,
+                                        DM_TBR_SHARE4_RESET};
+  auto write_share = [&](unsigned n, uint32_t data) {
+    uint32_t total = 0;
+    for (unsigned k = 0; k < DM_TBR_NUM_SHARES; k++) {
+      total += k == n ? (data & DM_TBR_SHARE_SLOTS_MASK) : shares[k];
+    }
+    const bool refused = total > DM_TBR_SHARE_TOTAL_MAX;
+    env.write_reg(uint16_t(DM_TBR_SHARE_OFFSET(n)), data, refused ? 1 : 0);
+    if (!refused) shares[n] = data & DM_TBR_SHARE_SLOTS_MASK;
+    expect(DM_TBR_SHARE_OFFSET(n), shares[n],
+           "SHARE" + std::to_string(n) + (refused ? " after a refused write" : ""));
+  };
+  uint32_t reset_total = 0;
+  for (uint32_t share : shares) reset_total += share;
+  const uint32_t spare = DM_TBR_SHARE_TOTAL_MAX - reset_total;
+  write_share(0, shares[0] + spare + 1);
+  write_share(3, 0);
+  write_share(0, shares[0] + spare + DM_TBR_SHARE3_RESET);
+  write_share(1, shares[1] + 1);
+  write_share(4, ~DM_TBR_SHARE_SLOTS_MASK);
+  write_share(1, shares[1] + DM_TBR_SHARE4_RESET);
+  write_share(2, 0);
+  write_share(4, DM_TBR_SHARE_TOTAL_MAX);
+  write_share(4, DM_TBR_SHARE_SLOTS_MASK);
 
   // Nothing pending, so clearing every IRQ_STATUS bit leaves it at zero
-  env.write_reg(reg::kIrqStatus, 0xFFFFFFFFu);
-  expect(reg::kIrqStatus, 0, "IRQ_STATUS");
-  expect(reg::kStatus, reg::kStatusIdle, "STATUS");
+  env.write_reg(DM_TBR_IRQ_STATUS_OFFSET, 0xFFFFFFFFu);
+  expect(DM_TBR_IRQ_STATUS_OFFSET, DM_TBR_IRQ_STATUS_RESET, "IRQ_STATUS");
+  expect(DM_TBR_STATUS_OFFSET, DM_TBR_STATUS_IDLE, "STATUS");
   if (env.irq) Errors::report("irq_o is high with nothing pending");
 }
 
