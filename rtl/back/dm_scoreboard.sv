@@ -468,7 +468,8 @@ module dm_scoreboard
   assign a_emit    = queue_valid;
   assign a_targets = targets_q[queue_tag];
   assign a_last    = ((TARGET_IDX_W + 1)'(beat_q) + 1'b1) == a_targets;
-  assign queue_ready = advance && a_last;
+  // An empty queue's head tag is unwritten, so its ready must not read the target count
+  assign queue_ready = advance && (a_last || !queue_valid);
   assign b_slot    = slot_map_rd[b_target_q*HOLD_SLOT_W+:HOLD_SLOT_W];
   assign retire_hs = c_valid_q && retire_ready_i;
 
