@@ -349,10 +349,11 @@ module dm_raster_walk
   end
 
   // ---------------------------------------------------------------------------------------
-  // Stage 4: products, block range
+  // Stage 4: edge values in carry-save form, block range
   // ---------------------------------------------------------------------------------------
 
   typedef logic signed [RAS_E_W-1:0] edge_t;
+  localparam int unsigned LowW = RAS_E_W / 2;
 
   logic s4_valid_q;
   geom_t s4_geom_q;
@@ -360,9 +361,10 @@ module dm_raster_walk
   ab_t s4_a_q[3];
   ab_t s4_b_q[3];
   logic [2:0] s4_tie_q;
-  edge_t s4_ax_q[3];
-  edge_t s4_by_q[3];
-  edge_t s4_c_q[3];
+  logic [LowW-1:0] s4_low_q[3];
+  logic s4_carry_q[3];
+  logic [RAS_E_W-LowW-1:0] s4_sum_q[3];
+  logic [RAS_E_W-LowW-1:0] s4_cry_q[3];
   logic [1:0] s4_u0_q;
   logic [1:0] s4_u1_q;
   logic [1:0] s4_v0_q;
@@ -376,6 +378,46 @@ module dm_raster_walk
 
   function automatic edge_t widen_c(logic signed [EDGE_C_W-1:0] value);
     return {{(RAS_E_W - EDGE_C_W) {value[EDGE_C_W-1]}}, value};
+  endfunction
+
+  // The five terms of an edge value go to a carry-save pair, and only its low half is resolved
+  // here. A full carry chain over the edge width does not fit one clock, so the walker adds the
+  // high half.
+  typedef struct packed {
+    logic [RAS_E_W-LowW-1:0] sum;
+    logic [RAS_E_W-LowW-1:0] cry;
+    logic carry;
+    logic [LowW-1:0] low;
+  } split_t;
+
+  function automatic split_t edge_terms(part_t ax_hi, part_t ax_lo, part_t by_hi, part_t by_lo,
+                                        logic signed [EDGE_C_W-1:0] c);
+    edge_t term[5];
+    edge_t sum1;
+    edge_t cry1;
+    edge_t sum2;
+    edge_t cry2;
+    edge_t sum3;
+    edge_t cry3;
+    logic [LowW:0] low;
+    split_t split;
+    term[0] = widen_part(ax_hi) <<< HalfW;
+    term[1] = widen_part(ax_lo);
+    term[2] = widen_part(by_hi) <<< HalfW;
+    term[3] = widen_part(by_lo);
+    term[4] = widen_c(c);
+    sum1 = term[0] ^ term[1] ^ term[2];
+    cry1 = ((term[0] & term[1]) | (term[0] & term[2]) | (term[1] & term[2])) <<< 1;
+    sum2 = sum1 ^ cry1 ^ term[3];
+    cry2 = ((sum1 & cry1) | (sum1 & term[3]) | (cry1 & term[3])) <<< 1;
+    sum3 = sum2 ^ cry2 ^ term[4];
+    cry3 = ((sum2 & cry2) | (sum2 & term[4]) | (cry2 & term[4])) <<< 1;
+    low = (LowW + 1)'(sum3[LowW-1:0]) + (LowW + 1)'(cry3[LowW-1:0]);
+    split.sum = sum3[RAS_E_W-1:LowW];
+    split.cry = cry3[RAS_E_W-1:LowW];
+    split.carry = low[LowW];
+    split.low = low[LowW-1:0];
+    return split;
   endfunction
 
   // Blocks of the tile from the box, which lies inside the tile when it is not empty. Tile
@@ -405,9 +447,9 @@ module dm_raster_walk
       for (int i = 0; i < 3; i++) begin
         s4_a_q[i]  <= s3_a_q[i];
         s4_b_q[i]  <= s3_b_q[i];
-        s4_ax_q[i] <= (widen_part(s3_ax_hi_q[i]) <<< HalfW) + widen_part(s3_ax_lo_q[i]);
-        s4_by_q[i] <= (widen_part(s3_by_hi_q[i]) <<< HalfW) + widen_part(s3_by_lo_q[i]);
-        s4_c_q[i]  <= widen_c(s3_c_q[i]);
+        {s4_sum_q[i], s4_cry_q[i], s4_carry_q[i], s4_low_q[i]} <= edge_terms(
+            s3_ax_hi_q[i], s3_ax_lo_q[i], s3_by_hi_q[i], s3_by_lo_q[i], s3_c_q[i]
+        );
       end
     end
   end
@@ -475,7 +517,9 @@ module dm_raster_walk
       for (int i = 0; i < 3; i++) begin
         walk_a_q[i]    <= s4_a_q[i];
         walk_b_q[i]    <= s4_b_q[i];
-        walk_edge_q[i] <= s4_ax_q[i] + s4_by_q[i] + s4_c_q[i];
+        walk_edge_q[i] <= {
+          s4_sum_q[i] + s4_cry_q[i] + (RAS_E_W - LowW)'(s4_carry_q[i]), s4_low_q[i]
+        };
       end
     end
   end
