@@ -38,10 +38,21 @@ module dm_raster_walk
 );
 
   localparam int unsigned BoxW = 16;
-  localparam int unsigned HalfW = RAS_AB_W / 2;
+  localparam int unsigned LowW = RAS_E_W / 2;
+
+  // A pixel centre of the tile lies within 2^21 of the origin and a vertex within 2^23, so
+  // their difference takes 25 bits
+  localparam int unsigned OffsetW = COORD_W + 1;
 
   typedef logic signed [RAS_AB_W-1:0] ab_t;
   typedef logic signed [BoxW-1:0] box_t;
+  typedef logic signed [OffsetW-1:0] offset_t;
+  typedef logic signed [RAS_E_W-1:0] edge_t;
+
+  typedef struct packed {
+    edge_t sum;
+    edge_t carry;
+  } carry_save_t;
 
   // Tile geometry shared by the setup stages
   typedef struct packed {
@@ -208,8 +219,8 @@ module dm_raster_walk
   ab_t s2_a_q[3];
   ab_t s2_b_q[3];
   logic [2:0] s2_tie_q;
-  ab_t s2_dx_q[3];
-  ab_t s2_dy_q[3];
+  offset_t s2_dx_q[3];
+  offset_t s2_dy_q[3];
   box_t s2_px_lo_q;
   box_t s2_px_hi_q;
   box_t s2_py_lo_q;
@@ -231,6 +242,10 @@ module dm_raster_walk
   assign hi_x     = s1_max_x_q - COORD_W'(128) + margin;
   assign lo_y     = s1_min_y_q + COORD_W'(127) - margin;
   assign hi_y     = s1_max_y_q - COORD_W'(128) + margin;
+
+  function automatic offset_t widen_offset(logic [COORD_W-1:0] value);
+    return {{(OffsetW - COORD_W) {value[COORD_W-1]}}, value};
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -259,18 +274,16 @@ module dm_raster_walk
         s2_a_q[i]   <= s1_a_q[i];
         s2_b_q[i]   <= s1_b_q[i];
         s2_tie_q[i] <= (s1_a_q[i] > 0) || ((s1_a_q[i] == 0) && (s1_b_q[i] > 0));
-        s2_dx_q[i]  <= widen_coord(centre_x) - widen_coord(s1_x_q[(i+1)%3]);
-        s2_dy_q[i]  <= widen_coord(centre_y) - widen_coord(s1_y_q[(i+1)%3]);
+        s2_dx_q[i]  <= widen_offset(centre_x) - widen_offset(s1_x_q[(i+1)%3]);
+        s2_dy_q[i]  <= widen_offset(centre_y) - widen_offset(s1_y_q[(i+1)%3]);
         s2_c_q[i]   <= s1_c_q[i];
       end
     end
   end
 
   // ---------------------------------------------------------------------------------------
-  // Stage 3: partial products, box clamp
+  // Stage 3: offset products as carry-save pairs, box clamp
   // ---------------------------------------------------------------------------------------
-
-  typedef logic signed [RAS_AB_W+HalfW:0] part_t;
 
   logic s3_valid_q;
   geom_t s3_geom_q;
@@ -278,10 +291,8 @@ module dm_raster_walk
   ab_t s3_a_q[3];
   ab_t s3_b_q[3];
   logic [2:0] s3_tie_q;
-  part_t s3_ax_hi_q[3];
-  part_t s3_ax_lo_q[3];
-  part_t s3_by_hi_q[3];
-  part_t s3_by_lo_q[3];
+  carry_save_t s3_ax_q[3];
+  carry_save_t s3_by_q[3];
   box_t s3_x0_q;
   box_t s3_x1_q;
   box_t s3_y0_q;
@@ -310,13 +321,40 @@ module dm_raster_walk
     return (x < y) ? x : y;
   endfunction
 
-  // Signed times the unsigned low half, and times the signed high half
-  function automatic part_t mul_lo(ab_t x, logic [HalfW-1:0] y);
-    return part_t'(x) * part_t'({1'b0, y});
+  function automatic carry_save_t compress(edge_t x, edge_t y, edge_t z);
+    carry_save_t result;
+    result.sum   = x ^ y ^ z;
+    result.carry = ((x & y) | (x & z) | (y & z)) <<< 1;
+    return result;
   endfunction
 
-  function automatic part_t mul_hi(ab_t x, logic signed [HalfW-1:0] y);
-    return part_t'(x) * part_t'(y);
+  // One row per offset bit, with the sign bit's row inverted and a one added at bit 0. Each
+  // compression takes the next three rows of the list and appends its two, which builds a tree
+  // seven adders deep. The library multiplier ends in a carry chain over the whole product and
+  // missed the clock.
+  localparam int unsigned Rows = OffsetW + 1;
+  localparam int unsigned ListLength = 3 * Rows - 4;
+
+  function automatic carry_save_t offset_product(ab_t coefficient, offset_t offset);
+    edge_t wide;
+    edge_t rows[ListLength];
+    carry_save_t step;
+    wide = {{(RAS_E_W - RAS_AB_W) {coefficient[RAS_AB_W-1]}}, coefficient};
+
+    for (int unsigned j = 0; j < OffsetW - 1; j++) begin
+      rows[j] = offset[j] ? wide <<< j : '0;
+    end
+    rows[OffsetW-1] = offset[OffsetW-1] ? ~(wide <<< (OffsetW - 1)) : '0;
+    rows[OffsetW]   = RAS_E_W'(offset[OffsetW-1]);
+
+    for (int unsigned k = 0; k < Rows - 2; k++) begin
+      step = compress(rows[3*k], rows[3*k+1], rows[3*k+2]);
+      rows[Rows+2*k]   = step.sum;
+      rows[Rows+2*k+1] = step.carry;
+    end
+    step.sum   = rows[ListLength-2];
+    step.carry = rows[ListLength-1];
+    return step;
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -340,10 +378,8 @@ module dm_raster_walk
         s3_a_q[i]     <= s2_a_q[i];
         s3_b_q[i]     <= s2_b_q[i];
         s3_c_q[i]     <= s2_c_q[i];
-        s3_ax_hi_q[i] <= mul_hi(s2_a_q[i], s2_dx_q[i][RAS_AB_W-1:HalfW]);
-        s3_ax_lo_q[i] <= mul_lo(s2_a_q[i], s2_dx_q[i][HalfW-1:0]);
-        s3_by_hi_q[i] <= mul_hi(s2_b_q[i], s2_dy_q[i][RAS_AB_W-1:HalfW]);
-        s3_by_lo_q[i] <= mul_lo(s2_b_q[i], s2_dy_q[i][HalfW-1:0]);
+        s3_ax_q[i]    <= offset_product(s2_a_q[i], s2_dx_q[i]);
+        s3_by_q[i]    <= offset_product(s2_b_q[i], s2_dy_q[i]);
       end
     end
   end
@@ -351,9 +387,6 @@ module dm_raster_walk
   // ---------------------------------------------------------------------------------------
   // Stage 4: edge values in carry-save form, block range
   // ---------------------------------------------------------------------------------------
-
-  typedef logic signed [RAS_E_W-1:0] edge_t;
-  localparam int unsigned LowW = RAS_E_W / 2;
 
   logic s4_valid_q;
   geom_t s4_geom_q;
@@ -372,15 +405,11 @@ module dm_raster_walk
   logic s4_empty_q;
 
   // Explicit sign extension, which some simulators get wrong through a cast of an array element
-  function automatic edge_t widen_part(part_t value);
-    return {{(RAS_E_W - $bits(part_t)) {value[$bits(part_t)-1]}}, value};
-  endfunction
-
   function automatic edge_t widen_c(logic signed [EDGE_C_W-1:0] value);
     return {{(RAS_E_W - EDGE_C_W) {value[EDGE_C_W-1]}}, value};
   endfunction
 
-  // The five terms of an edge value go to a carry-save pair, and only its low half is resolved
+  // The two products and the constant of an edge value go to a carry-save pair, and only its low half is resolved
   // here. A full carry chain over the edge width does not fit one clock, so the walker adds the
   // high half.
   typedef struct packed {
@@ -390,31 +419,19 @@ module dm_raster_walk
     logic [LowW-1:0] low;
   } split_t;
 
-  function automatic split_t edge_terms(part_t ax_hi, part_t ax_lo, part_t by_hi, part_t by_lo,
+  function automatic split_t edge_terms(carry_save_t ax, carry_save_t by,
                                         logic signed [EDGE_C_W-1:0] c);
-    edge_t term[5];
-    edge_t sum1;
-    edge_t cry1;
-    edge_t sum2;
-    edge_t cry2;
-    edge_t sum3;
-    edge_t cry3;
+    carry_save_t first;
+    carry_save_t second;
+    carry_save_t last;
     logic [LowW:0] low;
     split_t split;
-    term[0] = widen_part(ax_hi) <<< HalfW;
-    term[1] = widen_part(ax_lo);
-    term[2] = widen_part(by_hi) <<< HalfW;
-    term[3] = widen_part(by_lo);
-    term[4] = widen_c(c);
-    sum1 = term[0] ^ term[1] ^ term[2];
-    cry1 = ((term[0] & term[1]) | (term[0] & term[2]) | (term[1] & term[2])) <<< 1;
-    sum2 = sum1 ^ cry1 ^ term[3];
-    cry2 = ((sum1 & cry1) | (sum1 & term[3]) | (cry1 & term[3])) <<< 1;
-    sum3 = sum2 ^ cry2 ^ term[4];
-    cry3 = ((sum2 & cry2) | (sum2 & term[4]) | (cry2 & term[4])) <<< 1;
-    low = (LowW + 1)'(sum3[LowW-1:0]) + (LowW + 1)'(cry3[LowW-1:0]);
-    split.sum = sum3[RAS_E_W-1:LowW];
-    split.cry = cry3[RAS_E_W-1:LowW];
+    first = compress(ax.sum, ax.carry, by.sum);
+    second = compress(first.sum, first.carry, by.carry);
+    last = compress(second.sum, second.carry, widen_c(c));
+    low = (LowW + 1)'(last.sum[LowW-1:0]) + (LowW + 1)'(last.carry[LowW-1:0]);
+    split.sum = last.sum[RAS_E_W-1:LowW];
+    split.cry = last.carry[RAS_E_W-1:LowW];
     split.carry = low[LowW];
     split.low = low[LowW-1:0];
     return split;
@@ -448,7 +465,7 @@ module dm_raster_walk
         s4_a_q[i]  <= s3_a_q[i];
         s4_b_q[i]  <= s3_b_q[i];
         {s4_sum_q[i], s4_cry_q[i], s4_carry_q[i], s4_low_q[i]} <= edge_terms(
-            s3_ax_hi_q[i], s3_ax_lo_q[i], s3_by_hi_q[i], s3_by_lo_q[i], s3_c_q[i]
+            s3_ax_q[i], s3_by_q[i], s3_c_q[i]
         );
       end
     end
