@@ -28,6 +28,7 @@ module dm_raster_cover
   localparam int unsigned Stages = 6;
   localparam int unsigned TermW = 44;
   localparam int unsigned TestW = 47;
+  localparam int unsigned LowW = RAS_E_W / 2;
   localparam int unsigned Cols = BLOCK_PX;
   localparam int unsigned Slots = SAMPLES_PER_PIXEL;
   localparam longint SatMax = (64'sd1 <<< (TestW - 3)) - 1;
@@ -117,11 +118,13 @@ module dm_raster_cover
   end
 
   // ---------------------------------------------------------------------------------------
-  // Stage 2: edge at the block column, sample terms
+  // Stage 2: edge at the block as a carry-save pair with its low half resolved, sample terms
   // ---------------------------------------------------------------------------------------
 
-  edge_t s2_edge_q[3];
-  term_t s2_bv_q[3];
+  logic [LowW-1:0] s2_low_q[3];
+  logic s2_carry_q[3];
+  logic [RAS_E_W-LowW-1:0] s2_sum_q[3];
+  logic [RAS_E_W-LowW-1:0] s2_cry_q[3];
   term_t s2_colbase_q[3][Cols];
   term_t s2_rowbase_q[3][Cols];
   term_t s2_sx_q[3][Slots];
@@ -142,8 +145,20 @@ module dm_raster_cover
   always_ff @(posedge clk_i) begin
     s2_tie_q <= s1_tie_q;
     for (int e = 0; e < 3; e++) begin
-      s2_edge_q[e] <= s1_edge_q[e] + (edge_t'(s1_au_q[e]) <<< 11);
-      s2_bv_q[e]   <= s1_bv_q[e];
+      edge_t column;
+      edge_t row;
+      edge_t sum;
+      edge_t cry;
+      logic [LowW:0] low;
+      column = edge_t'(s1_au_q[e]) <<< 11;
+      row = edge_t'(s1_bv_q[e]) <<< 11;
+      sum = s1_edge_q[e] ^ column ^ row;
+      cry = ((s1_edge_q[e] & column) | (s1_edge_q[e] & row) | (column & row)) <<< 1;
+      low = (LowW + 1)'(sum[LowW-1:0]) + (LowW + 1)'(cry[LowW-1:0]);
+      s2_low_q[e]   <= low[LowW-1:0];
+      s2_carry_q[e] <= low[LowW];
+      s2_sum_q[e]   <= sum[RAS_E_W-1:LowW];
+      s2_cry_q[e]   <= cry[RAS_E_W-1:LowW];
       for (int c = 0; c < Cols; c++) begin
         s2_colbase_q[e][c] <= s1_am_q[e][c] <<< 8;
         s2_rowbase_q[e][c] <= s1_bm_q[e][c] <<< 8;
@@ -156,7 +171,7 @@ module dm_raster_cover
   end
 
   // ---------------------------------------------------------------------------------------
-  // Stage 3: edge at the block, column and row terms per sample slot
+  // Stage 3: high half of the edge at the block, column and row terms per sample slot
   // ---------------------------------------------------------------------------------------
 
   edge_t s3_edge_q[3];
@@ -167,7 +182,9 @@ module dm_raster_cover
   always_ff @(posedge clk_i) begin
     s3_tie_q <= s2_tie_q;
     for (int e = 0; e < 3; e++) begin
-      s3_edge_q[e] <= s2_edge_q[e] + (edge_t'(s2_bv_q[e]) <<< 11);
+      s3_edge_q[e] <= {
+        s2_sum_q[e] + s2_cry_q[e] + (RAS_E_W - LowW)'(s2_carry_q[e]), s2_low_q[e]
+      };
       for (int c = 0; c < Cols; c++) begin
         for (int s = 0; s < Slots; s++) begin
           s3_col_q[e][c][s] <= s2_colbase_q[e][c] + s2_sx_q[e][s];
