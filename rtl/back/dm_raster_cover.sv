@@ -316,5 +316,17 @@ module dm_raster_cover
 
   // Checks
   `DM_ASSERT_KNOWN(a_valid_known, blk_valid_i)
+  `DM_ASSERT(a_inflight_range, inflight_o <= 3'(Stages))
+
+  // Only sample 0 of a pixel is tested without MSAA, and a marker covers nothing
+  logic [RAS_QUADS-1:0][SAMPLES_PER_QUAD-1:0] single_sample;
+
+  for (genvar i = 0; i < RAS_QUADS * SAMPLES_PER_QUAD; i++) begin : gen_single
+    assign single_sample[i/SAMPLES_PER_QUAD][i%SAMPLES_PER_QUAD] = (i % Slots) == 0;
+  end
+
+  `DM_ASSERT_IMPL(a_single_sample, out_valid_o && !out_o.tile.msaa4,
+                  (out_o.coverage & ~single_sample) == '0)
+  `DM_ASSERT_IMPL(a_marker_empty, out_valid_o && out_o.marker, out_o.coverage == '0)
 
 endmodule

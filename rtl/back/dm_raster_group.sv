@@ -123,4 +123,16 @@ module dm_raster_group
   `DM_ASSERT_IMPL(a_emit_slots, emit && !cov_i.marker, |slot_valid)
   `DM_ASSERT_KNOWN(a_ctrl_known, {cov_valid_i, prim_valid_i, out_ready_i})
 
+  // Handshakes: both inputs are queue heads, and the output feeds a skid buffer
+  `DM_ASSERT_STABLE_HS(a_cov_stable, cov_valid_i, cov_ready_o, cov_i)
+  `DM_ASSERT_STABLE_HS(a_prim_stable, prim_valid_i, prim_ready_o, prim_i)
+  `DM_ASSERT_STABLE_HS(a_out_stable, out_valid_o, out_ready_i, out_o)
+
+  // Quad picking
+  `DM_ASSERT_IMPL(a_picked_remaining, cov_valid_i, (picked & ~remain) == '0)
+  `DM_ASSERT_IMPL(a_remain_left, remain_loaded_q, remain_q != '0)
+  for (genvar i = 0; i < QUADS_PER_GROUP; i++) begin : gen_slot_checks
+    `DM_ASSERT_IMPL(a_slot_class, slot_valid[i], {slot_quad[i][2], slot_quad[i][0]} == 2'(i))
+  end
+
 endmodule

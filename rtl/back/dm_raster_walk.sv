@@ -577,4 +577,19 @@ module dm_raster_walk
   `DM_ASSERT_STABLE_HS(a_in_stable, in_valid_i, in_ready_o, in_i)
   `DM_ASSERT_KNOWN(a_ctrl_known, {in_valid_i, credit_i, prim_ready_i})
 
+  // Block range of a primitive inside its tile
+  logic s4_range;
+
+  assign s4_range = s4_keep && !s4_geom_q.marker;
+
+  `DM_ASSERT_IMPL(a_range_order, s4_range, (s4_u0_q <= s4_u1_q) && (s4_v0_q <= s4_v1_q))
+  `DM_ASSERT_IMPL(a_range_narrow, s4_range && !s4_geom_q.wide, s4_u1_q <= 2'd1)
+  `DM_ASSERT_IMPL(a_range_short, s4_range && !s4_geom_q.tall, s4_v1_q <= 2'd1)
+
+  // Walk position
+  `DM_ASSERT_IMPL(a_walk_column, walk_valid_q && !walk_geom_q.marker,
+                  (u_q >= walk_u0_q) && (u_q <= walk_u1_q))
+  `DM_ASSERT_IMPL(a_walk_row, walk_valid_q && !walk_geom_q.marker, v_q <= walk_v1_q)
+  `DM_ASSERT_IMPL(a_block_room, blk_valid_o, credit_i)
+
 endmodule
