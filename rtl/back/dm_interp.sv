@@ -106,7 +106,9 @@ module dm_interp
 
   dm_interp_depth u_depth (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .en_i   (en),
+      .valid_i(in_valid_i),
       .group_i(in_i),
       .depth_o(depth)
   );
@@ -133,7 +135,9 @@ module dm_interp
 
   dm_interp_edge u_edge (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .en_i   (en),
+      .valid_i(in_valid_i),
       .group_i(in_i),
       .value_o(edge_value)
   );
@@ -307,5 +311,9 @@ module dm_interp
   `DM_ASSERT_STABLE_HS(a_in_stable, in_valid_i, in_ready_o, in_i)
   `DM_ASSERT_NEVER(a_in_marker, in_valid_i && in_i.tile_last)
   `DM_ASSERT_KNOWN(a_ctrl_known, {in_valid_i, out_ready_i})
+  `DM_ASSERT_STABLE_HS(a_out_stable, out_valid_o, out_ready_i, {out_o, attr_o})
+
+  // A slot is written again only after its group has left the output stage
+  `DM_STATIC_ASSERT(a_slots_cover_pipeline, OutStage < Slots)
 
 endmodule

@@ -13,7 +13,9 @@ module dm_interp_depth
   import dm_tbr_pkg::*;
 (
     input logic clk_i,
+    input logic rst_ni,
     input logic en_i,
+    input logic valid_i,
 
     // Only the fields this stage needs are read
     /* verilator lint_off UNUSEDSIGNAL */
@@ -435,6 +437,44 @@ module dm_interp_depth
         depth_o[px] <= value;
       end
     end
+  end
+
+  // Valid bits of the eleven stages and the last clamp flag, which only the checks read
+  localparam int unsigned Stages = 11;
+
+  logic [Stages:1] valid_q;
+  logic s11_clamp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (en_i) begin
+      valid_q <= {valid_q[Stages-1:1], valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      s11_clamp_q <= s10_clamp_q;
+    end
+  end
+
+  // Checks
+  `DM_ASSERT_KNOWN(a_ctrl_known, {en_i, valid_i})
+
+  // An unsaturated coefficient times an offset product must stay inside the frame
+  localparam logic [6:0] ShiftMax = 7'(FixW - ProdW - 1);
+
+  `DM_ASSERT_IMPL(a_shift_range, valid_q[1],
+                  (s1_x_q.sat || (s1_x_q.shift <= ShiftMax)) &&
+                  (s1_y_q.sat || (s1_y_q.shift <= ShiftMax)) &&
+                  (s1_z_q.sat || (s1_z_q.shift <= ShiftMax)))
+
+  for (genvar px = 0; px < PIXELS_PER_GROUP; px++) begin : gen_checks
+    `DM_ASSERT_IMPL(a_normalized, valid_q[10] && !s10_zero_q[px], s10_norm_q[px][FixW-1])
+    `DM_ASSERT_IMPL(a_finite, valid_q[Stages], depth_o[px][30:23] != 8'hFF)
+    `DM_ASSERT_IMPL(a_clamped, valid_q[Stages] && s11_clamp_q,
+                    !depth_o[px][31] && (depth_o[px] <= One))
   end
 
 endmodule

@@ -10,7 +10,9 @@ module dm_interp_edge
   import dm_tbr_pkg::*;
 (
     input logic clk_i,
+    input logic rst_ni,
     input logic en_i,
+    input logic valid_i,
 
     // Only the fields this stage needs are read
     /* verilator lint_off UNUSEDSIGNAL */
@@ -190,6 +192,37 @@ module dm_interp_edge
           end
         end
       end
+    end
+  end
+
+  // Valid bits of the six stages, which only the checks read
+  localparam int unsigned Stages = 6;
+
+  logic [Stages:1] valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (en_i) begin
+      valid_q <= {valid_q[Stages-1:1], valid_i};
+    end
+  end
+
+  // Checks
+  `DM_ASSERT_KNOWN(a_ctrl_known, {en_i, valid_i})
+
+  // Every value is an integer below 2^57 in magnitude. Only 0 and -1 have no bit that differs
+  // from the sign.
+  localparam logic [7:0] ExpLow = 8'd127;
+  localparam logic [7:0] ExpHigh = 8'(127 + EdgeW - 1);
+
+  for (genvar px = 0; px < PIXELS_PER_GROUP; px++) begin : gen_checks
+    for (genvar e = 0; e < 3; e++) begin : gen_edge
+      `DM_ASSERT_IMPL(a_count_range, valid_q[4] && (s4_lz_q[px][e] >= 6'(EdgeW)),
+                      (s4_lz_q[px][e] == 6'(EdgeW)) && (s4_zero_q[px][e] || (&s4_value_q[px][e])))
+      `DM_ASSERT_IMPL(a_normalized, valid_q[5] && !s5_zero_q[px][e], s5_norm_q[px][e][EdgeW-1])
+      `DM_ASSERT_IMPL(a_value_range, valid_q[Stages] && (value_o[px][e] != '0),
+                      (value_o[px][e][30:23] >= ExpLow) && (value_o[px][e][30:23] <= ExpHigh))
     end
   end
 
