@@ -465,10 +465,13 @@ module dm_interp_depth
   // An unsaturated coefficient times an offset product must stay inside the frame
   localparam logic [6:0] ShiftMax = 7'(FixW - ProdW - 1);
 
-  `DM_ASSERT_IMPL(a_shift_range, valid_q[1],
-                  (s1_x_q.sat || (s1_x_q.shift <= ShiftMax)) &&
-                  (s1_y_q.sat || (s1_y_q.shift <= ShiftMax)) &&
-                  (s1_z_q.sat || (s1_z_q.shift <= ShiftMax)))
+  logic [2:0] shift_fits;
+
+  assign shift_fits[0] = s1_x_q.sat || (s1_x_q.shift <= ShiftMax);
+  assign shift_fits[1] = s1_y_q.sat || (s1_y_q.shift <= ShiftMax);
+  assign shift_fits[2] = s1_z_q.sat || (s1_z_q.shift <= ShiftMax);
+
+  `DM_ASSERT_IMPL(a_shift_range, valid_q[1], &shift_fits)
 
   for (genvar px = 0; px < PIXELS_PER_GROUP; px++) begin : gen_checks
     `DM_ASSERT_IMPL(a_normalized, valid_q[10] && !s10_zero_q[px], s10_norm_q[px][FixW-1])

@@ -182,9 +182,7 @@ module dm_raster_cover
   always_ff @(posedge clk_i) begin
     s3_tie_q <= s2_tie_q;
     for (int e = 0; e < 3; e++) begin
-      s3_edge_q[e] <= {
-        s2_sum_q[e] + s2_cry_q[e] + (RAS_E_W - LowW)'(s2_carry_q[e]), s2_low_q[e]
-      };
+      s3_edge_q[e] <= {s2_sum_q[e] + s2_cry_q[e] + (RAS_E_W - LowW)'(s2_carry_q[e]), s2_low_q[e]};
       for (int c = 0; c < Cols; c++) begin
         for (int s = 0; s < Slots; s++) begin
           s3_col_q[e][c][s] <= s2_colbase_q[e][c] + s2_sx_q[e][s];

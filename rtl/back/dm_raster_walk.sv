@@ -40,8 +40,8 @@ module dm_raster_walk
   localparam int unsigned BoxW = 16;
   localparam int unsigned LowW = RAS_E_W / 2;
 
-  // A pixel centre of the tile lies within 2^21 of the origin and a vertex within 2^23, so
-  // their difference takes 25 bits
+  // Pixel centres are below 2^21 and vertices within 2^23 of zero, so the offset from a vertex
+  // to a pixel centre takes 25 bits
   localparam int unsigned OffsetW = COORD_W + 1;
 
   typedef logic signed [RAS_AB_W-1:0] ab_t;
@@ -328,10 +328,11 @@ module dm_raster_walk
     return result;
   endfunction
 
-  // One row per offset bit, with the sign bit's row inverted and a one added at bit 0. Each
-  // compression takes the next three rows of the list and appends its two, which builds a tree
-  // seven adders deep. The library multiplier ends in a carry chain over the whole product and
-  // missed the clock.
+  // Offset product as a carry-save pair. We build it by hand because the multiplier that
+  // synthesis makes ends in a carry chain over the whole product, which missed the clock. There
+  // is one row per offset bit, the sign bit's row enters inverted with a one at bit 0, and each
+  // compression takes the next three rows of the list and appends its two, which gives a tree
+  // seven adders deep.
   localparam int unsigned Rows = OffsetW + 1;
   localparam int unsigned ListLength = 3 * Rows - 4;
 
@@ -409,9 +410,9 @@ module dm_raster_walk
     return {{(RAS_E_W - EDGE_C_W) {value[EDGE_C_W-1]}}, value};
   endfunction
 
-  // The two products and the constant of an edge value go to a carry-save pair, and only its low half is resolved
-  // here. A full carry chain over the edge width does not fit one clock, so the walker adds the
-  // high half.
+  // The two products and the constant of an edge value go to one carry-save pair, and only its
+  // low half is resolved here. A carry chain over the whole edge width does not fit one clock,
+  // so the walker adds the high half.
   typedef struct packed {
     logic [RAS_E_W-LowW-1:0] sum;
     logic [RAS_E_W-LowW-1:0] cry;
