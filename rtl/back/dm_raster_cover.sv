@@ -27,7 +27,7 @@ module dm_raster_cover
 
   localparam int unsigned Stages = 6;
   localparam int unsigned TermW = 44;
-  localparam int unsigned TestW = 47;
+  localparam int unsigned TestW = 46;
   localparam int unsigned LowW = RAS_E_W / 2;
   localparam int unsigned Cols = BLOCK_PX;
   localparam int unsigned Slots = SAMPLES_PER_PIXEL;
