@@ -125,6 +125,18 @@ write-combining lines, and a list line is written with strobes on exactly the dw
 gathered since it was last written. A list line may therefore be written several times in a job,
 each time with other strobes, and the order of writes between lines is free. Nothing is read.
 
+Write traffic
+^^^^^^^^^^^^^
+
+The front end can bring the writer one triangle every two clocks, and the writer's lines share
+the write channels of the two AXI ports with the tile stores. A port takes one 32-byte beat per
+clock, so with write ready high 70% of the time the two ports take 44.8 bytes per clock. At the
+front-end rate the writer may therefore put at most 89.6 bytes on the bus per triangle, where
+every line write counts as 64 bytes whatever its strobes. This holds for a coherent mesh, such as
+rows of 10-pixel cells sweeping a 1920-pixel-wide area, whose list lines fill up before they are
+written. Scattered triangles leave most list lines partly filled when they are written, so they
+take more bytes per triangle and can hold the front end below one triangle every two clocks.
+
 Jobs
 ^^^^
 

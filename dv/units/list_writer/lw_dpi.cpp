@@ -756,14 +756,27 @@ int lw_final(int partials, int partial_irqs, int ring_errors, int resets) {
     }
   }
   if (g->jobs_checked == 0) g->error("no job was checked");
-  // With +lines_only the strip is judged by its line writes against the ring layout alone,
-  // because the layout itself sets the byte figure above the budget
+  // With +lines_only the strip is judged by its line writes against the ring layout alone
   const bool lines_only = Verilated::commandArgsPlusMatch("lines_only")[0] != '\0';
   if (g->scenario == kPerf) {
+    // The strip's writes at one triangle per two clocks must fit what the two 32-byte write
+    // channels take with ready high 70% of the time
+    constexpr double kWriteCapacity = 2 * 32 * 0.7;
+    constexpr double kTrianglesPerClock = 0.5;
+    constexpr double kStripBudget = kWriteCapacity / kTrianglesPerClock;
     if (g->strip_bytes < 0) {
       g->error("the strip pass was not measured");
-    } else if (g->strip_bytes > 72.0 && !lines_only) {
-      g->error("strip writes " + std::to_string(g->strip_bytes) + " B per triangle, over 72");
+    } else {
+      printf("perf strip    : %.1f B/clock at %.1f triangles per clock, write capacity %.1f "
+             "B/clock, so at most %.1f B/triangle\n",
+             g->strip_bytes * kTrianglesPerClock, kTrianglesPerClock, kWriteCapacity,
+             kStripBudget);
+      if (g->strip_bytes > kStripBudget && !lines_only) {
+        char text[96];
+        snprintf(text, sizeof text, "strip writes %.1f B per triangle, over %.1f", g->strip_bytes,
+                 kStripBudget);
+        g->error(text);
+      }
     }
   }
   printf("jobs checked %d, partial renders %d, ring errors %d\n", g->jobs_checked,

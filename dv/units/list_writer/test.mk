@@ -13,7 +13,8 @@ list_writer_SEEDS := 1 2 3 5 6 7 8 10
 # bit-by-bit power-up loops otherwise turn into hundreds of megabytes of C++.
 list_writer_VFLAGS := -Wno-BLKSEQ -Wno-PROCASSINIT --unroll-count 16
 
-# Seeds 4 and 9 run the bandwidth scenario, which checks the 72-byte budget per triangle
+# Seeds 4 and 9 run the bandwidth scenario, which checks the strip's bytes per triangle against
+# the write capacity of the two ports
 list_writer_perf_TOP    := $(list_writer_TOP)
 list_writer_perf_FILES  := $(list_writer_FILES)
 list_writer_perf_CPP    := $(list_writer_CPP)
