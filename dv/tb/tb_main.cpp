@@ -1,4 +1,5 @@
 // Top-level tests of dm_tbr: +test=NAME picks one, +seed=S seeds it
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <cstring>
@@ -7,6 +8,7 @@
 #include <memory>
 #include <set>
 #include <string>
+#include <vector>
 
 #include "Vdm_tbr.h"
 #include "dm_shader.h"
@@ -703,104 +705,204 @@ void test_reset_random(Context& c) {
 
 // Targets
 
-// The raster scenes give the shader a short latency, so that the 128 tags in flight never limit
-// the group rate and the figures are those of the block
+// The raster rates are measured with a short shader latency, so that the 128 tags in flight
+// never limit the group rate and the figures are those of the block. The tile gap is measured
+// there and again at the shader model's usual latency, where the tags do run out.
 constexpr unsigned kRasterShaderLatency = 40;
+constexpr unsigned kSlowShaderLatency = 120;
+
+// Front-end rate target, and the bytes per clock that the two 32-byte write channels take with
+// ready high 70% of the time
+constexpr double kFrontEndRate = 0.5;
+constexpr double kWriteCapacity = 2 * 32 * 0.7;
+
+struct FrontEndFigure {
+  double rate = 0.0;
+  double bytes_per_triangle = 0.0;
+  double max_bary = 0.0;
+};
+
+// One triangle-list draw into a pass that stores nothing. The job goes to the back end only
+// after its last list write, so the back end neither renders nor stores while the front end is
+// measured, from the first vertex taken to the last list write below the headers.
+FrontEndFigure measure_front_end(Context& c, const char* name, uint32_t width, uint32_t height,
+                                 const std::vector<dm::Vertex>& list, double ready) {
+  EnvConfig config = c.config;
+  config.vertex_gap = 0.0;
+  config.axi.ready = ready;
+  Env env(c.argc, c.argv, config);
+  env.reset(8, true);
+  TestScene t;
+  t.scene.name = name;
+  t.scene.memory = dm::Memory(c.random.next() | 1);
+  dm::SceneBuilder b(t.scene);
+  dm::PassState pass = rgba8_pass(c.random, 0, width, height);
+  pass.target[0].store_op = dm::STORE_NONE;
+  b.pass_begin(pass);
+  b.draw_state(plain_state(width, height, 1));
+  b.draw(dm::TOPO_TRI_LIST, list);
+  b.pass_end();
+
+  const uint64_t bins = uint64_t((width + 31) / 32) * ((height + 31) / 32);
+  const uint64_t header_end = pass.ring_base + (bins * 8 + 63) / 64 * 64;
+  uint64_t last_list_write = 0;
+  env.axi.on_address = [&](const AxiEvent& e) {
+    if (e.write && e.client == dm::CLIENT_LIST && e.addr >= header_end) last_list_write = e.cycle;
+  };
+  SceneRun run(env, t.scene, t.options);
+  run.run();
+  env.axi.on_address = nullptr;
+
+  FrontEndFigure figure;
+  const uint32_t binned = run.expected().counters[dm::CNT_TRI_BINNED];
+  const size_t triangles = list.size() / 3;
+  if (binned == 0 || last_list_write <= env.vertices.first_cycle) {
+    Errors::report("perf: front end, %s: no list write after the first vertex", name);
+    return figure;
+  }
+  const double cycles = double(last_list_write - env.vertices.first_cycle + 1);
+  const double port =
+      double(triangles) / double(env.vertices.last_cycle - env.vertices.first_cycle + 1);
+  figure.rate = double(binned) / cycles;
+  figure.bytes_per_triangle = 64.0 * double(env.axi.writes[dm::CLIENT_LIST]) / double(binned);
+  figure.max_bary = run.groups().max_bary_error;
+  Errors::note("perf: front end, %s: %.3f triangles per clock with AXI ready %.0f%% (%u binned "
+               "triangles from the first vertex to the last list write, %.0f cycles), vertex "
+               "port %.3f",
+               name, figure.rate, 100 * ready, binned, cycles, port);
+  Errors::note("perf: front end, %s: %.1f B of list writes per triangle, so %.1f B per clock at "
+               "%.1f triangles per clock (the two ports take %.1f at 70%% ready)",
+               name, figure.bytes_per_triangle, figure.bytes_per_triangle * kFrontEndRate,
+               kFrontEndRate, kWriteCapacity);
+  return figure;
+}
+
+// Small triangles around bin corners, so that each lists one to four bins and the back end has
+// little to render afterwards
+std::vector<dm::Vertex> corner_triangles(Random& random, uint32_t width, uint32_t height,
+                                         unsigned count) {
+  std::vector<dm::Vertex> list;
+  for (unsigned k = 0; k < count; k++) {
+    const double x0 = 32.0 * (1 + random.below(width / 32 - 1)) - 6.0;
+    const double y0 = 32.0 * (1 + random.below(height / 32 - 1)) - 6.0;
+    for (unsigned v = 0; v < 3; v++) {
+      list.push_back(vertex_at(3 * k + v, x0 + random.uniform() * 12,
+                               y0 + random.uniform() * 12, width, height));
+    }
+  }
+  return list;
+}
+
+// Rows of square cells split into two triangles, each row swept left to right across the area
+std::vector<dm::Vertex> mesh_rows(uint32_t width, uint32_t height, double cell, unsigned rows) {
+  const double left = 3.0, top = 5.0;
+  const unsigned columns = unsigned((width - left) / cell) - 1;
+  std::vector<dm::Vertex> list;
+  auto corner = [&](unsigned i, unsigned j) {
+    return vertex_at(j * (columns + 1) + i, left + i * cell, top + j * cell, width, height);
+  };
+  for (unsigned j = 0; j < rows; j++) {
+    for (unsigned i = 0; i < columns; i++) {
+      list.push_back(corner(i, j));
+      list.push_back(corner(i + 1, j));
+      list.push_back(corner(i, j + 1));
+      list.push_back(corner(i, j + 1));
+      list.push_back(corner(i + 1, j));
+      list.push_back(corner(i + 1, j + 1));
+    }
+  }
+  return list;
+}
+
+// Four opaque full-screen layers. Tiles change only at the group port, so the gap counts from
+// the last group of one non-empty tile to the first group of the next.
+GroupStats measure_raster(Context& c, unsigned shader_latency, bool rate_judged) {
+  EnvConfig config = c.config;
+  config.shader.ready = 1.0;
+  config.shader.mean_latency = shader_latency;
+  Env env(c.argc, c.argv, config);
+  env.reset(8, true);
+  TestScene t;
+  t.scene.name = "raster rate";
+  t.scene.memory = dm::Memory(c.random.next() | 1);
+  dm::SceneBuilder b(t.scene);
+  const uint32_t w = 256, h = 256;
+  b.pass_begin(rgba8_pass(c.random, 0, w, h));
+  for (uint16_t layer = 0; layer < 4; layer++) {
+    b.draw_state(plain_state(w, h, uint16_t(layer + 1)));
+    const uint32_t base = 4 * layer;
+    const dm::Vertex v0 = vertex_at(base, 0, 0, w, h), v1 = vertex_at(base + 1, w, 0, w, h);
+    const dm::Vertex v2 = vertex_at(base + 2, 0, h, w, h), v3 = vertex_at(base + 3, w, h, w, h);
+    b.draw(dm::TOPO_TRI_LIST, {v0, v1, v2, v2, v1, v3});
+    t.options.meshes.push_back({uint16_t(layer + 1), w, h, 0, 0, w, h, 1});
+  }
+  b.pass_end();
+  SceneRun run(env, t.scene, t.options);
+  run.run();
+  const GroupStats& g = run.groups();
+  const double cycles = double(g.last_cycle - g.first_cycle + 1);
+  const double rate = double(g.pixels) / cycles;
+  Errors::note("perf: raster at shader latency %u: %.2f pixels per clock on large opaque "
+               "triangles (%.1f%% of 16, %s), %llu pixels in %.0f cycles",
+               shader_latency, rate, 100.0 * rate / 16.0, rate_judged ? "target 90%" : "not judged",
+               (unsigned long long)g.pixels, cycles);
+  Errors::note("perf: tile gap at shader latency %u: at most %llu cycles between non-empty tiles, "
+               "mean %.1f over %llu changes, %llu above 16 (target at most 16)",
+               shader_latency, (unsigned long long)g.max_tile_gap,
+               g.tile_changes ? double(g.gap_sum) / double(g.tile_changes) : 0.0,
+               (unsigned long long)g.tile_changes, (unsigned long long)g.gaps_over_16);
+  return g;
+}
 
 void test_perf(Context& c) {
-  bool missed = false;
+  std::string missed;
+  auto miss = [&](const char* what) {
+    missed += std::string(missed.empty() ? "" : ", ") + what;
+  };
   double max_bary = 0.0;
 
-  // Front end: independent triangles on up to four bins, back end idle during binning. The
-  // target holds with AXI ready 70% of the time; a run with ready always high is printed too.
-  auto front_end = [&](double ready, bool judged) {
-    EnvConfig config = c.config;
-    config.vertex_gap = 0.0;
-    config.axi.ready = ready;
-    Env env(c.argc, c.argv, config);
-    env.reset(8, true);
-    TestScene t;
-    t.scene.name = "front end rate";
-    t.scene.memory = dm::Memory(c.random.next() | 1);
-    dm::SceneBuilder b(t.scene);
-    const uint32_t w = 256, h = 256;
-    dm::PassState pass = rgba8_pass(c.random, 0, w, h);
-    pass.target[0].store_op = dm::STORE_NONE;
-    b.pass_begin(pass);
-    b.draw_state(plain_state(w, h, 1));
-    std::vector<dm::Vertex> list;
-    const unsigned count = 2000;
-    for (unsigned k = 0; k < count; k++) {
-      // Small triangles around bin corners, so each lists one to four bins and the back end has
-      // little to render afterwards
-      const double x0 = 32.0 * (1 + c.random.below(w / 32 - 1)) - 6.0;
-      const double y0 = 32.0 * (1 + c.random.below(h / 32 - 1)) - 6.0;
-      for (unsigned v = 0; v < 3; v++) {
-        list.push_back(vertex_at(3 * k + v, x0 + c.random.uniform() * 12,
-                                 y0 + c.random.uniform() * 12, w, h));
-      }
-    }
-    b.draw(dm::TOPO_TRI_LIST, list);
-    b.pass_end();
-    const uint64_t header_end = pass.ring_base + (uint64_t(8 * 8) * 8 + 63) / 64 * 64;
-    uint64_t last_list_write = 0;
-    env.axi.on_address = [&](const AxiEvent& e) {
-      if (e.write && e.client == dm::CLIENT_LIST && e.addr >= header_end) last_list_write = e.cycle;
-    };
-    SceneRun run(env, t.scene, t.options);
-    run.run();
-    const uint32_t binned = run.expected().counters[dm::CNT_TRI_BINNED];
-    const double cycles = double(last_list_write - env.vertices.first_cycle + 1);
-    const double port =
-        double(count) / double(env.vertices.last_cycle - env.vertices.first_cycle + 1);
-    const double rate = double(binned) / cycles;
-    Errors::note("perf: front end %.3f triangles per clock with AXI ready %.0f%% (%u binned "
-                 "triangles from the first vertex to the last list write, %.0f cycles), vertex "
-                 "port %.3f%s",
-                 rate, 100 * ready, binned, cycles, port, judged ? ", target 0.5" : "");
-    if (judged && rate < 0.5) missed = true;
-    max_bary = std::max(max_bary, run.groups().max_bary_error);
-  };
-  front_end(0.7, true);
-  front_end(1.0, false);
-
-  // Raster: four opaque full-screen layers, and the gap between tiles
+  // Front end on up to four bins per triangle. The target holds with AXI ready 70% of the time;
+  // a run with ready always high is printed too.
   {
-    EnvConfig config = c.config;
-    config.shader.ready = 1.0;
-    config.shader.mean_latency = kRasterShaderLatency;
-    Env env(c.argc, c.argv, config);
-    env.reset(8, true);
-    TestScene t;
-    t.scene.name = "raster rate";
-    t.scene.memory = dm::Memory(c.random.next() | 1);
-    dm::SceneBuilder b(t.scene);
     const uint32_t w = 256, h = 256;
-    b.pass_begin(rgba8_pass(c.random, 0, w, h));
-    for (uint16_t layer = 0; layer < 4; layer++) {
-      b.draw_state(plain_state(w, h, uint16_t(layer + 1)));
-      const uint32_t base = 4 * layer;
-      const dm::Vertex v0 = vertex_at(base, 0, 0, w, h), v1 = vertex_at(base + 1, w, 0, w, h);
-      const dm::Vertex v2 = vertex_at(base + 2, 0, h, w, h), v3 = vertex_at(base + 3, w, h, w, h);
-      b.draw(dm::TOPO_TRI_LIST, {v0, v1, v2, v2, v1, v3});
-      t.options.meshes.push_back({uint16_t(layer + 1), w, h, 0, 0, w, h, 1});
-    }
-    b.pass_end();
-    SceneRun run(env, t.scene, t.options);
-    run.run();
-    const GroupStats& g = run.groups();
-    const double cycles = double(g.last_cycle - g.first_cycle + 1);
-    const double rate = double(g.pixels) / cycles;
-    Errors::note("perf: raster %.2f pixels per clock on large opaque triangles (%.1f%% of 16, "
-                 "target 90%%), %llu pixels in %.0f cycles, shader latency %u",
-                 rate, 100.0 * rate / 16.0, (unsigned long long)g.pixels, cycles,
-                 kRasterShaderLatency);
-    Errors::note("perf: gap between non-empty tiles at most %llu cycles, mean %.1f over %llu "
-                 "changes, %llu above 16 (target at most 16)",
-                 (unsigned long long)g.max_tile_gap,
-                 g.tile_changes ? double(g.gap_sum) / double(g.tile_changes) : 0.0,
-                 (unsigned long long)g.tile_changes, (unsigned long long)g.gaps_over_16);
-    if (rate < 0.9 * 16.0 || g.max_tile_gap > 16 || g.tile_changes == 0) missed = true;
+    const std::vector<dm::Vertex> list = corner_triangles(c.random, w, h, 2000);
+    const FrontEndFigure judged = measure_front_end(c, "up to four bins", w, h, list, 0.7);
+    const FrontEndFigure open =
+        measure_front_end(c, "up to four bins, ready 100%", w, h, list, 1.0);
+    Errors::note("perf: front end, up to four bins: %.3f triangles per clock, target %.1f",
+                 judged.rate, kFrontEndRate);
+    if (judged.rate < kFrontEndRate) miss("front end on up to four bins");
+    max_bary = std::max({max_bary, judged.max_bary, open.max_bary});
+  }
+
+  // Front end on a 1920x1080 target: a coherent mesh, judged, and scattered triangles, whose
+  // list lines are mostly written part full and which are printed only. The mesh keeps to 25
+  // rows, because the back end then takes four times as long as the front end.
+  {
+    const uint32_t w = 1920, h = 1080;
+    const FrontEndFigure mesh =
+        measure_front_end(c, "1920x1080 mesh", w, h, mesh_rows(w, h, 10.0, 25), 0.7);
+    Errors::note("perf: front end, 1920x1080 mesh: %.3f triangles per clock, target %.1f",
+                 mesh.rate, kFrontEndRate);
+    if (mesh.rate < kFrontEndRate) miss("front end on the 1920x1080 mesh");
+    const FrontEndFigure scattered = measure_front_end(
+        c, "1920x1080 scattered", w, h, corner_triangles(c.random, w, h, 3000), 0.7);
+    Errors::note("perf: front end, 1920x1080 scattered: %.3f triangles per clock, not judged",
+                 scattered.rate);
+    max_bary = std::max({max_bary, mesh.max_bary, scattered.max_bary});
+  }
+
+  // Raster rate and tile gap
+  {
+    const GroupStats g = measure_raster(c, kRasterShaderLatency, true);
+    const double rate = double(g.pixels) / double(g.last_cycle - g.first_cycle + 1);
+    if (rate < 0.9 * 16.0) miss("raster rate");
+    if (g.max_tile_gap > 16 || g.tile_changes == 0) miss("tile gap at shader latency 40");
+    max_bary = std::max(max_bary, g.max_bary_error);
+  }
+  {
+    const GroupStats g = measure_raster(c, kSlowShaderLatency, false);
+    if (g.max_tile_gap > 16 || g.tile_changes == 0) miss("tile gap at shader latency 120");
     max_bary = std::max(max_bary, g.max_bary_error);
   }
 
@@ -836,15 +938,15 @@ void test_perf(Context& c) {
     Errors::note("perf: raster %.3f small triangles per clock (%llu triangles in %.0f cycles), "
                  "target 0.5",
                  rate, (unsigned long long)g.triangles, cycles);
-    if (rate < 0.5) missed = true;
+    if (rate < 0.5) miss("small triangle rate");
     max_bary = std::max(max_bary, g.max_bary_error);
   }
 
   const double bound = std::ldexp(1.0, -14);
   Errors::note("perf: barycentric error at most %.3g (2^%.2f), bound 2^-14", max_bary,
                max_bary > 0 ? std::log2(max_bary) : -INFINITY);
-  if (max_bary > bound) missed = true;
-  if (missed) Errors::report("perf: a target is missed");
+  if (max_bary > bound) miss("barycentric error");
+  if (!missed.empty()) Errors::report("perf: targets missed: %s", missed.c_str());
 }
 
 // Random runs

@@ -51,8 +51,10 @@ $(eval $(call top_test,rand_init,1 2 3))
 $(eval $(call top_test,backpressure,1 2))
 $(eval $(call top_test,reorder,1 2))
 
-# Rate, gap and barycentric targets, measured and printed
+# Rate, gap and barycentric targets, measured and printed. The back end renders the 1920x1080
+# front-end scenes after they are measured, which takes most of the run.
 $(eval $(call top_test,perf,1))
+top_perf_TIMEOUT := 1200
 
 # Long runs, declared only with LONG=yes because make test runs every declared test: a 3840x2160
 # pass, partial renders at 4x and the long random scenes, one set with back-pressure and the
