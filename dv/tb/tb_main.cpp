@@ -964,6 +964,98 @@ void test_random(Context& c, unsigned size, unsigned scenes) {
   }
 }
 
+// Every tile size, single-sample and 4x, with every attachment loaded and two to four targets
+// where the tile holds them
+void test_tile_targets(Context& c) {
+  Env env(c.argc, c.argv, c.config);
+  for (uint8_t size = dm::TILE_32X32; size <= dm::TILE_16X16; size++) {
+    for (int msaa4 = 0; msaa4 < 2; msaa4++) {
+      RandomShape shape;
+      shape.tile_size = size;
+      shape.msaa4 = msaa4;
+      shape.targets = 2 + c.random.below(3);
+      shape.load = true;
+      env.reset(8, true);
+      TestScene t = scene_random(c.random, 0, shape);
+      SceneRun run(env, t.scene, t.options);
+      run.prepare();
+      for (const dm::PassResult& pass : run.expected().passes) {
+        unsigned targets = 0;
+        for (const dm::TargetConfig& target : pass.state.target) targets += target.enable ? 1 : 0;
+        Errors::note("pass of tile size %u, %s, %u targets, valid %u", pass.state.tile_size,
+                     pass.state.msaa4 ? "4x" : "1x", targets, pass.valid ? 1 : 0);
+        if (!pass.valid) Errors::report("the model refuses a pass of the scene");
+      }
+      run.run();
+      print_stats(run);
+      expect_traffic(run);
+      if (Errors::count()) return;
+    }
+  }
+}
+
+// Groups in the first block of every tile come back from the shader long after the rest, and
+// the others youngest first, so that the next tile of a buffer is ready to draw into block 0
+// while the store of that buffer's previous tile still waits for it
+constexpr unsigned kFirstBlockHold = 600;
+
+void test_handoff(Context& c) {
+  c.config.shader.youngest_first = true;
+  Env env(c.argc, c.argv, c.config);
+  for (uint8_t size = dm::TILE_32X32; size <= dm::TILE_16X16; size++) {
+    env.reset(8, true);
+    TestScene t = scene_handoff(c.random, size);
+    uint32_t tile_w = 32, tile_h = 32;
+    tile_extent(size, &tile_w, &tile_h);
+    const uint64_t held_before = env.shader.held;
+    env.shader.hold = [&](const GroupPins& g) {
+      const bool first_block = g.block_x % (tile_w / 8) == 0 && g.block_y % (tile_h / 8) == 0;
+      return first_block ? kFirstBlockHold : 0u;
+    };
+    SceneRun run(env, t.scene, t.options);
+    run.prepare();
+
+    // Tiles whose first group reached the port while the buffer's previous tile still had
+    // groups at the shader
+    uint64_t tile_of_buffer[2] = {~uint64_t(0), ~uint64_t(0)};
+    std::map<uint64_t, uint64_t> tile_of_group;
+    std::map<uint64_t, unsigned> at_shader;
+    unsigned early = 0;
+    auto inner = env.shader.on_group;
+    env.shader.on_group = [&](uint64_t cycle, uint64_t sequence, const GroupPins& g) {
+      inner(cycle, sequence, g);
+      const uint64_t tile = (uint64_t(g.buffer) << 32) | ((g.block_y * 8u / tile_h) << 16) |
+                            (g.block_x * 8u / tile_w);
+      uint64_t& current = tile_of_buffer[g.buffer & 1];
+      if (tile != current) {
+        if (current != ~uint64_t(0) && at_shader[current] > 0) early++;
+        current = tile;
+      }
+      tile_of_group[sequence] = tile;
+      at_shader[tile]++;
+    };
+    env.shader.on_return = [&](uint64_t, uint64_t sequence) {
+      const auto found = tile_of_group.find(sequence);
+      if (found == tile_of_group.end()) return;
+      at_shader[found->second]--;
+      tile_of_group.erase(found);
+    };
+    run.start();
+    run.run_to_idle();
+    run.check();
+    env.shader.hold = nullptr;
+    env.shader.on_return = nullptr;
+    print_stats(run);
+    expect_traffic(run);
+    const uint64_t held = env.shader.held - held_before;
+    Errors::note("tile size %u: %llu groups held %u cycles, %u tiles started while the previous "
+                 "tile of their buffer had groups at the shader",
+                 size, (unsigned long long)held, kFirstBlockHold, early);
+    if (held == 0) Errors::report("the scene does not reach its case: no group was held back");
+    if (Errors::count()) return;
+  }
+}
+
 void backpressure(EnvConfig& config) {
   config.axi.ready = 0.3;
   config.axi.response = 0.3;
@@ -1056,6 +1148,8 @@ int main(int argc, char** argv) {
          test_random(c, 0, 3);
        }},
       {"perf", test_perf},
+      {"tile_targets", test_tile_targets},
+      {"handoff", test_handoff},
       {"long_random", [](Context& c) { test_random(c, 2, 12); }},
       {"long_reorder",
        [](Context& c) {

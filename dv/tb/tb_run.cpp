@@ -25,7 +25,7 @@ static unsigned enabled_targets(const dm::PassState& pass) {
   return n;
 }
 
-static void tile_dims(uint8_t tile_size, unsigned* width, unsigned* height) {
+void tile_extent(uint8_t tile_size, uint32_t* width, uint32_t* height) {
   *width = tile_size == dm::TILE_16X16 ? 16 : 32;
   *height = tile_size == dm::TILE_32X32 ? 32 : 16;
 }
@@ -332,8 +332,8 @@ void SceneRun::on_group(uint64_t cycle, const GroupPins& g) {
   }
 
   // Tile changes and the gap between tiles
-  unsigned tile_w = 32, tile_h = 32;
-  tile_dims(pass.tile_size, &tile_w, &tile_h);
+  uint32_t tile_w = 32, tile_h = 32;
+  tile_extent(pass.tile_size, &tile_w, &tile_h);
   const uint64_t tile_key = (uint64_t(result.id.pass) << 40) | (uint64_t(g.buffer) << 32) |
                             (uint64_t(8u * g.block_y / tile_h) << 16) | (8u * g.block_x / tile_w);
   if (tile_key != last_tile_key_) {

@@ -131,4 +131,7 @@ std::unordered_map<uint16_t, dm::BeState> draw_states_of(const std::vector<uint3
 // Writes the scene's register settings in an order that keeps the shares at 16 or below
 void write_shares(Env& env, const uint32_t share[5]);
 
+// Width and height of a tile size in pixels
+void tile_extent(uint8_t tile_size, uint32_t* width, uint32_t* height);
+
 }  // namespace tb

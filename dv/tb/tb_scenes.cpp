@@ -803,7 +803,28 @@ static std::vector<dm::Vertex> visible_triangle(Random& random, uint32_t w, uint
   return out;
 }
 
-TestScene scene_random(Random& random, unsigned size) {
+// Bytes per pixel over the targets against the tile buffer's limit for the tile size
+static bool targets_fit(const dm::PassState& pass) {
+  unsigned bytes = 0;
+  for (const dm::TargetConfig& t : pass.target) bytes += t.enable ? dm::format_bytes(t.format) : 0;
+  const unsigned limit = pass.tile_size == dm::TILE_32X32 ? 64
+                         : pass.tile_size == dm::TILE_32X16 ? 128
+                                                            : 256;
+  return bytes * (pass.msaa4 ? 4 : 1) <= limit;
+}
+
+// Turns RGBA16F targets into RGBA8 from the last slot down until the tile holds them all
+static void fit_targets(dm::PassState& pass) {
+  for (unsigned n = dm::kMaxTargets; n-- > 0 && !targets_fit(pass);) {
+    dm::TargetConfig& t = pass.target[n];
+    if (!t.enable || t.format != dm::FMT_RGBA16F) continue;
+    t.format = dm::FMT_RGBA8;
+    t.pitch = align64(uint64_t(pass.width) * 4);
+    t.clear_color &= 0xFFFFFFFFu;
+  }
+}
+
+TestScene scene_random(Random& random, unsigned size, const RandomShape& shape) {
   TestScene t;
   t.scene.name = "random";
   t.scene.memory = dm::Memory(random.next() | 1);
@@ -816,19 +837,23 @@ TestScene scene_random(Random& random, unsigned size) {
   uint16_t draw_id = 1;
   for (unsigned n = 0; n < passes; n++) {
     // 4x surfaces stay within the 4 MB between a target and its samples
-    const bool msaa4 = random.chance(0.25);
+    const bool msaa4 = shape.msaa4 < 0 ? random.chance(0.25) : shape.msaa4 != 0;
     const uint32_t w = 16 + random.below(std::min(max_w[size], msaa4 ? 512u : 4096u) - 15);
     const uint32_t h = 16 + random.below(std::min(max_h[size], msaa4 ? 384u : 4096u) - 15);
     dm::PassState pass = rgba8_pass(random, n, w, h);
-    pass.tile_size = uint8_t(random.below(3));
+    pass.tile_size = shape.tile_size < 0 ? uint8_t(random.below(3)) : uint8_t(shape.tile_size);
     pass.tile_order = uint8_t(random.below(3));
     pass.msaa4 = msaa4;
-    const unsigned targets = random.chance(0.3) ? 2 : 1;
-    for (unsigned k = 0; k < targets; k++) random_target(random, pass, n, k);
+    const unsigned targets = shape.targets ? shape.targets : random.chance(0.3) ? 2 : 1;
+    for (unsigned k = 0; k < targets; k++) {
+      random_target(random, pass, n, k);
+      if (shape.load) pass.target[k].load_op = dm::LOAD_LOAD;
+    }
+    fit_targets(pass);
     // Every z of the visible triangle lies below the cleared depth
     add_depth(pass, n, random.chance(0.7) ? 0xFFFFFF : 0x800000 + random.below(1u << 23));
     pass.depth.clear_stencil = uint8_t(random.below(4));
-    if (random.chance(0.2)) pass.depth.load_op = dm::LOAD_LOAD;
+    if (random.chance(0.2) || shape.load) pass.depth.load_op = dm::LOAD_LOAD;
     if (random.chance(0.2)) pass.depth.store_op = dm::DEPTH_STORE_DISCARD;
     b.pass_begin(pass);
 
@@ -888,6 +913,68 @@ TestScene scene_random(Random& random, unsigned size) {
     }
     b.pass_end();
   }
+  return t;
+}
+
+TestScene scene_handoff(Random& random, uint8_t tile_size) {
+  TestScene t;
+  t.scene.name = "handoff";
+  t.scene.memory = dm::Memory(random.next() | 1);
+  dm::SceneBuilder b(t.scene);
+  const uint32_t w = 128, h = 96;
+  dm::PassState pass = rgba8_pass(random, 0, w, h);
+  pass.tile_size = tile_size;
+  pass.tile_order = uint8_t(random.below(3));
+  pass.msaa4 = random.chance(0.3);
+  const unsigned targets = 1 + random.below(tile_size == dm::TILE_32X32 ? 2 : 4);
+  for (unsigned k = 0; k < targets; k++) {
+    random_target(random, pass, 0, k);
+    // Loads half the time, so a load into block 0 can also come too early
+    if (random.chance(0.5)) pass.target[k].load_op = dm::LOAD_LOAD;
+  }
+  fit_targets(pass);
+  add_depth(pass, 0);
+  if (random.chance(0.5)) pass.depth.load_op = dm::LOAD_LOAD;
+  b.pass_begin(pass);
+
+  uint32_t tile_w = 32, tile_h = 32;
+  tile_extent(tile_size, &tile_w, &tile_h);
+  auto first_blocks = [&](uint32_t first_index) {
+    std::vector<dm::Vertex> out;
+    uint32_t index = first_index;
+    for (uint32_t y = 0; y < h; y += tile_h) {
+      for (uint32_t x = 0; x < w; x += tile_w) {
+        const float z = float(0.1 + 0.8 * random.uniform());
+        const dm::Vertex v0 = vertex_at(index++, x, y, w, h, z);
+        const dm::Vertex v1 = vertex_at(index++, x + 8, y, w, h, z);
+        const dm::Vertex v2 = vertex_at(index++, x, y + 8, w, h, z);
+        const dm::Vertex v3 = vertex_at(index++, x + 8, y + 8, w, h, z);
+        out.insert(out.end(), {v0, v1, v2, v2, v1, v3});
+      }
+    }
+    return out;
+  };
+  // Depth is written but never tested, so that every draw reaches every block it covers
+  auto blended = [&](uint16_t draw_id) {
+    dm::DrawState state = plain_state(w, h, draw_id);
+    for (unsigned k = 0; k < targets; k++) {
+      random_blend(random, state, false, k);
+      state.be.blend[k].enable = true;
+    }
+    state.be.depth_test = true;
+    state.be.depth_write = true;
+    state.be.depth_func = dm::CMP_ALWAYS;
+    return state;
+  };
+
+  b.draw_state(blended(1));
+  b.draw(dm::TOPO_TRI_LIST, first_blocks(0));
+  b.draw_state(blended(2));
+  b.draw(dm::TOPO_TRI_LIST, grid_mesh(random, w, h, 6, 4, 1000, -1.0f));
+  b.draw_state(blended(3));
+  b.draw(dm::TOPO_TRI_LIST, first_blocks(2000));
+  t.options.meshes.push_back({2, w, h, 0, 0, w, h, pass.msaa4 ? 4u : 1u});
+  b.pass_end();
   return t;
 }
 

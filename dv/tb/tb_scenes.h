@@ -61,8 +61,19 @@ TestScene scene_nan(Random& random);
 TestScene scene_ring_exhausted(Random& random, bool msaa4);
 // 4x MSAA with resolved and sample surfaces stored, cleared and loaded
 TestScene scene_msaa(Random& random);
+// Pass settings that a random scene takes as given instead of drawing them
+struct RandomShape {
+  int tile_size = -1;
+  int msaa4 = -1;
+  unsigned targets = 0;  // one or two when zero, at most as many as fit the tile
+  bool load = false;     // every colour and depth attachment loaded
+};
+
 // Random passes, tile sizes and orders, targets, draws, blend, depth and stencil states and
 // topologies, each pass with at least one visible blended draw; size 0 small to 2 large
-TestScene scene_random(Random& random, unsigned size);
+TestScene scene_random(Random& random, unsigned size, const RandomShape& shape = RandomShape());
+// Each tile draws into its first block before and after a full-area mesh, so that with those
+// groups held back at the shader the next tile of a buffer reaches block 0 early
+TestScene scene_handoff(Random& random, uint8_t tile_size);
 
 }  // namespace tb

@@ -81,6 +81,12 @@ void Shader::clock(uint64_t cycle, const GroupPins& group, bool ret_ready, Shade
     pending.targets = group.targets;
     const unsigned half = config_.mean_latency / 2;
     pending.due = cycle + 1 + half + random_.below(2 * half + 1);
+    const unsigned extra = hold ? hold(group) : 0;
+    if (extra) {
+      held++;
+      pending.due += extra;
+      pending.released = cycle + extra;
+    }
     fill_beats(group, pending);
     tag_busy_[tag] = true;
     last_group_cycle_ = cycle;
@@ -121,19 +127,24 @@ void Shader::next_outputs(uint64_t cycle, ShaderDrive& drive) {
     if (!injected_.empty()) {
       injecting_ = true;
     } else if (config_.youngest_first) {
-      if (!releasing_ && !pending_.empty() &&
-          (cycle - last_group_cycle_ > config_.hold_idle || pending_.size() >= config_.hold_limit)) {
+      size_t waiting = 0;
+      int youngest = -1;
+      for (size_t k = 0; k < pending_.size(); k++) {
+        if (pending_[k].released > cycle) continue;
+        waiting++;
+        if (youngest < 0 || pending_[k].sequence > pending_[size_t(youngest)].sequence) {
+          youngest = int(k);
+        }
+      }
+      if (!releasing_ && waiting > 0 &&
+          (cycle - last_group_cycle_ > config_.hold_idle || waiting >= config_.hold_limit)) {
         releasing_ = true;
       }
       if (releasing_) {
-        if (pending_.empty()) {
+        if (youngest < 0) {
           releasing_ = false;
         } else {
-          size_t youngest = 0;
-          for (size_t k = 1; k < pending_.size(); k++) {
-            if (pending_[k].sequence > pending_[youngest].sequence) youngest = k;
-          }
-          returning_ = int(youngest);
+          returning_ = youngest;
         }
       }
     } else {

@@ -48,6 +48,9 @@ class Shader {
   std::function<void(uint64_t cycle, uint64_t sequence, const GroupPins&)> on_group;
   // The first beat of a group's return, with the group's sequence number
   std::function<void(uint64_t cycle, uint64_t sequence)> on_return;
+  // Cycles that a group is kept back on top of its latency, in either return order
+  std::function<unsigned(const GroupPins&)> hold;
+  uint64_t held = 0;  // groups kept back
 
   uint64_t groups = 0;
   uint64_t beats = 0;
@@ -57,6 +60,7 @@ class Shader {
   struct Pending {
     uint64_t sequence = 0;
     uint64_t due = 0;
+    uint64_t released = 0;
     uint8_t tag = 0;
     uint8_t targets = 0;
     uint8_t order[4] = {0, 1, 2, 3};
