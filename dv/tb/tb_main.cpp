@@ -964,26 +964,35 @@ void test_random(Context& c, unsigned size, unsigned scenes) {
   }
 }
 
-// Every tile size, single-sample and 4x, with every attachment loaded and two to four targets
-// where the tile holds them
+// The context's generator starts at seed times the generator's own increment, so neighbouring
+// seeds give the same numbers one draw apart and their scenes soon coincide. Tests with several
+// scenes draw them from a generator started at the context's first number instead.
+Random independent_random(Context& c) { return Random(c.random.next()); }
+
+// Every tile size, single-sample and 4x, with two to four targets where the tile holds them,
+// the first target and depth loaded and the other targets loaded, cleared or left
 void test_tile_targets(Context& c) {
+  Random random = independent_random(c);
   Env env(c.argc, c.argv, c.config);
   for (uint8_t size = dm::TILE_32X32; size <= dm::TILE_16X16; size++) {
     for (int msaa4 = 0; msaa4 < 2; msaa4++) {
       RandomShape shape;
       shape.tile_size = size;
       shape.msaa4 = msaa4;
-      shape.targets = 2 + c.random.below(3);
+      shape.targets = 2 + random.below(3);
       shape.load = true;
       env.reset(8, true);
-      TestScene t = scene_random(c.random, 0, shape);
+      TestScene t = scene_random(random, 0, shape);
       SceneRun run(env, t.scene, t.options);
       run.prepare();
       for (const dm::PassResult& pass : run.expected().passes) {
-        unsigned targets = 0;
-        for (const dm::TargetConfig& target : pass.state.target) targets += target.enable ? 1 : 0;
-        Errors::note("pass of tile size %u, %s, %u targets, valid %u", pass.state.tile_size,
-                     pass.state.msaa4 ? "4x" : "1x", targets, pass.valid ? 1 : 0);
+        std::string loads;
+        for (const dm::TargetConfig& target : pass.state.target) {
+          if (target.enable) loads += strprintf(" %u", target.load_op);
+        }
+        Errors::note("pass of tile size %u, %s, target load operations%s, valid %u",
+                     pass.state.tile_size, pass.state.msaa4 ? "4x" : "1x", loads.c_str(),
+                     pass.valid ? 1 : 0);
         if (!pass.valid) Errors::report("the model refuses a pass of the scene");
       }
       run.run();
@@ -1001,10 +1010,11 @@ constexpr unsigned kFirstBlockHold = 600;
 
 void test_handoff(Context& c) {
   c.config.shader.youngest_first = true;
+  Random random = independent_random(c);
   Env env(c.argc, c.argv, c.config);
   for (uint8_t size = dm::TILE_32X32; size <= dm::TILE_16X16; size++) {
     env.reset(8, true);
-    TestScene t = scene_handoff(c.random, size);
+    TestScene t = scene_handoff(random, size);
     uint32_t tile_w = 32, tile_h = 32;
     tile_extent(size, &tile_w, &tile_h);
     const uint64_t held_before = env.shader.held;

@@ -847,7 +847,7 @@ TestScene scene_random(Random& random, unsigned size, const RandomShape& shape) 
     const unsigned targets = shape.targets ? shape.targets : random.chance(0.3) ? 2 : 1;
     for (unsigned k = 0; k < targets; k++) {
       random_target(random, pass, n, k);
-      if (shape.load) pass.target[k].load_op = dm::LOAD_LOAD;
+      if (shape.load && k == 0) pass.target[k].load_op = dm::LOAD_LOAD;
     }
     fit_targets(pass);
     // Every z of the visible triangle lies below the cleared depth

@@ -66,7 +66,7 @@ struct RandomShape {
   int tile_size = -1;
   int msaa4 = -1;
   unsigned targets = 0;  // one or two when zero, at most as many as fit the tile
-  bool load = false;     // every colour and depth attachment loaded
+  bool load = false;     // the first target and depth loaded, the other targets at random
 };
 
 // Random passes, tile sizes and orders, targets, draws, blend, depth and stencil states and

@@ -33,7 +33,7 @@ $(eval $(call top_test,behind_eye,1))
 $(eval $(call top_test,ring_exhausted,1))
 $(eval $(call top_test,msaa,1))
 
-# Every tile size with loads and two to four targets, and the next tile of a buffer reaching
+# Every tile size with loads, clears and two to four targets, and the next tile of a buffer reaching
 # block 0 while its previous tile's groups there are still at the shader
 $(eval $(call top_test,tile_targets,1 2))
 $(eval $(call top_test,handoff,1 2))
