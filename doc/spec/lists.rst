@@ -128,14 +128,14 @@ each time with other strobes, and the order of writes between lines is free. Not
 Write traffic
 ^^^^^^^^^^^^^
 
-The front end can bring the writer one triangle every two clocks, and the writer's lines share
-the write channels of the two AXI ports with the tile stores. A port takes one 32-byte beat per
-clock, so with write ready high 70% of the time the two ports take 44.8 bytes per clock. At the
-front-end rate the writer may therefore put at most 89.6 bytes on the bus per triangle, where
-every line write counts as 64 bytes whatever its strobes. This holds for a coherent mesh, such as
-rows of 10-pixel cells sweeping a 1920-pixel-wide area, whose list lines fill up before they are
+The front end can bring the writer one triangle every two clocks. A port takes one 32-byte beat
+per clock, so with write ready high 70% of the time the two ports take 44.8 bytes per clock, and
+at the front-end rate the writer may put at most 89.6 bytes on the bus per triangle. Every line
+write counts as 64 bytes whatever its strobes. The limit applies to a coherent mesh, such as rows
+of 10-pixel cells sweeping a 1920-pixel-wide area, whose list lines fill up before they are
 written. Scattered triangles leave most list lines partly filled when they are written, so they
-take more bytes per triangle and can hold the front end below one triangle every two clocks.
+take more bytes per triangle and can hold the front end below one triangle every two clocks. The
+tile stores use the same write channels, so the limit holds while the back end is not storing.
 
 Jobs
 ^^^^
