@@ -33,6 +33,11 @@ $(eval $(call top_test,behind_eye,1))
 $(eval $(call top_test,ring_exhausted,1))
 $(eval $(call top_test,msaa,1))
 
+# Every tile size with loads, clears and two to four targets, and the next tile of a buffer reaching
+# block 0 while its previous tile's groups there are still at the shader
+$(eval $(call top_test,tile_targets,1 2))
+$(eval $(call top_test,handoff,1 2))
+
 # Errors
 $(eval $(call top_test,err_opcode,1))
 $(eval $(call top_test,err_length,1))
@@ -51,8 +56,10 @@ $(eval $(call top_test,rand_init,1 2 3))
 $(eval $(call top_test,backpressure,1 2))
 $(eval $(call top_test,reorder,1 2))
 
-# Rate, gap and barycentric targets, measured and printed
+# Rate, gap and barycentric targets, measured and printed. The back end renders the 1920x1080
+# front-end scenes after they are measured, which takes most of the run.
 $(eval $(call top_test,perf,1))
+top_perf_TIMEOUT := 1200
 
 # Long runs, declared only with LONG=yes because make test runs every declared test: a 3840x2160
 # pass, partial renders at 4x and the long random scenes, one set with back-pressure and the
