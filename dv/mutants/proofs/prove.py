@@ -10,8 +10,12 @@ unit with its own ports whose reset is also held for the first clock by a flop w
 value. Registers without a reset start from the same arbitrary value in both copies. The RAM
 wrappers are cut out, so both copies read the same data from them and must send them the same
 writes and reads. Every output must match from the first clock after reset, and a row passes
-only when ABC reports the two networks equivalent. A row whose .miter file names a lemma is
-proved by that lemma on the clean copy instead (see dv/mutants/README).
+only when ABC reports the two networks equivalent.
+
+A row whose .miter file names a lemma is proved in two steps instead (see dv/mutants/README).
+The lemma is proved on the clean copy from reset. Then one clock of both copies from one shared
+state must give the same outputs and next states wherever the lemma holds, and the same check
+without the lemma must find a difference. The row passes only when all three results come out so.
 """
 
 import argparse
@@ -83,15 +87,23 @@ def power_on(top, ports):
 
 
 def read_setup(path):
-    """Keywords of a .miter file: top, and optionally environment or lemma."""
-    setup = {}
+    """Keywords of a .miter file: top, and optionally environment or lemma.
+
+    A lemma's row can also name registers that may differ between the copies, each with the
+    register that must be set whenever they are equal (equal_when REGISTER GUARD).
+    """
+    setup = {"equal_when": []}
     with open(path, encoding="utf-8") as handle:
         for line in handle:
             words = line.split("#", 1)[0].split()
-            if words:
+            if words and words[0] == "equal_when" and len(words) == 3:
+                setup["equal_when"].append((words[1], words[2]))
+            elif words:
                 if len(words) != 2 or words[0] not in ("top", "environment", "lemma", "induction"):
                     raise ValueError(f"{os.path.relpath(path)}: cannot read '{line.strip()}'")
                 setup[words[0]] = words[1]
+    if setup["equal_when"] and "lemma" not in setup:
+        raise ValueError(f"{os.path.relpath(path)}: only a lemma's step check takes equal_when")
     if "induction" in setup and not (setup["induction"].isdigit() and int(setup["induction"]) > 0):
         raise ValueError(f"{os.path.relpath(path)}: the induction depth must be a positive number")
     if "top" not in setup:
@@ -481,6 +493,324 @@ def prove_miter(row, work, config, jobs):
     return True, f"proved equivalent, {len(shared[0])} registers started equal{note}"
 
 
+def step_top(top, ports):
+    """SystemVerilog of dm_step_top: the unit with its own ports beside the lemma's checker."""
+    names = [name for name, _, _ in ports]
+    if "clk_i" not in names or "rst_ni" not in names:
+        raise RuntimeError(f"{top} has no clk_i or rst_ni port")
+    lines = ["module dm_step_top ("]
+    lines.append(",\n".join(f"    {direction} logic [{width - 1}:0] {name}" for name, direction, width in ports))
+    lines.append(");")
+    lines.append(f"  {top} u_dut (")
+    lines.append(",\n".join(f"      .{name}({name})" for name in names))
+    lines.append("  );")
+    lines.append("  dm_lemma u_lemma (")
+    lines.append("      .clk_i (clk_i),")
+    lines.append("      .rst_ni(rst_ni)")
+    lines.append("  );")
+    lines.append("endmodule")
+    return "\n".join(lines) + "\n"
+
+
+def step_script(side):
+    """Yosys script for one copy of the step check: flat, with the RAM wrappers cut out.
+
+    As in the miter, undriven bits and undefined values are tied to zero, or each copy would
+    pick its own. The clean copy keeps only the lemma's assertions, and the mutated copy drops
+    them all after the last clean-up, so that it keeps the checker's registers.
+    """
+    keep = "chformal -remove" if side == "gate" else "chformal -remove a:src=lemma.sv* %n"
+    return f"""read_slang -DSYNTHESIS --ignore-initial -f {side}.f lemma.sv step_top.sv --top dm_step_top --blackboxed-module dm_ram_1r1w --blackboxed-module dm_ram_sp
+hierarchy -top dm_step_top
+proc
+flatten
+memory_map -formal
+opt_clean
+expose -evert t:dm_ram_1r1w t:dm_ram_sp
+delete t:dm_ram_1r1w t:dm_ram_sp
+delete =A:blackbox
+hierarchy -top dm_step_top
+setundef -undriven -zero
+chformal -lower
+async2sync
+dffunmap
+setundef -zero
+opt_clean
+{keep}
+rename dm_step_top {side}
+write_rtlil step_{side}_flat.il
+"""
+
+
+def register_name(cell):
+    """Stable name of a register cell, the same in both copies."""
+    if cell.startswith("$driver$"):
+        return cell[len("$driver$"):]
+    word = re.fullmatch(r"\$memory\\(.*)\$\d+", cell)
+    if word:
+        return word.group(1)
+    raise ValueError(f"cannot name the register {cell}")
+
+
+def cut_registers(source, target):
+    """Turn every register into an input with its current value and an output with its next.
+
+    The input of register R is named state:R and the output next:R, so that the two copies
+    share their state by name. The condition and enable of each assertion become outputs
+    (lemma:N:A, lemma:N:EN). Returns the module's ports as (name, direction, width) and the
+    number of assertions.
+    """
+    with open(source, encoding="utf-8") as handle:
+        lines = handle.read().split("\n")
+    kept, added, connections = [], [], []
+    assertions = 0
+    index = 0
+    while index < len(lines):
+        match = re.match(r"\s*cell (\$dff|\$assert|\$assume|\$\w+ff\w*|\$dlatch\w*) (\S+)$", lines[index])
+        if not match:
+            kept.append(lines[index])
+            index += 1
+            continue
+        cell = []
+        while not re.match(r"\s*end$", lines[index]):
+            cell.append(lines[index])
+            index += 1
+        cell.append(lines[index])
+        index += 1
+        kind, name = match.groups()
+        if kind in ("$assert", "$assume"):
+            while kept and re.match(r"\s*attribute ", kept[-1]):
+                kept.pop()
+            text = "\n".join(cell)
+            for port in ("A", "EN"):
+                added.append((f"\\lemma:{assertions}:{port}", "output", 1))
+                signal = re.search(rf"connect \\{port} (.+)", text).group(1).strip()
+                connections.append(f"  connect \\lemma:{assertions}:{port} {signal}")
+            assertions += 1
+            continue
+        if kind != "$dff":
+            raise ValueError(f"register {name} is a {kind}, which the step check does not model")
+        while kept and re.match(r"\s*attribute ", kept[-1]):
+            kept.pop()
+        text = "\n".join(cell)
+        width = int(re.search(r"parameter \\WIDTH (\d+)", text).group(1))
+        data = re.search(r"connect \\D (.+)", text).group(1).strip()
+        value = re.search(r"connect \\Q (.+)", text).group(1).strip()
+        register = register_name(name)
+        added.append((f"\\state:{register}", "input", width))
+        added.append((f"\\next:{register}", "output", width))
+        connections.append(f"  connect {value} \\state:{register}")
+        connections.append(f"  connect \\next:{register} {data}")
+    text = "\n".join(kept)
+    if len({name for name, _, _ in added}) != len(added):
+        raise ValueError("two registers have the same name")
+    last_port = max(int(n) for n in re.findall(r"\b(?:input|output|inout) (\d+)", text))
+    wires = [f"  wire width {width} {direction} {last_port + 1 + n} {name}"
+             for n, (name, direction, width) in enumerate(added)]
+    header = re.search(r"\nmodule \\(gold|gate)\n", text).end()
+    text = text[:header] + "\n".join(wires) + "\n" + text[header:]
+    end = text.rfind("\nend")
+    text = text[:end] + "\n" + "\n".join(connections) + text[end:]
+    with open(target, "w", encoding="utf-8") as handle:
+        handle.write(text)
+    module = text[header:]
+    if re.search(r"^\s*wire (?:[^\n]* )?(?:input|output|inout) \d+ \$", module, re.M):
+        raise ValueError("a port has no public name, so the copies cannot share it")
+    ports = [(name, direction, int(width or 1)) for width, direction, name in
+             re.findall(r"^\s*wire (?:width (\d+) )?(?:(?:upto|signed|offset -?\d+) )*(input|output|inout) \d+ (\S+)$",
+                        module, re.M)]
+    return ports, assertions
+
+
+def rtlil_cell(kind, name, parameters, connections):
+    lines = [f"  cell {kind} {name}"]
+    lines += [f"    parameter \\{key} {value}" for key, value in parameters]
+    lines += [f"    connect \\{key} {value}" for key, value in connections]
+    lines.append("  end")
+    return lines
+
+
+def step_check(ports, unequal, assertions, with_lemma):
+    """RTLIL of dm_step_check: both copies on one shared state and the same inputs. Its one
+    output, bad, is set when the assumptions hold and an output or a next state differs.
+
+    The assumptions are the clean copy's lemma assertions, unless with_lemma is false, and for
+    each register in unequal, which has a state of its own in each copy, that it is equal
+    while its guard register is set. Its next state must then be equal when the guard's next
+    state is set.
+    """
+    widths = {name: width for name, _, width in ports}
+    lines = ["module \\dm_step_check"]
+    number = 0
+    for name, direction, width in ports:
+        if direction == "input":
+            number += 1
+            lines.append(f"  wire width {width} input {number} {name}")
+    for register in unequal:
+        width = widths.get(f"\\state:{register}")
+        if width is None:
+            raise ValueError(f"no register {register} in the step check")
+        number += 1
+        lines.append(f"  wire width {width} input {number} \\gate:state:{register}")
+    lines.append(f"  wire output {number + 1} \\bad")
+    for name, direction, width in ports:
+        if direction == "output":
+            lines.append(f"  wire width {width} \\gold:{name[1:]}")
+            if not name.startswith("\\lemma:"):
+                lines.append(f"  wire width {width} \\gate:{name[1:]}")
+    for side in ("gold", "gate"):
+        connections = []
+        for name, direction, _ in ports:
+            if direction == "output":
+                if side == "gold" or not name.startswith("\\lemma:"):
+                    connections.append((name[1:], f"\\{side}:{name[1:]}"))
+            elif side == "gate" and name.startswith("\\state:") and name[7:] in unequal:
+                connections.append((name[1:], f"\\gate:{name[1:]}"))
+            else:
+                connections.append((name[1:], name))
+        lines += rtlil_cell(f"\\{side}", f"\\u_{side}", [], connections)
+
+    count = 0
+
+    def cell(kind, inputs, width=1):
+        nonlocal count
+        count += 1
+        output = f"$check:{kind[1:]}{count}"
+        lines.append(f"  wire {output}")
+        if kind == "$not":
+            parameters = [("A_SIGNED", 0), ("A_WIDTH", 1), ("Y_WIDTH", 1)]
+            connections = [("A", inputs[0]), ("Y", output)]
+        elif kind == "$reduce_and":
+            parameters = [("A_SIGNED", 0), ("A_WIDTH", len(inputs)), ("Y_WIDTH", 1)]
+            connections = [("A", "{ " + " ".join(reversed(inputs)) + " }"), ("Y", output)]
+        else:
+            parameters = [("A_SIGNED", 0), ("B_SIGNED", 0), ("A_WIDTH", width), ("B_WIDTH", width), ("Y_WIDTH", 1)]
+            connections = [("A", inputs[0]), ("B", inputs[1]), ("Y", output)]
+        lines.extend(rtlil_cell(kind, f"$check:cell{count}", parameters, connections))
+        return output
+
+    def implies(guard, claim):
+        return cell("$or", [cell("$not", [guard]), claim])
+
+    same, assumed = [], []
+    for name, direction, width in ports:
+        if direction != "output" or name.startswith("\\lemma:"):
+            continue
+        if name.startswith("\\next:") and name[6:] in unequal:
+            continue
+        same.append(cell("$eq", [f"\\gold:{name[1:]}", f"\\gate:{name[1:]}"], width))
+    for register, guard in unequal.items():
+        for name in (f"state:{register}", f"next:{register}", f"state:{guard}", f"next:{guard}"):
+            if f"\\{name}" not in widths:
+                raise ValueError(f"no register {name.split(':', 1)[1]} in the step check")
+        if widths[f"\\state:{guard}"] != 1:
+            raise ValueError(f"the guard {guard} is wider than one bit")
+        width = widths[f"\\state:{register}"]
+        now = cell("$eq", [f"\\state:{register}", f"\\gate:state:{register}"], width)
+        after = cell("$eq", [f"\\gold:next:{register}", f"\\gate:next:{register}"], width)
+        assumed.append(implies(f"\\state:{guard}", now))
+        same.append(implies(f"\\gold:next:{guard}", after))
+    if with_lemma:
+        assumed += [implies(f"\\gold:lemma:{n}:EN", f"\\gold:lemma:{n}:A") for n in range(assertions)]
+    differs = cell("$not", [cell("$reduce_and", same)])
+    lines.append(f"  connect \\bad {cell('$reduce_and', assumed + [differs])}")
+    lines.append("end")
+    return "\n".join(lines) + "\n"
+
+
+# The copies share every input, so ABC's sweeping folds all but the fault's cone together
+STEP_CHECK_SCRIPT = """read_rtlil step_gold_cut.il
+read_rtlil step_gate_cut.il
+read_rtlil {check}.il
+hierarchy -top dm_step_check
+flatten
+opt -fast
+techmap
+setundef -zero
+opt -fast
+aigmap
+opt_clean
+select -assert-count 0 t:$dff t:$assert t:$assume
+write_aiger {check}.aig
+"""
+
+
+def prove_step(work, setup, jobs):
+    """One clock of the clean and the mutated unit from one shared state: every output and
+    every next state must match whenever the lemma holds in that state. ABC's iprove answers
+    UNSATISFIABLE when bad can never be set. The check is run again without the lemma, where it
+    must find a difference, or it would not see the fault. Returns whether it passed and a few
+    words on the result.
+    """
+    deadline = time.monotonic() + TIMEOUT
+    try:
+        ports = ports_of(work, setup["top"])
+        with open(os.path.join(work, "step_top.sv"), "w", encoding="utf-8") as handle:
+            handle.write(step_top(setup["top"], ports))
+    except (subprocess.SubprocessError, OSError, KeyError, ValueError, RuntimeError) as error:
+        return False, f"could not set up the step check: {error}"
+    started = []
+    for side in ("gold", "gate"):
+        started.append(yosys(work, f"step_{side}", step_script(side), deadline))
+        if jobs < 2 and finish(started[-1:]):
+            break
+    failed = finish(started)
+    if failed:
+        return False, f"yosys failed on {failed} (log {os.path.relpath(work)}/{failed.split()[0]}.log)"
+
+    try:
+        gold, assertions = cut_registers(os.path.join(work, "step_gold_flat.il"),
+                                         os.path.join(work, "step_gold_cut.il"))
+        gate, unexpected = cut_registers(os.path.join(work, "step_gate_flat.il"),
+                                         os.path.join(work, "step_gate_cut.il"))
+        if sorted(port for port in gold if not port[0].startswith("\\lemma:")) != sorted(gate):
+            return False, "the two copies have different ports or registers in the step check"
+        if assertions == 0:
+            return False, "the step check holds none of the lemma's assertions"
+        if unexpected != 0:
+            return False, "the mutated copy kept assertions in the step check"
+        unequal = dict(setup["equal_when"])
+        for name, with_lemma in (("step", True), ("step_free", False)):
+            with open(os.path.join(work, f"{name}.il"), "w", encoding="utf-8") as handle:
+                handle.write(step_check(gold, unequal, assertions, with_lemma))
+    except (OSError, ValueError, AttributeError) as error:
+        return False, f"could not build the step check: {error}"
+
+    results = {}
+    log = f"log {os.path.relpath(work)}"
+    for name in ("step", "step_free"):
+        failed = finish([yosys(work, f"{name}_aiger", STEP_CHECK_SCRIPT.format(check=name), deadline)])
+        if failed:
+            return False, f"yosys failed on {failed} ({log}/{failed.split()[0]}.log)"
+        with open(os.path.join(work, f"{name}_abc.log"), "w", encoding="utf-8") as output:
+            try:
+                result = subprocess.run([ABC, "-c", f"read_aiger {name}.aig; print_stats; iprove -v"], cwd=work,
+                                        stdin=subprocess.DEVNULL, stdout=output, stderr=subprocess.STDOUT,
+                                        timeout=max(1, deadline - time.monotonic()))
+            except subprocess.TimeoutExpired:
+                return False, f"{name.replace('_', ' ')} gave no result within {TIMEOUT} s ({log}/{name}_abc.log)"
+            except OSError as error:
+                return False, f"{ABC} did not start: {error}"
+        with open(os.path.join(work, f"{name}_abc.log"), encoding="utf-8") as handle:
+            text = handle.read()
+        outputs = re.search(r"i/o\s*=\s*\d+/\s*(\d+)", text)
+        if result.returncode != 0 or not outputs or int(outputs.group(1)) != 1:
+            results[name] = "undecided"
+        elif re.search(r"^UNSATISFIABLE\b", text, re.M) and not re.search(r"UNDECIDED|^SATISFIABLE", text, re.M):
+            results[name] = "proved"
+        elif re.search(r"^SATISFIABLE\b", text, re.M) and not re.search(r"UNDECIDED|^UNSATISFIABLE", text, re.M):
+            results[name] = "refuted"
+        else:
+            results[name] = "undecided"
+    if results["step"] != "proved":
+        return False, f"step check {results['step']} ({log}/step_abc.log)"
+    if results["step_free"] != "refuted":
+        return False, (f"without the lemma the step check is {results['step_free']}, where it must find a "
+                       f"difference ({log}/step_free_abc.log)")
+    registers = sum(1 for name, _, _ in gold if name.startswith("\\state:"))
+    return True, f"{registers} registers paired, and without the lemma it finds a difference"
+
+
 def prove(row, build, jobs):
     config = os.path.join(HERE, f"{row['id']}.miter")
     if not os.path.isfile(config):
@@ -511,7 +841,13 @@ def prove(row, build, jobs):
     except (OSError, ValueError) as error:
         return False, f"could not set up the proof: {error}"
     if "lemma" in setup:
-        return prove_lemma(row, work, setup)
+        proved, detail = prove_lemma(row, work, setup)
+        if not proved:
+            return proved, detail
+        stepped, step_detail = prove_step(work, setup, jobs)
+        if not stepped:
+            return False, f"lemma proved, but {step_detail}"
+        return True, f"{detail}, step check proved ({step_detail})"
     return prove_miter(row, work, config, jobs)
 
 
