@@ -14,8 +14,9 @@ only when ABC reports the two networks equivalent.
 
 A row whose .miter file names a lemma is proved in two steps instead (see dv/mutants/README).
 The lemma is proved on the clean copy from reset. Then one clock of both copies from one shared
-state must give the same outputs and next states wherever the lemma holds, and the same check
-without the lemma must find a difference. The row passes only when all three results come out so.
+state must give the same outputs and next states wherever the lemma holds. The same check
+without the lemma must find a difference, and some state must meet the check's assumptions.
+The row passes only when every one of these results comes out so.
 """
 
 import argparse
@@ -630,14 +631,15 @@ def rtlil_cell(kind, name, parameters, connections):
     return lines
 
 
-def step_check(ports, unequal, assertions, with_lemma):
+def step_check(ports, unequal, assertions, variant):
     """RTLIL of dm_step_check: both copies on one shared state and the same inputs. Its one
     output, bad, is set when the assumptions hold and an output or a next state differs.
 
-    The assumptions are the clean copy's lemma assertions, unless with_lemma is false, and for
-    each register in unequal, which has a state of its own in each copy, that it is equal
-    while its guard register is set. Its next state must then be equal when the guard's next
-    state is set.
+    The assumptions are the clean copy's lemma assertions, except in the variant without the
+    lemma, and for each register in unequal, which has a state of its own in each copy, that
+    it is equal while its guard register is set. Its next state must then be equal when the
+    guard's next state is set. In the variant that only checks the assumptions, bad is set
+    whenever they all hold.
     """
     widths = {name: width for name, _, width in ports}
     lines = ["module \\dm_step_check"]
@@ -710,10 +712,11 @@ def step_check(ports, unequal, assertions, with_lemma):
         after = cell("$eq", [f"\\gold:next:{register}", f"\\gate:next:{register}"], width)
         assumed.append(implies(f"\\state:{guard}", now))
         same.append(implies(f"\\gold:next:{guard}", after))
-    if with_lemma:
+    if variant != "free":
         assumed += [implies(f"\\gold:lemma:{n}:EN", f"\\gold:lemma:{n}:A") for n in range(assertions)]
-    differs = cell("$not", [cell("$reduce_and", same)])
-    lines.append(f"  connect \\bad {cell('$reduce_and', assumed + [differs])}")
+    if variant != "assumed":
+        assumed.append(cell("$not", [cell("$reduce_and", same)]))
+    lines.append(f"  connect \\bad {cell('$reduce_and', assumed)}")
     lines.append("end")
     return "\n".join(lines) + "\n"
 
@@ -739,7 +742,8 @@ def prove_step(work, setup, jobs):
     """One clock of the clean and the mutated unit from one shared state: every output and
     every next state must match whenever the lemma holds in that state. ABC's iprove answers
     UNSATISFIABLE when bad can never be set. The check is run again without the lemma, where it
-    must find a difference, or it would not see the fault. Returns whether it passed and a few
+    must find a difference, or it would not see the fault, and some state must meet its
+    assumptions, or it would hold for no state at all. Returns whether it passed and a few
     words on the result.
     """
     deadline = time.monotonic() + TIMEOUT
@@ -770,15 +774,16 @@ def prove_step(work, setup, jobs):
         if unexpected != 0:
             return False, "the mutated copy kept assertions in the step check"
         unequal = dict(setup["equal_when"])
-        for name, with_lemma in (("step", True), ("step_free", False)):
+        for variant in ("", "free", "assumed"):
+            name = f"step_{variant}".rstrip("_")
             with open(os.path.join(work, f"{name}.il"), "w", encoding="utf-8") as handle:
-                handle.write(step_check(gold, unequal, assertions, with_lemma))
+                handle.write(step_check(gold, unequal, assertions, variant))
     except (OSError, ValueError, AttributeError) as error:
         return False, f"could not build the step check: {error}"
 
     results = {}
     log = f"log {os.path.relpath(work)}"
-    for name in ("step", "step_free"):
+    for name in ("step", "step_free", "step_assumed"):
         failed = finish([yosys(work, f"{name}_aiger", STEP_CHECK_SCRIPT.format(check=name), deadline)])
         if failed:
             return False, f"yosys failed on {failed} ({log}/{failed.split()[0]}.log)"
@@ -807,6 +812,8 @@ def prove_step(work, setup, jobs):
     if results["step_free"] != "refuted":
         return False, (f"without the lemma the step check is {results['step_free']}, where it must find a "
                        f"difference ({log}/step_free_abc.log)")
+    if results["step_assumed"] != "refuted":
+        return False, f"no state meets the step check's assumptions ({log}/step_assumed_abc.log)"
     registers = sum(1 for name, _, _ in gold if name.startswith("\\state:"))
     return True, f"{registers} registers paired, and without the lemma it finds a difference"
 
