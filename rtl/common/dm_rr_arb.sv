@@ -3,12 +3,14 @@
 // The grant goes to the first requester at or after the priority pointer,
 // wrapping around. The pointer moves just past the granted requester only in
 // cycles with advance_i, so a grant can be held while the winner is stalled.
+// The pointer is kept as a mask of the requesters at or after it, and the
+// first-one searches are prefix ORs of log depth, so wide arbiters carry no
+// ripple chain from the pointer to the grant.
 
 `include "dm_assert.svh"
 
 module dm_rr_arb #(
-    parameter int unsigned N = 4,
-    localparam int unsigned IndexWidth = (N > 1) ? $clog2(N) : 1
+    parameter int unsigned N = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -18,41 +20,35 @@ module dm_rr_arb #(
     output logic [N-1:0] gnt_o
 );
 
-  logic [IndexWidth-1:0] ptr_q;
-  logic [IndexWidth-1:0] gnt_index;
-  logic [N-1:0] upper_mask;
+  logic [N-1:0] upper_q;
   logic [N-1:0] req_upper;
-  logic [N-1:0] gnt_upper;
-  logic [N-1:0] gnt_any;
+  logic [N-1:0] upper_seen;
+  logic [N-1:0] any_seen;
+  logic [N-1:0] gnt_seen;
 
-  // Requesters at or after the pointer
-  always_comb begin
-    for (int unsigned i = 0; i < N; i++) begin
-      upper_mask[i] = (IndexWidth'(i) >= ptr_q);
+  // Inclusive prefix OR, bit i set when any bit at or below i is set
+  function automatic logic [N-1:0] prefix_or(logic [N-1:0] bits);
+    logic [N-1:0] result;
+    result = bits;
+    for (int unsigned step = 1; step < N; step = step * 2) begin
+      result = result | (result << step);
     end
-  end
+    return result;
+  endfunction
 
-  // Lowest set bit of each candidate set
-  assign req_upper = req_i & upper_mask;
-  assign gnt_upper = req_upper & (~req_upper + 1'b1);
-  assign gnt_any   = req_i & (~req_i + 1'b1);
-  assign gnt_o     = (|req_upper) ? gnt_upper : gnt_any;
+  // Lowest requester at or after the pointer, else the lowest overall
+  assign req_upper  = req_i & upper_q;
+  assign upper_seen = prefix_or(req_upper);
+  assign any_seen   = prefix_or(req_i);
+  assign gnt_o      = upper_seen[N-1] ? (req_upper & ~(upper_seen << 1)) : (req_i & ~(any_seen << 1));
+  assign gnt_seen   = prefix_or(gnt_o);
 
-  always_comb begin
-    gnt_index = '0;
-    for (int unsigned i = 0; i < N; i++) begin
-      if (gnt_o[i]) begin
-        gnt_index = gnt_index | IndexWidth'(i);
-      end
-    end
-  end
-
-  // Priority pointer
+  // Priority mask, all ones for a pointer at zero
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ptr_q <= '0;
+      upper_q <= '1;
     end else if (advance_i && (|req_i)) begin
-      ptr_q <= (gnt_index == IndexWidth'(N - 1)) ? '0 : gnt_index + 1'b1;
+      upper_q <= gnt_o[N-1] ? '1 : (gnt_seen << 1);
     end
   end
 
@@ -60,6 +56,7 @@ module dm_rr_arb #(
   `DM_ASSERT(a_gnt_onehot, $onehot0(gnt_o))
   `DM_ASSERT(a_gnt_requested, (gnt_o & ~req_i) == '0)
   `DM_ASSERT_IMPL(a_gnt_any, |req_i, |gnt_o)
+  `DM_ASSERT(a_mask_thermometer, (upper_q & (upper_q - 1'b1)) == (upper_q << 1))
   `DM_ASSERT_KNOWN(a_ctrl_known, {req_i, advance_i})
 
 endmodule
