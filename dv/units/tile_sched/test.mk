@@ -3,7 +3,9 @@ tile_sched_TOP := tb_tile_sched
 # The fetcher forwards the scheduler's header reads, so its sources come in too
 tile_sched_FILES := -f rtl/filelists/dm_tile_sched.f -f rtl/filelists/dm_sim_macros.f \
                     rtl/back/dm_tile_fetch_pkg.sv rtl/back/dm_tile_fetch_list.sv \
-                    rtl/back/dm_tile_fetch_rec.sv rtl/back/dm_tile_fetch.sv \
+                    rtl/back/dm_tile_fetch_slots.sv rtl/back/dm_tile_fetch_state.sv \
+                    rtl/back/dm_tile_fetch_out.sv rtl/back/dm_tile_fetch_rec.sv \
+                    rtl/back/dm_tile_fetch.sv \
                     dv/units/tile_fetch/tb_tile_pkg.sv dv/units/tile_fetch/tb_tile_mem.sv \
                     dv/units/tile_sched/tb_tile_sched.sv
 tile_sched_CPP :=
