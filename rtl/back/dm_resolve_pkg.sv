@@ -154,4 +154,160 @@ package dm_resolve_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Load read tags; tags from LOAD_TAGS up belong to streamed resolves
+  localparam int unsigned LOAD_TAGS = 128;
+  localparam int unsigned LOAD_TAG_W = $clog2(LOAD_TAGS);
+
+  // Store assembly slots
+  localparam int unsigned ASSEMBLY_SLOTS = 6;
+  localparam int unsigned ASSEMBLY_W = $clog2(ASSEMBLY_SLOTS);
+
+  // RGBA16F resolve lanes and the tag that travels with their results
+  localparam int unsigned HALF_LANES = 4;
+
+  typedef struct packed {
+    logic [HALF_LANES-1:0] valid;
+    logic stream;
+    logic [ASSEMBLY_W-1:0] slot;
+    logic [1:0] part;
+  } half_tag_t;
+
+  // Attachment selection. The helpers take whole commands, passes and line descriptors and read
+  // a few fields.
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  function automatic logic loads_target(tile_cmd_t cmd, pass_state_t pass, int unsigned t);
+    return pass.target[t].enable && (cmd.touched || pass.target[t].load_op == LOAD_LOAD);
+  endfunction
+
+  function automatic logic loads_depth(tile_cmd_t cmd, pass_state_t pass);
+    return pass.depth.enable && (cmd.touched || pass.depth.load_op == LOAD_LOAD);
+  endfunction
+
+  function automatic logic [SLOTS-1:0] load_slots(tile_cmd_t cmd, pass_state_t pass);
+    logic [SLOTS-1:0] slots;
+    slots = '0;
+    for (int unsigned t = 0; t < MAX_TARGETS; t++) slots[2*t] = loads_target(cmd, pass, t);
+    slots[DEPTH_SLOT] = loads_depth(cmd, pass);
+    return slots;
+  endfunction
+
+  // Surfaces that the store operations name in the last render
+  function automatic logic [SLOTS-1:0] stored_slots(pass_state_t pass, logic partial);
+    logic [SLOTS-1:0] slots;
+    slots = '0;
+    for (int unsigned t = 0; t < MAX_TARGETS; t++) begin
+      if (pass.target[t].enable) begin
+        if (partial) begin
+          slots[2*t] = 1'b1;
+        end else if (!pass.msaa4) begin
+          slots[2*t] = (pass.target[t].store_op != STORE_NONE);
+        end else begin
+          slots[2*t] = (pass.target[t].store_op == STORE_SAMPLES)
+              || (pass.target[t].store_op == STORE_BOTH);
+          slots[2*t+1] = (pass.target[t].store_op == STORE_RESOLVE)
+              || (pass.target[t].store_op == STORE_BOTH);
+        end
+      end
+    end
+    slots[DEPTH_SLOT] = pass.depth.enable && (partial || pass.depth.store_op == DEPTH_STORE_STORE);
+    return slots;
+  endfunction
+
+  // An empty untouched tile of the last render stores the clear value of each cleared attachment
+  function automatic logic [SLOTS-1:0] empty_slots(tile_cmd_t cmd, pass_state_t pass,
+                                                   logic partial);
+    logic [SLOTS-1:0] slots;
+    slots = stored_slots(pass, partial);
+    if (partial || cmd.touched) return '0;
+    for (int unsigned t = 0; t < MAX_TARGETS; t++) begin
+      if (pass.target[t].load_op != LOAD_CLEAR) begin
+        slots[2*t]   = 1'b0;
+        slots[2*t+1] = 1'b0;
+      end
+    end
+    if (pass.depth.load_op != LOAD_CLEAR) slots[DEPTH_SLOT] = 1'b0;
+    return slots;
+  endfunction
+
+  // An empty tile of a 4x last render resolves, from memory to memory, each target with a resolve
+  // store whose samples memory holds: the tile was stored whole by a partial render, or the
+  // target loads
+  function automatic logic [SLOTS-1:0] stream_slots(tile_cmd_t cmd, pass_state_t pass,
+                                                    logic partial);
+    logic [SLOTS-1:0] slots;
+    slots = '0;
+    if (partial || !pass.msaa4) return slots;
+    for (int unsigned t = 0; t < MAX_TARGETS; t++) begin
+      slots[2*t+1] = pass.target[t].enable
+          && (pass.target[t].store_op == STORE_RESOLVE || pass.target[t].store_op == STORE_BOTH)
+          && (cmd.touched || pass.target[t].load_op == LOAD_LOAD);
+    end
+    return slots;
+  endfunction
+
+  // Colour layers of a 4x pass, up to the last enabled target
+  function automatic int unsigned layers_used(pass_state_t pass);
+    int unsigned base;
+    int unsigned used;
+    base = 0;
+    used = 0;
+    for (int unsigned t = 0; t < MAX_TARGETS; t++) begin
+      base += (pass.target[t].format == FMT_RGBA16F) ? 2 : 1;
+      if (pass.target[t].enable) used = base;
+    end
+    return used;
+  endfunction
+
+  // Tile buffer steps of a line, and whether a lane source belongs to a step
+  function automatic int unsigned line_steps(line_t line);
+    int unsigned pixels;
+    int unsigned quads;
+    int unsigned layer_log;
+    pixels = LINE_BYTES >> pixel_shift(line.surface, line.half);
+    quads  = (pixels < 2) ? 1 : pixels >> 1;
+    if (line.x[0] && pixels == 2) quads = 2;
+    layer_log = ((line.surface == SURF_SAMPLES || line.surface == SURF_RESOLVE) && line.half)
+        ? 1 : 0;
+    return ((quads + 1) >> 1) << layer_log;
+  endfunction
+
+  function automatic logic step_owns(line_t line, source_t src, int unsigned step);
+    logic two_layers;
+    int unsigned pair;
+    int unsigned first;
+    int unsigned offset;
+    two_layers = (line.surface == SURF_SAMPLES || line.surface == SURF_RESOLVE) && line.half;
+    pair = two_layers ? step >> 1 : step;
+    first = 32'(line.x) >> 1;
+    offset = 32'(src.quad_x) - first;
+    return ((offset >> 1) == pair) && (src.layer_step == (two_layers && step[0]));
+  endfunction
+
+  // Box resolve of four normalized samples
+  function automatic logic [TB_LANE_W-1:0] resolve_unorm(logic [3:0][TB_LANE_W-1:0] samples,
+                                                      logic rgb10);
+    logic [TB_LANE_W-1:0] result;
+    logic [11:0] sum;
+    if (rgb10) begin
+      for (int unsigned c = 0; c < 3; c++) begin
+        sum = '0;
+        for (int unsigned s = 0; s < 4; s++) sum = sum + 12'(samples[s][10*c+:10]);
+        result[10*c+:10] = 10'((sum + 12'd2) >> 2);
+      end
+      sum = '0;
+      for (int unsigned s = 0; s < 4; s++) sum = sum + 12'(samples[s][31:30]);
+      result[31:30] = 2'((sum + 12'd2) >> 2);
+    end else begin
+      for (int unsigned c = 0; c < 4; c++) begin
+        sum = '0;
+        for (int unsigned s = 0; s < 4; s++) sum = sum + 12'(samples[s][8*c+:8]);
+        result[8*c+:8] = 8'((sum + 12'd2) >> 2);
+      end
+    end
+    return result;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endpackage

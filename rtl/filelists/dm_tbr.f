@@ -63,6 +63,10 @@ rtl/back/dm_blend.sv
 rtl/back/dm_resolve_pkg.sv
 rtl/back/dm_resolve_lines.sv
 rtl/back/dm_resolve_half.sv
+rtl/back/dm_resolve_load.sv
+rtl/back/dm_resolve_store.sv
+rtl/back/dm_resolve_stream.sv
+rtl/back/dm_resolve_read.sv
 rtl/back/dm_resolve.sv
 rtl/mem/dm_ms_slots.sv
 rtl/mem/dm_ms_sched.sv

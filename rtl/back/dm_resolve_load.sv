@@ -1,0 +1,473 @@
+// Tile loads: a line walker cuts the tile into surface lines, which are read with tags, land in
+// a line RAM and are scattered into the tile buffer a quad pair per step. The two rows of a quad
+// are read as a pair of tags, so both are written in the same steps. The read port is shared with
+// the streamed resolves, which take the clocks that loads leave.
+
+`include "dm_assert.svh"
+
+module dm_resolve_load
+  import dm_tbr_pkg::*;
+  import dm_resolve_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Load of one tile
+    input  logic                    start_i,
+    input  logic        [SLOTS-1:0] slots_i,
+    input  tile_t                   tile_i,
+    input  pass_state_t             pass_i,
+    output logic                    idle_o,
+
+    // Tile buffer write ports
+    output logic       [TB_BANKS-1:0] cwr_valid_o,
+    input  logic       [TB_BANKS-1:0] cwr_gnt_i,
+    output tb_wr_req_t [TB_BANKS-1:0] cwr_o,
+    output logic       [TB_BANKS-1:0] dwr_valid_o,
+    input  logic       [TB_BANKS-1:0] dwr_gnt_i,
+    output tb_wr_req_t [TB_BANKS-1:0] dwr_o,
+
+    // Streamed resolve reads
+    output logic                         stream_free_o,
+    input  logic                         stream_issue_i,
+    input  logic       [  MEM_TAG_W-1:0] stream_tag_i,
+    input  logic       [LINE_ADDR_W-1:0] stream_line_i,
+
+    // Memory client 3
+    output logic        rd_req_valid_o,
+    input  logic        rd_req_ready_i,
+    output mem_rd_req_t rd_req_o,
+    input  logic        rd_rsp_valid_i,
+    input  mem_rd_rsp_t rd_rsp_i
+);
+
+  localparam int unsigned LoadTags = LOAD_TAGS;
+  localparam int unsigned LoadTagW = LOAD_TAG_W;
+
+  logic load_line_valid;
+  logic load_lines_busy;
+  logic load_idle;
+
+  logic  load_line_ready;
+  line_t load_line;
+
+  dm_resolve_lines #(
+      .ROW_PAIRS(1'b1)
+  ) u_load_lines (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (start_i),
+      .kind_i      (LINE_LOAD),
+      .slots_i     (slots_i),
+      .x_i         (PIX_W'(32'(tile_i.tx) * tile_width(tile_i.tile_size))),
+      .y_i         (PIX_W'(32'(tile_i.ty) * tile_height(tile_i.tile_size))),
+      .width_i     (PIX_W'(tile_width(tile_i.tile_size))),
+      .height_i    (PIX_W'(tile_height(tile_i.tile_size))),
+      .tile_i      (tile_i),
+      .pass_i      (pass_i),
+      .line_valid_o(load_line_valid),
+      .line_ready_i(load_line_ready),
+      .line_o      (load_line),
+      .busy_o      (load_lines_busy)
+  );
+
+  // Consecutive load lines share a pair of tags, {pair, 0} and {pair, 1}, and a pair is scattered
+  // once both its lines are in. The walker sends the row below a quad's top row right after it,
+  // so the two rows of a quad meet whatever order memory returns them in. A walk that ends on
+  // the first line of a pair closes that pair alone.
+  localparam int unsigned Pairs = LoadTags / 2;
+  localparam int unsigned PairW = LoadTagW - 1;
+  localparam int unsigned ScatterSteps = 4;
+
+  typedef struct packed {
+    logic [2:0] steps;
+    logic depth;
+    logic buffer;
+    logic [LINE_LANES-1:0] owned;
+    logic [LINE_LANES-1:0][1:0] step;
+    logic [LINE_LANES-1:0][1:0] bank;
+    logic [LINE_LANES-1:0][3:0] word_lane;
+    logic [ScatterSteps-1:0][TB_BANKS-1:0] step_banks;
+    logic [ScatterSteps-1:0][TB_BANKS-1:0][TB_COLOR_ADDR_W-1:0] step_addr;
+  } scatter_map_t;
+
+  logic [Pairs-1:0] pair_busy_q;
+  logic [Pairs-1:0] pair_closed_q;
+  logic [Pairs-1:0] pair_second_q;
+  logic [Pairs-1:0][1:0] pair_arrived_q;
+  logic [LoadTags-1:0] tag_half_q;
+  logic open_q;
+  logic [PairW-1:0] open_pair_q;
+  logic [PairW-1:0] free_pair;
+  logic pair_free_any;
+  logic tag_alloc;
+  logic [LoadTagW-1:0] alloc_tag;
+  logic end_close;
+  logic pair_release;
+  logic [PairW-1:0] release_pair;
+
+  always_comb begin
+    free_pair = '0;
+    pair_free_any = 1'b0;
+    for (int signed i = Pairs - 1; i >= 0; i--) begin
+      if (!pair_busy_q[i]) begin
+        free_pair = PairW'(i);
+        pair_free_any = 1'b1;
+      end
+    end
+  end
+
+  // Loads take the read port first; streamed resolves use the cycles they leave
+  logic [LoadTagW-1:0] rsp_tag;
+  logic [PairW-1:0] rsp_pair;
+  logic load_rsp;
+  logic line_in;
+
+  // Tags from LoadTags up belong to streamed resolves, and errors are recorded by the memory
+  // switch
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_response;
+  assign unused_response = ^rd_rsp_i.resp;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign rsp_tag = LoadTagW'(rd_rsp_i.tag);
+  assign rsp_pair = rsp_tag[LoadTagW-1:1];
+  assign load_rsp = rd_rsp_valid_i && !rd_rsp_i.tag[LoadTagW];
+  assign line_in = load_rsp && rd_rsp_i.last;
+
+  assign load_line_ready = (open_q || pair_free_any) && (!rd_req_valid_o || rd_req_ready_i);
+  assign tag_alloc = load_line_valid && load_line_ready;
+  assign alloc_tag = open_q ? {open_pair_q, 1'b1} : {free_pair, 1'b0};
+
+  // The end of a walk closes an open pair in a clock without a completed line, so that at most
+  // one pair completes per clock
+  assign end_close = open_q && !load_lines_busy && !load_line_valid && !line_in;
+
+  logic pair_done;
+  logic [PairW:0] pair_done_entry;
+
+  always_comb begin
+    pair_done = 1'b0;
+    pair_done_entry = {rsp_pair, pair_second_q[rsp_pair]};
+    if (line_in) begin
+      pair_done = pair_closed_q[rsp_pair]
+          && (pair_arrived_q[rsp_pair] == 2'(pair_second_q[rsp_pair]));
+    end else if (end_close) begin
+      pair_done = (pair_arrived_q[open_pair_q] == 2'd1);
+      pair_done_entry = {open_pair_q, 1'b0};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_req_valid_o <= 1'b0;
+      pair_busy_q <= '0;
+      pair_closed_q <= '0;
+      pair_second_q <= '0;
+      pair_arrived_q <= '0;
+      tag_half_q <= '0;
+      open_q <= 1'b0;
+      open_pair_q <= '0;
+    end else begin
+      if (tag_alloc || stream_issue_i) rd_req_valid_o <= 1'b1;
+      else if (rd_req_ready_i) rd_req_valid_o <= 1'b0;
+
+      if (tag_alloc && open_q) begin
+        pair_second_q[open_pair_q] <= 1'b1;
+        pair_closed_q[open_pair_q] <= 1'b1;
+        open_q <= 1'b0;
+      end else if (tag_alloc) begin
+        pair_busy_q[free_pair] <= 1'b1;
+        pair_closed_q[free_pair] <= 1'b0;
+        pair_second_q[free_pair] <= 1'b0;
+        pair_arrived_q[free_pair] <= '0;
+        open_q <= 1'b1;
+        open_pair_q <= free_pair;
+      end
+      if (end_close) begin
+        pair_closed_q[open_pair_q] <= 1'b1;
+        open_q <= 1'b0;
+      end
+      if (line_in) pair_arrived_q[rsp_pair] <= pair_arrived_q[rsp_pair] + 1'b1;
+      if (pair_release) pair_busy_q[release_pair] <= 1'b0;
+      if (load_rsp) tag_half_q[rsp_tag] <= !rd_rsp_i.last;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tag_alloc) begin
+      rd_req_o.line <= load_line.line;
+      rd_req_o.tag  <= MEM_TAG_W'(alloc_tag);
+    end else if (stream_issue_i) begin
+      rd_req_o.line <= stream_line_i;
+      rd_req_o.tag  <= stream_tag_i;
+    end
+  end
+
+  // Descriptors and data of the lines in flight, one RAM of each for either line of a pair. A
+  // line is complete with its last beat.
+  logic scatter_read;
+  logic done_valid;
+  logic done_ready;
+  logic [PairW:0] done_entry;
+  line_t [1:0] tag_line;
+  logic [1:0][LINE_W-1:0] line_ram_data;
+
+  for (genvar h = 0; h < 2; h++) begin : gen_pair_half
+    dm_ram_1r1w #(
+        .DEPTH(Pairs),
+        .WIDTH($bits(line_t))
+    ) u_tag_line_ram (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .wr_en_i     (tag_alloc && alloc_tag[0] == 1'(h)),
+        .wr_addr_i   (alloc_tag[LoadTagW-1:1]),
+        .wr_lane_en_i(1'b1),
+        .wr_data_i   (load_line),
+        .rd_en_i     (scatter_read),
+        .rd_addr_i   (done_entry[PairW:1]),
+        .rd_data_o   (tag_line[h])
+    );
+
+    dm_ram_1r1w #(
+        .DEPTH(Pairs),
+        .WIDTH(LINE_W),
+        .LANE (AXI_DATA_W)
+    ) u_line_ram (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .wr_en_i     (load_rsp && rsp_tag[0] == 1'(h)),
+        .wr_addr_i   (rsp_pair),
+        .wr_lane_en_i({rd_rsp_i.last, !rd_rsp_i.last}),
+        .wr_data_i   ({rd_rsp_i.data, rd_rsp_i.data}),
+        .rd_en_i     (scatter_read),
+        .rd_addr_i   (done_entry[PairW:1]),
+        .rd_data_o   (line_ram_data[h])
+    );
+  end
+
+  // Fill level of the done FIFO is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LoadTagW-1:0] done_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic done_in_ready;
+  dm_fifo_ram #(
+      .T    (logic [PairW:0]),
+      .DEPTH(Pairs)
+  ) u_done_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (pair_done),
+      .in_ready_o (done_in_ready),
+      .in_data_i  (pair_done_entry),
+      .out_valid_o(done_valid),
+      .out_ready_i(done_ready),
+      .out_data_o (done_entry),
+      .count_o    (done_count)
+  );
+
+  // Scatter: one step writes the lanes of up to two quads of one layer. A completed pair is read
+  // from the line RAMs into a waiting register while the pair before it is still being written.
+  // The two rows of a quad are written in the same steps, because the row below sits eight word
+  // lanes further on; the lines of any other pair are written one after the other.
+  logic read_pending_q;
+  logic [PairW:0] read_entry_q;
+  logic ahead_valid_q;
+  logic [PairW:0] ahead_entry_q;
+  line_t [1:0] ahead_line_q;
+  logic [1:0][LINE_W-1:0] ahead_data_q;
+  logic ahead_merge;
+  logic ahead_move;
+  logic scatter_valid_q;
+  logic scatter_merge_q;
+  logic scatter_second_q;
+  logic [PairW-1:0] scatter_pair_q;
+  scatter_map_t scatter_map_q;
+  scatter_map_t scatter_next_map_q;
+  scatter_map_t [1:0] ahead_map;
+  logic [LINE_W-1:0] scatter_data_q;
+  logic [LINE_W-1:0] scatter_next_data_q;
+  logic scatter_line_end;
+  logic scatter_last;
+  logic [3:0] scatter_step_q;
+  logic [TB_BANKS-1:0] scatter_done_q;
+  logic [3:0] scatter_steps;
+  logic [TB_BANKS-1:0] scatter_banks;
+  tb_wr_req_t [TB_BANKS-1:0] scatter_wr;
+  logic [TB_BANKS-1:0] scatter_gnt;
+  logic scatter_step_done;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic pair_below(line_t top, line_t below);
+    return !top.half && !top.y[0] && below.surface == top.surface && below.target == top.target
+        && below.buffer == top.buffer && below.x == top.x && below.y == top.y + 1'b1;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ahead_merge  = ahead_entry_q[0] && pair_below(ahead_line_q[0], ahead_line_q[1]);
+  assign ahead_move   = ahead_valid_q && (!scatter_valid_q || scatter_last);
+  assign done_ready   = !read_pending_q && !ahead_valid_q;
+  assign scatter_read = done_valid && done_ready;
+
+  // Where each lane of a waiting line goes, worked out before the line reaches the scatter
+  // stage, so that a step only compares its number and selects lanes
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic scatter_map_t scatter_map(line_t line);
+    scatter_map_t map;
+    map = '0;
+    map.steps  = 3'(line_steps(line));
+    map.depth  = (line.surface == SURF_DEPTH) || (line.surface == SURF_DEPTH_SAMPLES);
+    map.buffer = line.buffer;
+    for (int unsigned l = 0; l < LINE_LANES; l++) begin
+      int unsigned pixel;
+      int unsigned sample;
+      int unsigned upper;
+      source_t src;
+      lane_pixel(line.surface, line.half, l, pixel, sample, upper);
+      src = locate(line, 32'(line.x) + pixel, sample, upper);
+      map.bank[l] = src.bank;
+      map.word_lane[l] = src.lane;
+      for (int unsigned step = 0; step < ScatterSteps; step++) begin
+        if (step_owns(line, src, step)) begin
+          map.owned[l] = 1'b1;
+          map.step[l] = 2'(step);
+          map.step_banks[step][src.bank] = 1'b1;
+          map.step_addr[step][src.bank] = src.addr;
+        end
+      end
+    end
+    return map;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ahead_map[0] = scatter_map(ahead_line_q[0]);
+  assign ahead_map[1] = scatter_map(ahead_line_q[1]);
+
+  assign scatter_steps = 4'(scatter_map_q.steps);
+  assign scatter_banks = scatter_map_q.step_banks[scatter_step_q[1:0]];
+
+  // Each word lane has at most one source, so the selects are ORed rather than prioritised
+  logic [LINE_LANES-1:0] scatter_hit;
+
+  for (genvar l = 0; l < LINE_LANES; l++) begin : gen_scatter_hit
+    assign scatter_hit[l] = scatter_map_q.owned[l]
+        && (scatter_map_q.step[l] == scatter_step_q[1:0]);
+  end
+
+  always_comb begin
+    scatter_wr = '0;
+    for (int unsigned k = 0; k < TB_BANKS; k++) begin
+      scatter_wr[k].buffer = scatter_map_q.buffer;
+      scatter_wr[k].addr = scatter_map_q.step_addr[scatter_step_q[1:0]][k];
+      for (int unsigned w = 0; w < TB_LANES; w++) begin
+        for (int unsigned l = 0; l < LINE_LANES; l++) begin
+          logic here;
+          logic below;
+          here = scatter_hit[l] && (32'(scatter_map_q.bank[l]) == k);
+          below = here && scatter_merge_q && (32'(scatter_map_q.word_lane[l] | 4'd8) == w);
+          here = here && (32'(scatter_map_q.word_lane[l]) == w);
+          scatter_wr[k].lane_en[w] = scatter_wr[k].lane_en[w] | here | below;
+          scatter_wr[k].data[TB_LANE_W*w+:TB_LANE_W] = scatter_wr[k].data[TB_LANE_W*w+:TB_LANE_W]
+              | ({TB_LANE_W{here}} & scatter_data_q[TB_LANE_W*l+:TB_LANE_W])
+              | ({TB_LANE_W{below}} & scatter_next_data_q[TB_LANE_W*l+:TB_LANE_W]);
+        end
+      end
+    end
+  end
+
+  logic scatter_depth;
+  assign scatter_depth = scatter_map_q.depth;
+
+  for (genvar k = 0; k < TB_BANKS; k++) begin : gen_scatter_port
+    assign cwr_valid_o[k] = scatter_valid_q && !scatter_depth && scatter_banks[k]
+        && !scatter_done_q[k];
+    assign dwr_valid_o[k] = scatter_valid_q && scatter_depth && scatter_banks[k]
+        && !scatter_done_q[k];
+    assign cwr_o[k] = scatter_wr[k];
+    assign dwr_o[k] = scatter_wr[k];
+    assign scatter_gnt[k] = scatter_depth ? dwr_gnt_i[k] : cwr_gnt_i[k];
+  end
+
+  assign scatter_step_done = ((scatter_done_q | (scatter_gnt & (cwr_valid_o | dwr_valid_o)))
+                              & scatter_banks) == scatter_banks;
+
+  assign scatter_line_end = scatter_valid_q && scatter_step_done
+      && (scatter_step_q + 1'b1 >= scatter_steps);
+  assign scatter_last = scatter_line_end && !scatter_second_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_pending_q <= 1'b0;
+      ahead_valid_q <= 1'b0;
+      scatter_valid_q <= 1'b0;
+      scatter_merge_q <= 1'b0;
+      scatter_second_q <= 1'b0;
+      scatter_step_q <= '0;
+      scatter_done_q <= '0;
+    end else begin
+      read_pending_q <= scatter_read;
+      if (read_pending_q) ahead_valid_q <= 1'b1;
+      else if (ahead_move) ahead_valid_q <= 1'b0;
+
+      if (ahead_move) begin
+        scatter_valid_q <= 1'b1;
+        scatter_merge_q <= ahead_merge;
+        scatter_second_q <= ahead_entry_q[0] && !ahead_merge;
+        scatter_step_q <= '0;
+        scatter_done_q <= '0;
+      end else if (scatter_last) begin
+        scatter_valid_q <= 1'b0;
+      end else if (scatter_line_end) begin
+        scatter_second_q <= 1'b0;
+        scatter_step_q <= '0;
+        scatter_done_q <= '0;
+      end else if (scatter_valid_q) begin
+        if (scatter_step_done) begin
+          scatter_done_q <= '0;
+          scatter_step_q <= scatter_step_q + 1'b1;
+        end else begin
+          scatter_done_q <= scatter_done_q | (scatter_gnt & (cwr_valid_o | dwr_valid_o));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (scatter_read) read_entry_q <= done_entry;
+    if (read_pending_q) begin
+      ahead_entry_q <= read_entry_q;
+      ahead_data_q  <= line_ram_data;
+      ahead_line_q  <= tag_line;
+    end
+    if (ahead_move) begin
+      scatter_pair_q      <= ahead_entry_q[PairW:1];
+      scatter_map_q       <= ahead_map[0];
+      scatter_data_q      <= ahead_data_q[0];
+      scatter_next_map_q  <= ahead_map[1];
+      scatter_next_data_q <= ahead_data_q[1];
+    end else if (scatter_line_end) begin
+      scatter_map_q  <= scatter_next_map_q;
+      scatter_data_q <= scatter_next_data_q;
+    end
+  end
+
+  assign pair_release = scatter_last;
+  assign release_pair = scatter_pair_q;
+  assign load_idle = (pair_busy_q == '0) && !open_q && !read_pending_q && !ahead_valid_q
+      && !scatter_valid_q && !rd_req_valid_o;
+
+  assign idle_o = load_idle && !load_lines_busy && !load_line_valid;
+  assign stream_free_o = !tag_alloc && (!rd_req_valid_o || rd_req_ready_i);
+
+  // Checks
+  `DM_ASSERT_NEVER(a_pair_overrun,
+                   line_in && pair_arrived_q[rsp_pair] > 2'(pair_second_q[rsp_pair]))
+  `DM_ASSERT_IMPL(a_pair_release_busy, pair_release, pair_busy_q[release_pair])
+  `DM_ASSERT_STABLE_HS(a_rd_stable, rd_req_valid_o, rd_req_ready_i, rd_req_o)
+  `DM_ASSERT_NEVER(a_done_overflow, pair_done && !done_in_ready)
+  `DM_ASSERT_IMPL(a_rsp_tag_busy, load_rsp,
+                  pair_busy_q[rsp_pair] && (!rsp_tag[0] || pair_second_q[rsp_pair]))
+  `DM_ASSERT_IMPL(a_rsp_beat_order, load_rsp && rd_rsp_i.last, tag_half_q[rsp_tag])
+
+endmodule
