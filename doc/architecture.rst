@@ -84,7 +84,9 @@ store. The fetcher turns each tile into a stream of a tile start, the tile's pri
 their decoded draw state, and a tile end.
 
 The rasterizer waits at a tile start until the resolve unit reports that the tile's buffer holds
-its initial contents. At each tile end it emits a marker group with no quads. The marker goes to
+its initial contents. A tile that loads nothing may start while the previous tile of its buffer
+is still being stored, and then each of its groups waits in front of the depth unit until the
+store has read its block out and the block has been cleared. At each tile end it emits a marker group with no quads. The marker goes to
 the scoreboard only, which then knows that the tile's last group has been issued.
 
 Groups take a tag and holding slots from the scoreboard before they enter the depth pipeline,
@@ -93,7 +95,8 @@ A group that loses all its coverage gives both back. Groups retire from the scor
 per-location order, one beat per render target, go through the late test where needed and then
 to blend. Blend reports each group's commit back to the scoreboard, which lowers the group's
 block count only then. The resolve unit stores a block once the tile's last group has been
-issued and the block's count is zero.
+issued and the block's count is zero. Once every block of the tile has drained, the resolve
+unit frees the buffer for the scheduler's next tile.
 
 Memory clients
 --------------

@@ -1,4 +1,7 @@
 // Dormouse-TBR top level: front end, back end, memory switch and registers.
+
+`include "dm_assert.svh"
+
 module dm_tbr
   import dm_tbr_pkg::*;
 (
@@ -328,6 +331,10 @@ module dm_tbr
   logic clear_set_valid;
   logic clear_set_buffer;
   logic [MAX_TARGETS:0] clear_set_mask;
+  logic clear_mark_valid;
+  logic clear_mark_buffer;
+  logic [BLOCKS_PER_TILE_MAX-1:0] clear_mark_blocks;
+  logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_ready;
   tb_clear_t clear_set;
 
   // Status gathering
@@ -550,11 +557,23 @@ module dm_tbr
       .busy_o       (busy_raster)
   );
 
+  // A tile may start while the previous tile of its buffer is still being stored, so a group
+  // waits here until the resolve unit reports its block read out and cleared. Markers carry no
+  // quads and pass.
+  logic depth_grp_valid;
+  logic depth_grp_ready;
+  logic raster_block_ready;
+
+  assign raster_block_ready = raster_group.tile_last
+      || block_ready[raster_group.buffer][raster_group.block_in_tile];
+  assign depth_grp_valid = raster_valid && raster_block_ready;
+  assign raster_ready = depth_grp_ready && raster_block_ready;
+
   dm_depth u_depth (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
-      .grp_valid_i       (raster_valid),
-      .grp_ready_o       (raster_ready),
+      .grp_valid_i       (depth_grp_valid),
+      .grp_ready_o       (depth_grp_ready),
       .grp_i             (raster_group),
       .tag_avail_i       (tag_avail),
       .tag_i             (tag_next),
@@ -697,7 +716,10 @@ module dm_tbr
       .clear_set_valid_i (clear_set_valid),
       .clear_set_buffer_i(clear_set_buffer),
       .clear_set_mask_i  (clear_set_mask),
-      .clear_set_i       (clear_set)
+      .clear_set_i       (clear_set),
+      .clear_mark_valid_i (clear_mark_valid),
+      .clear_mark_buffer_i(clear_mark_buffer),
+      .clear_mark_blocks_i(clear_mark_blocks)
   );
 
   dm_resolve u_resolve (
@@ -728,6 +750,9 @@ module dm_tbr
       .clear_set_buffer_o (clear_set_buffer),
       .clear_set_mask_o   (clear_set_mask),
       .clear_set_o        (clear_set),
+      .clear_mark_valid_o (clear_mark_valid),
+      .clear_mark_buffer_o(clear_mark_buffer),
+      .clear_mark_blocks_o(clear_mark_blocks),
       .rd_req_valid_o     (load_rd_req_valid),
       .rd_req_ready_i     (load_rd_req_ready),
       .rd_req_o           (load_rd_req),
@@ -739,6 +764,7 @@ module dm_tbr
       .wr_rsp_valid_i     (store_wr_rsp_valid),
       .wr_rsp_i           (store_wr_rsp),
       .tile_loaded_o      (tile_loaded),
+      .block_ready_o      (block_ready),
       .buffer_free_o      (buffer_free),
       .job_stored_o       (job_stored),
       .job_stored_slot_o  (job_stored_slot),
@@ -864,5 +890,50 @@ module dm_tbr
   assign axi_r[1].data = m1_axi_rdata_i;
   assign axi_r[1].resp = axi_resp_e'(m1_axi_rresp_i);
   assign axi_r[1].last = m1_axi_rlast_i;
+
+  // Checks
+
+  // Handshakes between units
+  `DM_ASSERT_STABLE_HS(a_pa_cmd_stable, pa_cmd_valid, pa_cmd_ready, pa_cmd)
+  `DM_ASSERT_STABLE_HS(a_pass_stable, pass_valid, pass_ready, pass)
+  `DM_ASSERT_STABLE_HS(a_state_stable, state_valid, state_ready, state)
+  `DM_ASSERT_STABLE_HS(a_pa_tri_stable, pa_tri_valid, pa_tri_ready, pa_tri)
+  `DM_ASSERT_STABLE_HS(a_setup_stable, setup_valid, setup_ready, setup_tri)
+  `DM_ASSERT_STABLE_HS(a_bin_stable, bin_valid, bin_ready, bin_beat)
+  `DM_ASSERT_STABLE_HS(a_job_stable, job_valid, job_ready, job)
+  `DM_ASSERT_STABLE_HS(a_hdr_req_stable, hdr_req_valid, hdr_req_ready, hdr_req)
+  `DM_ASSERT_STABLE_HS(a_tile_stable, tile_valid, tile_ready, tile)
+  `DM_ASSERT_STABLE_HS(a_tcmd_stable, tcmd_valid, tcmd_ready, tcmd)
+  `DM_ASSERT_STABLE_HS(a_prim_stable, prim_valid, prim_ready, prim)
+  `DM_ASSERT_STABLE_HS(a_raster_stable, raster_valid, raster_ready, raster_group)
+  `DM_ASSERT_STABLE_HS(a_early_stable, early_valid, early_ready, early_group)
+  `DM_ASSERT_STABLE_HS(a_retire_stable, retire_valid, retire_ready, retire)
+  `DM_ASSERT_STABLE_HS(a_blend_stable, blend_valid, blend_ready, blend_beat)
+  `DM_ASSERT_STABLE_HS(a_cmd_rd_stable, cmd_rd_req_valid, cmd_rd_req_ready, cmd_rd_req)
+  `DM_ASSERT_STABLE_HS(a_list_wr_stable, list_wr_req_valid, list_wr_req_ready, list_wr_req)
+  `DM_ASSERT_STABLE_HS(a_fetch_rd_stable, fetch_rd_req_valid, fetch_rd_req_ready, fetch_rd_req)
+  `DM_ASSERT_STABLE_HS(a_load_rd_stable, load_rd_req_valid, load_rd_req_ready, load_rd_req)
+  `DM_ASSERT_STABLE_HS(a_store_wr_stable, store_wr_req_valid, store_wr_req_ready, store_wr_req)
+  `DM_ASSERT_KNOWN(a_back_end_known, {tcmd_valid, tile_valid, prim_valid, raster_valid,
+                                      early_valid, retire_valid, blend_valid, commit_valid,
+                                      tile_loaded, buffer_free, job_stored, clear_set_valid,
+                                      clear_mark_valid})
+
+  // Tile buffer hand-off. A buffer is freed once its tile's marker has reached the scoreboard and
+  // every block has drained, the scoreboard's flag is dropped in the same clock, and the next
+  // tile is reported loaded only after that.
+  for (genvar b = 0; b < NUM_TILE_BUFFERS; b++) begin : gen_buffer_checks
+    `DM_ASSERT_IMPL(a_free_after_drain, buffer_free[b],
+                    tile_issued[b] && tile_issued_clear[b] && block_busy[b] == '0)
+    `DM_ASSERT_IMPL(a_issued_clear_with_free, tile_issued_clear[b], buffer_free[b])
+    `DM_ASSERT_NEVER(a_loaded_while_issued, tile_loaded[b] && tile_issued[b])
+  end
+
+  // A group reaches the depth unit only in a block that is ready for its tile, and a block is
+  // never marked while a group is in flight in it
+  `DM_ASSERT_IMPL(a_group_block_ready, depth_grp_valid && !raster_group.tile_last,
+                  block_ready[raster_group.buffer][raster_group.block_in_tile])
+  `DM_ASSERT_NEVER(a_mark_busy_block, clear_mark_valid
+                   && (block_busy[clear_mark_buffer] & clear_mark_blocks) != '0)
 
 endmodule

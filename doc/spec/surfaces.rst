@@ -49,14 +49,18 @@ A load reads the colour target surface in a single-sample pass and the multisamp
 4x pass, and the depth-stencil surface that holds the pass's samples. A depth-stencil attachment
 that is not enabled starts at ``clear_depth`` and ``clear_stencil`` and is never loaded or
 stored. When every load of the tile has landed in the buffer, ``tile_loaded_o[buffer]`` pulses
-once and the rasterizer may start on the tile.
+once and the rasterizer may start on the tile. A tile that loads nothing is reported as soon as
+its clear is set up. The next command is prepared once the tile's last line has been requested,
+so the loads of consecutive tiles overlap.
 
 Once the tile's last group has been issued (``tile_issued_i[buffer]``), the tile is stored in
 pairs of horizontally adjacent 8x8 blocks, block ``2k`` with block ``2k + 1`` of the tile's
-row-major block order (tiles are 16 or 32 pixels wide, so every block has a partner). A pair is
-stored as soon as
-``block_busy_i`` is low for both of its blocks, which means every group in them has committed
-its colour. What is stored depends on the job:
+row-major block order (tiles are 16 or 32 pixels wide, so every block has a partner). A pair may
+be stored once ``block_busy_i`` is low for both of its blocks, which means every group in them
+has committed its colour. Among the pairs that may be stored, the lowest goes first, so pairs
+leave in the order they drain. The line requests of a pair follow those of the pair before it
+without a gap, so a tile whose blocks have drained is stored at 32 B/clk. What is stored depends
+on the job:
 
 ==================================== ===========================================================
 Job and attachment                   Stored to
@@ -74,8 +78,38 @@ Last render, depth-stencil           Every sample with ``DEPTH_STORE_STORE``, no
 ==================================== ===========================================================
 
 A job is a partial render when ``partial`` is set in its ``job_t`` and the last render otherwise.
-After the last block pair has been read out of the buffer, ``tile_issued_clear_o[buffer]`` and
-then ``buffer_free_o[buffer]`` pulse once each, and the buffer may take the next tile.
+
+Buffer hand-off
+^^^^^^^^^^^^^^^
+
+A buffer is handed to its next tile before its store has finished. Once every block of the
+stored tile has drained, ``tile_issued_clear_o[buffer]`` and ``buffer_free_o[buffer]`` pulse
+once each in the same clock, and the scheduler may send the buffer's next TCMD_RENDER. A block
+is read out when every surface line of its pair has been read from the tile buffer, which
+happens before the lines are written to memory. Until then the block still holds the stored
+tile's samples. The next tile of the buffer is prepared as follows:
+
+==================================== ===========================================================
+Next tile                            Preparation
+==================================== ===========================================================
+Loads an attachment, or has another  Waits until every block of the stored tile is read out,
+tile size than the stored tile       then is cleared and loaded whole as described above
+Loads nothing, same tile size        Fast cleared at once in the blocks already read out, and
+                                     in each other block as soon as it is read out.
+                                     ``tile_loaded_o[buffer]`` pulses without waiting for them.
+==================================== ===========================================================
+
+``block_ready_o[buffer][k]`` is high when block k of the buffer is read out and prepared for
+the buffer's newest tile. A group of the rasterizer waits in front of the depth unit until the
+block it covers is ready, so the groups of the blocks that the store has passed go ahead while
+the others wait. For example, at a shader latency of 120 clocks the previous tile's store may
+still be reading blocks 12 to 15 when the next tile's first groups arrive in block 0.
+
+The tile buffer keeps two sets of clear values per buffer, and every fast-cleared word names its
+set. A clear writes the set that the buffer's previous clear did not use, so the words that the
+stored tile left at its clear value still read as that value while the store reads them. Two
+sets suffice, because the store takes the buffer's next tile, and so frees the buffer for a third
+tile, only after every block of the stored tile has been read out.
 
 Empty tiles
 ^^^^^^^^^^^
@@ -107,7 +141,8 @@ Ordering and completion
 ^^^^^^^^^^^^^^^^^^^^^^^
 
 The resolve unit takes tile commands in order. It issues no load and no store of a job until
-every store of the earlier jobs has been acknowledged on B. A tile's load therefore never
+every store of the earlier jobs has been acknowledged on B. A tile that takes its buffer during
+the previous tile's store loads nothing, so the hand-off adds no memory traffic to these rules. A tile's load therefore never
 overtakes an earlier job's store of the same lines, and two stores to one line from different
 jobs reach memory in job order. Within one job the surfaces of a pass must not overlap, and
 tiles never share a line, so the order of a job's own loads and stores is free.

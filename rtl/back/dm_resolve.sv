@@ -3,9 +3,11 @@
 //
 // Commands pass a prepare stage, which clears and loads the tile buffer and reports the tile
 // loaded, and then the store stage, which waits for the tile's last group and stores each pair of
-// blocks once both have drained. A job's loads and stores start only after every store of the
-// earlier jobs has been acknowledged, and a job is reported stored once its last command is done
-// and its writes are acknowledged.
+// blocks once both have drained. A tile that loads nothing may take its buffer while the previous
+// tile's store still reads it: its clear marks each block once the store has read the block out,
+// and the rasterizer holds the groups of blocks that are not ready. A job's loads and stores start
+// only after every store of the earlier jobs has been acknowledged, and a job is reported stored
+// once its last command is done and its writes are acknowledged.
 
 `include "dm_assert.svh"
 
@@ -46,6 +48,9 @@ module dm_resolve
     output logic                      clear_set_buffer_o,
     output logic      [MAX_TARGETS:0] clear_set_mask_o,
     output tb_clear_t                 clear_set_o,
+    output logic                                clear_mark_valid_o,
+    output logic                                clear_mark_buffer_o,
+    output logic      [BLOCKS_PER_TILE_MAX-1:0] clear_mark_blocks_o,
 
     // Memory client 3 (loads) and 4 (stores)
     output logic        rd_req_valid_o,
@@ -61,6 +66,7 @@ module dm_resolve
 
     // Tile and job events
     output logic [NUM_TILE_BUFFERS-1:0] tile_loaded_o,
+    output logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_ready_o,
     output logic [NUM_TILE_BUFFERS-1:0] buffer_free_o,
     output logic                        job_stored_o,
     output logic                        job_stored_slot_o,
@@ -107,11 +113,35 @@ module dm_resolve
   logic [SeqW-1:0] stored_seq;
   pass_state_t cmd_pass;
   logic load_idle;
+  logic load_walked;
+  logic [NUM_TILE_BUFFERS-1:0] load_pending;
+  logic [NUM_TILE_BUFFERS-1:0] loading_q;
   logic load_start;
   logic store_queue_ready;
   logic store_queue_push;
 
   assign cmd_pass = job_table_i[cmd.tile.job_slot].pass;
+
+  // Blocks of the buffer that the previous tile's store has not read out yet. A tile that loads,
+  // or whose size differs and so puts its blocks in other words, waits until there are none.
+  logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] held;
+  tile_size_e [NUM_TILE_BUFFERS-1:0] held_size;
+  logic [BLOCKS_PER_TILE_MAX-1:0] cmd_blocks;
+  logic [BLOCKS_PER_TILE_MAX-1:0] cmd_held;
+  logic prep_go;
+
+  always_comb begin
+    unique case (cmd.tile.tile_size)
+      TILE_32X32: cmd_blocks = BLOCKS_PER_TILE_MAX'(16'hFFFF);
+      TILE_32X16: cmd_blocks = BLOCKS_PER_TILE_MAX'(16'h00FF);
+      default:    cmd_blocks = BLOCKS_PER_TILE_MAX'(16'h000F);
+    endcase
+  end
+
+  assign cmd_held = held[cmd.tile.buffer];
+  assign prep_go = (prep_q == PREP_IDLE) && cmd_valid && (cmd.kind == TCMD_RENDER)
+      && (cmd_held == '0
+          || (load_slots(cmd, cmd_pass) == '0 && held_size[cmd.tile.buffer] == cmd.tile.tile_size));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -119,31 +149,48 @@ module dm_resolve
       load_seq_q <= '0;
       clear_set_valid_o <= 1'b0;
       tile_loaded_o <= '0;
+      loading_q <= '0;
     end else begin
       clear_set_valid_o <= 1'b0;
       tile_loaded_o <= '0;
+
+      // A loaded tile is reported once its last line is in the buffer. The next tile's walk may
+      // start before, so loads of consecutive tiles overlap.
+      for (int unsigned b = 0; b < NUM_TILE_BUFFERS; b++) begin
+        if (loading_q[b] && !load_pending[b]) begin
+          tile_loaded_o[b] <= 1'b1;
+          loading_q[b] <= 1'b0;
+        end
+      end
+
       unique case (prep_q)
         PREP_IDLE: begin
-          if (cmd_valid) begin
-            if (cmd.kind == TCMD_RENDER) begin
-              clear_set_valid_o <= 1'b1;
-              prep_q <= PREP_ORDER;
-            end else begin
-              prep_q <= PREP_HAND;
-            end
+          if (prep_go) begin
+            clear_set_valid_o <= 1'b1;
+            prep_q <= PREP_ORDER;
+          end else if (cmd_valid && cmd.kind != TCMD_RENDER) begin
+            prep_q <= PREP_HAND;
           end
         end
+        // The tile is reported before its command joins the store queue, which may still hold
+        // the store of the buffer's previous tile
         PREP_ORDER: begin
-          if (load_slots(cmd, cmd_pass) == '0) prep_q <= PREP_HAND;
-          else if (load_seq_q == stored_seq) prep_q <= PREP_LOAD;
+          if (load_slots(cmd, cmd_pass) == '0) begin
+            tile_loaded_o[cmd.tile.buffer] <= 1'b1;
+            prep_q <= PREP_HAND;
+          end else if (load_seq_q == stored_seq) begin
+            prep_q <= PREP_LOAD;
+          end
         end
         PREP_LOAD: prep_q <= PREP_DRAIN;
         PREP_DRAIN: begin
-          if (load_idle) prep_q <= PREP_HAND;
+          if (load_walked) begin
+            loading_q[cmd.tile.buffer] <= 1'b1;
+            prep_q <= PREP_HAND;
+          end
         end
         PREP_HAND: begin
           if (store_queue_ready) begin
-            if (cmd.kind == TCMD_RENDER) tile_loaded_o[cmd.tile.buffer] <= 1'b1;
             if (cmd.tile.last_of_job) load_seq_q <= load_seq_q + 1'b1;
             prep_q <= PREP_IDLE;
           end
@@ -162,8 +209,10 @@ module dm_resolve
   // up to 32x16. A 32x32 tile has quad bit 5 in place of layer bit 2, so its slots 2l and 2l + 1
   // both hold layer l.
   always_ff @(posedge clk_i) begin
-    if (prep_q == PREP_IDLE && cmd_valid && cmd.kind == TCMD_RENDER) begin
+    if (prep_go) begin
       clear_set_buffer_o <= cmd.tile.buffer;
+      clear_set_o.tile_size <= cmd.tile.tile_size;
+      clear_set_o.later_blocks <= cmd_blocks & cmd_held;
       for (int unsigned t = 0; t < MAX_TARGETS; t++) begin
         clear_set_mask_o[t] <= cmd_pass.target[t].enable && !loads_target(cmd, cmd_pass, t);
         clear_set_o.color[t] <= cmd_pass.target[t].clear_color;
@@ -194,6 +243,41 @@ module dm_resolve
     end
   end
 
+  // Blocks still held when their tile was cleared are marked once the store releases them, one
+  // buffer per clock and never in the clock of a clear
+  logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] want_q;
+  logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] markable;
+  logic mark_buffer;
+
+  assign markable = want_q & ~held;
+  assign mark_buffer = (markable[0] == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      want_q <= '0;
+      clear_mark_valid_o <= 1'b0;
+      clear_mark_buffer_o <= 1'b0;
+      clear_mark_blocks_o <= '0;
+    end else begin
+      clear_mark_valid_o <= 1'b0;
+      if (prep_go) begin
+        want_q[cmd.tile.buffer] <= cmd_blocks & cmd_held;
+      end else if (markable[mark_buffer] != '0) begin
+        clear_mark_valid_o <= 1'b1;
+        clear_mark_buffer_o <= mark_buffer;
+        clear_mark_blocks_o <= markable[mark_buffer];
+        want_q[mark_buffer] <= want_q[mark_buffer] & ~markable[mark_buffer];
+      end
+    end
+  end
+
+  // A block is ready for the rasterizer once it is read out and marked
+  for (genvar b = 0; b < NUM_TILE_BUFFERS; b++) begin : gen_block_ready
+    assign block_ready_o[b] = ~(held[b] | want_q[b]
+        | ({BLOCKS_PER_TILE_MAX{clear_mark_valid_o && clear_mark_buffer_o == 1'(b)}}
+           & clear_mark_blocks_o));
+  end
+
   // Loads
   logic stream_free;
   logic stream_issue;
@@ -207,6 +291,8 @@ module dm_resolve
       .slots_i       (load_slots(cmd, cmd_pass)),
       .tile_i        (cmd.tile),
       .pass_i        (cmd_pass),
+      .walked_o      (load_walked),
+      .pending_o     (load_pending),
       .idle_o        (load_idle),
       .cwr_valid_o   (cwr_valid_o),
       .cwr_gnt_i     (cwr_gnt_i),
@@ -233,6 +319,7 @@ module dm_resolve
   logic store_lines_busy;
   pass_state_t store_pass;
   logic reader_idle;
+  logic line_done;
   logic writes_done;
 
   dm_resolve_store #(
@@ -257,7 +344,10 @@ module dm_resolve
       .lines_busy_o       (store_lines_busy),
       .pass_o             (store_pass),
       .reader_idle_i      (reader_idle),
+      .line_done_i        (line_done),
       .writes_done_i      (writes_done),
+      .held_o             (held),
+      .held_size_o        (held_size),
       .busy_o             (store_busy)
   );
 
@@ -309,6 +399,7 @@ module dm_resolve
       .wr_rsp_valid_i       (wr_rsp_valid_i),
       .wr_rsp_i             (wr_rsp_i),
       .idle_o               (reader_idle),
+      .line_done_o          (line_done),
       .writes_done_o        (writes_done)
   );
 
@@ -339,9 +430,12 @@ module dm_resolve
   );
 
   assign busy_o = cmd_valid || (prep_q != PREP_IDLE) || store_busy || !load_idle || !reader_idle
-      || !writes_done;
+      || !writes_done || (want_q != '0) || clear_mark_valid_o || (loading_q != '0);
 
   // Checks
+  `DM_ASSERT_NEVER(a_clear_and_mark, clear_set_valid_o && clear_mark_valid_o)
+  `DM_ASSERT_IMPL(a_load_on_held, load_start, held[cmd.tile.buffer] == '0)
+  `DM_ASSERT_NEVER(a_load_while_loading, load_start && loading_q[cmd.tile.buffer])
   `DM_ASSERT_KNOWN(a_ctrl_known, {tcmd_valid_i, rd_rsp_valid_i, wr_rsp_valid_i})
   `DM_ASSERT_NEVER(
       a_layers_fit_tile,

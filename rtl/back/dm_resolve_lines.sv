@@ -2,11 +2,12 @@
 // attachment, attachment by attachment. Lines with no pixel inside the render area are skipped,
 // and the strobes cover only pixels inside it.
 //
-// Each attachment costs two set-up clocks: one registers its surface, pitch and bases and
-// multiplies the first row by the pitch, the next adds the product to the base. From then on the
+// Each attachment costs three set-up clocks: one registers its surface, pitch and bases, the next
+// multiplies the first row by the pitch and the third adds the product to the base. From then on the
 // row address is stepped by the pitch, so the line address is one add. Rows go top to bottom and
 // lines left to right, or with ROW_PAIRS each line is followed by the line below it, which lets
-// loads fill both rows of a quad at once.
+// loads fill both rows of a quad at once. A new walk may start in the clock of the last step, so
+// walks follow one another with only the set-up clocks between them.
 
 `include "dm_assert.svh"
 
@@ -32,15 +33,18 @@ module dm_resolve_lines
     output logic  line_valid_o,
     input  logic  line_ready_i,
     output line_t line_o,
+    output logic  emit_o,
+    output logic  last_step_o,
     output logic  busy_o
 );
 
   localparam int unsigned PitchW = 22;
   localparam int unsigned LogW = 3;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     WALK_IDLE,
     WALK_SETUP,
+    WALK_ROW,
     WALK_ORIGIN,
     WALK_LINES
   } walk_e;
@@ -129,11 +133,12 @@ module dm_resolve_lines
   logic [ADDR_W-1:0] source_row_q;
   logic [ADDR_W-1:0] origin_q;
 
-  // The multiply and the add to the base do not fit in one clock together, so the row offset is
-  // multiplied out here and added in the origin step
+  // The slot select, the multiply and the add to the base take a clock each
   always_ff @(posedge clk_i) begin
+    if (walk_q == WALK_ROW) begin
+      origin_q <= ADDR_W'(y_q) * ADDR_W'(pitch_q);
+    end
     if (walk_q == WALK_SETUP) begin
-      origin_q <= ADDR_W'(y_q) * ADDR_W'(slot_pitch);
       surface_q <= slot_surface;
       half_q <= slot_half;
       target_q <= slot_target;
@@ -212,15 +217,15 @@ module dm_resolve_lines
   );
 
   assign step = walking && (!in_area_q || skid_ready);
+  assign emit_o = walking && in_area_q && skid_ready;
+  assign last_step_o = step && slot_done && last_slot;
   assign busy_o = (walk_q != WALK_IDLE);
 
-  // Walk. The flags of the next position are registered with it, so a step decides from flops
-  // alone and the row address update is a select after its two adders.
+  // Walk. The flags of the next position are registered with it, and so is the row step it
+  // takes, so the row address update is one add of registered operands.
   logic [SLOT_W-1:0] next_slot;
   logic down;
   logic back_up;
-  logic row_plus;
-  logic row_minus;
   logic [PIX_W-1:0] next_row;
   logic [PIX_W-1:0] next_column;
 
@@ -233,8 +238,6 @@ module dm_resolve_lines
 
   assign down = ROW_PAIRS && !row_q[0] && !last_row_q;
   assign back_up = ROW_PAIRS && row_q[0];
-  assign row_plus = down || (last_column_q && !last_row_q);
-  assign row_minus = back_up && !last_column_q;
 
   always_comb begin
     next_row = row_q;
@@ -249,6 +252,24 @@ module dm_resolve_lines
       next_row = row_q + 1'b1;
     end
   end
+
+  // Whether the step from a position goes a row down or up
+  function automatic logic [1:0] row_moves(logic row_odd, logic last_row, logic last_column);
+    logic plus;
+    logic minus;
+    plus  = (ROW_PAIRS && !row_odd && !last_row) || (last_column && !last_row);
+    minus = ROW_PAIRS && row_odd && !last_column;
+    return {plus, minus};
+  endfunction
+
+  logic row_move_q;
+  logic row_down_q;
+  logic [1:0] first_moves;
+  logic [1:0] next_moves;
+
+  assign first_moves = row_moves(1'b0, 32'(height_q) <= 1, 32'(line_pixels_q) >= 32'(width_q));
+  assign next_moves = row_moves(next_row[0], 32'(next_row) + 1 >= 32'(height_q),
+                                32'(next_column) + 32'(line_pixels_q) >= 32'(width_q));
 
   function automatic logic [SLOT_W-1:0] first_slot(logic [SLOTS-1:0] slots);
     logic [SLOT_W-1:0] first;
@@ -270,12 +291,15 @@ module dm_resolve_lines
       last_column_q <= 1'b0;
       last_row_q <= 1'b0;
       in_area_q <= 1'b0;
+      row_move_q <= 1'b0;
+      row_down_q <= 1'b0;
     end else if (start_i) begin
       walk_q <= (slots_i != '0) ? WALK_SETUP : WALK_IDLE;
       slot_q <= first_slot(slots_i);
     end else begin
       unique case (walk_q)
-        WALK_SETUP: walk_q <= WALK_ORIGIN;
+        WALK_SETUP: walk_q <= WALK_ROW;
+        WALK_ROW:   walk_q <= WALK_ORIGIN;
         WALK_ORIGIN: begin
           walk_q <= WALK_LINES;
           row_q <= '0;
@@ -285,6 +309,8 @@ module dm_resolve_lines
           last_column_q <= (32'(line_pixels_q) >= 32'(width_q));
           last_row_q <= (32'(height_q) <= 1);
           in_area_q <= (x_q < pass_q.width) && (y_q < pass_q.height);
+          row_move_q <= |first_moves;
+          row_down_q <= first_moves[1];
         end
         WALK_LINES: begin
           if (step) begin
@@ -295,6 +321,8 @@ module dm_resolve_lines
             last_column_q <= (32'(next_column) + 32'(line_pixels_q) >= 32'(width_q));
             last_row_q <= (32'(next_row) + 1 >= 32'(height_q));
             in_area_q <= (x_q + next_column < pass_q.width) && (y_q + next_row < pass_q.height);
+            row_move_q <= |next_moves;
+            row_down_q <= next_moves[1];
             if (slot_done) begin
               if (last_slot) begin
                 walk_q <= WALK_IDLE;
@@ -310,27 +338,27 @@ module dm_resolve_lines
     end
   end
 
-  // Row addresses
-  logic [ADDR_W-1:0] row_below;
-  logic [ADDR_W-1:0] row_above;
-  logic [ADDR_W-1:0] source_below;
-  logic [ADDR_W-1:0] source_above;
+  // Row addresses. The negated pitch is formed while the origin is multiplied out.
+  logic [ADDR_W-1:0] pitch_down;
+  logic [ADDR_W-1:0] pitch_up_q;
+  logic [ADDR_W-1:0] row_delta;
+  logic [ADDR_W-1:0] source_delta;
 
-  assign row_below = row_address_q + ADDR_W'(pitch_q);
-  assign row_above = row_address_q - ADDR_W'(pitch_q);
-  assign source_below = source_row_q + (ADDR_W'(pitch_q) << 2);
-  assign source_above = source_row_q - (ADDR_W'(pitch_q) << 2);
+  assign pitch_down = ADDR_W'(pitch_q);
+  assign row_delta = row_down_q ? pitch_down : pitch_up_q;
+  assign source_delta = row_delta << 2;
+
+  always_ff @(posedge clk_i) begin
+    if (walk_q == WALK_ROW) pitch_up_q <= -pitch_down;
+  end
 
   always_ff @(posedge clk_i) begin
     if (walk_q == WALK_ORIGIN) begin
       row_address_q <= base_q + origin_q;
       source_row_q <= source_base_q + (origin_q << 2);
-    end else if (step && row_plus) begin
-      row_address_q <= row_below;
-      source_row_q <= source_below;
-    end else if (step && row_minus) begin
-      row_address_q <= row_above;
-      source_row_q <= source_above;
+    end else if (step && row_move_q) begin
+      row_address_q <= row_address_q + row_delta;
+      source_row_q <= source_row_q + source_delta;
     end
   end
 
@@ -356,7 +384,7 @@ module dm_resolve_lines
 
   // Checks
   `DM_ASSERT_KNOWN(a_start_known, start_i)
-  `DM_ASSERT_NEVER(a_start_while_busy, start_i && busy_o)
+  `DM_ASSERT_NEVER(a_start_while_busy, start_i && busy_o && !last_step_o)
   `DM_ASSERT_STABLE_HS(a_line_stable, line_valid_o, line_ready_i, line_o)
 
 endmodule

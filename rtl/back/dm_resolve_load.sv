@@ -17,6 +17,8 @@ module dm_resolve_load
     input  logic        [SLOTS-1:0] slots_i,
     input  tile_t                   tile_i,
     input  pass_state_t             pass_i,
+    output logic                    walked_o,
+    output logic [NUM_TILE_BUFFERS-1:0] pending_o,
     output logic                    idle_o,
 
     // Tile buffer write ports
@@ -51,6 +53,12 @@ module dm_resolve_load
   logic  load_line_ready;
   line_t load_line;
 
+  // The load walk is started only when the walker is idle and its lines are not counted
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  load_emit;
+  logic  load_last_step;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   dm_resolve_lines #(
       .ROW_PAIRS(1'b1)
   ) u_load_lines (
@@ -68,6 +76,8 @@ module dm_resolve_load
       .line_valid_o(load_line_valid),
       .line_ready_i(load_line_ready),
       .line_o      (load_line),
+      .emit_o      (load_emit),
+      .last_step_o (load_last_step),
       .busy_o      (load_lines_busy)
   );
 
@@ -457,6 +467,34 @@ module dm_resolve_load
   assign load_idle = (pair_busy_q == '0) && !open_q && !read_pending_q && !ahead_valid_q
       && !scatter_valid_q && !rd_req_valid_o;
 
+  // Lines of each buffer between their tag and the end of their scatter. A merged pair ends both
+  // of its lines in one step.
+  localparam int unsigned LineCountW = LoadTagW + 1;
+
+  logic [NUM_TILE_BUFFERS-1:0][LineCountW-1:0] lines_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lines_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < NUM_TILE_BUFFERS; b++) begin
+        logic taken;
+        logic [1:0] ended;
+        taken = tag_alloc && (load_line.buffer == 1'(b));
+        ended = '0;
+        if (scatter_line_end && (scatter_map_q.buffer == 1'(b))) begin
+          ended = scatter_merge_q ? 2'd2 : 2'd1;
+        end
+        lines_q[b] <= lines_q[b] + LineCountW'(taken) - LineCountW'(ended);
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NUM_TILE_BUFFERS; b++) begin : gen_pending
+    assign pending_o[b] = (lines_q[b] != '0);
+  end
+
+  assign walked_o = !load_lines_busy && !load_line_valid;
   assign idle_o = load_idle && !load_lines_busy && !load_line_valid;
   assign stream_free_o = !tag_alloc && (!rd_req_valid_o || rd_req_ready_i);
 

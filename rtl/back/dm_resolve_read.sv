@@ -51,6 +51,7 @@ module dm_resolve_read
     input  mem_wr_rsp_t wr_rsp_i,
 
     output logic idle_o,
+    output logic line_done_o,
     output logic writes_done_o
 );
 
@@ -637,6 +638,7 @@ module dm_resolve_read
   assign half_result_o = half_result;
   assign half_stream_busy_o = half_stream_busy;
   assign idle_o = reader_idle;
+  assign line_done_o = complete_any;
   assign writes_done_o = write_fifo_empty && (writes_q == '0);
 
   // Checks

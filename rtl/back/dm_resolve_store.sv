@@ -1,7 +1,9 @@
 // Store sequencing: takes each prepared tile command in order, waits for the tile's last group
-// and walks its block pairs as they drain, or walks the clear and streamed resolve lines of an
-// empty tile. It frees the buffer once the tile is read out and reports a job stored when its
-// last command is done and every write of it is acknowledged.
+// and walks its block pairs in the order they drain, or walks the clear and streamed resolve
+// lines of an empty tile. The buffer is handed on as soon as every block has drained, and each
+// pair is reported read out once the reader has completed every line walked for it, so the next
+// tile of the buffer can use the pair's blocks. A job is reported stored when its last command is
+// done and every write of it is acknowledged.
 
 `include "dm_assert.svh"
 
@@ -36,7 +38,12 @@ module dm_resolve_store
     output logic        lines_busy_o,
     output pass_state_t pass_o,
     input  logic        reader_idle_i,
+    input  logic        line_done_i,
     input  logic        writes_done_i,
+
+    // Blocks that still hold a stored tile's data, and that tile's size
+    output logic       [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] held_o,
+    output tile_size_e [NUM_TILE_BUFFERS-1:0]                          held_size_o,
 
     output logic busy_o
 );
@@ -70,22 +77,31 @@ module dm_resolve_store
   typedef enum logic [2:0] {
     STORE_IDLE,
     STORE_ISSUED,
-    STORE_PAIR,
-    STORE_PAIR_RUN,
+    STORE_PAIRS,
     STORE_DRAIN,
     STORE_EMPTY,
     STORE_STREAM,
     STORE_JOB
   } store_e;
 
+  localparam int unsigned Pairs = BLOCKS_PER_TILE_MAX / 2;
+  localparam int unsigned PairW = $clog2(Pairs);
+
   store_e store_q;
-  logic [2:0] pair_q;
+  logic [Pairs-1:0] pending_q;
   pass_state_t store_pass;
   logic store_partial;
-  logic [2:0] pairs;
+  logic [Pairs-1:0] tile_pairs;
+  logic [Pairs-1:0] pair_drained;
+  logic [Pairs-1:0] pair_ready;
+  logic drained_q;
+  logic pair_any;
+  logic [PairW-1:0] pair;
   logic [BLOCK_IN_TILE_W-1:0] pair_block;
-  logic pair_free;
   logic store_lines_busy;
+  logic walk_ready;
+  logic last_step;
+  logic store_emit;
   logic store_start;
   line_kind_e store_kind;
   logic [SLOTS-1:0] store_slots;
@@ -98,14 +114,32 @@ module dm_resolve_store
   assign store_partial = job_table_i[store_cmd.tile.job_slot].partial;
   always_comb begin
     unique case (store_cmd.tile.tile_size)
-      TILE_32X32: pairs = 3'd7;
-      TILE_32X16: pairs = 3'd3;
-      default:    pairs = 3'd1;
+      TILE_32X32: tile_pairs = Pairs'(8'hFF);
+      TILE_32X16: tile_pairs = Pairs'(8'h0F);
+      default:    tile_pairs = Pairs'(8'h03);
     endcase
   end
-  assign pair_block = {pair_q, 1'b0};
-  assign pair_free = !block_busy_i[store_cmd.tile.buffer][pair_block]
-      && !block_busy_i[store_cmd.tile.buffer][pair_block+1];
+
+  // Pairs go in drain order: the lowest pending pair whose two blocks have drained
+  for (genvar p = 0; p < Pairs; p++) begin : gen_pair_drained
+    assign pair_drained[p] = !block_busy_i[store_cmd.tile.buffer][2*p]
+        && !block_busy_i[store_cmd.tile.buffer][2*p+1];
+  end
+
+  assign pair_ready = pending_q & (pair_drained | {Pairs{drained_q}});
+
+  always_comb begin
+    pair_any = 1'b0;
+    pair = '0;
+    for (int signed p = Pairs - 1; p >= 0; p--) begin
+      if (pair_ready[p]) begin
+        pair_any = 1'b1;
+        pair = PairW'(p);
+      end
+    end
+  end
+
+  assign pair_block = {pair, 1'b0};
 
   always_comb begin
     logic [PIX_W-1:0] tile_x;
@@ -143,16 +177,110 @@ module dm_resolve_store
     end
   end
 
+  // A pair's walk starts in the clock the walk before it takes its last step, so the lines of
+  // consecutive pairs reach the reader without a gap. A tile that stores nothing walks no lines.
+  localparam int unsigned CountW = 8;
+
+  typedef struct packed {
+    logic buffer;
+    logic [PairW-1:0] pair;
+    logic [CountW-1:0] lines;
+  } release_t;
+
+  logic walkless;
+  logic pair_go;
+  logic release_push;
+  logic release_room;
+  logic release_valid;
+  logic release_pop;
+  release_t release_in;
+  release_t release_head;
+  logic store_walk_q;
+  logic [PairW-1:0] walk_pair_q;
+  logic walk_buffer_q;
+  logic reads_done;
+  logic [CountW-1:0] emitted_q;
+  logic [CountW-1:0] emitted_next;
+  logic [CountW-1:0] completed_q;
+  logic [CountW-1:0] completed_lag;
+  logic drained_now;
+  logic [BLOCKS_PER_TILE_MAX-1:0] tile_blocks;
+  logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] held_q;
+  tile_size_e [NUM_TILE_BUFFERS-1:0] held_size_q;
+
+  for (genvar k = 0; k < BLOCKS_PER_TILE_MAX; k++) begin : gen_tile_blocks
+    assign tile_blocks[k] = tile_pairs[k/2];
+  end
+
+  assign walk_ready = !store_lines_busy || last_step;
+  assign walkless = (store_slots == '0);
+  assign pair_go = (store_q == STORE_PAIRS) && pair_any && (walkless || walk_ready);
+  assign drained_now = (block_busy_i[store_cmd.tile.buffer] & tile_blocks) == '0;
+
   logic empty_cleared;
   assign empty_cleared = (store_q == STORE_EMPTY) && !store_lines_busy && reader_idle_i;
-  assign store_start = (store_q == STORE_PAIR && pair_free)
-      || (store_q == STORE_IDLE && store_valid && store_cmd.kind == TCMD_EMPTY)
-      || (empty_cleared && store_slots != '0);
+  // An empty tile's clear walk waits for the walker like a pair does
+  logic empty_go;
+  assign empty_go = (store_q == STORE_IDLE) && store_valid && (store_cmd.kind != TCMD_RENDER)
+      && walk_ready;
+  assign store_start = (pair_go && !walkless) || empty_go || (empty_cleared && store_slots != '0);
+
+  // Lines walked for pairs and lines the reader has completed. Lines complete in walk order as
+  // far as their reads go, so a pair is read out once the completed count reaches the count at
+  // the end of its walk.
+  assign emitted_next = emitted_q + CountW'(store_emit && store_walk_q);
+  assign release_push = (last_step && store_walk_q) || (pair_go && walkless);
+  assign release_in.buffer = (pair_go && walkless) ? store_cmd.tile.buffer : walk_buffer_q;
+  assign release_in.pair = (pair_go && walkless) ? pair : walk_pair_q;
+  assign release_in.lines = emitted_next;
+  assign completed_lag = completed_q - release_head.lines;
+  assign release_pop = release_valid && !completed_lag[CountW-1];
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(Pairs+1)-1:0] release_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  dm_fifo #(
+      .T    (release_t),
+      .DEPTH(Pairs)
+  ) u_release_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (release_push),
+      .in_ready_o (release_room),
+      .in_data_i  (release_in),
+      .out_valid_o(release_valid),
+      .out_ready_i(release_pop),
+      .out_data_o (release_head),
+      .count_o    (release_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_walk_q <= 1'b0;
+      walk_pair_q <= '0;
+      walk_buffer_q <= 1'b0;
+      emitted_q <= '0;
+      completed_q <= '0;
+    end else begin
+      emitted_q <= emitted_next;
+      completed_q <= completed_q + CountW'(line_done_i);
+      if (store_start) begin
+        store_walk_q <= (store_q == STORE_PAIRS);
+        walk_pair_q <= pair;
+        walk_buffer_q <= store_cmd.tile.buffer;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       store_q <= STORE_IDLE;
-      pair_q <= '0;
+      pending_q <= '0;
+      drained_q <= 1'b0;
+      held_q <= '0;
+      held_size_q <= '{default: TILE_32X32};
       stored_seq_q <= '0;
       tile_issued_clear_o <= '0;
       buffer_free_o <= '0;
@@ -162,35 +290,49 @@ module dm_resolve_store
       tile_issued_clear_o <= '0;
       buffer_free_o <= '0;
       job_stored_o <= 1'b0;
+
+      // The buffer goes to its next tile once every block has drained
+      if ((store_q == STORE_PAIRS || store_q == STORE_DRAIN) && !drained_q && drained_now) begin
+        drained_q <= 1'b1;
+        tile_issued_clear_o[store_cmd.tile.buffer] <= 1'b1;
+        buffer_free_o[store_cmd.tile.buffer] <= 1'b1;
+      end
+
+      if (release_pop) begin
+        held_q[release_head.buffer][2*release_head.pair] <= 1'b0;
+        held_q[release_head.buffer][2*release_head.pair+1] <= 1'b0;
+      end
+
       unique case (store_q)
-        STORE_IDLE: begin
-          pair_q <= '0;
-          if (store_valid) begin
-            store_q <= (store_cmd.kind == TCMD_RENDER) ? STORE_ISSUED : STORE_EMPTY;
+        // A tile's store starts only once its buffer's previous tile is read out, so its held
+        // bits are free, and the buffer is not freed for a third tile while a word of the first
+        // may still read the other clear value set
+        STORE_IDLE, STORE_ISSUED: begin
+          if (empty_go) begin
+            store_q <= STORE_EMPTY;
+          end else if (store_valid && store_cmd.kind != TCMD_RENDER) begin
+            store_q <= STORE_IDLE;
+          end else if (store_valid && tile_issued_i[store_cmd.tile.buffer]
+                       && held_q[store_cmd.tile.buffer] == '0) begin
+            pending_q <= tile_pairs;
+            drained_q <= 1'b0;
+            held_q[store_cmd.tile.buffer] <= tile_blocks;
+            held_size_q[store_cmd.tile.buffer] <= store_cmd.tile.tile_size;
+            store_q <= STORE_PAIRS;
+          end else if (store_valid) begin
+            store_q <= STORE_ISSUED;
           end
         end
-        STORE_ISSUED: begin
-          if (tile_issued_i[store_cmd.tile.buffer]) store_q <= STORE_PAIR;
-        end
-        STORE_PAIR: begin
-          if (pair_free) store_q <= STORE_PAIR_RUN;
-        end
-        STORE_PAIR_RUN: begin
-          if (!store_lines_busy) begin
-            if (pair_q == pairs) begin
-              store_q <= STORE_DRAIN;
-            end else begin
-              pair_q  <= pair_q + 1'b1;
-              store_q <= STORE_PAIR;
-            end
+        STORE_PAIRS: begin
+          if (pair_go) begin
+            pending_q[pair] <= 1'b0;
+            if (pending_q == (Pairs'(1) << pair)) store_q <= STORE_DRAIN;
           end
         end
+        // The next tile may start its walks while the reader still holds lines of this one,
+        // but a job is reported stored only once every line has been read and written
         STORE_DRAIN: begin
-          if (reader_idle_i) begin
-            tile_issued_clear_o[store_cmd.tile.buffer] <= 1'b1;
-            buffer_free_o[store_cmd.tile.buffer] <= 1'b1;
-            store_q <= STORE_JOB;
-          end
+          if (drained_q) store_q <= store_cmd.tile.last_of_job ? STORE_JOB : STORE_IDLE;
         end
         STORE_EMPTY: begin
           if (empty_cleared) store_q <= (store_slots != '0) ? STORE_STREAM : STORE_JOB;
@@ -201,7 +343,7 @@ module dm_resolve_store
         STORE_JOB: begin
           if (!store_cmd.tile.last_of_job) begin
             store_q <= STORE_IDLE;
-          end else if (writes_done_i) begin
+          end else if (reads_done && writes_done_i) begin
             job_stored_o <= 1'b1;
             job_stored_slot_o <= store_cmd.tile.job_slot;
             stored_seq_q <= stored_seq_q + 1'b1;
@@ -213,8 +355,10 @@ module dm_resolve_store
     end
   end
 
-  assign store_pop = (store_q == STORE_JOB)
-      && (!store_cmd.tile.last_of_job || (writes_done_i));
+  assign reads_done = !release_valid && !store_lines_busy;
+  assign store_pop = ((store_q == STORE_JOB)
+                      && (!store_cmd.tile.last_of_job || (reads_done && writes_done_i)))
+      || ((store_q == STORE_DRAIN) && drained_q && !store_cmd.tile.last_of_job);
 
   dm_resolve_lines u_store_lines (
       .clk_i       (clk_i),
@@ -231,12 +375,24 @@ module dm_resolve_store
       .line_valid_o(line_valid_o),
       .line_ready_i(line_ready_i),
       .line_o      (line_o),
+      .emit_o      (store_emit),
+      .last_step_o (last_step),
       .busy_o      (store_lines_busy)
   );
 
   assign stored_seq_o = stored_seq_q;
   assign lines_busy_o = store_lines_busy;
   assign pass_o = store_pass;
-  assign busy_o = store_valid || (store_q != STORE_IDLE);
+  assign held_o = held_q;
+  assign held_size_o = held_size_q;
+  assign busy_o = store_valid || (store_q != STORE_IDLE) || release_valid || (held_q != '0);
+
+  // Checks
+  `DM_ASSERT_IMPL(a_pair_pending, pair_go, pending_q[pair])
+  `DM_ASSERT_NEVER(a_release_overflow, release_push && !release_room)
+  `DM_ASSERT_IMPL(a_release_held, release_pop, held_q[release_head.buffer][2*release_head.pair])
+  `DM_ASSERT_IMPL(a_pair_held, pair_go, held_q[store_cmd.tile.buffer][2*pair])
+  `DM_ASSERT_NEVER(a_completed_ahead, line_done_i && completed_q == emitted_q)
+  `DM_ASSERT_NEVER(a_pairs_outside_tile, (pending_q & ~tile_pairs) != '0)
 
 endmodule

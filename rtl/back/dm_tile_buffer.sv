@@ -4,6 +4,10 @@
 // resolve unit is granted a port in the cycles that leave it free. Read data appears two cycles
 // after the request. Every word has a fast-clear bit: a marked word reads as its attachment's
 // clear value, and the first write to it fills the lanes it leaves out with that value.
+//
+// Each buffer keeps two sets of clear values and every word a bit naming its set, so the next
+// tile can be cleared block by block while the store still reads the previous tile's blocks,
+// whose marked words keep their own values.
 
 `include "dm_assert.svh"
 
@@ -49,7 +53,13 @@ module dm_tile_buffer
     input logic                      clear_set_valid_i,
     input logic                      clear_set_buffer_i,
     input logic      [MAX_TARGETS:0] clear_set_mask_i,
-    input tb_clear_t                 clear_set_i
+    input tb_clear_t                 clear_set_i,
+
+    // Later fast clear of blocks of the buffer's last clear. Users that clear whole buffers
+    // leave these ports unconnected.
+    input logic                           clear_mark_valid_i = 1'b0,
+    input logic                           clear_mark_buffer_i = 1'b0,
+    input logic [BLOCKS_PER_TILE_MAX-1:0] clear_mark_blocks_i = '0
 );
 
   localparam int unsigned ColorWords = 1 << TB_COLOR_ADDR_W;
@@ -66,9 +76,16 @@ module dm_tile_buffer
         && targets_cleared[clear_set_i.slot_target[j]];
   end
 
-  // Clear values: a 64-bit pattern per colour slot, which RGBA8 and RGB10A2 fill with two copies
-  logic [NUM_TILE_BUFFERS-1:0][TB_CLEAR_SLOTS-1:0][COLOR_W-1:0] slot_value_q;
-  logic [NUM_TILE_BUFFERS-1:0][STENCIL_W+DEPTH_W-1:0] depth_value_q;
+  // Clear values: a 64-bit pattern per colour slot, which RGBA8 and RGB10A2 fill with two copies.
+  // A clear writes the set that the buffer's previous clear did not use.
+  localparam int unsigned Sets = 2;
+
+  logic [NUM_TILE_BUFFERS-1:0][Sets-1:0][TB_CLEAR_SLOTS-1:0][COLOR_W-1:0] slot_value_q;
+  logic [NUM_TILE_BUFFERS-1:0][Sets-1:0][STENCIL_W+DEPTH_W-1:0] depth_value_q;
+  logic [NUM_TILE_BUFFERS-1:0] set_q;
+  logic new_set;
+
+  assign new_set = !set_q[clear_set_buffer_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -78,28 +95,79 @@ module dm_tile_buffer
       for (int unsigned j = 0; j < TB_CLEAR_SLOTS; j++) begin
         if (slots_cleared[j]) begin
           if (clear_set_i.format[clear_set_i.slot_target[j]] == FMT_RGBA16F) begin
-            slot_value_q[clear_set_buffer_i][j] <= clear_set_i.color[clear_set_i.slot_target[j]];
+            slot_value_q[clear_set_buffer_i][new_set][j] <=
+                clear_set_i.color[clear_set_i.slot_target[j]];
           end else begin
-            slot_value_q[clear_set_buffer_i][j] <= {
+            slot_value_q[clear_set_buffer_i][new_set][j] <= {
               2{clear_set_i.color[clear_set_i.slot_target[j]][TB_LANE_W-1:0]}
             };
           end
         end
       end
       if (clear_set_mask_i[MAX_TARGETS]) begin
-        depth_value_q[clear_set_buffer_i] <= {clear_set_i.stencil, clear_set_i.depth};
+        depth_value_q[clear_set_buffer_i][new_set] <= {clear_set_i.stencil, clear_set_i.depth};
       end
     end
   end
 
+  // What a clear leaves for its later block marks
+  logic [NUM_TILE_BUFFERS-1:0][TB_CLEAR_SLOTS-1:0] mark_slots_q;
+  logic [NUM_TILE_BUFFERS-1:0] mark_depth_q;
+  tile_size_e [NUM_TILE_BUFFERS-1:0] mark_size_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_q <= '0;
+      mark_slots_q <= '0;
+      mark_depth_q <= '0;
+      mark_size_q <= '{default: TILE_32X32};
+    end else if (clear_set_valid_i) begin
+      set_q[clear_set_buffer_i] <= new_set;
+      mark_slots_q[clear_set_buffer_i] <= slots_cleared;
+      mark_depth_q[clear_set_buffer_i] <= clear_set_mask_i[MAX_TARGETS];
+      mark_size_q[clear_set_buffer_i] <= clear_set_i.tile_size;
+    end
+  end
+
+  // Marks for the banks: the clear's own blocks, or a later mark under the last clear's settings
+  logic mark_valid;
+  logic mark_buffer;
+  logic mark_set;
+  logic [TB_CLEAR_SLOTS-1:0] mark_slots;
+  logic mark_depth;
+  tile_size_e mark_size;
+  logic [BLOCKS_PER_TILE_MAX-1:0] mark_blocks;
+
+  always_comb begin
+    if (clear_set_valid_i) begin
+      mark_valid  = 1'b1;
+      mark_buffer = clear_set_buffer_i;
+      mark_set    = new_set;
+      mark_slots  = slots_cleared;
+      mark_depth  = clear_set_mask_i[MAX_TARGETS];
+      mark_size   = clear_set_i.tile_size;
+      mark_blocks = ~clear_set_i.later_blocks;
+    end else begin
+      mark_valid  = clear_mark_valid_i;
+      mark_buffer = clear_mark_buffer_i;
+      mark_set    = set_q[clear_mark_buffer_i];
+      mark_slots  = mark_slots_q[clear_mark_buffer_i];
+      mark_depth  = mark_depth_q[clear_mark_buffer_i];
+      mark_size   = mark_size_q[clear_mark_buffer_i];
+      mark_blocks = clear_mark_blocks_i;
+    end
+  end
+
   // Clear words
-  logic [NUM_TILE_BUFFERS-1:0][TB_CLEAR_SLOTS-1:0][TB_WORD_W-1:0] color_fill;
-  logic [NUM_TILE_BUFFERS-1:0][TB_CLEAR_SLOTS-1:0][TB_WORD_W-1:0] depth_fill;
+  logic [NUM_TILE_BUFFERS-1:0][Sets-1:0][TB_CLEAR_SLOTS-1:0][TB_WORD_W-1:0] color_fill;
+  logic [NUM_TILE_BUFFERS-1:0][Sets-1:0][TB_CLEAR_SLOTS-1:0][TB_WORD_W-1:0] depth_fill;
 
   for (genvar b = 0; b < NUM_TILE_BUFFERS; b++) begin : gen_fill
-    for (genvar j = 0; j < TB_CLEAR_SLOTS; j++) begin : gen_slot
-      assign color_fill[b][j] = {FillRepeat{slot_value_q[b][j]}};
-      assign depth_fill[b][j] = {TB_LANES{depth_value_q[b]}};
+    for (genvar g = 0; g < Sets; g++) begin : gen_set
+      for (genvar j = 0; j < TB_CLEAR_SLOTS; j++) begin : gen_slot
+        assign color_fill[b][g][j] = {FillRepeat{slot_value_q[b][g][j]}};
+        assign depth_fill[b][g][j] = {TB_LANES{depth_value_q[b][g]}};
+      end
     end
   end
 
@@ -122,9 +190,12 @@ module dm_tile_buffer
         .side_wr_valid_i(rs_cwr_valid_i[k]),
         .side_wr_gnt_o  (rs_cwr_gnt_o[k]),
         .side_wr_i      (rs_cwr_i[k]),
-        .clear_valid_i  (clear_set_valid_i && (|slots_cleared)),
-        .clear_buffer_i (clear_set_buffer_i),
-        .clear_slots_i  (slots_cleared),
+        .mark_valid_i   (mark_valid && (|mark_slots)),
+        .mark_buffer_i  (mark_buffer),
+        .mark_set_i     (mark_set),
+        .mark_slots_i   (mark_slots),
+        .mark_size_i    (mark_size),
+        .mark_blocks_i  (mark_blocks),
         .fill_i         (color_fill)
     );
   end
@@ -147,15 +218,19 @@ module dm_tile_buffer
         .side_wr_valid_i(rs_dwr_valid_i[k]),
         .side_wr_gnt_o  (rs_dwr_gnt_o[k]),
         .side_wr_i      (rs_dwr_i[k]),
-        .clear_valid_i  (clear_set_valid_i && clear_set_mask_i[MAX_TARGETS]),
-        .clear_buffer_i (clear_set_buffer_i),
-        .clear_slots_i  ({TB_CLEAR_SLOTS{1'b1}}),
+        .mark_valid_i   (mark_valid && mark_depth),
+        .mark_buffer_i  (mark_buffer),
+        .mark_set_i     (mark_set),
+        .mark_slots_i   ({TB_CLEAR_SLOTS{1'b1}}),
+        .mark_size_i    (mark_size),
+        .mark_blocks_i  (mark_blocks),
         .fill_i         (depth_fill)
     );
   end
 
   // Checks
-  `DM_ASSERT_KNOWN(a_clear_known, clear_set_valid_i)
+  `DM_ASSERT_KNOWN(a_clear_known, {clear_set_valid_i, clear_mark_valid_i})
+  `DM_ASSERT_NEVER(a_clear_and_mark, clear_set_valid_i && clear_mark_valid_i)
   `DM_STATIC_ASSERT(gen_words_check, ColorWords == 256 && DepthWords == 64)
   `DM_STATIC_ASSERT(gen_slots_check, TB_CLEAR_SLOTS == 8 && FillRepeat == 8)
 

@@ -2,9 +2,10 @@
 //
 // The main port (depth or blend) always wins the port of the buffer it names; the side port
 // (resolve) is granted when the main port leaves that buffer's port free. A word's fast-clear
-// bit selects the fill word of its slot (the top three address bits) on a read and merges it into
-// the lanes a write leaves out. A read in the cycle of a write to the same word sees the old
-// word.
+// bit selects the fill word of its slot (the top three address bits) from the value set that its
+// set bit names, on a read and merged into the lanes a write leaves out. A mark sets the bits of
+// the words of the named slots and blocks. A read in the cycle of a write to the same word sees
+// the old word.
 //
 // Writes are registered and reach the RAM one clock after their request, which keeps the port
 // select and the fast-clear lookup off the macro's write mask. A read in that clock takes the
@@ -35,10 +36,13 @@ module dm_tile_buffer_bank
     output logic                       side_wr_gnt_o,
     input  tb_wr_req_t                 side_wr_i,
 
-    input logic                                                        clear_valid_i,
-    input logic                                                        clear_buffer_i,
-    input logic [  TB_CLEAR_SLOTS-1:0]                                    clear_slots_i,
-    input logic [NUM_TILE_BUFFERS-1:0][TB_CLEAR_SLOTS-1:0][TB_WORD_W-1:0] fill_i
+    input logic                                  mark_valid_i,
+    input logic                                  mark_buffer_i,
+    input logic                                  mark_set_i,
+    input logic                [TB_CLEAR_SLOTS-1:0] mark_slots_i,
+    input tile_size_e                            mark_size_i,
+    input logic           [BLOCKS_PER_TILE_MAX-1:0] mark_blocks_i,
+    input logic [NUM_TILE_BUFFERS-1:0][1:0][TB_CLEAR_SLOTS-1:0][TB_WORD_W-1:0] fill_i
 );
 
   localparam int unsigned Words = 1 << WORD_ADDR_W;
@@ -52,8 +56,26 @@ module dm_tile_buffer_bank
     return (32'(addr) >> WORD_ADDR_W) == 0;
   endfunction
 
-  // Fast-clear bits
+  // Block of a word. Depth words hold the quad alone; in colour words of tiles below 32x32 the
+  // upper quad bits carry layer bits instead.
+  function automatic logic [BLOCK_IN_TILE_W-1:0] block_of(logic [WORD_ADDR_W-1:0] addr,
+                                                          tile_size_e size);
+    logic [BLOCK_IN_TILE_W-1:0] block;
+    block = BLOCK_IN_TILE_W'(addr >> 2);
+    if (WORD_ADDR_W > TB_DEPTH_ADDR_W) begin
+      if (size == TILE_32X16) block[3] = 1'b0;
+      if (size == TILE_16X16) block[3:2] = 2'b00;
+    end
+    return block;
+  endfunction
+
+  function automatic logic mark_hits(logic [WORD_ADDR_W-1:0] addr);
+    return mark_slots_i[slot_of(addr)] && mark_blocks_i[block_of(addr, mark_size_i)];
+  endfunction
+
+  // Fast-clear bits and the value set of each marked word
   logic [NUM_TILE_BUFFERS-1:0][Words-1:0] marked_q;
+  logic [NUM_TILE_BUFFERS-1:0][Words-1:0] set_q;
 
   // Port ownership
   logic [NUM_TILE_BUFFERS-1:0] rd_en;
@@ -86,10 +108,14 @@ module dm_tile_buffer_bank
   // Fast-clear bits at both write addresses, looked up before the port select
   logic [NUM_TILE_BUFFERS-1:0] main_wr_marked;
   logic [NUM_TILE_BUFFERS-1:0] side_wr_marked;
+  logic [NUM_TILE_BUFFERS-1:0] main_wr_set;
+  logic [NUM_TILE_BUFFERS-1:0] side_wr_set;
 
   for (genvar b = 0; b < NUM_TILE_BUFFERS; b++) begin : gen_wr_marked
     assign main_wr_marked[b] = marked_q[b][main_wr_addr];
     assign side_wr_marked[b] = marked_q[b][side_wr_addr];
+    assign main_wr_set[b] = set_q[b][main_wr_addr];
+    assign side_wr_set[b] = set_q[b][side_wr_addr];
   end
 
   // Registered writes
@@ -98,6 +124,7 @@ module dm_tile_buffer_bank
   logic [NUM_TILE_BUFFERS-1:0][TB_LANES-1:0] wr_lanes_q;
   logic [NUM_TILE_BUFFERS-1:0][TB_WORD_W-1:0] wr_data_q;
   logic [NUM_TILE_BUFFERS-1:0] wr_marked_q;
+  logic [NUM_TILE_BUFFERS-1:0] wr_set_q;
   logic [NUM_TILE_BUFFERS-1:0][TB_LANES-1:0] last_lanes_q;
   logic [NUM_TILE_BUFFERS-1:0][TB_WORD_W-1:0] last_data_q;
 
@@ -137,13 +164,14 @@ module dm_tile_buffer_bank
         wr_lanes_q[b]  <= main_wr_here ? main_wr_i.lane_en : side_wr_i.lane_en;
         wr_data_q[b]   <= main_wr_here ? main_wr_i.data : side_wr_i.data;
         wr_marked_q[b] <= main_wr_here ? main_wr_marked[b] : side_wr_marked[b];
+        wr_set_q[b]    <= main_wr_here ? main_wr_set[b] : side_wr_set[b];
       end
     end
 
     // RAM write with the clear value merged into the lanes left out
     assign wr_en[b]   = wr_valid_q[b];
     assign wr_addr[b] = wr_addr_q[b];
-    assign fill_word  = fill_i[b][slot_of(wr_addr_q[b])];
+    assign fill_word  = fill_i[b][wr_set_q[b]][slot_of(wr_addr_q[b])];
 
     always_comb begin
       wr_lanes[b] = wr_lanes_q[b];
@@ -174,12 +202,20 @@ module dm_tile_buffer_bank
         if (req_en) begin
           marked_q[b][req_addr] <= 1'b0;
         end
-        if (clear_valid_i && (clear_buffer_i == 1'(b))) begin
+        if (mark_valid_i && (mark_buffer_i == 1'(b))) begin
           for (int unsigned a = 0; a < Words; a++) begin
-            if (clear_slots_i[slot_of(WORD_ADDR_W'(a))]) begin
+            if (mark_hits(WORD_ADDR_W'(a))) begin
               marked_q[b][a] <= 1'b1;
             end
           end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (mark_valid_i && (mark_buffer_i == 1'(b))) begin
+        for (int unsigned a = 0; a < Words; a++) begin
+          if (mark_hits(WORD_ADDR_W'(a))) set_q[b][a] <= mark_set_i;
         end
       end
     end
@@ -205,10 +241,12 @@ module dm_tile_buffer_bank
   logic main_valid_q;
   logic main_buffer_q;
   logic main_marked_q;
+  logic main_set_q;
   logic [SlotW-1:0] main_slot_q;
   logic side_valid_q;
   logic side_buffer_q;
   logic side_marked_q;
+  logic side_set_q;
   logic [SlotW-1:0] side_slot_q;
   logic main_forward_q;
   logic side_forward_q;
@@ -253,18 +291,20 @@ module dm_tile_buffer_bank
     if (main_rd_valid_i) begin
       main_buffer_q  <= main_rd_i.buffer;
       main_marked_q  <= marked_q[main_rd_i.buffer][main_rd_addr];
+      main_set_q     <= set_q[main_rd_i.buffer][main_rd_addr];
       main_slot_q    <= slot_of(main_rd_addr);
       main_forward_q <= main_forward;
     end
     if (side_rd_gnt_o) begin
       side_buffer_q  <= side_rd_i.buffer;
       side_marked_q  <= marked_q[side_rd_i.buffer][side_rd_addr];
+      side_set_q     <= set_q[side_rd_i.buffer][side_rd_addr];
       side_slot_q    <= slot_of(side_rd_addr);
       side_forward_q <= side_forward;
     end
     if (main_valid_q) begin
       if (main_marked_q) begin
-        main_data_q <= fill_i[main_buffer_q][main_slot_q];
+        main_data_q <= fill_i[main_buffer_q][main_set_q][main_slot_q];
       end else if (main_forward_q) begin
         main_data_q <= main_merged;
       end else begin
@@ -273,7 +313,7 @@ module dm_tile_buffer_bank
     end
     if (side_valid_q) begin
       if (side_marked_q) begin
-        side_data_q <= fill_i[side_buffer_q][side_slot_q];
+        side_data_q <= fill_i[side_buffer_q][side_set_q][side_slot_q];
       end else if (side_forward_q) begin
         side_data_q <= side_merged;
       end else begin
@@ -287,16 +327,19 @@ module dm_tile_buffer_bank
 
   // Checks
   `DM_ASSERT_KNOWN(a_valid_known, {main_rd_valid_i, main_wr_valid_i, side_rd_valid_i,
-                                   side_wr_valid_i, clear_valid_i})
+                                   side_wr_valid_i, mark_valid_i})
   `DM_ASSERT_IMPL(a_main_rd_addr, main_rd_valid_i, main_rd_addr_ok)
   `DM_ASSERT_IMPL(a_side_rd_addr, side_rd_valid_i, side_rd_addr_ok)
   `DM_ASSERT_IMPL(a_main_wr_addr, main_wr_valid_i, addr_fits(main_wr_i.addr))
   `DM_ASSERT_IMPL(a_side_wr_addr, side_wr_valid_i, addr_fits(side_wr_i.addr))
-  `DM_ASSERT_NEVER(a_clear_during_write, clear_valid_i && (
-                   (main_wr_valid_i && (main_wr_i.buffer == clear_buffer_i))
-                   || (side_wr_gnt_o && (side_wr_i.buffer == clear_buffer_i))))
+  `DM_ASSERT_NEVER(a_mark_during_write, mark_valid_i && (
+                   (main_wr_valid_i && (main_wr_i.buffer == mark_buffer_i)
+                    && mark_hits(main_wr_addr))
+                   || (side_wr_gnt_o && (side_wr_i.buffer == mark_buffer_i)
+                       && mark_hits(side_wr_addr))))
   `DM_ASSERT_NEVER(a_forward_not_marked, main_valid_q && main_forward_q && main_marked_q)
-  `DM_ASSERT_NEVER(a_clear_during_read, clear_valid_i && rd_en[clear_buffer_i])
+  `DM_ASSERT_NEVER(a_mark_during_read, mark_valid_i && rd_en[mark_buffer_i]
+                   && mark_hits(rd_addr[mark_buffer_i]))
   `DM_ASSERT_IMPL(a_side_rd_only_free, side_rd_gnt_o,
                   !(main_rd_valid_i && main_rd_i.buffer == side_rd_i.buffer))
 

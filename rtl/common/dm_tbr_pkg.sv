@@ -670,9 +670,12 @@ package dm_tbr_pkg;
 
   // Fast-clear values of one buffer, latched when its tile starts. A colour word's clear slot is
   // the top three bits of its address, and slot_target names the target whose layer sits there.
+  // The blocks named in later_blocks are left for later marks and the others cleared at once.
   localparam int unsigned TB_CLEAR_SLOTS = 8;
 
   typedef struct packed {
+    tile_size_e tile_size;
+    logic [BLOCKS_PER_TILE_MAX-1:0] later_blocks;
     logic [MAX_TARGETS-1:0][COLOR_W-1:0] color;
     color_format_e [MAX_TARGETS-1:0] format;
     logic [TB_CLEAR_SLOTS-1:0] slot_used;

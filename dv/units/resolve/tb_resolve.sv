@@ -61,6 +61,10 @@ module tb_resolve;
   logic clear_buffer;
   logic [MAX_TARGETS:0] clear_mask;
   tb_clear_t clear;
+  logic mark_valid;
+  logic mark_buffer;
+  logic [BLOCKS_PER_TILE_MAX-1:0] mark_blocks;
+  logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_ready;
   logic rd_req_valid;
   logic rd_req_ready;
   mem_rd_req_t rd_req;
@@ -116,6 +120,9 @@ module tb_resolve;
       .clear_set_buffer_o (clear_buffer),
       .clear_set_mask_o   (clear_mask),
       .clear_set_o        (clear),
+      .clear_mark_valid_o (mark_valid),
+      .clear_mark_buffer_o(mark_buffer),
+      .clear_mark_blocks_o(mark_blocks),
       .rd_req_valid_o     (rd_req_valid),
       .rd_req_ready_i     (rd_req_ready),
       .rd_req_o           (rd_req),
@@ -127,6 +134,7 @@ module tb_resolve;
       .wr_rsp_valid_i     (wr_rsp_valid),
       .wr_rsp_i           (wr_rsp),
       .tile_loaded_o      (tile_loaded),
+      .block_ready_o      (block_ready),
       .buffer_free_o      (buffer_free),
       .job_stored_o       (job_stored),
       .job_stored_slot_o  (job_stored_slot),
@@ -163,7 +171,10 @@ module tb_resolve;
       .clear_set_valid_i (clear_valid),
       .clear_set_buffer_i(clear_buffer),
       .clear_set_mask_i  (clear_mask),
-      .clear_set_i       (clear)
+      .clear_set_i       (clear),
+      .clear_mark_valid_i (mark_valid),
+      .clear_mark_buffer_i(mark_buffer),
+      .clear_mark_blocks_i(mark_blocks)
   );
 
   int unsigned errors;
@@ -193,20 +204,24 @@ module tb_resolve;
     logic [MEM_TAG_W-1:0] tag;
     logic [LINE_W-1:0] data;
     bit second;
+    int tile;
   } read_t;
   typedef struct {
     int due;
     mem_wr_req_t req;
   } write_t;
-  // Rate measurement per tile of a rate pass: clocks from its first load response to
-  // tile_loaded, which leaves out the memory latency, and from its first to its last store request
+  // Rate measurement per tile of a rate pass: its returned load beats and its store requests
   bit rate_mode;
   bit force_wide;
   int unsigned span_first[2][4];
   int unsigned span_last[2][4];
   int unsigned span_lines[2][4];
   int load_tile;
-  bit load_open;
+  int unsigned beat_first[4];
+  int unsigned beat_last[4];
+  int unsigned beats[4];
+  int unsigned loaded_at[4];
+  int unsigned tiles_loaded;
 
   task automatic rate_note(int kind, longint addr);
     longint offset;
@@ -253,9 +268,10 @@ module tb_resolve;
       r.second = 0;
       for (int b = 0; b < LINE_BYTES; b++) r.data[8*b+:8] = memory_byte(base + b);
       foreach (reads[i]) if (reads[i].tag == r.tag) fail("read tag reused while in flight");
+      rate_note(0, base);
+      r.tile = load_tile;
       reads.push_back(r);
       lines_read++;
-      rate_note(0, base);
     end
     if (wr_req_valid && wr_req_ready) begin
       write_t w;
@@ -283,9 +299,10 @@ module tb_resolve;
         rd_rsp.last = reads[i].second;
         rd_rsp.data = reads[i].second ? reads[i].data[LINE_W-1:AXI_DATA_W]
                                       : reads[i].data[AXI_DATA_W-1:0];
-        if (rate_mode && !load_open) begin
-          load_open = 1;
-          span_first[0][load_tile] = cycle;
+        if (rate_mode) begin
+          if (beats[reads[i].tile] == 0) beat_first[reads[i].tile] = cycle;
+          beat_last[reads[i].tile] = cycle;
+          beats[reads[i].tile]++;
         end
         if (reads[i].second) reads.delete(i);
         else reads[i].second = 1;
@@ -409,9 +426,11 @@ module tb_resolve;
         if (layers_used() > ((pass.tile_size == TILE_32X32) ? 4 : 8)) pass.target[t].enable = 1'b0;
       end
     end
-    // A rate pass loads one RGBA8 target and stores its samples (1x) or its resolve (4x)
+    // A rate pass has one RGBA8 target. Cases 1 and 2 load it and store nothing, at 1x and 4x,
+    // and cases 3 and 4 clear it and store its samples (1x) or its resolve (4x), so that each
+    // measured direction runs without waiting for the other.
     if (rate_case != 0) begin
-      pass.msaa4 = (rate_case == 2);
+      pass.msaa4 = (rate_case % 2 == 0);
       pass.tile_size = TILE_32X32;
       pass.width = 13'(64);
       pass.height = 13'(64);
@@ -421,13 +440,18 @@ module tb_resolve;
       tiles_y = 2;
       for (int t = 0; t < MAX_TARGETS; t++) pass.target[t].enable = (t == 0);
       pass.target[0].format = FMT_RGBA8;
-      pass.target[0].load_op = LOAD_LOAD;
-      pass.target[0].store_op = pass.msaa4 ? STORE_RESOLVE : STORE_SAMPLES;
+      pass.target[0].load_op = (rate_case <= 2) ? LOAD_LOAD : LOAD_CLEAR;
+      pass.target[0].store_op = (rate_case <= 2) ? STORE_NONE
+                              : (pass.msaa4 ? STORE_RESOLVE : STORE_SAMPLES);
       pass.target[0].pitch = 20'(256);
     end
-    // A busy scene loads every attachment, so that scatter steps meet the main port
+    // A busy scene loads and stores every target, so that scatter steps and store reads meet the
+    // main port
     if (main_busy) begin
-      for (int t = 0; t < MAX_TARGETS; t++) pass.target[t].load_op = LOAD_LOAD;
+      for (int t = 0; t < MAX_TARGETS; t++) begin
+        pass.target[t].load_op = LOAD_LOAD;
+        if (pass.target[t].store_op == STORE_NONE) pass.target[t].store_op = STORE_SAMPLES;
+      end
     end
     if (wide && layers_used() > 4) wide_passes++;
     if (streamed) streamed_passes++;
@@ -564,6 +588,9 @@ module tb_resolve;
   } render_e;
   render_e render_state[NUM_TILE_BUFFERS];
   int render_entry[NUM_TILE_BUFFERS];
+  int render_tx[NUM_TILE_BUFFERS];
+  bit fast_drain[NUM_TILE_BUFFERS];
+  int render_ty[NUM_TILE_BUFFERS];
   sample_t render_samples[NUM_TILE_BUFFERS][$];
 
   // Tile buffer position of a sample, as the pixel specification lays it out
@@ -612,6 +639,9 @@ module tb_resolve;
     int count;
     e = entries[render_queue[b].pop_front()];
     render_entry[b] = e.model;
+    render_tx[b] = int'(e.cmd.tile.tx);
+    fast_drain[b] = 1'($urandom);
+    render_ty[b] = int'(e.cmd.tile.ty);
     render_samples[b].delete();
     count = rate_mode ? 0 : $urandom_range(0, 200);
     for (int i = 0; i < count; i++) begin
@@ -637,6 +667,16 @@ module tb_resolve;
   endtask
 
   // One sample per cycle and buffer through the main ports
+  // A sample may be written once the resolve unit reports its block ready, which a tile that
+  // takes its buffer during the previous tile's store waits for
+  function automatic bit sample_ready(int b, sample_t smp);
+    int lx;
+    int ly;
+    lx = smp.x - render_tx[b] * tile_w;
+    ly = smp.y - render_ty[b] * tile_h;
+    return block_ready[b][(ly / 8) * (tile_w / 8) + lx / 8];
+  endfunction
+
   task automatic render_drive();
     bl_wr_valid = '0;
     dp_wr_valid = '0;
@@ -646,7 +686,8 @@ module tb_resolve;
           tile_issued[b]  = 1'b1;
           render_state[b] = R_DRAIN;
           if (rate_mode) block_busy[b] = '0;
-        end else if (!(bl_wr_valid != '0 || dp_wr_valid != '0) && $urandom_range(0, 1) == 0) begin
+        end else if (!(bl_wr_valid != '0 || dp_wr_valid != '0) && $urandom_range(0, 1) == 0
+                     && sample_ready(b, render_samples[b][0])) begin
           sample_t smp;
           int bank;
           int addr;
@@ -671,6 +712,9 @@ module tb_resolve;
           end
         end
       end else if (render_state[b] == R_DRAIN) begin
+        // Half the tiles drain at once, so that the next tile of the buffer arrives while most
+        // of the store is still to come
+        if (fast_drain[b]) block_busy[b] = '0;
         if (block_busy[b] != '0 && $urandom_range(0, 3) == 0) begin
           int k;
           k = $urandom_range(0, BLOCKS_PER_TILE_MAX - 1);
@@ -697,6 +741,7 @@ module tb_resolve;
       logic buffer;
       buffer = 1'($urandom);
       if (clear_valid && clear_buffer == buffer) continue;
+      if (mark_valid && mark_buffer == buffer) continue;
       if (!bl_wr_valid[k] && $urandom_range(0, 1) == 0) begin
         bl_wr_valid[k] = 1'b1;
         bl_wr[k] = '0;
@@ -735,6 +780,7 @@ module tb_resolve;
   // -----------------------------------------------------------------------------------------
 
   bit cmd_taken;
+  int unsigned early_tiles;
 
 
   task automatic edge_events();
@@ -744,8 +790,13 @@ module tb_resolve;
     if (cmd_taken) next_entry++;
     for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
       if (tile_loaded[b]) begin
-        if (rate_mode) span_last[0][load_tile] = cycle;
-        load_open = 0;
+        for (int k = 0; k < (tile_w / 8) * (tile_h / 8); k++) begin
+          if (!block_ready[b][k]) begin
+            early_tiles++;
+            break;
+          end
+        end
+        if (rate_mode && tiles_loaded < 4) loaded_at[tiles_loaded++] = cycle;
         if (render_queue[b].size() == 0) fail("tile loaded without a command");
         else start_render(b);
       end
@@ -843,40 +894,51 @@ module tb_resolve;
     end
   endtask
 
-  // Each rate pass is four 32x32 tiles of one RGBA8 target, loaded and stored with a memory that
-  // is always ready. A tile's store of 4 KB resolved RGBA8 must take 128 clocks (32 B/clk), and
-  // loads must also run at 32 B/clk.
+  // Each rate pass is four 32x32 tiles of one RGBA8 target, loaded or stored back to back with
+  // a memory that is always ready and returns one beat per clock. The rates are taken in steady
+  // state, from the first event of tile 1 to the last event of tile 3, so that a gap between
+  // tiles counts: returned load beats, which stop when the unit runs out of tags, and store
+  // requests. Loads must run at 32 B/clk at 1x and 4x, and stores of RGBA8 samples and of their
+  // resolve too. The clocks from a tile's first returned beat to its tile_loaded pulse are
+  // printed as the load latency.
   task automatic run_rates();
-    string names[3] = '{"", "1x RGBA8 samples", "4x RGBA8 resolve"};
-    real load_rate[3];
-    real store_rate[3];
-    for (int rate_case = 1; rate_case <= 2; rate_case++) begin
-      int unsigned lines[2];
-      int unsigned clocks[2];
+    string names[5] = '{"", "1x RGBA8 load", "4x RGBA8 load", "1x RGBA8 store", "4x RGBA8 resolve store"};
+    real rate[5];
+    for (int rate_case = 1; rate_case <= 4; rate_case++) begin
+      int unsigned lines;
+      int unsigned clocks;
       span_lines = '{default: 0};
+      beats = '{default: 0};
+      tiles_loaded = 0;
       run_scenario(0, 0, rate_case);
-      for (int kind = 0; kind < 2; kind++) begin
-        lines[kind]  = 0;
-        clocks[kind] = 0;
-        for (int tile = 0; tile < 4; tile++) begin
-          lines[kind] += span_lines[kind][tile];
-          clocks[kind] += span_last[kind][tile] - span_first[kind][tile] + 1;
+      rate[rate_case] = 0.0;
+      if (rate_case <= 2) begin
+        int unsigned tile_clocks;
+        if (tiles_loaded != 4 || beats[1] == 0 || beats[3] == 0) begin
+          fail($sformatf("%s: the pass did not load four tiles", names[rate_case]));
+          continue;
         end
+        lines = (beats[1] + beats[2] + beats[3]) / 2;
+        clocks = beat_last[3] - beat_first[1] + 1;
+        tile_clocks = 0;
+        for (int tile = 0; tile < 4; tile++) tile_clocks += loaded_at[tile] - beat_first[tile] + 1;
+        rate[rate_case] = 64.0 * real'(lines) / real'(clocks);
+        $display("resolve rate: %s %0.1f B/clk (%0d lines in %0d clocks), latency %0d clocks %s",
+                 names[rate_case], rate[rate_case], lines, clocks, tile_clocks / 4,
+                 "a tile from first beat to tile_loaded");
+      end else begin
+        if (span_lines[1][1] == 0 || span_lines[1][3] == 0) begin
+          fail($sformatf("%s: the pass did not store four tiles", names[rate_case]));
+          continue;
+        end
+        lines = span_lines[1][1] + span_lines[1][2] + span_lines[1][3];
+        clocks = span_last[1][3] - span_first[1][1] + 1;
+        rate[rate_case] = 64.0 * real'(lines) / real'(clocks);
+        $display("resolve rate: %s %0.1f B/clk (%0d lines in %0d clocks)", names[rate_case],
+                 rate[rate_case], lines, clocks);
       end
-      load_rate[rate_case]  = 64.0 * real'(lines[0]) / real'(clocks[0]);
-      store_rate[rate_case] = 64.0 * real'(lines[1]) / real'(clocks[1]);
-      $display("resolve rate: %s, load %0.1f B/clk (%0d lines in %0d clocks), %s", names[rate_case],
-               load_rate[rate_case], lines[0], clocks[0],
-               $sformatf("store %0.1f B/clk (%0d lines in %0d clocks)", store_rate[rate_case],
-                         lines[1], clocks[1]));
-    end
-    if (store_rate[2] < 32.0) begin
-      fail($sformatf("resolved RGBA8 stores at %0.1f B/clk, below 32 B/clk", store_rate[2]));
-    end
-    for (int rate_case = 1; rate_case <= 2; rate_case++) begin
-      if (load_rate[rate_case] < 32.0) begin
-        fail($sformatf("%s loads at %0.1f B/clk, below 32 B/clk", names[rate_case],
-                       load_rate[rate_case]));
+      if (rate[rate_case] < 32.0) begin
+        fail($sformatf("%s at %0.1f B/clk, below 32 B/clk", names[rate_case], rate[rate_case]));
       end
     end
   endtask
@@ -924,6 +986,7 @@ module tb_resolve;
     streamed_passes = 0;
     half_resolves = 0;
     half_streams = 0;
+    early_tiles = 0;
     rst_n = 1'b0;
     tcmd_valid = 1'b0;
     tcmd = '0;
@@ -972,6 +1035,7 @@ module tb_resolve;
       if (wide_passes == 0) fail("no 4x pass with more than four colour layers");
       if (half_resolves == 0 || half_streams == 0) fail("no RGBA16F resolve stored or streamed");
       if (scatter_held == 0 || reads_held == 0) fail("no scatter write or buffer read held back");
+      if (early_tiles == 0) fail("no tile took its buffer before the previous store read it out");
     end
     $display("resolve: %0d lines read, %0d lines written", lines_read, lines_written);
     $display("resolve: empty tiles resolved from memory, %0d touched and %0d loaded",
@@ -981,6 +1045,7 @@ module tb_resolve;
              half_streams);
     $display("resolve: grants held back in %0d scatter and %0d read cycles", scatter_held,
              reads_held);
+    $display("resolve: %0d tiles loaded before their buffer was read out", early_tiles);
     if (errors == 0) $display("tb_resolve PASS");
     else $display("tb_resolve FAIL (%0d errors)", errors);
     $finish(errors != 0);

@@ -30,6 +30,9 @@ module tb_tile_buffer;
   logic                                      clear_buffer;
   logic       [MAX_TARGETS:0]                clear_mask;
   tb_clear_t                                 clear;
+  logic                                      mark_valid;
+  logic                                      mark_buffer;
+  logic       [BLOCKS_PER_TILE_MAX-1:0]      mark_blocks;
 
   dm_tile_buffer dut (
       .clk_i             (clk),
@@ -61,13 +64,24 @@ module tb_tile_buffer;
       .clear_set_valid_i (clear_valid),
       .clear_set_buffer_i(clear_buffer),
       .clear_set_mask_i  (clear_mask),
-      .clear_set_i       (clear)
+      .clear_set_i       (clear),
+      .clear_mark_valid_i (mark_valid),
+      .clear_mark_buffer_i(mark_buffer),
+      .clear_mark_blocks_i(mark_blocks)
   );
 
   // Model state
   logic [TB_WORD_W-1:0] mem[Kinds][NUM_TILE_BUFFERS][TB_BANKS][256];
   bit marked[Kinds][NUM_TILE_BUFFERS][TB_BANKS][256];
-  tb_clear_t values[NUM_TILE_BUFFERS];
+  bit word_set[Kinds][NUM_TILE_BUFFERS][TB_BANKS][256];
+  tb_clear_t values[NUM_TILE_BUFFERS][2];
+
+  // Each clear writes the value set its buffer's previous clear did not use, and later marks
+  // follow that clear's slots, depth flag and tile size
+  bit cur_set[NUM_TILE_BUFFERS];
+  bit [7:0] last_slots[NUM_TILE_BUFFERS];
+  bit last_depth[NUM_TILE_BUFFERS];
+  tile_size_e last_size[NUM_TILE_BUFFERS];
 
   typedef struct {
     int unsigned due;
@@ -83,6 +97,7 @@ module tb_tile_buffer;
   int unsigned side_grants = 0;
   int unsigned side_refusals = 0;
   int unsigned cleared_slots = 0;
+  int unsigned marks = 0;
   int unsigned cycle = 0;
 
   function automatic int words_of(int kind);
@@ -91,23 +106,51 @@ module tb_tile_buffer;
 
   // Colour clear values per slot (the word address bits 7:5), as the target that owns the slot
   // gave them
-  logic [63:0] slot_values[NUM_TILE_BUFFERS][8];
-  color_format_e slot_formats[NUM_TILE_BUFFERS][8];
+  logic [63:0] slot_values[NUM_TILE_BUFFERS][2][8];
+  color_format_e slot_formats[NUM_TILE_BUFFERS][2][8];
 
-  function automatic logic [TB_WORD_W-1:0] fill_of(int kind, int buffer, int addr);
+  function automatic logic [TB_WORD_W-1:0] fill_of(int kind, int buffer, int set, int addr);
     int slot;
-    if (kind == 1) return {TB_LANES{values[buffer].stencil, values[buffer].depth}};
+    if (kind == 1) return {TB_LANES{values[buffer][set].stencil, values[buffer][set].depth}};
     slot = addr >> 5;
-    if (slot_formats[buffer][slot] == FMT_RGBA16F) begin
-      return {(TB_WORD_W / 64) {slot_values[buffer][slot]}};
+    if (slot_formats[buffer][set][slot] == FMT_RGBA16F) begin
+      return {(TB_WORD_W / 64) {slot_values[buffer][set][slot]}};
     end
-    return {TB_LANES{slot_values[buffer][slot][31:0]}};
+    return {TB_LANES{slot_values[buffer][set][slot][31:0]}};
   endfunction
 
   function automatic logic [TB_WORD_W-1:0] read_model(int kind, int buffer, int bank, int addr);
-    if (marked[kind][buffer][bank][addr]) return fill_of(kind, buffer, addr);
+    if (marked[kind][buffer][bank][addr]) begin
+      return fill_of(kind, buffer, int'(word_set[kind][buffer][bank][addr]), addr);
+    end
     return mem[kind][buffer][bank][addr];
   endfunction
+
+  // Block of a word: the quad's block, whose upper bits are layer bits in colour words of tiles
+  // below 32x32
+  function automatic int block_of(int kind, int addr, tile_size_e size);
+    int block;
+    block = (addr >> 2) & 15;
+    if (kind == 0 && size == TILE_32X16) block = block & 7;
+    if (kind == 0 && size == TILE_16X16) block = block & 3;
+    return block;
+  endfunction
+
+  task automatic mark_model(int buffer, bit [7:0] slots, bit depth, tile_size_e size,
+                            logic [BLOCKS_PER_TILE_MAX-1:0] blocks);
+    for (int bank = 0; bank < TB_BANKS; bank++) begin
+      for (int addr = 0; addr < 256; addr++) begin
+        if (slots[addr>>5] && blocks[block_of(0, addr, size)]) begin
+          marked[0][buffer][bank][addr]   = 1;
+          word_set[0][buffer][bank][addr] = cur_set[buffer];
+        end
+        if (depth && addr < 64 && blocks[block_of(1, addr, size)]) begin
+          marked[1][buffer][bank][addr]   = 1;
+          word_set[1][buffer][bank][addr] = cur_set[buffer];
+        end
+      end
+    end
+  endtask
 
   task automatic write_model(int kind, int buffer, int bank, int addr, logic [TB_LANES-1:0] lanes,
                              logic [TB_WORD_W-1:0] data);
@@ -134,6 +177,7 @@ module tb_tile_buffer;
       side_wr_valid[kind] = '0;
     end
     clear_valid = 1'b0;
+    mark_valid  = 1'b0;
   endtask
 
   // Fill every word once so that the model knows the RAM contents
@@ -165,9 +209,11 @@ module tb_tile_buffer;
   // One cycle of random traffic, driven at the falling edge and modelled at the rising edge
   task automatic drive_cycle();
     bit clear_now;
+    bit mark_now;
     int clear_buf;
     idle_inputs();
     clear_now = ($urandom_range(0, 199) == 0);
+    mark_now  = !clear_now && ($urandom_range(0, 49) == 0);
     clear_buf = $urandom_range(0, 1);
     for (int kind = 0; kind < Kinds; kind++) begin
       for (int bank = 0; bank < TB_BANKS; bank++) begin
@@ -187,17 +233,17 @@ module tb_tile_buffer;
         side_wr[kind][bank].addr = 8'($urandom_range(0, words_of(kind) - 1));
         side_wr[kind][bank].lane_en = 16'($urandom);
         side_wr[kind][bank].data = random_word();
-        // No access touches a buffer in the cycle it is cleared
-        if (clear_now && main_rd[kind][bank].buffer == 1'(clear_buf)) begin
+        // No access touches a buffer in the cycle it is cleared or marked
+        if ((clear_now || mark_now) && main_rd[kind][bank].buffer == 1'(clear_buf)) begin
           main_rd_valid[kind][bank] = 1'b0;
         end
-        if (clear_now && side_rd[kind][bank].buffer == 1'(clear_buf)) begin
+        if ((clear_now || mark_now) && side_rd[kind][bank].buffer == 1'(clear_buf)) begin
           side_rd_valid[kind][bank] = 1'b0;
         end
-        if (clear_now && main_wr[kind][bank].buffer == 1'(clear_buf)) begin
+        if ((clear_now || mark_now) && main_wr[kind][bank].buffer == 1'(clear_buf)) begin
           main_wr_valid[kind][bank] = 1'b0;
         end
-        if (clear_now && side_wr[kind][bank].buffer == 1'(clear_buf)) begin
+        if ((clear_now || mark_now) && side_wr[kind][bank].buffer == 1'(clear_buf)) begin
           side_wr_valid[kind][bank] = 1'b0;
         end
       end
@@ -228,8 +274,15 @@ module tb_tile_buffer;
           end
         end
       end
-      clear.depth   = 24'($urandom);
-      clear.stencil = 8'($urandom);
+      clear.depth     = 24'($urandom);
+      clear.stencil   = 8'($urandom);
+      clear.tile_size = tile_size_e'($urandom_range(0, 2));
+      clear.later_blocks = ($urandom_range(0, 1) == 0) ? '0 : 16'($urandom);
+    end
+    if (mark_now) begin
+      mark_valid  = 1'b1;
+      mark_buffer = 1'(clear_buf);
+      mark_blocks = 16'($urandom);
     end
   endtask
 
@@ -290,36 +343,46 @@ module tb_tile_buffer;
       end
     end
     if (clear_valid) begin
+      cur_set[clear_buffer] = !cur_set[clear_buffer];
+      last_slots[clear_buffer] = '0;
       for (int j = 0; j < 8; j++) begin
         int t;
         t = int'(clear.slot_target[j]);
         if (clear.slot_used[j] && clear_mask[t]) begin
-          slot_values[clear_buffer][j]  = clear.color[t];
-          slot_formats[clear_buffer][j] = clear.format[t];
+          slot_values[clear_buffer][cur_set[clear_buffer]][j]  = clear.color[t];
+          slot_formats[clear_buffer][cur_set[clear_buffer]][j] = clear.format[t];
+          last_slots[clear_buffer][j] = 1'b1;
           cleared_slots++;
-          for (int bank = 0; bank < TB_BANKS; bank++) begin
-            for (int addr = 32 * j; addr < 32 * (j + 1); addr++) begin
-              marked[0][clear_buffer][bank][addr] = 1;
-            end
-          end
         end
       end
+      last_depth[clear_buffer] = clear_mask[MAX_TARGETS];
+      last_size[clear_buffer]  = clear.tile_size;
       if (clear_mask[MAX_TARGETS]) begin
-        values[clear_buffer].depth   = clear.depth;
-        values[clear_buffer].stencil = clear.stencil;
-        for (int bank = 0; bank < TB_BANKS; bank++) begin
-          for (int addr = 0; addr < 64; addr++) marked[1][clear_buffer][bank][addr] = 1;
-        end
+        values[clear_buffer][cur_set[clear_buffer]].depth   = clear.depth;
+        values[clear_buffer][cur_set[clear_buffer]].stencil = clear.stencil;
       end
+      mark_model(clear_buffer, last_slots[clear_buffer], last_depth[clear_buffer],
+                 last_size[clear_buffer], ~clear.later_blocks);
+    end
+    if (mark_valid) begin
+      marks++;
+      mark_model(mark_buffer, last_slots[mark_buffer], last_depth[mark_buffer],
+                 last_size[mark_buffer], mark_blocks);
     end
   endtask
 
   task automatic reset_values();
     for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
-      values[b] = '0;
-      for (int j = 0; j < 8; j++) begin
-        slot_values[b][j]  = '0;
-        slot_formats[b][j] = FMT_RGBA16F;
+      cur_set[b] = 0;
+      last_slots[b] = '0;
+      last_depth[b] = 0;
+      last_size[b] = TILE_32X32;
+      for (int g = 0; g < 2; g++) begin
+        values[b][g] = '0;
+        for (int j = 0; j < 8; j++) begin
+          slot_values[b][g][j]  = '0;
+          slot_formats[b][g][j] = FMT_RGBA16F;
+        end
       end
     end
   endtask
@@ -383,9 +446,10 @@ module tb_tile_buffer;
     @(negedge clk);
     idle_inputs();
     repeat (4) @(posedge clk);
-    if (checks < 1000 || side_grants == 0 || side_refusals == 0 || cleared_slots < 100) begin
-      $display("ERROR: too little coverage (checks %0d grants %0d refusals %0d slots %0d)",
-               checks, side_grants, side_refusals, cleared_slots);
+    if (checks < 1000 || side_grants == 0 || side_refusals == 0 || cleared_slots < 100
+        || marks < 100) begin
+      $display("ERROR: too little coverage (checks %0d grants %0d refusals %0d slots %0d marks %0d)",
+               checks, side_grants, side_refusals, cleared_slots, marks);
       errors++;
     end
     $display("tile_buffer: %0d reads checked, %0d side grants, %0d side refusals", checks,
