@@ -690,11 +690,12 @@ module tb_tile_sched;
             free_pending[1], free_at[0], free_at[1], u_sched.cmd_head.tile.buffer,
             u_sched.cmd_valid);
         $display(
-            "  fetch: ctx %0d tid %0d alc %0d state %0d slots %0d rd %0d rec %0d st %0d ann %0d s1 %0d o0rdy %0d mem %0d out %0d %0d",
+            "  fetch: ctx %0d tid %0d alc %0d state %0d slots %0d rd %0d rec %0d st %0d s1 %0d o0rdy %0d mem %0d out %0d %0d",
             u_fetch.u_list.ctx_count_q, u_fetch.u_list.tid_count_q, u_fetch.u_list.alc_count_q,
             u_fetch.u_list.alc_state_q, u_fetch.u_list.slot_count_q, u_fetch.u_list.rd_state_q,
-            u_fetch.u_rec.alloc_count_q, u_fetch.u_rec.state_count_q, u_fetch.u_rec.ann_count_q,
-            u_fetch.u_rec.s1_valid_q, u_fetch.u_rec.o0_ready_item, u_mem.outstanding(),
+            u_fetch.u_rec.u_slots.alloc_count_q, u_fetch.u_rec.u_slots.state_count_q,
+            u_fetch.u_rec.u_state.s1_valid_q,
+            u_fetch.u_rec.u_out.o0_ready_item, u_mem.outstanding(),
             u_fetch.outstanding_q[0], u_fetch.outstanding_q[1]);
         $display("tile sched test FAIL");
         $finish;
