@@ -124,6 +124,33 @@ module dm_binner
   logic next_column;
   logic [3:0] in_range;
 
+  // Edge values are added with a Sklansky prefix carry, because the walker updates them every
+  // clock and a 46-bit ripple with the step mux behind it left little margin in the whole design
+  function automatic logic [HW-1:0] prefix_add(logic [HW-1:0] left, logic [HW-1:0] right);
+    logic [HW-1:0] carry_generate;
+    logic [HW-1:0] carry_propagate;
+    carry_generate  = left & right;
+    carry_propagate = left ^ right;
+    for (int unsigned span = 1; span < HW; span = span * 2) begin
+      for (int unsigned i = 0; i < HW; i++) begin
+        if ((i / span) % 2 == 1) begin
+          carry_generate[i] = carry_generate[i] |
+              (carry_propagate[i] & carry_generate[(i/span)*span-1]);
+          carry_propagate[i] = carry_propagate[i] & carry_propagate[(i/span)*span-1];
+        end
+      end
+    end
+    return left ^ right ^ {carry_generate[HW-2:0], 1'b0};
+  endfunction
+
+  logic signed [HW-1:0] h_column_next[3];
+  logic signed [HW-1:0] h_row_next[3];
+
+  for (genvar i = 0; i < 3; i++) begin : gen_edge_steps
+    assign h_column_next[i] = prefix_add(h_step_q[i], HW'(a_q[i]) <<< 1);
+    assign h_row_next[i] = prefix_add(h_row_q[i], HW'(b_q[i]) <<< 1);
+  end
+
   assign final_step  = !walk_q || (columns_left_q == '0 && rows_left_q == '0);
   assign next_column = (columns_left_q != '0);
   assign walker_load = back_en && (!walk_valid_q || final_step);
@@ -165,7 +192,7 @@ module dm_binner
         columns_left_q <= columns_left_q - 1'b1;
         bx_q <= bx_q + BIN_COORD_W'(2);
         for (int i = 0; i < 3; i++) begin
-          h_step_q[i] <= h_step_q[i] + (HW'(a_q[i]) <<< 1);
+          h_step_q[i] <= h_column_next[i];
         end
       end else begin
         columns_left_q <= columns_q;
@@ -173,8 +200,8 @@ module dm_binner
         bx_q <= bx_first_q;
         by_q <= by_q + BIN_COORD_W'(2);
         for (int i = 0; i < 3; i++) begin
-          h_step_q[i] <= h_row_q[i] + (HW'(b_q[i]) <<< 1);
-          h_row_q[i]  <= h_row_q[i] + (HW'(b_q[i]) <<< 1);
+          h_step_q[i] <= h_row_next[i];
+          h_row_q[i]  <= h_row_next[i];
         end
       end
     end
@@ -185,14 +212,23 @@ module dm_binner
   // ---------------------------------------------------------------------------------------------
 
   logic [3:0] listed;
+  logic signed [HW-1:0] h_right[3];
+  logic signed [HW-1:0] h_below[3];
+  logic signed [HW-1:0] h_diagonal[3];
+
+  for (genvar i = 0; i < 3; i++) begin : gen_corner_values
+    assign h_right[i] = prefix_add(h_step_q[i], HW'(a_q[i]));
+    assign h_below[i] = prefix_add(h_step_q[i], HW'(b_q[i]));
+    assign h_diagonal[i] = prefix_add(h_step_q[i], HW'(ab_q[i]));
+  end
 
   always_comb begin
     listed = in_range;
     for (int i = 0; i < 3; i++) begin
       if (h_step_q[i] < 0) listed[0] = 1'b0;
-      if (h_step_q[i] + HW'(a_q[i]) < 0) listed[1] = 1'b0;
-      if (h_step_q[i] + HW'(b_q[i]) < 0) listed[2] = 1'b0;
-      if (h_step_q[i] + HW'(ab_q[i]) < 0) listed[3] = 1'b0;
+      if (h_right[i] < 0) listed[1] = 1'b0;
+      if (h_below[i] < 0) listed[2] = 1'b0;
+      if (h_diagonal[i] < 0) listed[3] = 1'b0;
     end
   end
 
