@@ -1,13 +1,13 @@
 // Exact signed sum of products plus an addend, for the wide integer geometry of the homogeneous
-// path. Operands are cut into 14-bit limbs whose products are registered first. One stage of
-// carry-save adders then reduces every partial product to two vectors, and the carry-propagate
-// add runs over the following stages, 32 bits per stage. The latency is 2 + ceil(OUT_W / 32).
-// An operand that comes from a delay line can be taken one clock early (EARLY_A, EARLY_B), so
-// that every partial product registers its own copy of the limb and no operand bit drives
-// several multipliers.
+// path. Operands are cut into 14-bit limbs, and every limb product is reduced to a sum and a carry
+// vector that are registered without a carry-propagate add. One stage of carry-save adders then
+// reduces all those vectors to two, and the carry-propagate add runs over the following stages,
+// 32 bits per stage. The latency is 2 + ceil(OUT_W / 32).
 //
-// A subtracted product enters as the ones' complement of its partial products, and the missing
-// ones are added back as one constant term. The result is exact whenever it fits OUT_W bits.
+// A subtracted product enters as the ones' complement of its vectors, and the missing ones and
+// the offsets of the limb products are added back as one constant term. The result is exact
+// whenever it fits OUT_W bits. EARLY_A and EARLY_B take an operand one clock early from a delay
+// line and register the limbs here.
 
 `include "dm_assert.svh"
 
@@ -36,9 +36,10 @@ module dm_setup_sop #(
   localparam int unsigned LimbW = 14;
   localparam int unsigned LimbsA = (A_W + LimbW - 1) / LimbW;
   localparam int unsigned LimbsB = (B_W + LimbW - 1) / LimbW;
-  localparam int unsigned PartialW = 2 * (LimbW + 1);
+  localparam int unsigned FactorW = LimbW + 1;
+  localparam int unsigned PartialW = 2 * FactorW;
   localparam int unsigned Partials = N * LimbsA * LimbsB;
-  localparam int unsigned Terms = Partials + 2;
+  localparam int unsigned Terms = 2 * Partials + 2;
   localparam int unsigned Chunks = (OUT_W + 31) / 32;
   localparam int unsigned ChunkW = 32;
   localparam int unsigned WideW = Chunks * ChunkW;
@@ -47,10 +48,10 @@ module dm_setup_sop #(
     return (count <= 2) ? count : (count / 3) * 2 + count % 3;
   endfunction
 
-  function automatic int unsigned level_total();
+  function automatic int unsigned level_total(int unsigned terms);
     int unsigned count;
     int unsigned levels;
-    count  = Terms;
+    count  = terms;
     levels = 0;
     while (count > 2) begin
       count  = next_count(count);
@@ -59,7 +60,8 @@ module dm_setup_sop #(
     return levels;
   endfunction
 
-  localparam int unsigned Levels = level_total();
+  localparam int unsigned Levels = level_total(Terms);
+  localparam int unsigned RowLevels = level_total(FactorW);
 
   // Limb of an operand: lower limbs unsigned, top limb signed
   function automatic logic signed [LimbW:0] limb_a(logic [A_W-1:0] value, int unsigned index);
@@ -80,8 +82,7 @@ module dm_setup_sop #(
     return $signed({1'b0, wide[index*LimbW+:LimbW]});
   endfunction
 
-  // Limbs of each partial product. An operand marked early arrives one clock ahead and each
-  // partial product gets its own registered copy of its limb.
+  // Limbs of each partial product
   logic signed [LimbW:0] limb_left [Partials];
   logic signed [LimbW:0] limb_right[Partials];
 
@@ -110,35 +111,91 @@ module dm_setup_sop #(
     end
   end
 
+  // Signed limb product as a sum and a carry vector. The Baugh-Wooley rows are all non-negative,
+  // so the two vectors add up exactly to the product plus ProductOffset and no carry is lost off
+  // the top. This keeps the carry-propagate add of every multiplier out of the product stage,
+  // which otherwise missed the clock where the limb registers fan out widely.
+  localparam logic [PartialW-1:0] ProductOffset = PartialW'((1 << (PartialW - 1)) - (1 << FactorW));
+
+  function automatic logic [1:0][PartialW-1:0] limb_product(logic [FactorW-1:0] left,
+                                                            logic [FactorW-1:0] right);
+    logic [PartialW-1:0] rows[FactorW];
+    logic [PartialW-1:0] next[FactorW];
+    logic [FactorW-1:0] bits;
+    int unsigned count;
+    int unsigned groups;
+
+    for (int unsigned i = 0; i < FactorW; i++) begin
+      for (int unsigned j = 0; j < FactorW; j++) begin
+        bits[j] = left[i] & right[j];
+      end
+      if (i == FactorW - 1) begin
+        bits[FactorW-2:0] = ~bits[FactorW-2:0];
+      end else begin
+        bits[FactorW-1] = ~bits[FactorW-1];
+      end
+      rows[i] = PartialW'(bits) << i;
+    end
+    count = FactorW;
+
+    for (int unsigned l = 0; l < RowLevels; l++) begin
+      groups = count / 3;
+      for (int unsigned i = 0; i < FactorW; i++) begin
+        next[i] = '0;
+      end
+      for (int unsigned g = 0; g < FactorW / 3; g++) begin
+        if (g < groups) begin
+          next[2*g] = rows[3*g] ^ rows[3*g+1] ^ rows[3*g+2];
+          next[2*g+1] = ((rows[3*g] & rows[3*g+1]) | (rows[3*g] & rows[3*g+2])
+                      | (rows[3*g+1] & rows[3*g+2])) << 1;
+        end
+      end
+      for (int unsigned r = 0; r < 2; r++) begin
+        if (r < count - 3 * groups) begin
+          next[2*groups+r] = rows[3*groups+r];
+        end
+      end
+      count = next_count(count);
+      rows  = next;
+    end
+
+    return {rows[1], rows[0]};
+  endfunction
+
   // Partial products
-  logic signed [PartialW-1:0] partial_q[Partials];
+  logic [1:0][PartialW-1:0] partial_q[Partials];
   logic [OUT_W-1:0] addend_q;
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
       for (int unsigned i = 0; i < Partials; i++) begin
-        partial_q[i] <= limb_left[i] * limb_right[i];
+        partial_q[i] <= limb_product(limb_left[i], limb_right[i]);
       end
       addend_q <= addend_i;
     end
   end
 
-  function automatic logic [OUT_W-1:0] place(logic signed [PartialW-1:0] partial,
-                                             int unsigned shift, logic negate);
+  function automatic logic [OUT_W-1:0] place(logic [PartialW-1:0] vector, int unsigned shift,
+                                             logic negate);
     logic [OUT_W-1:0] term;
-    term = OUT_W'($signed(partial)) << shift;
+    term = OUT_W'(vector) << shift;
     return negate ? ~term : term;
   endfunction
 
-  function automatic logic [OUT_W-1:0] negate_ones();
-    logic [OUT_W-1:0] ones;
-    ones = '0;
+  // Offsets of the limb products, and one for each complemented vector
+  function automatic logic [OUT_W-1:0] correction();
+    logic [OUT_W-1:0] total;
+    logic [OUT_W-1:0] offset;
+    total = '0;
     for (int unsigned p = 0; p < N; p++) begin
-      if (NEGATE[p]) begin
-        ones = ones + OUT_W'(LimbsA * LimbsB);
+      for (int unsigned u = 0; u < LimbsA; u++) begin
+        for (int unsigned v = 0; v < LimbsB; v++) begin
+          offset = OUT_W'(ProductOffset) << ((u + v) * LimbW);
+          total  = NEGATE[p] ? total + offset + OUT_W'(2) : total - offset;
+        end
       end
     end
-    return ones;
+    return total;
   endfunction
 
   // Carry-save reduction in one stage
@@ -154,13 +211,15 @@ module dm_setup_sop #(
     for (int unsigned p = 0; p < N; p++) begin
       for (int unsigned u = 0; u < LimbsA; u++) begin
         for (int unsigned v = 0; v < LimbsB; v++) begin
-          terms[(p*LimbsA+u)*LimbsB+v] =
-              place(partial_q[(p*LimbsA+u)*LimbsB+v], (u + v) * LimbW, NEGATE[p]);
+          for (int unsigned k = 0; k < 2; k++) begin
+            terms[2*((p*LimbsA+u)*LimbsB+v)+k] =
+                place(partial_q[(p*LimbsA+u)*LimbsB+v][k], (u + v) * LimbW, NEGATE[p]);
+          end
         end
       end
     end
-    terms[Partials] = addend_q;
-    terms[Partials+1] = negate_ones();
+    terms[2*Partials] = addend_q;
+    terms[2*Partials+1] = correction();
     count = Terms;
 
     for (int unsigned l = 0; l < Levels; l++) begin
