@@ -310,12 +310,75 @@ module dm_blend_half
     logic [34:0] product;
   } product_t;
 
+  localparam int unsigned ProductW = 35;
+  localparam int unsigned ShortW = 11;
+  localparam int unsigned LongW = 24;
+  localparam int unsigned TreeLevels = 5;
+
+  // The significand product is written out as rows, a carry-save tree and a Sklansky prefix add.
+  // A plain multiply left its final carry as a 35-bit ripple, which missed the clock in the whole
+  // design where the stage-three registers fan out widely.
+  function automatic logic [ProductW-1:0] prefix_add(logic [ProductW-1:0] left,
+                                                     logic [ProductW-1:0] right);
+    logic [ProductW-1:0] carry_generate;
+    logic [ProductW-1:0] carry_propagate;
+    carry_generate  = left & right;
+    carry_propagate = left ^ right;
+    for (int unsigned span = 1; span < ProductW; span = span * 2) begin
+      for (int unsigned i = 0; i < ProductW; i++) begin
+        if ((i / span) % 2 == 1) begin
+          carry_generate[i] = carry_generate[i] |
+              (carry_propagate[i] & carry_generate[(i/span)*span-1]);
+          carry_propagate[i] = carry_propagate[i] & carry_propagate[(i/span)*span-1];
+        end
+      end
+    end
+    return left ^ right ^ {carry_generate[ProductW-2:0], 1'b0};
+  endfunction
+
+  function automatic logic [ProductW-1:0] significand_product(logic [ShortW-1:0] short_factor,
+                                                              logic [LongW-1:0] long_factor);
+    logic [ProductW-1:0] rows[ShortW];
+    logic [ProductW-1:0] next[ShortW];
+    int unsigned count;
+    int unsigned groups;
+
+    for (int unsigned i = 0; i < ShortW; i++) begin
+      rows[i] = short_factor[i] ? ProductW'(long_factor) << i : '0;
+    end
+    count = ShortW;
+
+    // Three rows to two, five times over for eleven rows
+    for (int unsigned level = 0; level < TreeLevels; level++) begin
+      groups = count / 3;
+      for (int unsigned i = 0; i < ShortW; i++) begin
+        next[i] = '0;
+      end
+      for (int unsigned g = 0; g < ShortW / 3; g++) begin
+        if (g < groups) begin
+          next[2*g] = rows[3*g] ^ rows[3*g+1] ^ rows[3*g+2];
+          next[2*g+1] = ((rows[3*g] & rows[3*g+1]) | (rows[3*g] & rows[3*g+2])
+                      | (rows[3*g+1] & rows[3*g+2])) << 1;
+        end
+      end
+      for (int unsigned r = 0; r < 2; r++) begin
+        if (r < count - 3 * groups) begin
+          next[2*groups+r] = rows[3*groups+r];
+        end
+      end
+      count = 2 * groups + (count - 3 * groups);
+      rows  = next;
+    end
+
+    return prefix_add(rows[0], rows[1]);
+  endfunction
+
   function automatic product_t product_of(logic [FP32_W-1:13] a, kind_t a_kind, fp32_t b);
     product_t p;
     p = '0;
     p.sign = a[31] ^ b[31];
     p.exponent = 10'(a[30:23]) + 10'(b[30:23]) - 10'd127;
-    p.product = {1'b1, a[22:13]} * {1'b1, b[22:0]};
+    p.product = significand_product({1'b1, a[22:13]}, {1'b1, b[22:0]});
     if (a_kind.nan || is_nan(b[30:0])) begin
       p.special = 1'b1;
       p.special_value = FpNan;
