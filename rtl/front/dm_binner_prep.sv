@@ -353,6 +353,41 @@ module dm_binner_prep
   logic [2:0][AbW-1:0] ab5_q;
   logic [2:0][HW-1:0] corner5_q;
 
+  // The first corner sums three terms in one clock, so they go through a carry-save row and a
+  // Sklansky prefix add in place of two chained ripples
+  function automatic logic [HW-1:0] prefix_add(logic [HW-1:0] left, logic [HW-1:0] right);
+    logic [HW-1:0] carry_generate;
+    logic [HW-1:0] carry_propagate;
+    carry_generate  = left & right;
+    carry_propagate = left ^ right;
+    for (int unsigned span = 1; span < HW; span = span * 2) begin
+      for (int unsigned i = 0; i < HW; i++) begin
+        if ((i / span) % 2 == 1) begin
+          carry_generate[i] = carry_generate[i] |
+              (carry_propagate[i] & carry_generate[(i/span)*span-1]);
+          carry_propagate[i] = carry_propagate[i] & carry_propagate[(i/span)*span-1];
+        end
+      end
+    end
+    return left ^ right ^ {carry_generate[HW-2:0], 1'b0};
+  endfunction
+
+  logic [HW-1:0] corner_sum[3];
+  logic [HW-1:0] corner_carry[3];
+  logic [HW-1:0] corner[3];
+
+  for (genvar i = 0; i < 3; i++) begin : gen_corner
+    logic [HW-1:0] fraction_step;
+    logic [HW-1:0] exclusion;
+
+    assign fraction_step = HW'(r4_q[i] >>> StepShift);
+    assign exclusion = {HW{zero_excluded4_q[i]}};
+    assign corner_sum[i] = h_sum4_q[i] ^ fraction_step ^ exclusion;
+    assign corner_carry[i] = ((h_sum4_q[i] & fraction_step) | (h_sum4_q[i] & exclusion) |
+                              (fraction_step & exclusion)) << 1;
+    assign corner[i] = prefix_add(corner_sum[i], corner_carry[i]);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid5_q <= 1'b0;
@@ -375,7 +410,7 @@ module dm_binner_prep
         a5_q[i] <= a4_q[i];
         b5_q[i] <= b4_q[i];
         ab5_q[i] <= ab4_q[i];
-        corner5_q[i] <= h_sum4_q[i] + HW'(r4_q[i] >>> StepShift) - HW'(zero_excluded4_q[i]);
+        corner5_q[i] <= corner[i];
       end
     end
   end
