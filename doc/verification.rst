@@ -115,7 +115,8 @@ Unit tests
        clock, and the same with slow write responses that run the writer out of write tags
    * - ``list_writer_perf``
      - 4 9
-     - Bytes per triangle on the bus against the 72-byte budget
+     - Bytes per triangle on the bus against the write capacity of the two ports at 70%
+       ready, 89.6 bytes per triangle at one triangle per two clocks
    * - ``tile_sched``
      - 1 2 3
      - Scheduler and fetcher behind a 150-cycle memory, tile commands, touched bits and
@@ -145,14 +146,17 @@ Unit tests
        blended beats to one word in each format, every write checked and the pass rate measured
    * - ``tile_buffer``
      - 1 2 3
-     - Every port under random traffic against an array model
+     - Every port under random traffic against an array model with both clear value sets and
+       block marks
    * - ``resolve``
      - 1 2 3
-     - Jobs of tile commands against the model's memory, behind a 150-cycle memory at 70% ready
+     - Jobs of tile commands against the model's memory, behind a 150-cycle memory at 70%
+       ready. Half the tiles drain at once, so tiles take their buffer before the store of the
+       previous tile has read it out, and the test fails if none does
    * - ``resolve_half``, ``resolve_rate``
      - 1 2 3, 1
-     - RGBA16F pixel resolve against host arithmetic, and load and store bandwidth per tile
-       with the resolved store rate
+     - RGBA16F pixel resolve against host arithmetic, and load and store rates in steady
+       state over back-to-back tiles (tiles 1 to 3 of four), which must reach 32 B/clk
    * - ``mem_switch``
      - 1 2 3
      - Five random clients and two AXI slaves, every transaction and response, errors,
@@ -163,6 +167,11 @@ Unit tests
    * - ``regs``
      - 1 2 3
      - Random APB traffic and status events against a model of the register map
+   * - ``regs_header``
+     - 1
+     - The register header compiles, and its offsets, fields, access, reset values, interrupt
+       causes, counter indices and error-code names match the register tables of the
+       specification. Any difference or unreadable line fails
    * - ``common_fifo``, ``common_skid``, ``common_ram``, ``common_misc``, ``common_fp32``
      - 1 2 (``common_fp32`` 1)
      - FIFOs, skid buffer, RAM wrappers (flop and macro builds), arbiter and reset
@@ -199,14 +208,22 @@ model.
        ``err_memory``, ``err_tag``
      - Each error report, its register and interrupt, and the halt that follows
    * - ``registers``
-     - The register map through the APB port, reset values, unmapped and unaligned accesses
+     - The register map through the APB port with every offset, field mask and reset value
+       taken from the register header, every unmapped dword up to the counters, unaligned
+       accesses and writes to every read-only register
    * - ``reset_together``, ``reset_quiesce``, ``reset_random``, ``rand_init``,
        ``backpressure``, ``reorder``
      - Reset in traffic both ways the interface specification allows and at a random time,
        random initial state with random visible, blended and depth-tested scenes, back-pressure
        on every output, and the shader returning youngest first
+   * - ``tile_targets``, ``handoff``
+     - Every tile size at 1x and 4x with loads, clears and two to four targets, and the next
+       tile of a buffer drawing, loading or clearing into block 0 while the previous tile's
+       block-0 groups are held at the shader
    * - ``perf``
-     - Rate, gap and barycentric figures, measured and printed
+     - Rate, gap and barycentric figures, measured and judged: the tile gap at shader
+       latencies 40 and 120, the front end on up to four bins and on a 1920x1080 mesh, list
+       bytes per triangle, and scattered triangles on 1920x1080 (printed)
    * - ``long_random``, ``long_backpressure``, ``long_reorder``
      - Long random runs, declared only with ``LONG=yes``
 
@@ -233,6 +250,8 @@ Corner cases
      - ``scoreboard``, ``top_discard_order``
    * - A client with no share of the schedule, every client saturating
      - ``mem_switch``, the switch proof
+   * - Next tile of a buffer reaching a block before the previous tile's store has read it
+     - ``resolve``, ``top_handoff``
    * - Reset in traffic, random power-up contents of tables and RAMs
      - ``cmd``, ``pa``, ``list_writer``, ``mem_switch``, ``top_reset_together``,
        ``top_reset_quiesce``, ``top_rand_init``
@@ -315,13 +334,33 @@ the switch's proof harness at full size with a random slot table per seed, in wh
 may own no slot, and random traffic and port room. The harness's own checks are immediate
 assertions in clocked blocks.
 
+Each of these simulations also runs in the team's four-state simulator as ``NAME_fourstate``,
+with the same sources and seeds, because Verilator does not check some sequence operators and
+starts from two-state values. To show that these runs can fail, a one-line fault was applied to
+a copy of the RTL. With the switch's grant pointer stopping on the granted slot, every seed of
+``sva_ms_sched_fourstate`` fails on ``a_bounded_wait`` and on the harness's wait and rank checks.
+With a same-clock release ignored in the order table, every seed of
+``sva_scoreboard_fourstate`` fails on ``a_waiting_exact`` and ``a_wait_bounded``. The Verilator
+runs fail on the same faults. The four-state runs found that the scoreboard's pick queue ready
+read the unwritten head of an empty queue, which is fixed.
+
 Mutants
 -------
 
 ``dv/mutants/mutants.tsv`` holds one-line faults drawn at random across the units. ``make
 mutants`` applies each row of an active unit to a copy of the RTL and runs the row's test,
-which must fail. Rows judged equivalent are proved so by equivalence checking instead of being
-run. ``dv/mutants/README`` gives the format and the waived rows.
+which must fail. A row's seeds run one after another and the run stops at the first that
+fails. Rows judged equivalent are proved so instead of being run. ``dv/mutants/README`` gives
+the format and the waived rows.
+
+Three rows are proved equivalent. M007 and M020 are proved in two steps. A lemma is proved on
+the clean unit from reset with every input free (3-step induction for M007, PDR for M020). A
+one-step check then shows that the clean and mutated units, run from one shared state, give the
+same outputs and next states wherever the lemma holds. Without the lemma the check finds a
+difference, and some state meets its assumptions. M021 is proved on the fetcher's state stage
+alone at two cache lines and four slots, with memory responses limited to outstanding requests
+as the memory interface requires, by PDR. Each proof runs in ``make mutants`` through
+``dv/mutants/proofs/prove.py``.
 
 Coverage
 --------
