@@ -1,15 +1,17 @@
-# ASAP7 layout settings for the OpenROAD flow, with dm_tbr laid out whole
+# ASAP7 layout settings for the OpenROAD flow, one unit of Dormouse-TBR at a time
+
+PNR_TOP ?= dm_regs
 
 export PLATFORM        = asap7
-export DESIGN_NAME     = dm_tbr
-export DESIGN_NICKNAME = dm_tbr
+export DESIGN_NAME     = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_TOP)
 
 SYN_DIR   := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 REPO_ROOT := $(patsubst %/,%,$(dir $(SYN_DIR)))
 
 export SDC_FILE = $(SYN_DIR)/constraints.sdc
 export VERILOG_FILES := $(addprefix $(REPO_ROOT)/, \
-  $(shell cd $(REPO_ROOT) && python3 dv/scripts/filelist.py sources rtl/filelists/dm_tbr.f))
+  $(shell cd $(REPO_ROOT) && python3 dv/scripts/filelist.py sources rtl/filelists/$(PNR_TOP).f))
 export VERILOG_INCLUDE_DIRS = $(REPO_ROOT)/rtl/common
 
 # RAM macros that the wrappers can choose
@@ -28,6 +30,10 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY    = 0.60
-export MACRO_PLACE_HALO = 2 2
+export CORE_UTILIZATION ?= 45
+export PLACE_DENSITY    ?= 0.60
+export MACRO_PLACE_HALO  = 2 2
+
+# Timing steps
+export PRE_CTS_TCL           = $(SYN_DIR)/time_resets.tcl
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/corner_report.tcl
