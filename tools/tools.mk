@@ -3,7 +3,7 @@
 GATESYN ?= gatesyn
 export GATESYN
 
-.PHONY: tool-elab tools-present synth pnr
+.PHONY: tool-elab tools-present synth
 
 tool-elab:
 	@$(PYTHON) tools/elab.py --out $(BUILD)/elab --jobs $(NPROC)
@@ -36,9 +36,7 @@ synth:
 	  { grep -E "^(ERROR|Warning)" $(SYNTH_DIR)/$(SYNTH_TOP).log | head -40; false; }
 	@$(PYTHON) tools/synth_result.py $(SYNTH_DIR)/$(SYNTH_TOP)
 
-pnr:
-	@echo "make pnr: the layout step is not run yet"
-	@false
+include tools/pnr.mk
 
 # The flow's own tools are provided by the machine, not installed by CI
 tools-present:

@@ -1,0 +1,73 @@
+# Layout of each unit under the stock OpenROAD flow with laypnr, and the sign-off steps after it
+
+LAYPNR   ?= $(shell command -v laypnr 2>/dev/null)
+EQCHECK  ?= eqcheck
+POPPY    ?= poppy
+
+# Smallest first, so a full run reports the most units early
+PNR_UNITS ?= dm_regs dm_cmd dm_tile_sched dm_binner dm_mem_switch dm_scoreboard dm_list_writer \
+             dm_tile_buffer dm_pa dm_setup dm_interp dm_blend dm_tile_fetch dm_raster dm_depth dm_resolve
+PNR_TOP   ?=
+PNR_CORES ?= 4
+PNR_ROOT  := $(BUILD)/pnr
+PNR_DIR    = $(PNR_ROOT)/$(PNR_TOP)
+
+# Units laid out at reduced size, by parameters of their own top module
+PNR_PARAMS_dm_blend  ?=
+PNR_PARAMS_dm_interp ?=
+PNR_PARAMS = $(PNR_PARAMS_$(PNR_TOP))
+
+FLOW_RESULTS = $(PNR_DIR)/flow/results/asap7/$(PNR_TOP)/base
+FLOW_REPORTS = $(PNR_DIR)/flow/reports/asap7/$(PNR_TOP)/base
+FLOW_LOGS    = $(PNR_DIR)/flow/logs/asap7/$(PNR_TOP)/base
+
+.PHONY: pnr pnr-unit pnr-synth pnr-flow pnr-report pnr-eq pnr-all-eq
+
+ifeq ($(PNR_TOP),)
+pnr:
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) pnr-unit PNR_TOP=$$unit BUILD=$(BUILD) || failed="$$failed $$unit"; \
+	done; \
+	$(PYTHON) tools/pnr_report.py $(addprefix $(PNR_ROOT)/,$(PNR_UNITS)) || true; \
+	if [ -n "$$failed" ]; then echo "pnr: failed in$$failed"; false; fi
+else
+pnr: pnr-unit
+endif
+
+pnr-unit:
+	@test -n "$(PNR_TOP)" || { echo "pnr: PNR_TOP is not set"; false; }
+	@test -f $(FILELISTS)/$(PNR_TOP).f || { echo "pnr: $(FILELISTS)/$(PNR_TOP).f is missing"; false; }
+	@test -n "$(LAYPNR)" || { echo "pnr: laypnr is not on PATH"; false; }
+	@test -d "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME does not name the OpenROAD flow"; false; }
+	@rm -rf $(PNR_DIR)
+	@mkdir -p $(PNR_DIR)/synth
+	@git rev-parse --short HEAD > $(PNR_DIR)/commit
+	@git diff --quiet HEAD -- rtl syn || echo "$$(cat $(PNR_DIR)/commit)+changes" > $(PNR_DIR)/commit
+	@echo "$(or $(PNR_PARAMS),full size)" > $(PNR_DIR)/size
+	@$(MAKE) pnr-synth BUILD=$(BUILD) PNR_TOP=$(PNR_TOP)
+	@$(MAKE) pnr-flow BUILD=$(BUILD) PNR_TOP=$(PNR_TOP)
+	@$(PYTHON) tools/pnr_report.py $(PNR_DIR)
+
+pnr-synth:
+	@$(PYTHON) $(SCRIPTS)/filelist.py sources $(FILELISTS)/$(PNR_TOP).f > $(PNR_DIR)/synth/sources.txt
+	@$(PYTHON) $(SCRIPTS)/filelist.py incdirs $(FILELISTS)/$(PNR_TOP).f > $(PNR_DIR)/synth/incdirs.txt
+	@echo "pnr: synthesis of $(PNR_TOP) (log: $(PNR_DIR)/synth/$(PNR_TOP).log)"
+	@$(GATESYN) --run-record $(PNR_DIR)/synth/$(PNR_TOP).run.json tools/pnr_synth.tcl \
+	  $(PNR_DIR)/synth $(PNR_TOP) syn/constraints.sdc $(PNR_DIR)/synth/sources.txt \
+	  $(PNR_DIR)/synth/incdirs.txt "$(PNR_PARAMS)" $(SYNTH_LIBS) > $(PNR_DIR)/synth/$(PNR_TOP).log 2>&1 || \
+	  { grep -E "^(ERROR|Warning)" $(PNR_DIR)/synth/$(PNR_TOP).log | head -40; false; }
+	@$(PYTHON) tools/synth_result.py $(PNR_DIR)/synth/$(PNR_TOP) || \
+	  echo "pnr: synthesis estimate misses the clock; the layout repairs and reports it"
+
+# The flow's own make runs without this Makefile's flags and jobs
+pnr-flow:
+	@echo "pnr: layout of $(PNR_TOP) on $(PNR_CORES) cores (log: $(PNR_DIR)/flow.log)"
+	@env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk PNR_TOP=$(PNR_TOP) \
+	  WORK_HOME=$(abspath $(PNR_DIR)/flow) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
+	  SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/synth/$(PNR_TOP).v) \
+	  > $(PNR_DIR)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; echo "pnr: the flow failed for $(PNR_TOP)"; false; }
+
+pnr-report:
+	@$(PYTHON) tools/pnr_report.py $(if $(PNR_TOP),$(PNR_DIR),$(addprefix $(PNR_ROOT)/,$(PNR_UNITS)))
