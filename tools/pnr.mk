@@ -71,3 +71,19 @@ pnr-flow:
 
 pnr-report:
 	@$(PYTHON) tools/pnr_report.py $(if $(PNR_TOP),$(PNR_DIR),$(addprefix $(PNR_ROOT)/,$(PNR_UNITS)))
+
+# Equivalence of the routed netlist with the RTL, against the slow corner's cells
+PNR_EQ_BUDGET ?= 3600
+
+ifeq ($(PNR_TOP),)
+pnr-eq:
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) pnr-eq PNR_TOP=$$unit BUILD=$(BUILD) || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr-eq: failed in$$failed"; false; fi
+else
+pnr-eq:
+	@EQCHECK=$(EQCHECK) $(PYTHON) tools/pnr_eq.py --unit-dir $(PNR_DIR) --top $(PNR_TOP) \
+	  --parameters "$(PNR_PARAMS)" --budget $(PNR_EQ_BUDGET) $(SYNTH_LIBS)
+endif

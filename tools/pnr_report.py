@@ -76,6 +76,8 @@ def unit_figures(folder):
         "slacks": slacks,
         "unrouted": counts["unrouted"],
     }
+    eq_result = os.path.join(folder, "eq", "result")
+    figures["equivalence"] = read_text(eq_result).split()[0] if os.path.isfile(eq_result) else "not run"
     figures["pass"] = (figures["drc"] == 0 and figures["unrouted"] == 0
                        and min(slacks.values()) >= 0)
     return figures
@@ -88,7 +90,7 @@ def main():
         return 1
     failed = []
     print(f"{'unit':<16} {'cells':>9} {'macros':>6} {'area um2':>10} "
-          f"{'WC setup':>9} {'WC hold':>8} {'BC setup':>9} {'BC hold':>8} {'DRC':>5} {'unrouted':>8}  result")
+          f"{'WC setup':>9} {'WC hold':>8} {'BC setup':>9} {'BC hold':>8} {'DRC':>5} {'unrouted':>8}  {'equivalence':<11}  result")
     for folder in folders:
         unit = os.path.basename(os.path.normpath(folder))
         try:
@@ -102,7 +104,7 @@ def main():
         print(f"{unit:<16} {row['cells']:>9} {row['macros']:>6} {row['area']:>10.1f} "
               f"{slack['WC', 'setup']:>9.1f} {slack['WC', 'hold']:>8.1f} "
               f"{slack['BC', 'setup']:>9.1f} {slack['BC', 'hold']:>8.1f} "
-              f"{row['drc']:>5} {row['unrouted']:>8}  {result} ({row['size']}, {row['commit']})")
+              f"{row['drc']:>5} {row['unrouted']:>8}  {row['equivalence']:<11}  {result} ({row['size']}, {row['commit']})")
         if not row["pass"]:
             failed.append(unit)
     if failed:
