@@ -37,6 +37,7 @@ synth:
 	@$(PYTHON) tools/synth_result.py $(SYNTH_DIR)/$(SYNTH_TOP)
 
 include tools/pnr.mk
+include tools/gate.mk
 
 # The flow's own tools are provided by the machine, not installed by CI
 tools-present:

@@ -1,0 +1,70 @@
+# Gate-level runs of the whole design's synthesized netlist in Poppy
+
+GATE_DIR     := $(BUILD)/gate
+GATE_NETLIST ?= $(GATE_DIR)/synth/dm_tbr.v
+ASAP7_CELLS  ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELLS    = $(sort $(wildcard $(ASAP7_CELLS)/asap7sc7p5t_*_RVT_TT_*.v))
+GATE_SOURCES  = rtl/common/dm_tbr_pkg.sv $(GATE_NETLIST) $(GATE_CELLS) -f $(SIM_MACROS)
+
+.PHONY: gate-synth gate-check-inputs gate-reset gate-triangle gate
+
+gate: gate-reset gate-triangle
+
+# Timing is left to the layout of each unit, so a missed clock does not stop the netlist
+gate-synth:
+	@test -f $(TOP_LIST) || { echo "gate: $(TOP_LIST) is missing"; false; }
+	@mkdir -p $(GATE_DIR)/synth
+	@$(PYTHON) $(SCRIPTS)/filelist.py sources $(TOP_LIST) > $(GATE_DIR)/synth/sources.txt
+	@$(PYTHON) $(SCRIPTS)/filelist.py incdirs $(TOP_LIST) > $(GATE_DIR)/synth/incdirs.txt
+	@echo "gate: synthesis of dm_tbr (log: $(GATE_DIR)/synth/dm_tbr.log)"
+	@$(GATESYN) --run-record $(GATE_DIR)/synth/dm_tbr.run.json tools/synth.tcl \
+	  $(GATE_DIR)/synth dm_tbr syn/constraints.sdc $(GATE_DIR)/synth/sources.txt $(GATE_DIR)/synth/incdirs.txt \
+	  $(SYNTH_LIBS) > $(GATE_DIR)/synth/dm_tbr.log 2>&1 || \
+	  { grep -E "^(ERROR|Warning)" $(GATE_DIR)/synth/dm_tbr.log | head -40; false; }
+	@$(PYTHON) tools/synth_result.py $(GATE_DIR)/synth/dm_tbr || \
+	  echo "gate: the netlist misses 3.125 ns in synthesis; it is still simulated"
+
+$(GATE_DIR)/synth/dm_tbr.v:
+	@$(MAKE) gate-synth BUILD=$(BUILD)
+
+gate-check-inputs:
+	@test -d $(ASAP7_CELLS) || { echo "gate: no ASAP7 cell models in $(ASAP7_CELLS)"; false; }
+	@test -n "$(GATE_CELLS)" || { echo "gate: no RVT cell models in $(ASAP7_CELLS)"; false; }
+	@test -f $(GATE_NETLIST) || { echo "gate: $(GATE_NETLIST) is missing"; false; }
+
+# Four-state run from unknown register and RAM contents, without cell timing
+gate-reset: $(GATE_NETLIST) gate-check-inputs
+	@mkdir -p $(GATE_DIR)/reset
+	@echo "gate: reset from X on $(GATE_NETLIST) (log: $(GATE_DIR)/reset/sim.log)"
+	@$(POPPY) sim -nospecify --top tb_gate_reset --seed 1 $(GATE_SOURCES) dv/gate/tb_gate_reset.sv \
+	  > $(GATE_DIR)/reset/sim.log 2>&1 || { grep -m 20 -E "ERROR|error" $(GATE_DIR)/reset/sim.log; \
+	  echo "gate: reset check failed"; false; }
+	@grep -q "gate reset check done" $(GATE_DIR)/reset/sim.log || \
+	  { echo "gate: reset check did not finish"; false; }
+	@echo "gate: every control output known in and after reset"
+
+# The top-level C++ harness around the netlist, as in make test
+GATE_TRIANGLE_DIR := $(GATE_DIR)/top_triangle
+GATE_TO_ROOT := $(subst $(space),/,$(patsubst %,..,$(subst /, ,$(GATE_TRIANGLE_DIR)/obj)))
+GATE_CPP = $(sort $(wildcard dv/tb/*.cpp)) $(sort $(wildcard dv/model/*.cpp))
+GATE_VERILATE_FLAGS := --cc --exe --timing -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
+                       -CFLAGS -I$(GATE_TO_ROOT) -CFLAGS -I$(GATE_TO_ROOT)/dv/tb -CFLAGS -I$(GATE_TO_ROOT)/dv/model
+
+GATE_TIMEOUT ?= 7200
+
+gate-triangle: $(GATE_NETLIST) gate-check-inputs
+	@rm -f $(GATE_TRIANGLE_DIR)/build.status $(GATE_TRIANGLE_DIR)/seed_*
+	@mkdir -p $(GATE_TRIANGLE_DIR)/obj
+	@echo "gate: top_triangle on $(GATE_NETLIST) (log: $(GATE_TRIANGLE_DIR)/build.log)"
+	@if $(POPPY) verilate $(GATE_VERILATE_FLAGS) --top-module dm_tbr --Mdir $(GATE_TRIANGLE_DIR)/obj \
+	    -o top_triangle $(GATE_SOURCES) $(GATE_CPP) > $(GATE_TRIANGLE_DIR)/build.log 2>&1 && \
+	  $(MAKE) -C $(GATE_TRIANGLE_DIR)/obj -f Vdm_tbr.mk $(VERILATOR_MAKE_ARGS) -j$(PNR_CORES) \
+	    >> $(GATE_TRIANGLE_DIR)/build.log 2>&1; then \
+	  echo ok > $(GATE_TRIANGLE_DIR)/build.status; \
+	else \
+	  echo failed > $(GATE_TRIANGLE_DIR)/build.status; tail -20 $(GATE_TRIANGLE_DIR)/build.log; \
+	fi
+	@$(PYTHON) $(SCRIPTS)/testrun.py run --dir $(GATE_TRIANGLE_DIR) --name top_triangle --seed 1 \
+	  --timeout $(GATE_TIMEOUT) -- $(GATE_TRIANGLE_DIR)/obj/top_triangle $(call TEST_RUN_ARGS,1) +test=triangle
+	@$(PYTHON) $(SCRIPTS)/testrun.py summary --dir $(GATE_DIR) --known $(KNOWN_ISSUES) \
+	  --declared "$(UNIT_TESTS)" --test top_triangle=1
