@@ -11,7 +11,11 @@
 
 module dm_interp
   import dm_tbr_pkg::*;
-(
+#(
+    // Pixels that get their own arithmetic. A layout of the unit alone may set fewer, so that it
+    // fits the flow with every stage kept; the pixels above read zero.
+    parameter int unsigned Pixels = PIXELS_PER_GROUP
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -43,7 +47,6 @@ module dm_interp
 
   localparam int unsigned Slots = 64;
   localparam int unsigned SlotW = $clog2(Slots);
-  localparam int unsigned Pixels = PIXELS_PER_GROUP;
 
   typedef logic [FP32_W-1:0] fp_t;
 
@@ -101,7 +104,7 @@ module dm_interp
   );
 
   // Depth
-  logic [Pixels-1:0][FP32_W-1:0] depth;
+  logic [PIXELS_PER_GROUP-1:0][FP32_W-1:0] depth;
   logic [Pixels-1:0][FP32_W-1:0] depth_rd;
 
   dm_interp_depth u_depth (
@@ -120,14 +123,14 @@ module dm_interp
       .wr_en_i     (en && valid_q[DepthStage]),
       .wr_addr_i   (slot_q[DepthStage]),
       .wr_lane_en_i(1'b1),
-      .wr_data_i   (depth),
+      .wr_data_i   (depth[Pixels-1:0]),
       .rd_en_i     (en && valid_q[OutStage-1]),
       .rd_addr_i   (slot_q[OutStage-1]),
       .rd_data_o   (depth_rd)
   );
 
   // Edge values and barycentric scales
-  logic [Pixels-1:0][2:0][FP32_W-1:0] edge_value;
+  logic [PIXELS_PER_GROUP-1:0][2:0][FP32_W-1:0] edge_value;
   logic [2:0][FP32_W-1:0] scale_q[EdgeStage-1];
   logic [2:0][FP32_W-1:0] pixel_scale_q[Pixels];
 
@@ -261,23 +264,27 @@ module dm_interp
   );
 
   // Output: pixels of empty slots are zero
-  pixel_attr_t [Pixels-1:0] attr;
+  pixel_attr_t [PIXELS_PER_GROUP-1:0] attr;
 
-  always_comb begin
-    for (int p = 0; p < Pixels; p++) begin
-      if (group_rd.quad[p/4].valid) begin
-        attr[p].b1    = bary[p][0];
-        attr[p].b2    = bary[p][1];
-        attr[p].depth = depth_rd[p];
-      end else begin
-        attr[p] = '0;
+  for (genvar p = 0; p < PIXELS_PER_GROUP; p++) begin : gen_attr
+    if (p < Pixels) begin : gen_computed
+      always_comb begin
+        if (group_rd.quad[p/4].valid) begin
+          attr[p].b1    = bary[p][0];
+          attr[p].b2    = bary[p][1];
+          attr[p].depth = depth_rd[p];
+        end else begin
+          attr[p] = '0;
+        end
       end
+    end else begin : gen_absent
+      assign attr[p] = '0;
     end
   end
 
   typedef struct packed {
     group_t group;
-    pixel_attr_t [Pixels-1:0] attr;
+    pixel_attr_t [PIXELS_PER_GROUP-1:0] attr;
   } out_t;
 
   out_t skid_in;
