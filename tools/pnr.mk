@@ -9,12 +9,13 @@ PNR_UNITS ?= dm_regs dm_cmd dm_tile_sched dm_binner dm_mem_switch dm_scoreboard 
              dm_tile_buffer dm_pa dm_setup dm_interp dm_blend dm_tile_fetch dm_raster dm_depth dm_resolve
 PNR_TOP   ?=
 PNR_CORES ?= 4
+PNR_FLOW_ARGS ?=
 PNR_ROOT  := $(BUILD)/pnr
 PNR_DIR    = $(PNR_ROOT)/$(PNR_TOP)
 
 # Units laid out at reduced size, by parameters of their own top module
 PNR_PARAMS_dm_blend  ?=
-PNR_PARAMS_dm_interp ?=
+PNR_PARAMS_dm_interp ?= Pixels=4
 PNR_PARAMS = $(PNR_PARAMS_$(PNR_TOP))
 
 FLOW_RESULTS = $(PNR_DIR)/flow/results/asap7/$(PNR_TOP)/base
@@ -66,7 +67,7 @@ pnr-flow:
 	@env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk PNR_TOP=$(PNR_TOP) \
 	  WORK_HOME=$(abspath $(PNR_DIR)/flow) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
-	  SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/synth/$(PNR_TOP).v) \
+	  SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/synth/$(PNR_TOP).v) $(PNR_FLOW_ARGS) \
 	  > $(PNR_DIR)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; echo "pnr: the flow failed for $(PNR_TOP)"; false; }
 
 pnr-report:
