@@ -18,11 +18,7 @@ PNR_PARAMS_dm_blend  ?=
 PNR_PARAMS_dm_interp ?= Pixels=4
 PNR_PARAMS = $(PNR_PARAMS_$(PNR_TOP))
 
-FLOW_RESULTS = $(PNR_DIR)/flow/results/asap7/$(PNR_TOP)/base
-FLOW_REPORTS = $(PNR_DIR)/flow/reports/asap7/$(PNR_TOP)/base
-FLOW_LOGS    = $(PNR_DIR)/flow/logs/asap7/$(PNR_TOP)/base
-
-.PHONY: pnr pnr-unit pnr-synth pnr-flow pnr-report pnr-eq pnr-all-eq
+.PHONY: pnr pnr-unit pnr-synth pnr-flow pnr-report pnr-eq
 
 ifeq ($(PNR_TOP),)
 pnr:
@@ -58,8 +54,9 @@ pnr-synth:
 	  $(PNR_DIR)/synth $(PNR_TOP) syn/constraints.sdc $(PNR_DIR)/synth/sources.txt \
 	  $(PNR_DIR)/synth/incdirs.txt "$(PNR_PARAMS)" $(SYNTH_LIBS) > $(PNR_DIR)/synth/$(PNR_TOP).log 2>&1 || \
 	  { grep -E "^(ERROR|Warning)" $(PNR_DIR)/synth/$(PNR_TOP).log | head -40; false; }
+	@test -s $(PNR_DIR)/synth/$(PNR_TOP).v || { echo "pnr: synthesis wrote no netlist"; false; }
 	@$(PYTHON) tools/synth_result.py $(PNR_DIR)/synth/$(PNR_TOP) || \
-	  echo "pnr: synthesis estimate misses the clock; the layout repairs and reports it"
+	  echo "pnr: synthesis misses 3.125 ns by ideal clocks; the layout repairs timing and reports it"
 
 # The flow's own make runs without this Makefile's flags and jobs
 pnr-flow:
