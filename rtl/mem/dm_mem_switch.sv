@@ -200,11 +200,12 @@ module dm_mem_switch
 
   // A client's ready looks only at the VOQ of the port its line hashes to, so a full VOQ on one
   // port never holds back lines for the other. Every client drives its request from flops, so
-  // the hash adds no loop through ready.
+  // the hash adds no loop through ready. An idle client's line may never have been written, so
+  // ready stays high without a request and stays known from reset.
   for (genvar c = 0; c < RdClients; c++) begin : gen_rd_client
     logic port;
     assign port = port_of(rd_req[c].line);
-    assign rd_ready[c] = live_q && rd_voq_ready[c][port];
+    assign rd_ready[c] = live_q && (!rd_valid[c] || rd_voq_ready[c][port]);
 
     for (genvar p = 0; p < Ports; p++) begin : gen_port
       assign rd_voq_pop[c][p] = rd_xfer[p] && (rd_xfer_client[p] == 2'(c));
@@ -269,7 +270,7 @@ module dm_mem_switch
   for (genvar c = 0; c < WrClients; c++) begin : gen_wr_client
     logic port;
     assign port = port_of(wr_req[c].line);
-    assign wr_ready[c] = live_q && wr_voq_ready[c][port];
+    assign wr_ready[c] = live_q && (!wr_valid[c] || wr_voq_ready[c][port]);
 
     for (genvar p = 0; p < Ports; p++) begin : gen_port
       assign wr_voq_pop[c][p] = wr_xfer[p] && (wr_xfer_client[p] == 1'(c));
