@@ -223,6 +223,13 @@ module tb_resolve;
   int unsigned loaded_at[4];
   int unsigned tiles_loaded;
 
+  // Hand-off scenes: every tile is rendered and cleared, the first tile of each job writes many
+  // samples and the others at most three, and writes are taken and answered slowly. The next
+  // tiles of a buffer then take it and drain while the store of its previous tile still waits
+  // for the write path. Scene 1 stores every attachment and scene 2 stores none.
+  int handoff_scene;
+  int handoff_passes;
+
   task automatic rate_note(int kind, longint addr);
     longint offset;
     longint row_bytes;
@@ -276,6 +283,7 @@ module tb_resolve;
     if (wr_req_valid && wr_req_ready) begin
       write_t w;
       w.due = cycle + Latency + $urandom_range(0, 40);
+      if (handoff_scene != 0) w.due += 400;
       w.req = wr_req;
       writes.push_back(w);
       lines_written++;
@@ -289,7 +297,7 @@ module tb_resolve;
     wr_rsp_valid = 1'b0;
     wr_rsp = '0;
     rd_req_ready = rate_mode || ($urandom_range(0, 99) < ReadyRate);
-    wr_req_ready = rate_mode || ($urandom_range(0, 99) < ReadyRate);
+    wr_req_ready = rate_mode || ($urandom_range(0, 99) < ((handoff_scene != 0) ? 8 : ReadyRate));
     // One read beat per cycle, any due tag
     for (int i = 0; i < reads.size(); i++) begin
       if (reads[i].due <= int'(cycle) && (rate_mode || $urandom_range(0, 3) != 0)) begin
@@ -453,6 +461,18 @@ module tb_resolve;
         if (pass.target[t].store_op == STORE_NONE) pass.target[t].store_op = STORE_SAMPLES;
       end
     end
+    // The bottom tile row reaches at most four lines into the area, so that its lower blocks hold
+    // no pixel inside it
+    if (handoff_scene != 0) begin
+      pass.height = 13'(tile_h * $urandom_range(1, 3) + $urandom_range(1, 4));
+      tiles_y = (int'(pass.height) + tile_h - 1) / tile_h;
+      for (int t = 0; t < MAX_TARGETS; t++) begin
+        pass.target[t].load_op = LOAD_CLEAR;
+        if (handoff_scene == 2) pass.target[t].store_op = STORE_NONE;
+        else if (pass.target[t].store_op == STORE_NONE) pass.target[t].store_op = STORE_SAMPLES;
+      end
+      handoff_passes++;
+    end
     if (wide && layers_used() > 4) wide_passes++;
     if (streamed) streamed_passes++;
     for (int t = 0; t < MAX_TARGETS; t++) begin
@@ -466,6 +486,10 @@ module tb_resolve;
     pass.depth.enable = (rate_case == 0) && 1'($urandom);
     pass.depth.load_op = main_busy ? LOAD_LOAD : load_op_e'($urandom_range(0, 2));
     pass.depth.store_op = depth_store_e'($urandom_range(0, 1));
+    if (handoff_scene != 0) begin
+      pass.depth.load_op  = LOAD_CLEAR;
+      pass.depth.store_op = (handoff_scene == 2) ? DEPTH_STORE_DISCARD : DEPTH_STORE_STORE;
+    end
     pass.depth.clear_depth = 24'($urandom);
     pass.depth.clear_stencil = 8'($urandom);
     pass.depth.base = 40'h80_0000;
@@ -535,7 +559,8 @@ module tb_resolve;
         entry_t e;
         tx = n % tiles_x;
         ty = n / tiles_x;
-        render = (n == last_tile) || rate_mode || ($urandom_range(0, streamed ? 1 : 2) != 0);
+        render = (n == last_tile) || rate_mode || (handoff_scene != 0)
+            || ($urandom_range(0, streamed ? 1 : 2) != 0);
         tile_touched = touched.exists(n);
         if (!render) begin
           if (partial || !empty_needs_command(tile_touched)) continue;
@@ -644,6 +669,9 @@ module tb_resolve;
     render_ty[b] = int'(e.cmd.tile.ty);
     render_samples[b].delete();
     count = rate_mode ? 0 : $urandom_range(0, 200);
+    if (handoff_scene != 0) begin
+      count = (e.cmd.tile.tx == 0 && e.cmd.tile.ty == 0) ? 200 : $urandom_range(0, 3);
+    end
     for (int i = 0; i < count; i++) begin
       sample_t smp;
       smp.slot = $urandom_range(0, 4);
@@ -1018,6 +1046,12 @@ module tb_resolve;
     rate_mode = $test$plusargs("rate");
     if (rate_mode) begin
       run_rates();
+    end else if ($test$plusargs("handoff")) begin
+      for (int i = 0; i < 12; i++) begin
+        handoff_scene = (i % 2) + 1;
+        run_scenario(0, 0, 0);
+      end
+      handoff_scene = 0;
     end else begin
       scenarios = 12;
       for (int i = 0; i < scenarios; i++) begin
@@ -1029,8 +1063,13 @@ module tb_resolve;
       for (int i = 0; i < 2; i++) run_scenario(0, 0, 0);
       main_busy = 0;
     end
-    if (lines_read == 0 || lines_written == 0) fail("no load or no store seen");
-    if (!rate_mode) begin
+    if ((lines_read == 0 && handoff_passes == 0) || lines_written == 0) begin
+      fail("no load or no store seen");
+    end
+    if (handoff_passes != 0) begin
+      if (handoff_passes != 12) fail("hand-off scenes not run");
+      if (early_tiles == 0) fail("no tile took its buffer before the previous store read it out");
+    end else if (!rate_mode) begin
       if (streamed_touched == 0 || streamed_loaded == 0) fail("no empty tile resolved from memory");
       if (wide_passes == 0) fail("no 4x pass with more than four colour layers");
       if (half_resolves == 0 || half_streams == 0) fail("no RGBA16F resolve stored or streamed");

@@ -28,3 +28,14 @@ resolve_rate_SEEDS := 1
 resolve_rate_VFLAGS := $(resolve_VFLAGS)
 resolve_rate_TIMEOUT := 120
 resolve_rate_SHARE := resolve
+
+# Hand-off scenes: cleared tiles with few samples behind a slow write path
+UNIT_TESTS += resolve_handoff
+resolve_handoff_TOP := $(resolve_TOP)
+resolve_handoff_FILES := $(resolve_FILES)
+resolve_handoff_CPP := $(resolve_CPP)
+resolve_handoff_ARGS := +handoff
+resolve_handoff_SEEDS := 1 2 3 4
+resolve_handoff_VFLAGS := $(resolve_VFLAGS)
+resolve_handoff_TIMEOUT := 300
+resolve_handoff_SHARE := resolve
