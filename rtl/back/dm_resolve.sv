@@ -333,6 +333,7 @@ module dm_resolve
       .job_table_i        (job_table_i),
       .block_busy_i       (block_busy_i),
       .tile_issued_i      (tile_issued_i),
+      .block_ready_i      (block_ready_o),
       .tile_issued_clear_o(tile_issued_clear_o),
       .buffer_free_o      (buffer_free_o),
       .job_stored_o       (job_stored_o),
@@ -435,6 +436,11 @@ module dm_resolve
   // Checks
   `DM_ASSERT_NEVER(a_clear_and_mark, clear_set_valid_o && clear_mark_valid_o)
   `DM_ASSERT_IMPL(a_load_on_held, load_start, held[cmd.tile.buffer] == '0)
+  `DM_ASSERT_NEVER(a_clear_over_marks, prep_go && (want_q[cmd.tile.buffer] != '0
+                   || (clear_mark_valid_o && clear_mark_buffer_o == cmd.tile.buffer)))
+  for (genvar b = 0; b < NUM_TILE_BUFFERS; b++) begin : gen_free_checks
+    `DM_ASSERT_IMPL(a_free_marked, buffer_free_o[b], want_q[b] == '0)
+  end
   `DM_ASSERT_NEVER(a_load_while_loading, load_start && loading_q[cmd.tile.buffer])
   `DM_ASSERT_KNOWN(a_ctrl_known, {tcmd_valid_i, rd_rsp_valid_i, wr_rsp_valid_i})
   `DM_ASSERT_NEVER(

@@ -25,6 +25,7 @@ module dm_resolve_store
     input  job_t      [                 1:0]                          job_table_i,
     input  logic      [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_busy_i,
     input  logic      [NUM_TILE_BUFFERS-1:0]                          tile_issued_i,
+    input  logic      [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_ready_i,
     output logic      [NUM_TILE_BUFFERS-1:0]                          tile_issued_clear_o,
     output logic      [NUM_TILE_BUFFERS-1:0]                          buffer_free_o,
     output logic                                                      job_stored_o,
@@ -304,16 +305,17 @@ module dm_resolve_store
       end
 
       unique case (store_q)
-        // A tile's store starts only once its buffer's previous tile is read out, so its held
-        // bits are free, and the buffer is not freed for a third tile while a word of the first
-        // may still read the other clear value set
+        // A tile's store starts only once every block of its buffer is ready, which means the
+        // previous tile is read out and this tile's clear has marked every block it owed. A mark
+        // waits a clock when a clear or the other buffer's mark takes its slot, and a store taken
+        // meanwhile would set the held bits again and hold the mark back behind its own read-out.
         STORE_IDLE, STORE_ISSUED: begin
           if (empty_go) begin
             store_q <= STORE_EMPTY;
           end else if (store_valid && store_cmd.kind != TCMD_RENDER) begin
             store_q <= STORE_IDLE;
           end else if (store_valid && tile_issued_i[store_cmd.tile.buffer]
-                       && held_q[store_cmd.tile.buffer] == '0) begin
+                       && block_ready_i[store_cmd.tile.buffer] == '1) begin
             pending_q <= tile_pairs;
             drained_q <= 1'b0;
             held_q[store_cmd.tile.buffer] <= tile_blocks;
