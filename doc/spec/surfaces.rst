@@ -50,7 +50,8 @@ A load reads the colour target surface in a single-sample pass and the multisamp
 that is not enabled starts at ``clear_depth`` and ``clear_stencil`` and is never loaded or
 stored. When every load of the tile has landed in the buffer, ``tile_loaded_o[buffer]`` pulses
 once and the rasterizer may start on the tile. A tile that loads nothing is reported as soon as
-its clear is set up. The next command is prepared once the tile's last line has been requested,
+its clear is set up, in the clock after its clear values are written. ``tile_loaded_o`` is
+driven from a register. The next command is prepared once the tile's last line has been requested,
 so the loads of consecutive tiles overlap.
 
 Once the tile's last group has been issued (``tile_issued_i[buffer]``), the tile is stored in
@@ -82,12 +83,29 @@ A job is a partial render when ``partial`` is set in its ``job_t`` and the last 
 Buffer hand-off
 ^^^^^^^^^^^^^^^
 
-A buffer is handed to its next tile before its store has finished. Once every block of the
-stored tile has drained, ``tile_issued_clear_o[buffer]`` and ``buffer_free_o[buffer]`` pulse
-once each in the same clock, and the scheduler may send the buffer's next TCMD_RENDER. A block
-is read out when every surface line of its pair has been read from the tile buffer, which
+A buffer is handed to its next tile before its store has finished. A tile has drained when
+``tile_issued_i[buffer]`` is high and ``block_busy_i`` is low for every block of the tile. The
+clock after the tile has drained, ``tile_issued_clear_o[buffer]`` and ``buffer_free_o[buffer]``
+pulse once each from registers, and the scheduler may send the buffer's next TCMD_RENDER. A
+block is read out when every surface line of its pair has been read from the tile buffer, which
 happens before the lines are written to memory. Until then the block still holds the stored
-tile's samples. The next tile of the buffer is prepared as follows:
+tile's samples.
+
+The store takes the next tile of a buffer only when every block of the buffer is ready, which
+means that the previous tile is read out and that the new tile's clear has reached every block.
+Only then does it wait for the tile to drain, read its pairs and free the buffer. A store that
+has not taken its tile never frees the buffer, so a buffer holds at most two tiles, the one
+being read out and the one being rendered. Stores are taken in command order, so a slow write
+path holds back the next tiles of both buffers.
+
+Lines with no pixel inside the render area are skipped, and a line that reaches past its edge
+is written with strobes for the inside pixels only. A pair whose lines all lie outside the area,
+or a pair of a tile that stores nothing, has no line to read. It is read out once it has
+drained and the pairs taken before it are read out. In a 1920x1080 pass of 32x32 tiles, for
+example, blocks 12 to 15 of the bottom tile row lie below line 1080. Pairs 6 and 7 read no
+line, and each is read out as soon as it has drained and the pairs taken before it are read out.
+
+The next tile of the buffer is prepared as follows:
 
 ==================================== ===========================================================
 Next tile                            Preparation
@@ -100,16 +118,33 @@ Loads nothing, same tile size        Fast cleared at once in the blocks already 
 ==================================== ===========================================================
 
 ``block_ready_o[buffer][k]`` is high when block k of the buffer is read out and prepared for
-the buffer's newest tile. A group of the rasterizer waits in front of the depth unit until the
-block it covers is ready, so the groups of the blocks that the store has passed go ahead while
-the others wait. For example, at a shader latency of 120 clocks the previous tile's store may
-still be reading blocks 12 to 15 when the next tile's first groups arrive in block 0.
+the buffer's newest tile. It is decoded from registers only. A block that is read out is
+normally fast cleared by a mark in the next clock and is ready in the clock after the mark. A
+clear of a new tile or a mark of the other buffer can delay the mark by a clock.
 
-The tile buffer keeps two sets of clear values per buffer, and every fast-cleared word names its
-set. A clear writes the set that the buffer's previous clear did not use, so the words that the
-stored tile left at its clear value still read as that value while the store reads them. Two
-sets suffice, because the store takes the buffer's next tile, and so frees the buffer for a third
-tile, only after every block of the stored tile has been read out.
+The wait is in order. The rasterizer's output stops at the first group whose block is not
+ready, and no later group and no marker passes it. The marker itself waits for no block, and it
+leaves after every group of its tile. For example, at a
+shader latency of 120 clocks the previous tile's store may still be reading blocks 12 to 15
+when the next tile's first groups arrive in block 0, and those groups go ahead while a group in
+block 12 holds back every group behind it.
+
+During the overlap the store reader and the new tile's depth and blend share the buffer's read
+and write ports. Depth and blend always win a port of the buffer they name, and the store reader
+is granted the port in clocks that they leave it free. Hierarchical Z uses no clear value. The
+ranges of a buffer are dropped at the first group of its next tile, which reaches the depth unit
+only in a ready block, and are rebuilt from that tile's own writes.
+
+After reset every block is read out and ready, no buffer holds a stored tile and no mark is
+owed. A reset during a store drops the store, and the first tile after reset in either buffer
+is prepared as a whole.
+
+The tile buffer keeps two sets of clear values per buffer, colour and depth-stencil alike, and
+every fast-cleared word names its set. A clear writes the set that the buffer's previous clear
+did not use, so the words that the stored tile left at its clear value still read as that value
+while the store reads them. Which set the first clear after reset uses is not visible outside
+the tile buffer. Two sets suffice, because the buffer is freed for a third tile only after the
+store has taken the second, and so only after every block of the first has been read out.
 
 Empty tiles
 ^^^^^^^^^^^
