@@ -223,12 +223,14 @@ module tb_resolve;
   int unsigned loaded_at[4];
   int unsigned tiles_loaded;
 
-  // Hand-off scenes: every tile is rendered and cleared, the first tile of each job writes many
-  // samples and the others at most three, and writes are taken and answered slowly. The next
+  // Hand-off scenes: one job in which every tile is rendered and cleared, the first tile writes
+  // many samples and the others a few, and writes are taken and answered slowly. The next
   // tiles of a buffer then take it and drain while the store of its previous tile still waits
-  // for the write path. Scene 1 stores every attachment and scene 2 stores none.
+  // for the write path. Scene 1 stores every attachment, scene 2 stores none and scene 3 has
+  // one 1x RGBA8 target in 16x16 tiles, so a tile has few lines to store.
   int handoff_scene;
   int handoff_passes;
+  int timed_clears;
 
   task automatic rate_note(int kind, longint addr);
     longint offset;
@@ -463,6 +465,16 @@ module tb_resolve;
     end
     // The bottom tile row reaches at most four lines into the area, so that its lower blocks hold
     // no pixel inside it
+    if (handoff_scene == 3) begin
+      pass.msaa4 = 1'b0;
+      pass.tile_size = TILE_16X16;
+      tile_w = 16;
+      tile_h = 16;
+      tiles_x = (int'(pass.width) + tile_w - 1) / tile_w;
+      for (int t = 0; t < MAX_TARGETS; t++) pass.target[t].enable = (t == 0);
+      pass.target[0].format = FMT_RGBA8;
+      pass.target[0].pitch = 20'(((int'(pass.width) * 4 + 63) / 64) * 64);
+    end
     if (handoff_scene != 0) begin
       pass.height = 13'(tile_h * $urandom_range(1, 3) + $urandom_range(1, 4));
       tiles_y = (int'(pass.height) + tile_h - 1) / tile_h;
@@ -483,7 +495,7 @@ module tb_resolve;
         if (streamed && t == 0) half_streams++;
       end
     end
-    pass.depth.enable = (rate_case == 0) && 1'($urandom);
+    pass.depth.enable = (rate_case == 0) && (handoff_scene != 3) && 1'($urandom);
     pass.depth.load_op = main_busy ? LOAD_LOAD : load_op_e'($urandom_range(0, 2));
     pass.depth.store_op = depth_store_e'($urandom_range(0, 1));
     if (handoff_scene != 0) begin
@@ -545,7 +557,7 @@ module tb_resolve;
     bit touched[int];
     int count;
     entries.delete();
-    jobs = streamed ? 2 : (rate_mode ? 1 : $urandom_range(1, 3));
+    jobs = streamed ? 2 : ((rate_mode || handoff_scene != 0) ? 1 : $urandom_range(1, 3));
     for (int j = 0; j < jobs; j++) begin
       bit partial;
       int last_tile;
@@ -670,7 +682,8 @@ module tb_resolve;
     render_samples[b].delete();
     count = rate_mode ? 0 : $urandom_range(0, 200);
     if (handoff_scene != 0) begin
-      count = (e.cmd.tile.tx == 0 && e.cmd.tile.ty == 0) ? 200 : $urandom_range(0, 3);
+      count = (e.cmd.tile.tx == 0 && e.cmd.tile.ty == 0) ? 200
+            : $urandom_range(0, (handoff_scene == 3) ? 24 : 3);
     end
     for (int i = 0; i < count; i++) begin
       sample_t smp;
@@ -809,6 +822,7 @@ module tb_resolve;
 
   bit cmd_taken;
   int unsigned early_tiles;
+  bit all_ready_seen[NUM_TILE_BUFFERS];
 
 
   task automatic edge_events();
@@ -828,7 +842,11 @@ module tb_resolve;
         if (render_queue[b].size() == 0) fail("tile loaded without a command");
         else start_render(b);
       end
+      // The store takes a tile, and so frees its buffer, only once every block is ready
+      if (block_ready[b] == '1) all_ready_seen[b] = 1;
       if (buffer_free[b]) begin
+        if (!all_ready_seen[b]) fail("buffer freed before every block of it was ready");
+        all_ready_seen[b] = 0;
         if (!buffer_busy[b]) fail("buffer freed twice");
         buffer_busy[b] = 0;
       end
@@ -843,6 +861,14 @@ module tb_resolve;
     end
   endtask
 
+  // The testbench looks into the store only to time its commands
+  function automatic bit last_release(int b);
+    logic [BLOCKS_PER_TILE_MAX-1:0] pair_blocks;
+    if (!dut.u_store.release_pop || dut.u_store.release_head.buffer != 1'(b)) return 0;
+    pair_blocks = BLOCKS_PER_TILE_MAX'(2'b11) << (2 * dut.u_store.release_head.pair);
+    return dut.held[b] == pair_blocks;
+  endfunction
+
   task automatic command_drive();
     if (tcmd_valid && !cmd_taken) return;
     tcmd_valid = 1'b0;
@@ -853,7 +879,19 @@ module tb_resolve;
       // A job's slot is reused only after the job two back was stored
       if (e.job >= 2 && jobs_stored < e.job - 1) return;
       if (e.cmd.kind == TCMD_RENDER && buffer_busy[next_buffer]) return;
-      if (!rate_mode && $urandom_range(0, 3) == 0) return;
+      if (handoff_scene != 0 && e.cmd.kind == TCMD_RENDER) begin
+        // Hold the command while the other buffer is still read out and send it in the clock
+        // that releases its last pair. The new tile's clear then meets the read-out and the
+        // store's take of the other buffer's next tile.
+        if (!last_release(1 - next_buffer)) begin
+          if (dut.held[1-next_buffer] != '0) return;
+          if ($urandom_range(0, 3) == 0) return;
+        end else begin
+          timed_clears++;
+        end
+      end else if (!rate_mode && $urandom_range(0, 3) == 0) begin
+        return;
+      end
       job_table[e.job%2].pass = pass;
       job_table[e.job%2].partial = (e.job != jobs - 1);
       job_table[e.job%2].job_id = 32'(e.job);
@@ -1048,7 +1086,7 @@ module tb_resolve;
       run_rates();
     end else if ($test$plusargs("handoff")) begin
       for (int i = 0; i < 12; i++) begin
-        handoff_scene = (i % 2) + 1;
+        handoff_scene = (i % 3) + 1;
         run_scenario(0, 0, 0);
       end
       handoff_scene = 0;
@@ -1068,6 +1106,8 @@ module tb_resolve;
     end
     if (handoff_passes != 0) begin
       if (handoff_passes != 12) fail("hand-off scenes not run");
+      if (timed_clears == 0) fail("no clear sent in the clock of a buffer's last release");
+      $display("resolve: %0d clears sent in the clock of a buffer's last release", timed_clears);
       if (early_tiles == 0) fail("no tile took its buffer before the previous store read it out");
     end else if (!rate_mode) begin
       if (streamed_touched == 0 || streamed_loaded == 0) fail("no empty tile resolved from memory");
