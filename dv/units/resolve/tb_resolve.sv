@@ -223,6 +223,15 @@ module tb_resolve;
   int unsigned loaded_at[4];
   int unsigned tiles_loaded;
 
+  // Hand-off scenes: one job in which every tile is rendered and cleared, the first tile writes
+  // many samples and the others a few, and writes are taken and answered slowly. The next
+  // tiles of a buffer then take it and drain while the store of its previous tile still waits
+  // for the write path. Scene 1 stores every attachment, scene 2 stores none and scene 3 has
+  // one 1x RGBA8 target in 16x16 tiles, so a tile has few lines to store.
+  int handoff_scene;
+  int handoff_passes;
+  int timed_clears;
+
   task automatic rate_note(int kind, longint addr);
     longint offset;
     longint row_bytes;
@@ -276,6 +285,7 @@ module tb_resolve;
     if (wr_req_valid && wr_req_ready) begin
       write_t w;
       w.due = cycle + Latency + $urandom_range(0, 40);
+      if (handoff_scene != 0) w.due += 400;
       w.req = wr_req;
       writes.push_back(w);
       lines_written++;
@@ -289,7 +299,7 @@ module tb_resolve;
     wr_rsp_valid = 1'b0;
     wr_rsp = '0;
     rd_req_ready = rate_mode || ($urandom_range(0, 99) < ReadyRate);
-    wr_req_ready = rate_mode || ($urandom_range(0, 99) < ReadyRate);
+    wr_req_ready = rate_mode || ($urandom_range(0, 99) < ((handoff_scene != 0) ? 8 : ReadyRate));
     // One read beat per cycle, any due tag
     for (int i = 0; i < reads.size(); i++) begin
       if (reads[i].due <= int'(cycle) && (rate_mode || $urandom_range(0, 3) != 0)) begin
@@ -453,6 +463,28 @@ module tb_resolve;
         if (pass.target[t].store_op == STORE_NONE) pass.target[t].store_op = STORE_SAMPLES;
       end
     end
+    // The bottom tile row reaches at most four lines into the area, so that its lower blocks hold
+    // no pixel inside it
+    if (handoff_scene == 3) begin
+      pass.msaa4 = 1'b0;
+      pass.tile_size = TILE_16X16;
+      tile_w = 16;
+      tile_h = 16;
+      tiles_x = (int'(pass.width) + tile_w - 1) / tile_w;
+      for (int t = 0; t < MAX_TARGETS; t++) pass.target[t].enable = (t == 0);
+      pass.target[0].format = FMT_RGBA8;
+      pass.target[0].pitch = 20'(((int'(pass.width) * 4 + 63) / 64) * 64);
+    end
+    if (handoff_scene != 0) begin
+      pass.height = 13'(tile_h * $urandom_range(1, 3) + $urandom_range(1, 4));
+      tiles_y = (int'(pass.height) + tile_h - 1) / tile_h;
+      for (int t = 0; t < MAX_TARGETS; t++) begin
+        pass.target[t].load_op = LOAD_CLEAR;
+        if (handoff_scene == 2) pass.target[t].store_op = STORE_NONE;
+        else if (pass.target[t].store_op == STORE_NONE) pass.target[t].store_op = STORE_SAMPLES;
+      end
+      handoff_passes++;
+    end
     if (wide && layers_used() > 4) wide_passes++;
     if (streamed) streamed_passes++;
     for (int t = 0; t < MAX_TARGETS; t++) begin
@@ -463,9 +495,13 @@ module tb_resolve;
         if (streamed && t == 0) half_streams++;
       end
     end
-    pass.depth.enable = (rate_case == 0) && 1'($urandom);
+    pass.depth.enable = (rate_case == 0) && (handoff_scene != 3) && 1'($urandom);
     pass.depth.load_op = main_busy ? LOAD_LOAD : load_op_e'($urandom_range(0, 2));
     pass.depth.store_op = depth_store_e'($urandom_range(0, 1));
+    if (handoff_scene != 0) begin
+      pass.depth.load_op  = LOAD_CLEAR;
+      pass.depth.store_op = (handoff_scene == 2) ? DEPTH_STORE_DISCARD : DEPTH_STORE_STORE;
+    end
     pass.depth.clear_depth = 24'($urandom);
     pass.depth.clear_stencil = 8'($urandom);
     pass.depth.base = 40'h80_0000;
@@ -521,7 +557,7 @@ module tb_resolve;
     bit touched[int];
     int count;
     entries.delete();
-    jobs = streamed ? 2 : (rate_mode ? 1 : $urandom_range(1, 3));
+    jobs = streamed ? 2 : ((rate_mode || handoff_scene != 0) ? 1 : $urandom_range(1, 3));
     for (int j = 0; j < jobs; j++) begin
       bit partial;
       int last_tile;
@@ -535,7 +571,8 @@ module tb_resolve;
         entry_t e;
         tx = n % tiles_x;
         ty = n / tiles_x;
-        render = (n == last_tile) || rate_mode || ($urandom_range(0, streamed ? 1 : 2) != 0);
+        render = (n == last_tile) || rate_mode || (handoff_scene != 0)
+            || ($urandom_range(0, streamed ? 1 : 2) != 0);
         tile_touched = touched.exists(n);
         if (!render) begin
           if (partial || !empty_needs_command(tile_touched)) continue;
@@ -644,6 +681,10 @@ module tb_resolve;
     render_ty[b] = int'(e.cmd.tile.ty);
     render_samples[b].delete();
     count = rate_mode ? 0 : $urandom_range(0, 200);
+    if (handoff_scene != 0) begin
+      count = (e.cmd.tile.tx == 0 && e.cmd.tile.ty == 0) ? 200
+            : $urandom_range(0, (handoff_scene == 3) ? 24 : 3);
+    end
     for (int i = 0; i < count; i++) begin
       sample_t smp;
       smp.slot = $urandom_range(0, 4);
@@ -781,6 +822,7 @@ module tb_resolve;
 
   bit cmd_taken;
   int unsigned early_tiles;
+  bit all_ready_seen[NUM_TILE_BUFFERS];
 
 
   task automatic edge_events();
@@ -800,7 +842,11 @@ module tb_resolve;
         if (render_queue[b].size() == 0) fail("tile loaded without a command");
         else start_render(b);
       end
+      // The store takes a tile, and so frees its buffer, only once every block is ready
+      if (block_ready[b] == '1) all_ready_seen[b] = 1;
       if (buffer_free[b]) begin
+        if (!all_ready_seen[b]) fail("buffer freed before every block of it was ready");
+        all_ready_seen[b] = 0;
         if (!buffer_busy[b]) fail("buffer freed twice");
         buffer_busy[b] = 0;
       end
@@ -815,6 +861,14 @@ module tb_resolve;
     end
   endtask
 
+  // The testbench looks into the store only to time its commands
+  function automatic bit last_release(int b);
+    logic [BLOCKS_PER_TILE_MAX-1:0] pair_blocks;
+    if (!dut.u_store.release_pop || dut.u_store.release_head.buffer != 1'(b)) return 0;
+    pair_blocks = BLOCKS_PER_TILE_MAX'(2'b11) << (2 * dut.u_store.release_head.pair);
+    return dut.held[b] == pair_blocks;
+  endfunction
+
   task automatic command_drive();
     if (tcmd_valid && !cmd_taken) return;
     tcmd_valid = 1'b0;
@@ -825,7 +879,19 @@ module tb_resolve;
       // A job's slot is reused only after the job two back was stored
       if (e.job >= 2 && jobs_stored < e.job - 1) return;
       if (e.cmd.kind == TCMD_RENDER && buffer_busy[next_buffer]) return;
-      if (!rate_mode && $urandom_range(0, 3) == 0) return;
+      if (handoff_scene != 0 && e.cmd.kind == TCMD_RENDER) begin
+        // Hold the command while the other buffer is still read out and send it in the clock
+        // that releases its last pair. The new tile's clear then meets the read-out and the
+        // store's take of the other buffer's next tile.
+        if (!last_release(1 - next_buffer)) begin
+          if (dut.held[1-next_buffer] != '0) return;
+          if ($urandom_range(0, 3) == 0) return;
+        end else begin
+          timed_clears++;
+        end
+      end else if (!rate_mode && $urandom_range(0, 3) == 0) begin
+        return;
+      end
       job_table[e.job%2].pass = pass;
       job_table[e.job%2].partial = (e.job != jobs - 1);
       job_table[e.job%2].job_id = 32'(e.job);
@@ -1018,6 +1084,12 @@ module tb_resolve;
     rate_mode = $test$plusargs("rate");
     if (rate_mode) begin
       run_rates();
+    end else if ($test$plusargs("handoff")) begin
+      for (int i = 0; i < 12; i++) begin
+        handoff_scene = (i % 3) + 1;
+        run_scenario(0, 0, 0);
+      end
+      handoff_scene = 0;
     end else begin
       scenarios = 12;
       for (int i = 0; i < scenarios; i++) begin
@@ -1029,8 +1101,15 @@ module tb_resolve;
       for (int i = 0; i < 2; i++) run_scenario(0, 0, 0);
       main_busy = 0;
     end
-    if (lines_read == 0 || lines_written == 0) fail("no load or no store seen");
-    if (!rate_mode) begin
+    if ((lines_read == 0 && handoff_passes == 0) || lines_written == 0) begin
+      fail("no load or no store seen");
+    end
+    if (handoff_passes != 0) begin
+      if (handoff_passes != 12) fail("hand-off scenes not run");
+      if (timed_clears == 0) fail("no clear sent in the clock of a buffer's last release");
+      $display("resolve: %0d clears sent in the clock of a buffer's last release", timed_clears);
+      if (early_tiles == 0) fail("no tile took its buffer before the previous store read it out");
+    end else if (!rate_mode) begin
       if (streamed_touched == 0 || streamed_loaded == 0) fail("no empty tile resolved from memory");
       if (wide_passes == 0) fail("no 4x pass with more than four colour layers");
       if (half_resolves == 0 || half_streams == 0) fail("no RGBA16F resolve stored or streamed");
