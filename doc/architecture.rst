@@ -95,8 +95,9 @@ A group that loses all its coverage gives both back. Groups retire from the scor
 per-location order, one beat per render target, go through the late test where needed and then
 to blend. Blend reports each group's commit back to the scoreboard, which lowers the group's
 block count only then. The resolve unit stores a block once the tile's last group has been
-issued and the block's count is zero. Once every block of the tile has drained, the resolve
-unit frees the buffer for the scheduler's next tile.
+issued and the block's count is zero. Once every block of the tile has drained and the buffer's
+previous tile has been read out, the resolve unit frees the buffer for the scheduler's next
+tile, which is cleared block by block as the store reads the old blocks out.
 
 Memory clients
 --------------
