@@ -1039,9 +1039,7 @@ void test_random(Context& c, unsigned size, unsigned scenes) {
   }
 }
 
-// The context's generator starts at seed times the generator's own increment, so neighbouring
-// seeds give the same numbers one draw apart and their scenes soon coincide. Tests with several
-// scenes draw them from a generator started at the context's first number instead.
+// Tests with several scenes draw them from a generator of their own
 Random independent_random(Context& c) { return Random(c.random.next()); }
 
 // Every tile size, single-sample and 4x, with two to four targets where the tile holds them,
@@ -1165,7 +1163,8 @@ int main(int argc, char** argv) {
   if (test_arg && std::strlen(test_arg) > 6) name = test_arg + 6;
   const char* seed_arg = verilated->commandArgsPlusMatch("seed=");
   if (seed_arg && std::strlen(seed_arg) > 6) c.seed = std::strtoull(seed_arg + 6, nullptr, 10);
-  c.random.seed(c.seed * 0x9E3779B97F4A7C15ull + 0x5EED);
+  // Seeds are mixed first, so neighbouring seeds give unrelated scenes
+  c.random.seed(Random(c.seed * 0x9E3779B97F4A7C15ull + 0x5EED).next());
   c.config.seed = c.seed;
 
   const std::map<std::string, std::function<void(Context&)>> tests = {
