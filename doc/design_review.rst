@@ -2,7 +2,8 @@ Design review
 =============
 
 The plan was reviewed before any RTL was written, by reviewers who had only the requirements and
-the plan. A second reading of the plan later found six more cases. Every finding that held is
+the plan. A second reading of the plan later found six more cases. The tile buffer hand-off,
+which changed the architecture later, was reviewed the same way from the specification alone. Every finding that held is
 listed here with the fix that went into the plan and the test or run that covers it. The
 known-issues list (``dv/known_issues.txt``) says which of these tests still fail or miss a
 target.
@@ -181,3 +182,77 @@ Second review
      - The count falls when the blend unit commits the group's writes, or drops the group.
      - Scoreboard unit test of block counts against commits. Every top-level scene stores its
        tiles under random shader latency and compares memory with the model.
+
+Tile buffer hand-off review
+---------------------------
+
+The store now runs in drain order at 32 B/clk, and a tile that loads nothing takes its buffer
+block by block as the store reads the previous tile out. The review worked cases through the
+rules as written. Where a case did not hold in the RTL, the rule it needed was written into the
+specification and the case kept as a regression.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - H1
+     - The next tile of a buffer is taken in the clock after the read-out while the fast-clear
+       mark of a read-out block is held back a clock by a clear or by the other buffer's mark.
+       The store then reads the previous tile's words, and the buffer is freed with marks owed.
+       The review's wider cases (a tile with no groups, a pass change with other clear values)
+       did not hold, because the store already waits for the previous tile's read-out.
+     - High
+     - The store takes a buffer's next tile only when every block of the buffer is ready.
+       Assertions that no clear replaces owed marks and no buffer is freed with marks owed.
+     - ``resolve_handoff`` seed 1 (failed before the fix), and every resolve test checks at each
+       free that every block of the buffer was ready.
+   * - H2
+     - A pair with no line to store (blocks below a 1080-line area, or a pass that stores
+       nothing) is never read out, so the next tile's groups wait forever.
+     - High as reported, not in the RTL
+     - Lines outside the area are skipped, and a pair with no line is read out once it has
+       drained. The specification says so.
+     - ``resolve_handoff`` scenes with the bottom tile row 1 to 4 lines deep and a scene that
+       stores nothing.
+   * - H3
+     - Groups of ready blocks overtaking a waiting group in front of the depth unit would break
+       the rasterizer's order, and a marker overtaking would let a pair be stored without a
+       group's colour.
+     - Medium as reported, not in the RTL
+     - The wait is in order at the first group whose block is not ready, and the marker stays
+       last. The specification says so.
+     - Assertion ``a_group_block_ready`` in ``dm_tbr``, the top-level tests.
+   * - H4
+     - A gap measured only between tiles could hide raster cycles lost to blocks that are not
+       ready yet.
+     - Medium
+     - None in the design. The raster rate is measured over the whole scene beside the gap.
+     - ``top_perf`` prints the raster rate at shader latencies 40 and 120 with the gaps.
+   * - H5
+     - Tiles that load wait until the previous tile of their buffer is read out and then for
+       their own load, so a render that loads every tile (the last render after a partial one)
+       loses by the review's count about 150 to 190 raster cycles per tile change with 32x32
+       tiles that load colour and depth.
+     - Medium
+     - None yet. Loads are outside the hand-off. Issuing a tile's load reads ahead into the
+       load line RAM and scattering each pair once it is read out would hide most of it.
+     - Not measured. Listed in the known-issues list, with ``resolve_rate`` for 1x loads.
+   * - H6
+     - The hand-off state after reset was not specified, and read-out flags reset to zero
+       would hang the first tile.
+     - Low as reported, not in the RTL
+     - Every block is ready after reset and no tile is stored. The specification says so.
+     - The reset scene of ``resolve``, ``top_reset_together``, ``top_reset_quiesce``,
+       ``top_reset_random``.
+   * - H7
+     - The specification did not say what drained means, when the store takes a tile, the
+       timing of the hand-off signals, how the tile buffer ports are shared during the overlap,
+       or whether depth and stencil clear values have two sets.
+     - Low
+     - Each rule is stated in the surfaces and tiles sections.
+     - Read against the RTL by its designer. No separate test.
