@@ -40,14 +40,15 @@ See [Status](#status) for what runs end to end today.
 - Double-buffered tile buffer, blend for RGBA8, RGB10A2 and RGBA16F with every standard factor
   and equation, write masks and fast clear; MSAA box resolve, tile load and store.
 - Two AXI4 256-bit manager ports behind a weighted iSLIP switch; an APB4 register file with
-  interrupts and counters. The register header is `sw/include/dm_tbr_regs.h`.
+  interrupts and counters. The register header is `sw/include/dm_tbr_regs.h`, and a test checks
+  it against the specification's register tables.
 
 ## Layout
 
 | Folder | Contents |
 |---|---|
 | `rtl/` | The design, one module per file, with file lists in `rtl/filelists/` (`dm_tbr.f` is the whole design, `dm_sim_macros.f` the RAM macro models for simulation only) |
-| `dv/` | Unit testbenches (`dv/units`), the top-level C++ harness (`dv/tb`), the C++ reference model (`dv/model`), formal proofs (`dv/formal`), mutants (`dv/mutants`), coverage exclusions (`dv/coverage`), the known-issues list (`dv/known_issues.txt`). The tests generate their inputs, so there is no `dv/tests` folder yet |
+| `dv/` | Unit testbenches (`dv/units`), the top-level C++ harness (`dv/tb`), the C++ reference model (`dv/model`), formal proofs (`dv/formal`), mutants (`dv/mutants`), the gate-level reset bench (`dv/gate`), coverage exclusions (`dv/coverage`), the known-issues list (`dv/known_issues.txt`). The tests generate their inputs, so there is no `dv/tests` folder yet |
 | `doc/` | `interface.rst` (the specification), `architecture.rst`, `design_review.rst`, `verification.rst` |
 | `syn/` | Constraints and layout settings |
 | `tools/` | Everything that drives the team's synthesis, layout, simulation and equivalence tools |
@@ -67,80 +68,123 @@ the machine, as do the team's synthesis tools.
 | `make test LONG=yes` | The same with the long top-level scenes (4K target, 4x partial renders, long random runs) |
 | `make elab` | Synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | The 30 rows of the mutant table, each applied to a copy of `rtl/` and run against its test |
-| `make formal` | The scoreboard and switch proofs, and the simulations that run the same properties as assertions |
+| `make formal` | The scoreboard and switch proofs, and the simulations that run the same properties as assertions, in Verilator and in the four-state simulator |
 | `make coverage` | Every test built again with line, branch and cover-point counters, checked against 90% |
 | `make test COVERAGE=yes`, then `make coverage-report` | The same checks with the counters in the test builds, as CI runs them |
 | `make synth` | Synthesis of the whole design, or of one unit with `SYNTH_TOP=dm_<unit>` |
+| `make pnr PNR_TOP=dm_<unit>` | Synthesis, then the router under the stock OpenROAD flow for ASAP7, one unit at a time from `syn/config.mk` and `syn/constraints.sdc`; `make pnr` alone runs every unit in turn |
+| `make pnr-eq PNR_TOP=dm_<unit>` | The equivalence checker proves the routed netlist equal to the RTL |
+| `make gate-reset`, `make gate-triangle` | The whole design's netlist from unknown state through reset, and the top-level `triangle` scene on gates |
 
-`make pnr` is not written yet and fails.
+`make synth`, `make pnr` and the gate-level targets run outside CI.
 
 ## Status
 
 Every unit is built at its planned microarchitecture and runs in the top-level tests, which
 compare the memory image, the group stream and the counters with the C++ reference model. The
-tests named in `dv/known_issues.txt` still fail, and the figures below that miss their targets
-are listed there too. The block is not ready for release, because it misses the tile-gap target
-and some timing targets, and `make pnr` is not written.
+block is not released. The depth unit and the whole design miss 3.125 ns in synthesis, three
+units leave router DRC violations beside their register-file macros and seven units have not
+been laid out, and the gate-level top-level test does not build here. Each of these is a line
+in `dv/known_issues.txt`.
 
 ### Measured rates
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Front end, triangles on up to four bins, AXI at 150 cycles and 70% ready | 0.5 triangles per clock | 0.560 | `make test TESTS=top_perf` |
-| Raster, four opaque full-screen layers | 14.4 pixels per clock | 15.64 | `make test TESTS=top_perf` |
-| Small triangles | 0.5 per clock | 0.676 | `make test TESTS=top_perf` |
-| Gap between non-empty tiles | at most 16 cycles | at most 26 | `make test TESTS=top_perf` |
-| Barycentric error against double precision | 2^-14 | 2^-23.7 | `make test TESTS=top_perf` |
+| Front end, triangles on up to four bins, AXI at 150 cycles and 70% ready | 0.5 triangles per clock | 0.562 | `make test TESTS=top_perf` |
+| Front end, 1920x1080 mesh of 10-pixel cells, AXI at 150 cycles and 70% ready | 0.5 triangles per clock | 0.596 | `make test TESTS=top_perf` |
+| Raster, four opaque full-screen layers, shader latency 40 | 14.4 pixels per clock | 15.66 | `make test TESTS=top_perf` |
+| Small triangles | 0.5 per clock | 0.698 | `make test TESTS=top_perf` |
+| Gap between non-empty tiles, shader latency 40 | at most 16 cycles | at most 1 | `make test TESTS=top_perf` |
+| Gap between non-empty tiles, shader latency 120 | at most 16 cycles | at most 7 | `make test TESTS=top_perf` |
+| Barycentric error against double precision | 2^-14 | 2^-23.6 | `make test TESTS=top_perf` |
 | Setup alone | 0.5 triangles per clock | 1.000 | `make test TESTS=setup` |
 | Binner walk | 4 bins per clock | 3.98 | `make test TESTS=binner` |
 | Rasterizer alone | 14.4 pixels per clock | 15.75 | `make test TESTS=raster` |
 | Depth admission, early groups beside retired beats | 1 group per clock | 1.000 | `make test TESTS=depth` |
 | Interpolator | 16 pixels per clock | 16.00 | `make test TESTS=interp` |
 | Scoreboard issue | 1 group per clock | 1.000 | `make test TESTS=scoreboard` |
-| List writer, 10-pixel strip sweeping 1920 pixels | 72 bytes per triangle | 72.8 | `make test TESTS=list_writer_perf` |
+| List writer, 10-pixel strip sweeping 1920 pixels | at most 89.6 bytes per triangle (44.8 B per clock at 0.5 triangles per clock) | 72.8 | `make test TESTS=list_writer_perf` |
 | Reads and writes in flight per AXI port | 80 | 80 and 80 | `make test TESTS=mem_switch` |
-| Tile store, resolved RGBA8 | 32 bytes per clock | 32.5 | `make test TESTS=resolve_rate` |
-| Tile load, 1x and 4x RGBA8 | 32 bytes per clock | 26.9 and 31.1 | `make test TESTS=resolve_rate` |
+| Tile store in steady state, 1x RGBA8 and 4x resolved | 32 bytes per clock | 32.2 and 32.2 | `make test TESTS=resolve_rate` |
+| Tile load in steady state, 1x and 4x RGBA8 | 32 bytes per clock | 27.1 and 32.0 | `make test TESTS=resolve_rate` |
 
-Most gaps between tiles are short (mean 1.4 cycles), but a tile can wait for its buffer while
-the resolve unit still stores the buffer's previous tile. That store first waits for the tile's
-first two blocks to drain, and the two steps together take about as long as rendering a tile.
-The tile-load figure is measured over one tile from its first returned beat, and the test's
-memory alone takes 133 to 137 clocks to return a 1x tile, so that measure stays below 32.
+The resolve unit stores a tile's blocks in the order they drain, at 32 bytes per clock over
+back-to-back tiles. A tile that loads nothing takes its buffer as soon as the previous tile has
+drained, and is cleared block by block as the store reads the old blocks out, so the raster
+waits only at a block that has not been read out yet. At shader latency 120 the raster rate
+falls to 10.78 pixels per clock, because 128 groups in flight no longer cover the round trip
+(not a target). Tiles that load still wait for the whole previous tile, and their gap is not
+measured. 1x loads reach 27.1 B/clk in steady state, because a buffer's next load starts only
+after its previous tile is read out while the test's memory answers in 150 to 190 clocks.
+Scattered small triangles on 1920x1080 bin at 0.192 per clock against 0.5, because their 215
+bytes of list writes per triangle exceed the two ports' write capacity (`make test
+TESTS=top_perf`, listed as a known issue).
 
 ### Synthesis
 
-Each unit was synthesized alone at the slow corner and 3.125 ns
-(`make synth SYNTH_TOP=dm_<unit>`). Slack is by ideal clocks, with wires estimated from fan-out
-before any repair, and a negative figure fails the target. The figures of dm_binner, dm_interp
-and dm_regs come from earlier runs, and their RTL has not changed since. Synthesis also prints an
-estimate after buffering and placement, which met 3.125 ns in the final runs of dm_raster and
-dm_tile_fetch and in the whole-design run, but the table keeps the stricter figure.
+Slack is at the slow corner and 3.125 ns, by ideal clocks with wires estimated from fan-out
+before any repair, and a negative figure fails the target. Synthesis also prints an estimate
+after buffering and placement, but the tables keep the stricter figure.
 
-| Unit | Worst slack | Cells |
-|---|---|---|
-| dm_cmd | +647 ps | 20 k |
-| dm_pa | +169 ps | 217 k |
-| dm_setup | +106 ps | 279 k |
-| dm_binner | +183 ps | 44 k |
-| dm_list_writer | +132 ps | 113 k |
-| dm_tile_sched | +392 ps | 22 k |
-| dm_tile_fetch | -1829 ps | 98 k |
-| dm_raster | -201 ps | 144 k |
-| dm_depth | -85 ps | 288 k |
-| dm_interp | +92 ps | 525 k |
-| dm_scoreboard | +76 ps | 112 k |
-| dm_tile_buffer | +701 ps | 137 k |
-| dm_blend | +43 ps | 935 k |
-| dm_resolve | -41 ps | 242 k |
-| dm_mem_switch | +1090 ps | 85 k |
-| dm_regs | +1281 ps | not recorded |
+The whole design (`make synth` at commit 81b38b3, 17 minutes and 10.8 GB) comes to 3.32 million
+cells, 635 thousand of them registers, area 638,803 um2, and misses by 177.4 ps. The failing
+paths are the resolve load's done FIFO counter behind the switch's read response register
+(-177.4 ps), the depth unit's blend FIFO read pointer behind the blend unit's ready (-128.7 ps)
+and the depth evaluation's wide sums (-113.4 ps). The layout estimate of the same run meets
+3.125 ns with 121 ps to spare.
 
-The whole design was synthesized once, before the last rate and timing changes of the units
-(`make synth`, 104 minutes). It came to 3.08 million cells, 598 thousand of them registers,
-and its worst slack was -2482.7 ps on a path from the depth unit's item register into its plane
-evaluation. That path is no longer among the 30 worst of the depth unit's own run on the final
-RTL, but the whole design was not synthesized again.
+Each unit alone (`make synth SYNTH_TOP=dm_<unit>`), run on the unit's RTL as of the commit
+given:
+
+| Unit | Worst slack | Cells | Commit |
+|---|---|---|---|
+| dm_cmd | +647 ps | 20 k | 4e44dd5 |
+| dm_pa | +270 ps | 247 k | 090b26e |
+| dm_setup | +218 ps | 319 k | 090b26e |
+| dm_binner | +591 ps | 46 k | 090b26e |
+| dm_list_writer | +132 ps | 113 k | 4e44dd5, before the FIFO and arbiter changes |
+| dm_tile_sched | +392 ps | 22 k | 4e44dd5 |
+| dm_tile_fetch | +190 ps | 105 k | d206a20 |
+| dm_raster | +45 ps | 149 k | 08503c6 |
+| dm_depth | -173 ps | 266 k | c2613db |
+| dm_interp | +92 ps | 525 k | 08503c6 |
+| dm_scoreboard | +84 ps | 114 k | 32ea1d7 |
+| dm_tile_buffer | +877 ps | not recorded | 88cb44c |
+| dm_blend | +171 ps | 968 k | 090b26e |
+| dm_resolve | +53 ps | not recorded | 88cb44c, before the store's hand-off fix |
+| dm_mem_switch | +1090 ps | 85 k | 4e44dd5, before the ready change |
+| dm_regs | +1281 ps | not recorded | 4e44dd5 |
+
+### Layout
+
+Each unit is laid out alone from `syn/config.mk` and `syn/constraints.sdc` (`make pnr
+PNR_TOP=dm_<unit>`), at WC and BC, and its routed netlist is proved equal to its RTL (`make
+pnr-eq PNR_TOP=dm_<unit>`). The interpolator is laid out at reduced size, with four pixels of
+arithmetic (`Pixels=4`) instead of sixteen. Slacks are in ps.
+
+| Unit | Size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Equivalence | Commit |
+|---|---|---|---|---|---|---|---|---|---|---|
+| dm_regs | full | 4,130 | 561 | +1472.5 | +24.8 | +1689.8 | +27.9 | 0 | equal | b845205 |
+| dm_cmd | full | 27,925 | 4,327 | +850.4 | +57.3 | +1560.0 | +25.8 | 0 | equal | b845205 |
+| dm_binner | full | 62,280 | 8,991 | +496.9 | +60.8 | +1656.5 | +24.5 | 0 | equal | 1953e58 |
+| dm_pa | full | 248,837 | 35,572 | +972.4 | +56.8 | +1806.0 | +22.1 | 0 | equal | 61ae893 |
+| dm_setup | full | 320,565 | 47,558 | +920.8 | +55.1 | +1909.9 | +20.3 | 0 | equal | 90a8816 |
+| dm_interp | `Pixels=4` | 194,531 | 30,327 | +35.3 | +26.3 | +1373.8 | +20.5 | 0 | equal | 790fa5f |
+| dm_tile_sched | full | 41,520 | 7,272 | +703.5 | -150.9 | +1666.1 | -78.1 | 325 | equal | 1953e58 |
+| dm_mem_switch | full | 85,091 | not reported | none | none | none | none | 3970 | equal | aa92ed0 |
+| dm_scoreboard | full | 153,946 | 29,636 | none | none | none | none | 2581 | equal | 790fa5f |
+
+Every net was routed in each unit. The tile scheduler, switch and scoreboard leave DRC
+violations on M4 beside their fakeregfile_128x64 macros, whose pins all sit on M4 along one
+edge, and extraction refuses the switch's and the scoreboard's shorts. The list writer, tile
+buffer, blend, tile fetcher, rasterizer, depth and resolve units have not been laid out. The
+binner, pa and setup rows are from before the whole-design timing fixes of those units.
+
+The whole design's netlist leaves reset with every valid, ready, interrupt and AXI and APB
+handshake output known when it starts from unknown state (`make gate-reset`). The top-level
+`triangle` scene on gates (`make gate-triangle`) does not build here: the simulator's build of
+the 3.2 million-cell netlist runs out of memory.
 
 ### Verification
 
@@ -164,11 +208,14 @@ hour. The mutants take 16 of the 30 minutes.
 Each line of `dv/known_issues.txt` is a failing test, a missed target, a missing feature or a
 weakness of the testbench, with its reason. The main ones:
 
-- The gap between non-empty tiles reaches 26 cycles against 16 (above).
-- dm_tile_fetch, dm_raster, dm_depth and dm_resolve miss 3.125 ns in synthesis, and the whole
-  design was not synthesized on the final RTL.
-- The list writer writes 72.8 bytes per triangle against 72, because the ring layout itself needs
-  that many lines.
-- Tile loads measure 26.9 B/clk at 1x against 32 in the resolve test (above).
-- Three mutant rows are marked equivalent, but their proofs do not finish (M007, M020, M021).
-- `make pnr` and the gate-level checks that follow it are not written.
+- The whole design misses 3.125 ns by 177.4 ps before repair, on two paths that cross a unit
+  boundary without a register and on the depth evaluation's wide sums, and dm_depth alone misses
+  by 173 ps.
+- Three units leave router DRC violations beside their register-file macros, seven units have
+  not been laid out, and the gate-level top-level test does not build here.
+- Tiles that load wait for the whole previous tile of their buffer, so their gap is far above
+  16 cycles (not measured), and 1x tile loads reach 27.1 B/clk against 32 in steady state.
+- Scattered small triangles on 1920x1080 bin at 0.192 per clock against 0.5, bound by list
+  write bandwidth.
+- The scoreboard's wait bound is checked only in simulation, and blended passes to one word run
+  at one per 10 clocks.
