@@ -464,20 +464,18 @@ The cover points of the RTL are these.
 Status
 ------
 
-The figures below are from one run of ``.ci/run`` on a clean clone, on 8 cores shared with
-other work, which took 30 minutes in all.
+The figures below are from one run of ``.ci/run`` on a clean clone of commit 81b38b3 with an
+empty home folder, on 8 cores shared with other work, which took 27 minutes in all.
 
-``make formal`` passed every task listed above and both simulations in 158 s, including the two
-simulation builds.
+``make formal`` passed every task listed above and the four proof simulations in Verilator and
+in the four-state simulator, in 107 s with the simulation builds.
 
-The tests ran once with the coverage counters on (``make test COVERAGE=yes``), over the unit
-tests and the default top-level tests. Over the passing runs the RTL reached 97.6% of its lines
-(7112 of 7284) and 97.1% of its branches (2198 of 2264), and all 36 cover points. The failing
-runs of ``list_writer_perf``, ``resolve_rate`` and ``top_perf`` are known issues and were left
-out. By unit, only ``blend`` is below 90% of branches (92.3% of lines, 86.4% of branches), in
-its FP16 and normalized datapaths (``dm_blend_half.sv``, ``dm_blend_unorm.sv``).
+The tests ran once with the coverage counters on (``make test COVERAGE=yes``, 980 s), over the
+unit tests and the default top-level tests: 65 passed, and ``resolve_rate`` failed as a known
+issue (1x loads at 27.1 B/clk) and was left out of coverage. Over the passing runs the RTL
+reached 97.7% of its lines (7372 of 7547) and 97.2% of its branches (2230 of 2294), and all 36
+cover points. By unit, only ``blend`` is below 90% of branches (92.6% of lines, 86.9% of
+branches), in its FP16 and normalized datapaths (``dm_blend_half.sv``, ``dm_blend_unorm.sv``).
 
-``make mutants`` killed 25 of the 30 rows in 969 s, of which one row (``M006``) ran its resolve test for
-822 s before the test failed. Two rows are waived, and three
-(``M007``, ``M020``, ``M021``) are marked equivalent but listed in ``dv/known_issues.txt``,
-because their proofs do not finish. The reasons are in ``dv/mutants/README``.
+``make mutants`` killed 25 of the 30 rows, proved three equivalent (M007, M020, M021) and ran
+the two waived rows, in 425 s. The reasons are in ``dv/mutants/README``.

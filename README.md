@@ -188,18 +188,18 @@ the 3.2 million-cell netlist runs out of memory.
 
 ### Verification
 
-The figures below are from one run of `.ci/run` on a clean clone, which took 30 minutes
-on 8 cores shared with other work. Now that every unit runs at the top level, CI aims at half an
-hour. The mutants take 16 of the 30 minutes.
+The figures below are from one run of `.ci/run` on a clean clone of commit 81b38b3 with an empty
+home folder, which took 27 minutes on 8 cores shared with other work. Now that every unit runs at
+the top level, CI aims at half an hour.
 
 | Check | Result | Make target |
 |---|---|---|
 | Lint | every file list clean with Verilator and slang | `make lint` |
-| Tests | 59 unit and top-level tests pass, besides the three known failures | `make test` |
+| Tests | 65 unit and top-level tests pass, besides the one known failure (`resolve_rate`) | `make test` |
 | Elaboration | no latch, loop, undriven or multiply driven net | `make elab` |
-| Mutants | 25 killed, 2 waived, 3 marked equivalent but unproved, of 30 | `make mutants` |
-| Formal | scoreboard order and free list proved unbounded, whole scoreboard to depth 15, switch bounded wait proved unbounded; each property also runs in simulation | `make formal` |
-| Coverage | 97.6% of lines, 97.1% of branches, 36 of 36 cover points | `make test COVERAGE=yes`, `make coverage-report` |
+| Mutants | 25 killed, 3 proved equivalent, 2 waived, of 30 | `make mutants` |
+| Formal | scoreboard order and free list proved unbounded, whole scoreboard to depth 15, switch bounded wait proved unbounded; each property also runs in simulation, in Verilator and in four states | `make formal` |
+| Coverage | 97.7% of lines, 97.2% of branches, 36 of 36 cover points | `make test COVERAGE=yes`, `make coverage-report` |
 
 `doc/verification.rst` is the test plan.
 
