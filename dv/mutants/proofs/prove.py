@@ -322,6 +322,21 @@ def finish(started):
     return failed
 
 
+def run_abc(work, commands, log_name, deadline):
+    """Run ABC with its output in log_name: (return code, output), with a code of None on a
+    time-out. OSError reaches the caller when ABC does not start."""
+    path = os.path.join(work, log_name)
+    with open(path, "w", encoding="utf-8") as log:
+        try:
+            result = subprocess.run([ABC, "-c", commands], cwd=work, stdin=subprocess.DEVNULL,
+                                    stdout=log, stderr=subprocess.STDOUT,
+                                    timeout=max(1, deadline - time.monotonic()))
+        except subprocess.TimeoutExpired:
+            return None, ""
+    with open(path, encoding="utf-8") as handle:
+        return result.returncode, handle.read()
+
+
 def lemma_top(top, ports):
     """SystemVerilog of dm_lemma_top: the clean unit with free inputs, reset in the first clock,
     beside the lemma's checker dm_lemma, which reaches into the unit as u_dut."""
@@ -404,24 +419,19 @@ def prove_lemma(row, work, setup):
         return False, f"yosys failed on {failed} (log {os.path.relpath(work)}/lemma.log)"
 
     commands, wanted = lemma_commands(setup)
-    with open(os.path.join(work, "abc.log"), "w", encoding="utf-8") as log:
-        try:
-            result = subprocess.run([ABC, "-c", commands], cwd=work, stdin=subprocess.DEVNULL,
-                                    stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=max(1, deadline - time.monotonic()))
-        except subprocess.TimeoutExpired:
-            return False, f"no result within {TIMEOUT} s (log {os.path.relpath(work)}/abc.log)"
-        except OSError as error:
-            return False, f"{ABC} did not start: {error}"
-    with open(os.path.join(work, "abc.log"), encoding="utf-8") as handle:
-        output = handle.read()
+    try:
+        code, output = run_abc(work, commands, "abc.log", deadline)
+    except OSError as error:
+        return False, f"{ABC} did not start: {error}"
+    if code is None:
+        return False, f"no result within {TIMEOUT} s (log {os.path.relpath(work)}/abc.log)"
     # An assertion that synthesis found constant leaves no output, and proves nothing
     outputs = re.search(r"i/o\s*=\s*\d+/\s*(\d+)", output)
     if not outputs or int(outputs.group(1)) == 0:
         return False, f"the lemma has no assertion left (log {os.path.relpath(work)}/abc.log)"
     proved = all(re.search(pattern, output, re.M) for pattern in wanted)
     refuted = re.search(r"UNDECIDED|asserted in frame|failed|not equivalent|error", output, re.I)
-    if result.returncode != 0 or not proved or refuted:
+    if code != 0 or not proved or refuted:
         return False, f"lemma not proved (log {os.path.relpath(work)}/abc.log)"
     method = f"{setup['induction']}-step induction" if "induction" in setup else "PDR"
     note = f" [{row['note']}]" if row.get("note") else ""
@@ -495,21 +505,16 @@ def prove_miter(row, work, config, jobs):
     else:
         commands = "read_aiger miter.aig; print_stats; fold; print_stats; dprove -v"
         verdicts = (r"^Networks are equivalent\.",)
-    with open(os.path.join(work, "abc.log"), "w", encoding="utf-8") as log:
-        try:
-            result = subprocess.run([ABC, "-c", commands], cwd=work, stdin=subprocess.DEVNULL,
-                                    stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=max(1, deadline - time.monotonic()))
-        except subprocess.TimeoutExpired:
-            return False, f"no result within {TIMEOUT} s (log {os.path.relpath(work)}/abc.log)"
-        except OSError as error:
-            return False, f"{ABC} did not start: {error}"
-    with open(os.path.join(work, "abc.log"), encoding="utf-8") as handle:
-        output = handle.read()
+    try:
+        code, output = run_abc(work, commands, "abc.log", deadline)
+    except OSError as error:
+        return False, f"{ABC} did not start: {error}"
+    if code is None:
+        return False, f"no result within {TIMEOUT} s (log {os.path.relpath(work)}/abc.log)"
     proved = all(re.search(verdict, output, re.M) for verdict in verdicts)
     # dprove has printed "equivalent" after a PDR run whose invariant failed its check
     refuted = re.search(r"not equivalent|UNDECIDED|asserted in frame|has failed", output, re.I)
-    if result.returncode != 0 or not proved or refuted:
+    if code != 0 or not proved or refuted:
         return False, f"not proved (log {os.path.relpath(work)}/abc.log)"
     note = f" [{row['note']}]" if row.get("note") else ""
     return True, f"proved equivalent, {len(shared[0])} registers started equal{note}"
@@ -808,19 +813,15 @@ def prove_step(work, setup, jobs):
         failed = finish([yosys(work, f"{name}_aiger", STEP_CHECK_SCRIPT.format(check=name), deadline)])
         if failed:
             return False, f"yosys failed on {failed} ({log}/{failed.split()[0]}.log)"
-        with open(os.path.join(work, f"{name}_abc.log"), "w", encoding="utf-8") as output:
-            try:
-                result = subprocess.run([ABC, "-c", f"read_aiger {name}.aig; print_stats; iprove -v"], cwd=work,
-                                        stdin=subprocess.DEVNULL, stdout=output, stderr=subprocess.STDOUT,
-                                        timeout=max(1, deadline - time.monotonic()))
-            except subprocess.TimeoutExpired:
-                return False, f"{name.replace('_', ' ')} gave no result within {TIMEOUT} s ({log}/{name}_abc.log)"
-            except OSError as error:
-                return False, f"{ABC} did not start: {error}"
-        with open(os.path.join(work, f"{name}_abc.log"), encoding="utf-8") as handle:
-            text = handle.read()
+        try:
+            code, text = run_abc(work, f"read_aiger {name}.aig; print_stats; iprove -v", f"{name}_abc.log",
+                                 deadline)
+        except OSError as error:
+            return False, f"{ABC} did not start: {error}"
+        if code is None:
+            return False, f"{name.replace('_', ' ')} gave no result within {TIMEOUT} s ({log}/{name}_abc.log)"
         outputs = re.search(r"i/o\s*=\s*\d+/\s*(\d+)", text)
-        if result.returncode != 0 or not outputs or int(outputs.group(1)) != 1:
+        if code != 0 or not outputs or int(outputs.group(1)) != 1:
             results[name] = "undecided"
         elif re.search(r"^UNSATISFIABLE\b", text, re.M) and not re.search(r"UNDECIDED|^SATISFIABLE", text, re.M):
             results[name] = "proved"
