@@ -55,12 +55,12 @@ module dm_depth
     output logic busy_o
 );
 
-  localparam int unsigned EvalStages = 9;
+  localparam int unsigned EvalStages = 11;
   localparam int unsigned TestStages = 4;
   localparam int unsigned PipeStages = 1 + EvalStages + TestStages;
-  localparam int unsigned PayloadDepth = 16;
+  localparam int unsigned PayloadDepth = 32;
   localparam int unsigned PayloadCountW = $clog2(PayloadDepth + 1);
-  // The credit of an output entry comes back up to 17 cycles after its admission, so 32 entries
+  // The credit of an output entry comes back up to 19 cycles after its admission, so 32 entries
   // keep one group and one beat per clock. The RAM macros are 32 deep anyway.
   localparam int unsigned OutDepth = 32;
   localparam int unsigned CreditW = $clog2(OutDepth + 1);
@@ -585,6 +585,8 @@ module dm_depth
 
   group_t blend_group;
   beat_rest_t blend_rest;
+  logic blend_fifo_valid;
+  logic blend_fifo_pop;
   logic blend_rest_valid;
   logic blend_rest_in_ready;
   logic [CreditW-1:0] blend_rest_count;
@@ -599,8 +601,8 @@ module dm_depth
       .in_valid_i (blend_push_q),
       .in_ready_o (blend_in_ready),
       .in_data_i  (blend_push_data_q.group),
-      .out_valid_o(blend_valid_o),
-      .out_ready_i(blend_ready_i),
+      .out_valid_o(blend_fifo_valid),
+      .out_ready_i(blend_fifo_pop),
       .out_data_o (blend_group),
       .count_o    (blend_count)
   );
@@ -616,12 +618,29 @@ module dm_depth
       .in_ready_o (blend_rest_in_ready),
       .in_data_i  (rest_of(blend_push_data_q)),
       .out_valid_o(blend_rest_valid),
-      .out_ready_i(blend_ready_i),
+      .out_ready_i(blend_fifo_pop),
       .out_data_o (blend_rest),
       .count_o    (blend_rest_count)
   );
 
-  assign blend_o = join_beat(blend_group, blend_rest);
+  // A skid buffer on the way to blend, so that blend's ready only loads registers here and does
+  // not reach the FIFO read pointers
+  logic blend_skid_ready;
+
+  assign blend_fifo_pop = blend_fifo_valid && blend_skid_ready;
+
+  dm_skid #(
+      .T(retire_t)
+  ) u_blend_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (blend_fifo_valid),
+      .in_ready_o (blend_skid_ready),
+      .in_data_i  (join_beat(blend_group, blend_rest)),
+      .out_valid_o(blend_valid_o),
+      .out_ready_i(blend_ready_i),
+      .out_data_o (blend_o)
+  );
 
   // Output credits: reserved at admission, returned at the pop or the drop
   logic out_pop;
@@ -690,7 +709,7 @@ module dm_depth
   `DM_COVER(c_group_with_beat, take_grp && take_late)
   `DM_ASSERT(
       a_blend_halves,
-      blend_count == blend_rest_count && blend_valid_o == blend_rest_valid && blend_in_ready == blend_rest_in_ready)
+      blend_count == blend_rest_count && blend_fifo_valid == blend_rest_valid && blend_in_ready == blend_rest_in_ready)
   `DM_ASSERT_NEVER(a_out_overflow, out_push_q && !out_in_ready)
   `DM_ASSERT_NEVER(a_blend_overflow, blend_push_q && !blend_in_ready)
   `DM_ASSERT_NEVER(a_take_without_tag, tag_take_o && !tag_avail_i)

@@ -2,8 +2,8 @@
 //
 // The FP32 plane is converted to fixed point with DEPTH_FIX_FRAC fraction bits, the block's
 // anchor value is formed once per group, and every pixel and sample then adds precomputed
-// multiples of the slopes. The last stage turns the in-range depth into D24. Nine stages, each
-// with at most one wide carry chain, never stalls.
+// multiples of the slopes. From stage five on every wide sum runs in 40-bit slices, one slice
+// per stage, and the last stages turn the in-range depth into D24. Eleven stages, never stalls.
 
 `include "dm_assert.svh"
 
@@ -30,11 +30,24 @@ module dm_depth_eval
   localparam int unsigned Frac = DEPTH_FIX_FRAC;
   localparam int unsigned FixW = Frac + 17;
   localparam int unsigned OffsetW = 27;
-  localparam int unsigned ZW = FixW + OffsetW + 2;
   localparam int signed SatExp = 142;
+
+  // Wide values are rounded up to whole slices. Slice s of a sliced sum is registered s stages
+  // after slice zero, so the slices of consecutive sums line up without realignment.
+  localparam int unsigned SliceW = 40;
+  localparam int unsigned Slices = 3;
+  localparam int unsigned ZW = SliceW * Slices;
 
   typedef logic signed [FixW-1:0] fix_t;
   typedef logic signed [ZW-1:0] z_t;
+  typedef logic [SliceW-1:0] slice_t;
+  typedef slice_t [Slices-1:0] sliced_t;
+
+  typedef struct packed {
+    z_t   first;
+    z_t   second;
+    logic carry;
+  } terms_t;
 
   typedef struct packed {
     z_t sum;
@@ -141,8 +154,8 @@ module dm_depth_eval
     return step;
   endfunction
 
-  // Valid bits of the nine stages
-  localparam int unsigned Stages = 9;
+  // Valid bits of the eleven stages
+  localparam int unsigned Stages = 11;
 
   logic [Stages:1] valid_q;
 
@@ -272,178 +285,481 @@ module dm_depth_eval
     qy_q4 <= qy_q3;
   end
 
-  // Stage five: anchor value and the per-column, per-row and per-sample multiples
-  logic nan_q5;
-  logic clamp_q5;
-  z_t anchor_q5;
-  z_t [7:0] column_q5;
-  z_t [7:0] row_q5;
-  z_t [SAMPLES_PER_PIXEL-1:0] sample_x_q5;
-  z_t [SAMPLES_PER_PIXEL-1:0] sample_y_q5;
-  logic [QUADS_PER_GROUP-1:0][3:0] column_select_q5;
-  logic [QUADS_PER_GROUP-1:0][3:0] row_select_q5;
-
-  // Multiples of a slope as one sum or difference of two shifted copies: 256 c for the columns
-  // and rows, and 32 times the sample offsets (+-1 and +-3)
-  function automatic z_t column_multiple(fix_t value, int unsigned c);
-    z_t wide;
-    wide = ZW'(value);
-    unique case (c)
-      0: return '0;
-      1: return wide <<< 8;
-      2: return wide <<< 9;
-      3: return (wide <<< 9) + (wide <<< 8);
-      4: return wide <<< 10;
-      5: return (wide <<< 10) + (wide <<< 8);
-      6: return (wide <<< 10) + (wide <<< 9);
-      default: return (wide <<< 11) - (wide <<< 8);
-    endcase
-  endfunction
-
-  function automatic z_t offset_multiple(fix_t value, int signed offset);
-    z_t wide;
-    wide = ZW'(value);
-    unique case (offset)
-      1: return wide <<< 5;
-      -1: return -(wide <<< 5);
-      3: return (wide <<< 7) - (wide <<< 5);
-      default: return (wide <<< 5) - (wide <<< 7);
-    endcase
-  endfunction
-
-  // The sample offsets are zero without 4x sampling. The mode gates the slopes here, where it
-  // drives some 180 loads, and not the four offset sums, where it drove over 400 and shares its
-  // register with the item pipeline.
-  fix_t sample_dx;
-  fix_t sample_dy;
-
-  assign sample_dx = dx_q4 & {FixW{msaa4_q4}};
-  assign sample_dy = dy_q4 & {FixW{msaa4_q4}};
+  // Nan and clamp flags wait for the range test of stage eleven
+  logic [10:5] nan_q;
+  logic [10:5] clamp_q;
 
   always_ff @(posedge clk_i) begin
-    nan_q5 <= nan_q4;
-    clamp_q5 <= clamp_q4;
-    anchor_q5 <= anchor_sum_q4 + anchor_carry_q4;
-    for (int c = 0; c < 8; c++) begin
-      column_q5[c] <= column_multiple(dx_q4, 32'(c));
-      row_q5[c] <= column_multiple(dy_q4, 32'(c));
-    end
-    for (int unsigned s = 0; s < SAMPLES_PER_PIXEL; s++) begin
-      sample_x_q5[s] <= offset_multiple(sample_dx, OffX[s]);
-      sample_y_q5[s] <= offset_multiple(sample_dy, OffY[s]);
-    end
-    // Synthesis merges the quad position registers with the item pipeline, where they fan out
-    // widely, so the selects are decoded into one-hot registers of their own here.
-    for (int unsigned k = 0; k < QUADS_PER_GROUP; k++) begin
-      column_select_q5[k] <= 4'b0001 << qx_q4[k];
-      row_select_q5[k] <= 4'b0001 << qy_q4[k];
+    nan_q   <= {nan_q[9:5], nan_q4};
+    clamp_q <= {clamp_q[9:5], clamp_q4};
+  end
+
+  // Stage-four values as each slice of the multiples sees them, one stage later per slice
+  z_t anchor_sum_q5;
+  z_t anchor_sum_q6;
+  z_t anchor_carry_q5;
+  z_t anchor_carry_q6;
+  fix_t dx_q5;
+  fix_t dx_q6;
+  fix_t dy_q5;
+  fix_t dy_q6;
+  logic msaa4_q5;
+  logic msaa4_q6;
+
+  always_ff @(posedge clk_i) begin
+    anchor_sum_q5 <= anchor_sum_q4;
+    anchor_sum_q6 <= anchor_sum_q5;
+    anchor_carry_q5 <= anchor_carry_q4;
+    anchor_carry_q6 <= anchor_carry_q5;
+    dx_q5 <= dx_q4;
+    dx_q6 <= dx_q5;
+    dy_q5 <= dy_q4;
+    dy_q6 <= dy_q5;
+    msaa4_q5 <= msaa4_q4;
+    msaa4_q6 <= msaa4_q5;
+  end
+
+  z_t anchor_sum_at[Slices];
+  z_t anchor_carry_at[Slices];
+  fix_t dx_at[Slices];
+  fix_t dy_at[Slices];
+  logic msaa4_at[Slices];
+
+  always_comb begin
+    anchor_sum_at   = '{anchor_sum_q4, anchor_sum_q5, anchor_sum_q6};
+    anchor_carry_at = '{anchor_carry_q4, anchor_carry_q5, anchor_carry_q6};
+    dx_at           = '{dx_q4, dx_q5, dx_q6};
+    dy_at           = '{dy_q4, dy_q5, dy_q6};
+    msaa4_at        = '{msaa4_q4, msaa4_q5, msaa4_q6};
+  end
+
+  // Stages five to seven: anchor value and the per-column, per-row and per-sample multiples.
+  // Each multiple of a slope is one sum or difference of two shifted copies: 256 c for the
+  // columns and rows, and 32 times the sample offsets (+-1 and +-3).
+  function automatic terms_t column_terms(fix_t value, int unsigned c);
+    terms_t terms;
+    z_t wide;
+    wide = ZW'(value);
+    terms.first = '0;
+    terms.second = '0;
+    terms.carry = 1'b0;
+    unique case (c)
+      0: ;
+      1: terms.first = wide <<< 8;
+      2: terms.first = wide <<< 9;
+      3: begin
+        terms.first  = wide <<< 9;
+        terms.second = wide <<< 8;
+      end
+      4: terms.first = wide <<< 10;
+      5: begin
+        terms.first  = wide <<< 10;
+        terms.second = wide <<< 8;
+      end
+      6: begin
+        terms.first  = wide <<< 10;
+        terms.second = wide <<< 9;
+      end
+      default: begin
+        terms.first  = wide <<< 11;
+        terms.second = ~(wide <<< 8);
+        terms.carry  = 1'b1;
+      end
+    endcase
+    return terms;
+  endfunction
+
+  function automatic terms_t offset_terms(fix_t value, int signed offset);
+    terms_t terms;
+    z_t wide;
+    wide = ZW'(value);
+    terms.first = '0;
+    terms.second = '0;
+    terms.carry = 1'b0;
+    unique case (offset)
+      1: terms.first = wide <<< 5;
+      -1: begin
+        terms.second = ~(wide <<< 5);
+        terms.carry  = 1'b1;
+      end
+      3: begin
+        terms.first  = wide <<< 7;
+        terms.second = ~(wide <<< 5);
+        terms.carry  = 1'b1;
+      end
+      default: begin
+        terms.first  = wide <<< 5;
+        terms.second = ~(wide <<< 7);
+        terms.carry  = 1'b1;
+      end
+    endcase
+    return terms;
+  endfunction
+
+  sliced_t anchor;
+  sliced_t [7:0] column;
+  sliced_t [7:0] row;
+  sliced_t [SAMPLES_PER_PIXEL-1:0] sample_x;
+  sliced_t [SAMPLES_PER_PIXEL-1:0] sample_y;
+
+  sliced_t anchor_first;
+  sliced_t anchor_second;
+
+  always_comb begin
+    for (int unsigned s = 0; s < Slices; s++) begin
+      anchor_first[s]  = anchor_sum_at[s][s*SliceW+:SliceW];
+      anchor_second[s] = anchor_carry_at[s][s*SliceW+:SliceW];
     end
   end
 
-  // Stage six: anchor, column and row of each pixel as a carry-save pair, and whole sample offsets
-  function automatic z_t pick(z_t [7:0] values, logic [3:0] select, logic low);
-    z_t result;
+  dm_depth_sum #(
+      .SliceW(SliceW),
+      .Slices(Slices)
+  ) u_anchor (
+      .clk_i  (clk_i),
+      .a_i    (anchor_first),
+      .b_i    (anchor_second),
+      .carry_i(1'b0),
+      .sum_o  (anchor)
+  );
+
+  for (genvar c = 0; c < 8; c++) begin : gen_column
+    sliced_t column_first;
+    sliced_t column_second;
+    sliced_t row_first;
+    sliced_t row_second;
+    logic column_carry;
+    logic row_carry;
+
+    always_comb begin
+      column_carry = 1'b0;
+      row_carry = 1'b0;
+      for (int unsigned s = 0; s < Slices; s++) begin
+        terms_t column_at;
+        terms_t row_at;
+        column_at = column_terms(dx_at[s], c);
+        row_at = column_terms(dy_at[s], c);
+        if (s == 0) begin
+          column_carry = column_at.carry;
+          row_carry = row_at.carry;
+        end
+        column_first[s] = column_at.first[s*SliceW+:SliceW];
+        column_second[s] = column_at.second[s*SliceW+:SliceW];
+        row_first[s] = row_at.first[s*SliceW+:SliceW];
+        row_second[s] = row_at.second[s*SliceW+:SliceW];
+      end
+    end
+
+    dm_depth_sum #(
+        .SliceW(SliceW),
+        .Slices(Slices)
+    ) u_column (
+        .clk_i  (clk_i),
+        .a_i    (column_first),
+        .b_i    (column_second),
+        .carry_i(column_carry),
+        .sum_o  (column[c])
+    );
+
+    dm_depth_sum #(
+        .SliceW(SliceW),
+        .Slices(Slices)
+    ) u_row (
+        .clk_i  (clk_i),
+        .a_i    (row_first),
+        .b_i    (row_second),
+        .carry_i(row_carry),
+        .sum_o  (row[c])
+    );
+  end
+
+  // The sample offsets are zero without 4x sampling. The mode gates the slopes here, where it
+  // drives some 180 loads per slice, and not the offset sums, where it drove over 400 and shares
+  // its register with the item pipeline.
+  for (genvar i = 0; i < SAMPLES_PER_PIXEL; i++) begin : gen_sample_offset
+    sliced_t x_first;
+    sliced_t x_second;
+    sliced_t y_first;
+    sliced_t y_second;
+    logic x_carry;
+    logic y_carry;
+
+    always_comb begin
+      x_carry = 1'b0;
+      y_carry = 1'b0;
+      for (int unsigned s = 0; s < Slices; s++) begin
+        terms_t x_at;
+        terms_t y_at;
+        x_at = offset_terms(dx_at[s] & {FixW{msaa4_at[s]}}, OffX[i]);
+        y_at = offset_terms(dy_at[s] & {FixW{msaa4_at[s]}}, OffY[i]);
+        if (s == 0) begin
+          x_carry = x_at.carry;
+          y_carry = y_at.carry;
+        end
+        x_first[s] = x_at.first[s*SliceW+:SliceW];
+        x_second[s] = x_at.second[s*SliceW+:SliceW];
+        y_first[s] = y_at.first[s*SliceW+:SliceW];
+        y_second[s] = y_at.second[s*SliceW+:SliceW];
+      end
+    end
+
+    dm_depth_sum #(
+        .SliceW(SliceW),
+        .Slices(Slices)
+    ) u_x (
+        .clk_i  (clk_i),
+        .a_i    (x_first),
+        .b_i    (x_second),
+        .carry_i(x_carry),
+        .sum_o  (sample_x[i])
+    );
+
+    dm_depth_sum #(
+        .SliceW(SliceW),
+        .Slices(Slices)
+    ) u_y (
+        .clk_i  (clk_i),
+        .a_i    (y_first),
+        .b_i    (y_second),
+        .carry_i(y_carry),
+        .sum_o  (sample_y[i])
+    );
+  end
+
+  // Synthesis merges the quad position registers with the item pipeline, where they fan out
+  // widely, so the selects are decoded into one-hot registers of their own, one per slice.
+  logic [Slices-1:0][QUADS_PER_GROUP-1:0][3:0] column_select_q;
+  logic [Slices-1:0][QUADS_PER_GROUP-1:0][3:0] row_select_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned k = 0; k < QUADS_PER_GROUP; k++) begin
+      column_select_q[0][k] <= 4'b0001 << qx_q4[k];
+      row_select_q[0][k] <= 4'b0001 << qy_q4[k];
+    end
+    for (int unsigned s = 1; s < Slices; s++) begin
+      column_select_q[s] <= column_select_q[s-1];
+      row_select_q[s] <= row_select_q[s-1];
+    end
+  end
+
+  // Stages six to eight: anchor, column and row of each pixel as a carry-save pair, and whole
+  // sample offsets. The carry vector is shifted up one bit, so each slice hands its top carry
+  // bit to the next slice through a register, like a sum's carry.
+  function automatic slice_t pick(sliced_t [7:0] values, int unsigned s, logic [3:0] select,
+                                  logic low);
+    slice_t result;
     result = '0;
     for (int unsigned i = 0; i < 4; i++) begin
-      result |= values[2*i+int'(low)] & {ZW{select[i]}};
+      result |= values[2*i+int'(low)][s] & {SliceW{select[i]}};
     end
     return result;
   endfunction
 
-  logic nan_q6;
-  logic clamp_q6;
-  z_t [QUADS_PER_GROUP-1:0][PIXELS_PER_QUAD-1:0] pixel_sum_q6;
-  z_t [QUADS_PER_GROUP-1:0][PIXELS_PER_QUAD-1:0] pixel_carry_q6;
-  z_t [SAMPLES_PER_PIXEL-1:0] sample_q6;
+  sliced_t [QUADS_PER_GROUP-1:0][PIXELS_PER_QUAD-1:0] pixel_sum;
+  sliced_t [QUADS_PER_GROUP-1:0][PIXELS_PER_QUAD-1:0] pixel_carry;
+  sliced_t [SAMPLES_PER_PIXEL-1:0] sample;
 
-  always_ff @(posedge clk_i) begin
-    nan_q6   <= nan_q5;
-    clamp_q6 <= clamp_q5;
-    for (int unsigned k = 0; k < QUADS_PER_GROUP; k++) begin
-      for (int unsigned p = 0; p < PIXELS_PER_QUAD; p++) begin
-        carry_save_t pixel;
-        pixel = compress(anchor_q5, pick(column_q5, column_select_q5[k], p[0]),
-                         pick(row_q5, row_select_q5[k], p[1]));
-        pixel_sum_q6[k][p] <= pixel.sum;
-        pixel_carry_q6[k][p] <= pixel.carry;
-      end
-    end
-    for (int unsigned s = 0; s < SAMPLES_PER_PIXEL; s++) begin
-      sample_q6[s] <= sample_x_q5[s] + sample_y_q5[s];
-    end
-  end
+  for (genvar k = 0; k < QUADS_PER_GROUP; k++) begin : gen_quad
+    for (genvar p = 0; p < PIXELS_PER_QUAD; p++) begin : gen_pixel
+      logic [Slices-2:0] top_q;
 
-  // Stage seven: pixel values
-  logic nan_q7;
-  logic clamp_q7;
-  z_t [QUADS_PER_GROUP-1:0][PIXELS_PER_QUAD-1:0] pixel_q7;
-  z_t [SAMPLES_PER_PIXEL-1:0] sample_q7;
+      for (genvar s = 0; s < Slices; s++) begin : gen_slice
+        slice_t column_pick;
+        slice_t row_pick;
+        slice_t majority;
+        logic carry_in;
 
-  always_ff @(posedge clk_i) begin
-    nan_q7 <= nan_q6;
-    clamp_q7 <= clamp_q6;
-    sample_q7 <= sample_q6;
-    for (int unsigned k = 0; k < QUADS_PER_GROUP; k++) begin
-      for (int unsigned p = 0; p < PIXELS_PER_QUAD; p++) begin
-        pixel_q7[k][p] <= pixel_sum_q6[k][p] + pixel_carry_q6[k][p];
-      end
-    end
-  end
+        assign column_pick = pick(column, s, column_select_q[s][k], p[0]);
+        assign row_pick = pick(row, s, row_select_q[s][k], p[1]);
+        assign majority = (anchor[s] & column_pick) | (anchor[s] & row_pick)
+            | (column_pick & row_pick);
 
-  // Stage eight: sample values, range test and clamp; Z > 1 is the sign of Z - 1 - 2^-72, formed
-  // beside Z as a three-input sum, so the test needs no second carry chain
-  localparam z_t One = z_t'(1) <<< Frac;
-  localparam z_t AboveOne = -(One + z_t'(1));
+        if (s == 0) begin : gen_first
+          assign carry_in = 1'b0;
+        end else begin : gen_next
+          assign carry_in = top_q[s-1];
+        end
 
-  logic [QUADS_PER_GROUP-1:0][SAMPLES_PER_QUAD-1:0] range_q8;
-  logic [QUADS_PER_GROUP-1:0][SAMPLES_PER_QUAD-1:0][Frac:0] clamped_q8;
+        always_ff @(posedge clk_i) begin
+          pixel_sum[k][p][s]   <= anchor[s] ^ column_pick ^ row_pick;
+          pixel_carry[k][p][s] <= {majority[SliceW-2:0], carry_in};
+        end
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned k = 0; k < QUADS_PER_GROUP; k++) begin
-      for (int unsigned p = 0; p < PIXELS_PER_QUAD; p++) begin
-        for (int unsigned s = 0; s < SAMPLES_PER_PIXEL; s++) begin
-          z_t value;
-          z_t excess;
-          value  = pixel_q7[k][p] + sample_q7[s];
-          excess = pixel_q7[k][p] + sample_q7[s] + AboveOne;
-          if (value < 0) begin
-            range_q8[k][4*p+s]   <= clamp_q7 && !nan_q7;
-            clamped_q8[k][4*p+s] <= '0;
-          end else if (excess >= 0) begin
-            range_q8[k][4*p+s]   <= clamp_q7 && !nan_q7;
-            clamped_q8[k][4*p+s] <= (Frac + 1)'(One);
-          end else begin
-            range_q8[k][4*p+s]   <= !nan_q7;
-            clamped_q8[k][4*p+s] <= (Frac + 1)'(value);
+        if (s + 1 < Slices) begin : gen_top
+          always_ff @(posedge clk_i) begin
+            top_q[s] <= majority[SliceW-1];
           end
+        end else begin : gen_unused
+          logic unused_top;
+          assign unused_top = majority[SliceW-1];
         end
       end
     end
   end
 
-  // Stage nine: D24 = floor(Z * (2^24 - 1) + 1/2)
-  logic [QUADS_PER_GROUP-1:0][SAMPLES_PER_QUAD-1:0] range_q9;
-  logic [QUADS_PER_GROUP-1:0][SAMPLES_PER_QUAD-1:0][DEPTH_W-1:0] depth_q9;
+  for (genvar i = 0; i < SAMPLES_PER_PIXEL; i++) begin : gen_sample
+    dm_depth_sum #(
+        .SliceW(SliceW),
+        .Slices(Slices)
+    ) u_sample (
+        .clk_i  (clk_i),
+        .a_i    (sample_x[i]),
+        .b_i    (sample_y[i]),
+        .carry_i(1'b0),
+        .sum_o  (sample[i])
+    );
+  end
+
+  // Stages seven to nine: pixel values
+  sliced_t [QUADS_PER_GROUP-1:0][PIXELS_PER_QUAD-1:0] pixel;
+  sliced_t [SAMPLES_PER_PIXEL-1:0] sample_q;
 
   always_ff @(posedge clk_i) begin
-    range_q9 <= range_q8;
-    for (int unsigned k = 0; k < QUADS_PER_GROUP; k++) begin
-      for (int unsigned l = 0; l < SAMPLES_PER_QUAD; l++) begin
-        logic [Frac+DEPTH_W:0] scaled;
-        scaled = ((Frac + DEPTH_W + 1)'(clamped_q8[k][l]) << DEPTH_W)
-               - (Frac + DEPTH_W + 1)'(clamped_q8[k][l])
-               + ((Frac + DEPTH_W + 1)'(1) << (Frac - 1));
-        depth_q9[k][l] <= DEPTH_W'(scaled >> Frac);
+    sample_q <= sample;
+  end
+
+  for (genvar k = 0; k < QUADS_PER_GROUP; k++) begin : gen_pixel_quad
+    for (genvar p = 0; p < PIXELS_PER_QUAD; p++) begin : gen_pixel
+      dm_depth_sum #(
+          .SliceW(SliceW),
+          .Slices(Slices)
+      ) u_pixel (
+          .clk_i  (clk_i),
+          .a_i    (pixel_sum[k][p]),
+          .b_i    (pixel_carry[k][p]),
+          .carry_i(1'b0),
+          .sum_o  (pixel[k][p])
+      );
+    end
+  end
+
+  // Stages eight to ten: sample values
+  sliced_t [QUADS_PER_GROUP-1:0][SAMPLES_PER_QUAD-1:0] value;
+
+  for (genvar k = 0; k < QUADS_PER_GROUP; k++) begin : gen_value_quad
+    for (genvar p = 0; p < PIXELS_PER_QUAD; p++) begin : gen_value_pixel
+      for (genvar i = 0; i < SAMPLES_PER_PIXEL; i++) begin : gen_value
+        dm_depth_sum #(
+            .SliceW(SliceW),
+            .Slices(Slices)
+        ) u_value (
+            .clk_i  (clk_i),
+            .a_i    (pixel[k][p]),
+            .b_i    (sample_q[i]),
+            .carry_i(1'b0),
+            .sum_o  (value[k][4*p+i])
+        );
+      end
+    end
+  end
+
+  // Stages nine to eleven: range test, clamp and D24 = floor(Z * (2^24 - 1) + 1/2).
+  //
+  // Z is in range for 0 <= Z <= 1, which needs only the sign, the bits from 73 up and whether Z
+  // has a fraction beside bit 72. In range we take d = Z - 1/2, so the sum becomes
+  // D24 = floor((d * 2^24 - d) / 2^72) + 2^23 with no rounding constant, and the 2^23 is a flip of
+  // the top bit. The scaling runs in the same slices as Z, and only its carries and result bits
+  // are kept.
+  localparam int unsigned ScaleShift = DEPTH_W;
+  localparam int unsigned MidBit = Frac - SliceW;
+  localparam int unsigned ResultMidW = 2 * SliceW - Frac;
+  localparam int unsigned ResultHighW = DEPTH_W - ResultMidW;
+
+  logic [QUADS_PER_GROUP-1:0][SAMPLES_PER_QUAD-1:0] range_q;
+  logic [QUADS_PER_GROUP-1:0][SAMPLES_PER_QUAD-1:0][DEPTH_W-1:0] depth_q;
+
+  for (genvar k = 0; k < QUADS_PER_GROUP; k++) begin : gen_scale_quad
+    for (genvar l = 0; l < SAMPLES_PER_QUAD; l++) begin : gen_scale
+      slice_t low;
+      slice_t mid;
+      slice_t high;
+      logic [1:0] half_top;
+      slice_t shifted_mid;
+      slice_t inverted_mid;
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [SliceW:0] scaled_low;
+      logic [SliceW:0] scaled_mid;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic [ResultHighW-1:0] scaled_high;
+      logic below_zero;
+      logic above_one;
+
+      assign low  = value[k][l][0];
+      assign mid  = value[k][l][1];
+      assign high = value[k][l][2];
+
+      // Slice zero: carry of d * 2^24 - d below bit 40
+      logic [ScaleShift-1:0] shift_low_q;
+      logic scale_carry_low_q;
+      logic fraction_low_q;
+
+      assign scaled_low = {1'b0, low[SliceW-1-ScaleShift:0], ScaleShift'(0)} + {1'b0, ~low}
+          + (SliceW + 1)'(1);
+
+      always_ff @(posedge clk_i) begin
+        shift_low_q <= low[SliceW-1:SliceW-ScaleShift];
+        scale_carry_low_q <= scaled_low[SliceW];
+        fraction_low_q <= |low;
+      end
+
+      // Slice one: bits 72 to 79 of the scaled sum; d differs from Z in bits 71 and 72 only
+      logic [ResultMidW-1:0] result_mid_q;
+      logic scale_carry_mid_q;
+      logic [ResultHighW-1:0] shift_mid_q;
+      logic half_sign_q;
+      logic fraction_q;
+      logic one_bit_q;
+      logic over_mid_q;
+
+      assign half_top = mid[MidBit:MidBit-1] - 2'd1;
+      assign shifted_mid = {mid[SliceW-ScaleShift-1:0], shift_low_q};
+      assign inverted_mid = ~{{(SliceW - 1 - MidBit) {half_top[1]}}, half_top,
+                              mid[MidBit-2:0]};
+      assign scaled_mid = {1'b0, shifted_mid} + {1'b0, inverted_mid}
+          + (SliceW + 1)'(scale_carry_low_q);
+
+      always_ff @(posedge clk_i) begin
+        result_mid_q <= scaled_mid[SliceW-1:MidBit];
+        scale_carry_mid_q <= scaled_mid[SliceW];
+        shift_mid_q <= {half_top[0], mid[MidBit-2:SliceW-ScaleShift]};
+        half_sign_q <= half_top[1];
+        fraction_q <= fraction_low_q || (|mid[MidBit-1:0]);
+        one_bit_q <= mid[MidBit];
+        over_mid_q <= |mid[SliceW-1:MidBit+1];
+      end
+
+      // Slice two: bits 80 to 95 of the scaled sum, range and clamp
+      assign scaled_high = ResultHighW'(shift_mid_q) + {ResultHighW{!half_sign_q}}
+          + ResultHighW'(scale_carry_mid_q);
+      assign below_zero = high[SliceW-1];
+      assign above_one = !below_zero
+          && (over_mid_q || (|high[SliceW-2:0]) || (one_bit_q && fraction_q));
+
+      always_ff @(posedge clk_i) begin
+        if (below_zero) begin
+          range_q[k][l] <= clamp_q[10] && !nan_q[10];
+          depth_q[k][l] <= '0;
+        end else if (above_one) begin
+          range_q[k][l] <= clamp_q[10] && !nan_q[10];
+          depth_q[k][l] <= '1;
+        end else begin
+          range_q[k][l] <= !nan_q[10];
+          depth_q[k][l] <= {!scaled_high[ResultHighW-1], scaled_high[ResultHighW-2:0],
+                            result_mid_q};
+        end
       end
     end
   end
 
   assign valid_o = valid_q[Stages];
-  assign in_range_o = range_q9;
-  assign depth_o = depth_q9;
+  assign in_range_o = range_q;
+  assign depth_o = depth_q;
 
   // Checks
   `DM_ASSERT_KNOWN(a_valid_known, valid_i)
   `DM_ASSERT_IMPL(a_result_known, valid_o, !$isunknown({in_range_o, depth_o}))
+  `DM_STATIC_ASSERT(gen_width_check, ZW >= FixW + OffsetW + 2)
+  `DM_STATIC_ASSERT(gen_scale_check,
+                    Slices == 3 && Frac > SliceW && Frac + DEPTH_W > 2 * SliceW && ScaleShift < SliceW)
 
 endmodule

@@ -48,6 +48,7 @@ rtl/back/dm_raster_walk.sv
 rtl/back/dm_raster_cover.sv
 rtl/back/dm_raster_group.sv
 rtl/back/dm_raster.sv
+rtl/back/dm_depth_sum.sv
 rtl/back/dm_depth_eval.sv
 rtl/back/dm_depth_test.sv
 rtl/back/dm_depth_hiz.sv
