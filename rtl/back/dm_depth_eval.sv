@@ -141,7 +141,7 @@ module dm_depth_eval
       terms[j] = offset[j] ? wide <<< j : '0;
     end
     terms[OffsetW-1] = offset[OffsetW-1] ? ~(wide <<< (OffsetW - 1)) : '0;
-    terms[OffsetW] = ZW'(offset[OffsetW-1]);
+    terms[OffsetW]   = ZW'(offset[OffsetW-1]);
 
     // Reduction
     for (int unsigned k = 0; k < Rows - 2; k++) begin
@@ -295,10 +295,10 @@ module dm_depth_eval
   end
 
   // Stage-four values as each slice of the multiples sees them, one stage later per slice
-  z_t anchor_sum_q5;
-  z_t anchor_sum_q6;
-  z_t anchor_carry_q5;
-  z_t anchor_carry_q6;
+  z_t   anchor_sum_q5;
+  z_t   anchor_sum_q6;
+  z_t   anchor_carry_q5;
+  z_t   anchor_carry_q6;
   fix_t dx_q5;
   fix_t dx_q6;
   fix_t dy_q5;
@@ -473,9 +473,8 @@ module dm_depth_eval
     );
   end
 
-  // The sample offsets are zero without 4x sampling. The mode gates the slopes here, where it
-  // drives some 180 loads per slice, and not the offset sums, where it drove over 400 and shares
-  // its register with the item pipeline.
+  // The sample offsets are zero without 4x sampling. The mode gates the slopes rather than the
+  // offset sums, which have far more loads.
   for (genvar i = 0; i < SAMPLES_PER_PIXEL; i++) begin : gen_sample_offset
     sliced_t x_first;
     sliced_t x_second;
@@ -496,9 +495,9 @@ module dm_depth_eval
           x_carry = x_at.carry;
           y_carry = y_at.carry;
         end
-        x_first[s] = x_at.first[s*SliceW+:SliceW];
+        x_first[s]  = x_at.first[s*SliceW+:SliceW];
         x_second[s] = x_at.second[s*SliceW+:SliceW];
-        y_first[s] = y_at.first[s*SliceW+:SliceW];
+        y_first[s]  = y_at.first[s*SliceW+:SliceW];
         y_second[s] = y_at.second[s*SliceW+:SliceW];
       end
     end
@@ -567,7 +566,7 @@ module dm_depth_eval
         slice_t column_pick;
         slice_t row_pick;
         slice_t majority;
-        logic carry_in;
+        logic   carry_in;
 
         assign column_pick = pick(column, s, column_select_q[s][k], p[0]);
         assign row_pick = pick(row, s, row_select_q[s][k], p[1]);
@@ -713,8 +712,7 @@ module dm_depth_eval
 
       assign half_top = mid[MidBit:MidBit-1] - 2'd1;
       assign shifted_mid = {mid[SliceW-ScaleShift-1:0], shift_low_q};
-      assign inverted_mid = ~{{(SliceW - 1 - MidBit) {half_top[1]}}, half_top,
-                              mid[MidBit-2:0]};
+      assign inverted_mid = ~{{(SliceW - 1 - MidBit) {half_top[1]}}, half_top, mid[MidBit-2:0]};
       assign scaled_mid = {1'b0, shifted_mid} + {1'b0, inverted_mid}
           + (SliceW + 1)'(scale_carry_low_q);
 
@@ -744,8 +742,9 @@ module dm_depth_eval
           depth_q[k][l] <= '1;
         end else begin
           range_q[k][l] <= !nan_q[10];
-          depth_q[k][l] <= {!scaled_high[ResultHighW-1], scaled_high[ResultHighW-2:0],
-                            result_mid_q};
+          depth_q[k][l] <= {
+            !scaled_high[ResultHighW-1], scaled_high[ResultHighW-2:0], result_mid_q
+          };
         end
       end
     end
@@ -759,7 +758,8 @@ module dm_depth_eval
   `DM_ASSERT_KNOWN(a_valid_known, valid_i)
   `DM_ASSERT_IMPL(a_result_known, valid_o, !$isunknown({in_range_o, depth_o}))
   `DM_STATIC_ASSERT(gen_width_check, ZW >= FixW + OffsetW + 2)
-  `DM_STATIC_ASSERT(gen_scale_check,
-                    Slices == 3 && Frac > SliceW && Frac + DEPTH_W > 2 * SliceW && ScaleShift < SliceW)
+  `DM_STATIC_ASSERT(
+      gen_scale_check,
+      Slices == 3 && Frac > SliceW && Frac + DEPTH_W > 2 * SliceW && ScaleShift < SliceW)
 
 endmodule
