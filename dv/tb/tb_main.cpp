@@ -1024,6 +1024,130 @@ void test_perf(Context& c) {
   if (!missed.empty()) Errors::report("perf: targets missed: %s", missed.c_str());
 }
 
+// Tile gap on tiles that load
+
+// Load and store rate of the resolve unit, bytes per clock each way
+constexpr double kResolveRate = 32.0;
+
+// The gap scene of top_perf again, with the colour target and, when asked, depth loaded in
+// every tile and the memory at its usual latency and ready. The layers write neither alpha nor
+// depth, so the stored surfaces hold every loaded alpha byte and depth word and the image check
+// catches a load that lands wrong.
+GroupStats measure_load_gap(Context& c, unsigned shader_latency, bool depth) {
+  EnvConfig config = c.config;
+  config.shader.ready = 1.0;
+  config.shader.mean_latency = shader_latency;
+  Env env(c.argc, c.argv, config);
+  env.reset(8, true);
+  TestScene t;
+  t.scene.name = "load gap";
+  t.scene.memory = dm::Memory(c.random.next() | 1);
+  dm::SceneBuilder b(t.scene);
+  const uint32_t w = 256, h = 256;
+  dm::PassState pass = rgba8_pass(c.random, 0, w, h);
+  pass.target[0].load_op = dm::LOAD_LOAD;
+  if (depth) {
+    pass.depth.enable = true;
+    pass.depth.load_op = dm::LOAD_LOAD;
+    pass.depth.store_op = dm::DEPTH_STORE_STORE;
+    pass.depth.base = kDepthBase;
+    pass.depth.pitch = w * 4;
+  }
+  b.pass_begin(pass);
+  const unsigned layers = 4;
+  for (uint16_t layer = 0; layer < layers; layer++) {
+    dm::DrawState state = plain_state(w, h, uint16_t(layer + 1));
+    state.be.blend[0].write_mask = 0x7;
+    state.be.depth_test = depth;
+    state.be.depth_write = false;
+    state.be.depth_func = dm::CMP_ALWAYS;
+    b.draw_state(state);
+    const uint32_t base = 4 * layer;
+    const dm::Vertex v0 = vertex_at(base, 0, 0, w, h), v1 = vertex_at(base + 1, w, 0, w, h);
+    const dm::Vertex v2 = vertex_at(base + 2, 0, h, w, h), v3 = vertex_at(base + 3, w, h, w, h);
+    b.draw(dm::TOPO_TRI_LIST, {v0, v1, v2, v2, v1, v3});
+    t.options.meshes.push_back({uint16_t(layer + 1), w, h, 0, 0, w, h, 1});
+  }
+  b.pass_end();
+  const uint64_t loads_before = env.axi.reads[dm::CLIENT_LOAD];
+  const uint64_t stores_before = env.axi.writes[dm::CLIENT_STORE];
+  SceneRun run(env, t.scene, t.options);
+  run.run();
+  const GroupStats& g = run.groups();
+  const char* what = depth ? "colour and depth" : "colour";
+
+  // Loaded bytes that no layer writes must be stored as they were in memory, whatever the model
+  // says, so this check does not rest on the model's loads
+  const dm::Memory& before = t.scene.memory;
+  uint64_t alpha_wrong = 0, depth_wrong = 0;
+  for (uint32_t y = 0; y < h; y++) {
+    for (uint32_t x = 0; x < w; x++) {
+      const uint64_t alpha = pass.target[0].base + uint64_t(y) * pass.target[0].pitch + 4 * x + 3;
+      if (env.memory.read8(alpha) != before.read8(alpha)) alpha_wrong++;
+      const uint64_t word = pass.depth.base + uint64_t(y) * pass.depth.pitch + 4 * x;
+      if (depth && env.memory.read32(word) != before.read32(word)) depth_wrong++;
+    }
+  }
+  if (alpha_wrong || depth_wrong) {
+    Errors::report("loads stored back wrong: %llu alpha bytes and %llu depth words differ from "
+                   "the memory before the pass",
+                   (unsigned long long)alpha_wrong, (unsigned long long)depth_wrong);
+  }
+
+  // What memory allows. Loads take the two R channels and stores the two W channels, 32 bytes
+  // a beat each, with a beat offered or taken at the memory model's rates.
+  const double tiles = double(run.expected().counters[dm::CNT_TILES]);
+  const double load_bytes = 64.0 * double(env.axi.reads[dm::CLIENT_LOAD] - loads_before) / tiles;
+  const double store_bytes =
+      64.0 * double(env.axi.writes[dm::CLIENT_STORE] - stores_before) / tiles;
+  const double read_capacity = 2 * 32 * config.axi.response;
+  const double write_capacity = 2 * 32 * config.axi.ready;
+  const double memory_cycles = std::max(load_bytes / read_capacity, store_bytes / write_capacity);
+  const double resolve_cycles = std::max(load_bytes, store_bytes) / kResolveRate;
+  const double cycles = double(g.last_cycle - g.first_cycle + 1);
+  const double render_cycles = (cycles - double(g.gap_sum)) / tiles;
+  const double mean_gap = g.tile_changes ? double(g.gap_sum) / double(g.tile_changes) : 0.0;
+  Errors::note("perf: tile gap loading %s at shader latency %u: at most %llu cycles between "
+               "non-empty tiles, mean %.1f over %llu changes, %llu above 16 (target at most 16)",
+               what, shader_latency, (unsigned long long)g.max_tile_gap, mean_gap,
+               (unsigned long long)g.tile_changes, (unsigned long long)g.gaps_over_16);
+  Errors::note("perf: tile gap loading %s at shader latency %u: %.0f B loaded and %.0f B stored "
+               "per tile, which the two ports move in %.1f cycles (reads %.1f B/clk, writes "
+               "%.1f B/clk), against %.1f cycles of groups per tile, so memory allows a mean gap "
+               "of %.1f",
+               what, shader_latency, load_bytes, store_bytes, memory_cycles, read_capacity,
+               write_capacity, render_cycles, std::max(0.0, memory_cycles - render_cycles));
+  Errors::note("perf: tile gap loading %s at shader latency %u: at %.0f B/clk each way the "
+               "resolve unit moves a tile in %.1f cycles",
+               what, shader_latency, kResolveRate, resolve_cycles);
+  Errors::note("perf: tile gap loading %s at shader latency %u: %.2f pixels per clock over "
+               "%.0f tiles in %.0f cycles",
+               what, shader_latency, double(g.pixels) / cycles, tiles, cycles);
+  if (tiles < 64 || g.tile_changes + 1 < 64) {
+    Errors::report("the scene does not reach its case: %.0f tiles and %llu tile changes", tiles,
+                   (unsigned long long)g.tile_changes);
+  }
+  if (load_bytes == 0) Errors::report("the scene does not reach its case: no tile loads");
+  return g;
+}
+
+void test_load_gap(Context& c) {
+  std::string missed;
+  for (const unsigned latency : {kRasterShaderLatency, kSlowShaderLatency}) {
+    const GroupStats g = measure_load_gap(c, latency, true);
+    if (g.max_tile_gap > 16) {
+      missed += strprintf("%stile gap loading colour and depth at shader latency %u",
+                          missed.empty() ? "" : ", ", latency);
+    }
+  }
+  const GroupStats g = measure_load_gap(c, kRasterShaderLatency, false);
+  if (g.max_tile_gap > 16) {
+    missed += strprintf("%stile gap loading colour at shader latency %u",
+                        missed.empty() ? "" : ", ", kRasterShaderLatency);
+  }
+  if (!missed.empty()) Errors::report("perf: targets missed: %s", missed.c_str());
+}
+
 // Random runs
 
 void test_random(Context& c, unsigned size, unsigned scenes) {
@@ -1232,6 +1356,7 @@ int main(int argc, char** argv) {
          test_random(c, 0, 3);
        }},
       {"perf", test_perf},
+      {"load_gap", test_load_gap},
       {"tile_targets", test_tile_targets},
       {"handoff", test_handoff},
       {"long_random", [](Context& c) { test_random(c, 2, 12); }},
