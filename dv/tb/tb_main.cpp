@@ -57,6 +57,38 @@ void expect_counter(const SceneRun& run, unsigned counter, uint32_t at_least, co
   }
 }
 
+// Samples and 32x32 tiles (ty << 16 | tx) in which the model rasterizes the triangles of a draw,
+// or only the one that holds the given vertex
+constexpr uint32_t kAnyVertex = ~0u;
+
+struct TriangleReach {
+  bool found = false;
+  bool homogeneous = false;
+  uint64_t samples = 0;
+  std::set<uint32_t> tiles;
+};
+
+TriangleReach triangle_reach(const SceneRun& run, uint16_t draw_id, uint32_t vertex) {
+  TriangleReach reach;
+  for (const dm::TriangleResult& triangle : run.expected().triangles) {
+    const uint32_t* index = triangle.id.index;
+    if (triangle.id.draw_id != draw_id) continue;
+    if (vertex != kAnyVertex && index[0] != vertex && index[1] != vertex && index[2] != vertex) {
+      continue;
+    }
+    reach.found = true;
+    reach.homogeneous = triangle.geometry.homogeneous;
+    for (const dm::BlockCoverage& block : triangle.raster) {
+      for (const uint16_t quad : block.quad) {
+        if (quad == 0) continue;
+        reach.samples += unsigned(__builtin_popcount(quad));
+        reach.tiles.insert((uint32_t(block.block_y / 4) << 16) | (block.block_x / 4));
+      }
+    }
+  }
+  return reach;
+}
+
 // A random scene must reach the shader and store tiles, and its STATUS probes must have run
 void expect_traffic(const SceneRun& run) {
   expect_counter(run, dm::CNT_GROUPS, 1, "groups");
@@ -1300,19 +1332,48 @@ int main(int argc, char** argv) {
       {"orders", [](Context& c) { run_scene(c, scene_orders(c.random)); }},
       {"hd", [](Context& c) { run_scene(c, scene_hd(c.random)); }},
       {"uhd", [](Context& c) { run_scene(c, scene_uhd(c.random)); }},
-      {"slivers", [](Context& c) { run_scene(c, scene_slivers(c.random)); }},
+      {"slivers",
+       [](Context& c) {
+         run_scene(c, scene_slivers(c.random), [](SceneRun& run) {
+           // The pair on x = 32 must draw on both sides of the tile edge
+           const TriangleReach reach = triangle_reach(run, 1, kAnyVertex);
+           std::set<uint32_t> columns;
+           for (const uint32_t tile : reach.tiles) columns.insert(tile & 0xFFFF);
+           if (columns != std::set<uint32_t>{0, 1}) {
+             Errors::report("the scene does not reach its case: the pair on the tile edge x = 32 "
+                            "covers samples in %zu tile columns, not in columns 0 and 1",
+                            columns.size());
+           }
+         });
+       }},
       {"discard_order", test_discard_order},
       {"blend_order", test_blend_order},
       {"w_zero",
        [](Context& c) {
          run_scene(c, scene_w_zero(c.random), [](SceneRun& run) {
            expect_counter(run, dm::CNT_TRI_HOMOG, 1, "homogeneous-path triangles");
+           const TriangleReach reach = triangle_reach(run, 1, kWZeroVertex);
+           Errors::note("the triangle with w = 0 covers %llu samples in %zu tiles",
+                        (unsigned long long)reach.samples, reach.tiles.size());
+           if (!reach.found || !reach.homogeneous || reach.samples == 0) {
+             Errors::report("the scene does not reach its case: the triangle with w = 0 is not "
+                            "rasterized on the homogeneous path");
+           }
          });
        }},
       {"behind_eye",
        [](Context& c) {
          run_scene(c, scene_behind_eye(c.random), [](SceneRun& run) {
            expect_counter(run, dm::CNT_TRI_HOMOG, 1, "homogeneous-path triangles");
+           const TriangleReach reach = triangle_reach(run, 1, kBehindEyeVertex);
+           Errors::note("the triangle with a vertex behind the eye covers %llu samples in %zu "
+                        "tiles",
+                        (unsigned long long)reach.samples, reach.tiles.size());
+           if (!reach.found || !reach.homogeneous || reach.tiles.size() < kBehindEyeTiles) {
+             Errors::report("the scene does not reach its case: the triangle with a vertex "
+                            "behind the eye does not reach all %u tiles",
+                            kBehindEyeTiles);
+           }
          });
        }},
       {"err_opcode", [](Context& c) { test_command_error(c, dm::CMD_ERR_OPCODE); }},

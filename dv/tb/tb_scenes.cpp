@@ -582,7 +582,7 @@ TestScene scene_w_zero(Random& random) {
   b.pass_begin(rgba8_pass(random, 0, w, h));
   b.draw_state(plain_state(w, h, 1));
   dm::Vertex zero;
-  zero.index = 5;
+  zero.index = kWZeroVertex;
   zero.x = 0.25f;
   zero.y = -0.5f;
   zero.z = 0.0f;
@@ -605,7 +605,7 @@ TestScene scene_behind_eye(Random& random) {
   b.draw_state(plain_state(w, h, 1));
   // The third vertex is behind the eye (w < 0); the triangle spans the whole screen
   dm::Vertex behind;
-  behind.index = 2;
+  behind.index = kBehindEyeVertex;
   behind.x = 0.1f;
   behind.y = 2.0f;
   behind.z = -0.5f;

@@ -55,6 +55,11 @@ TestScene scene_slivers(Random& random);
 TestScene scene_discard_order(Random& random);
 // Two overlapping triangles of one draw blended over a cleared target
 TestScene scene_blend_order(Random& random);
+// The vertex with w = 0 of scene_w_zero, and the vertex behind the eye of scene_behind_eye,
+// whose triangle spans all 64 tiles of the area
+constexpr uint32_t kWZeroVertex = 5;
+constexpr uint32_t kBehindEyeVertex = 2;
+constexpr unsigned kBehindEyeTiles = 64;
 TestScene scene_w_zero(Random& random);
 TestScene scene_behind_eye(Random& random);
 TestScene scene_nan(Random& random);
