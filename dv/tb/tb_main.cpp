@@ -1103,8 +1103,65 @@ GroupStats measure_load_gap(Context& c, unsigned shader_latency, bool depth) {
   b.pass_end();
   const uint64_t loads_before = env.axi.reads[dm::CLIENT_LOAD];
   const uint64_t stores_before = env.axi.writes[dm::CLIENT_STORE];
+
+  // Per tile, by row-major tile number: first and last load request, last load beat, last store
+  // request and first group at the port. Both surfaces have a 1024-byte pitch and four bytes a
+  // pixel.
+  struct TileTimes {
+    uint64_t load_first = ~uint64_t(0);
+    uint64_t load_last = 0;
+    uint64_t load_landed = 0;
+    uint64_t store_last = 0;
+    uint64_t group_first = ~uint64_t(0);
+  };
+  const uint32_t tiles_x = w / 32;
+  std::vector<TileTimes> times(tiles_x * (h / 32));
+  auto tile_of = [&](uint64_t addr) -> int {
+    for (const uint64_t base : {pass.target[0].base, kDepthBase}) {
+      if (addr < base || addr >= base + uint64_t(h) * pass.target[0].pitch) continue;
+      const uint64_t offset = addr - base;
+      const uint64_t y = offset / pass.target[0].pitch, x = offset % pass.target[0].pitch / 4;
+      return int(y / 32 * tiles_x + x / 32);
+    }
+    return -1;
+  };
+  std::map<uint32_t, int> tile_of_read;  // by port and ID
+  env.axi.on_address = [&](const AxiEvent& e) {
+    const int tile = tile_of(e.addr);
+    if (tile < 0) return;
+    TileTimes& time = times[size_t(tile)];
+    if (e.client == dm::CLIENT_LOAD && !e.write) {
+      time.load_first = std::min(time.load_first, e.cycle);
+      time.load_last = std::max(time.load_last, e.cycle);
+      tile_of_read[(e.port << 16) | (uint32_t(e.client) << 8) | e.tag] = tile;
+    }
+    if (e.client == dm::CLIENT_STORE && e.write) time.store_last = std::max(time.store_last, e.cycle);
+  };
+
   SceneRun run(env, t.scene, t.options);
-  run.run();
+  run.prepare();
+  auto inner = env.shader.on_group;
+  env.shader.on_group = [&](uint64_t cycle, uint64_t sequence, const GroupPins& group) {
+    inner(cycle, sequence, group);
+    TileTimes& time = times[size_t(group.block_y / 4 * tiles_x + group.block_x / 4)];
+    time.group_first = std::min(time.group_first, cycle);
+  };
+  run.start();
+  auto inner_cycle = env.on_cycle;
+  env.on_cycle = [&] {
+    if (inner_cycle) inner_cycle();
+    for (unsigned port = 0; port < kAxiPorts; port++) {
+      const AxiSubordinatePins& in = env.axi_in[port];
+      if (!in.rvalid || !in.rlast || !env.axi_out[port].rready) continue;
+      const auto found = tile_of_read.find((port << 16) | in.rid);
+      if (found == tile_of_read.end()) continue;
+      TileTimes& time = times[size_t(found->second)];
+      time.load_landed = std::max(time.load_landed, env.cycle());
+    }
+  };
+  run.run_to_idle();
+  run.check();
+  env.axi.on_address = nullptr;
   const GroupStats& g = run.groups();
   const char* what = depth ? "colour and depth" : "colour";
 
@@ -1145,13 +1202,41 @@ GroupStats measure_load_gap(Context& c, unsigned shader_latency, bool depth) {
                (unsigned long long)g.tile_changes, (unsigned long long)g.gaps_over_16);
   Errors::note("perf: tile gap loading %s at shader latency %u: %.0f B loaded and %.0f B stored "
                "per tile, which the two ports move in %.1f cycles (reads %.1f B/clk, writes "
-               "%.1f B/clk), against %.1f cycles of groups per tile, so memory allows a mean gap "
-               "of %.1f",
+               "%.1f B/clk), against %.1f cycles of groups per tile, so memory forces a mean gap "
+               "of at least %.1f",
                what, shader_latency, load_bytes, store_bytes, memory_cycles, read_capacity,
                write_capacity, render_cycles, std::max(0.0, memory_cycles - render_cycles));
   Errors::note("perf: tile gap loading %s at shader latency %u: at %.0f B/clk each way the "
                "resolve unit moves a tile in %.1f cycles",
                what, shader_latency, kResolveRate, resolve_cycles);
+
+  // Tiles take the two buffers in turn, so tile n waits for the read-out of tile n - 2
+  double wait = 0, load_span = 0, landing = 0, to_group = 0;
+  unsigned timed = 0;
+  for (size_t n = 2; n < times.size(); n++) {
+    const TileTimes& time = times[n];
+    const uint64_t store_last = times[n - 2].store_last;
+    if (time.load_landed == 0 || store_last == 0 || time.group_first == ~uint64_t(0)) continue;
+    wait += double(time.load_first) - double(store_last);
+    load_span += double(time.load_last - time.load_first);
+    landing += double(time.load_landed) - double(time.load_last);
+    to_group += double(time.group_first) - double(time.load_landed);
+    timed++;
+  }
+  if (timed + 2 < times.size()) {
+    Errors::report("the scene does not reach its case: %u of %zu tiles have loads, stores and "
+                   "groups",
+                   timed + 2, times.size());
+  }
+  if (timed > 0) {
+    Errors::note("perf: tile gap loading %s at shader latency %u: means over %u tiles, the "
+                 "first load request comes %.1f cycles after the last store request of the "
+                 "previous tile of its buffer, the load requests span %.1f cycles, the last load "
+                 "beat comes %.1f cycles after the last request and the first group %.1f cycles "
+                 "after the last beat",
+                 what, shader_latency, timed, wait / timed, load_span / timed, landing / timed,
+                 to_group / timed);
+  }
   Errors::note("perf: tile gap loading %s at shader latency %u: %.2f pixels per clock over "
                "%.0f tiles in %.0f cycles",
                what, shader_latency, double(g.pixels) / cycles, tiles, cycles);
