@@ -1104,12 +1104,13 @@ GroupStats measure_load_gap(Context& c, unsigned shader_latency, bool depth) {
   const uint64_t loads_before = env.axi.reads[dm::CLIENT_LOAD];
   const uint64_t stores_before = env.axi.writes[dm::CLIENT_STORE];
 
-  // Per tile, by row-major tile number: first and last load request, last load beat, last store
-  // request and first group at the port. Both surfaces have a 1024-byte pitch and four bytes a
-  // pixel.
+  // Per tile, by row-major tile number: first and last load request, first and last load beat,
+  // last store request and first group at the port. Both surfaces have a 1024-byte pitch and four
+  // bytes a pixel.
   struct TileTimes {
     uint64_t load_first = ~uint64_t(0);
     uint64_t load_last = 0;
+    uint64_t beat_first = ~uint64_t(0);
     uint64_t load_landed = 0;
     uint64_t store_last = 0;
     uint64_t group_first = ~uint64_t(0);
@@ -1152,11 +1153,12 @@ GroupStats measure_load_gap(Context& c, unsigned shader_latency, bool depth) {
     if (inner_cycle) inner_cycle();
     for (unsigned port = 0; port < kAxiPorts; port++) {
       const AxiSubordinatePins& in = env.axi_in[port];
-      if (!in.rvalid || !in.rlast || !env.axi_out[port].rready) continue;
+      if (!in.rvalid || !env.axi_out[port].rready) continue;
       const auto found = tile_of_read.find((port << 16) | in.rid);
       if (found == tile_of_read.end()) continue;
       TileTimes& time = times[size_t(found->second)];
-      time.load_landed = std::max(time.load_landed, env.cycle());
+      time.beat_first = std::min(time.beat_first, env.cycle());
+      if (in.rlast) time.load_landed = std::max(time.load_landed, env.cycle());
     }
   };
   run.run_to_idle();
@@ -1211,7 +1213,7 @@ GroupStats measure_load_gap(Context& c, unsigned shader_latency, bool depth) {
                what, shader_latency, kResolveRate, resolve_cycles);
 
   // Tiles take the two buffers in turn, so tile n waits for the read-out of tile n - 2
-  double wait = 0, load_span = 0, landing = 0, to_group = 0;
+  double wait = 0, load_span = 0, landing = 0, to_group = 0, from_first_beat = 0;
   unsigned timed = 0;
   for (size_t n = 2; n < times.size(); n++) {
     const TileTimes& time = times[n];
@@ -1221,6 +1223,7 @@ GroupStats measure_load_gap(Context& c, unsigned shader_latency, bool depth) {
     load_span += double(time.load_last - time.load_first);
     landing += double(time.load_landed) - double(time.load_last);
     to_group += double(time.group_first) - double(time.load_landed);
+    from_first_beat += double(time.group_first) - double(time.beat_first);
     timed++;
   }
   if (timed + 2 < times.size()) {
@@ -1233,9 +1236,9 @@ GroupStats measure_load_gap(Context& c, unsigned shader_latency, bool depth) {
                  "first load request comes %.1f cycles after the last store request of the "
                  "previous tile of its buffer, the load requests span %.1f cycles, the last load "
                  "beat comes %.1f cycles after the last request and the first group %.1f cycles "
-                 "after the last beat",
+                 "after the last beat and %.1f after the first",
                  what, shader_latency, timed, wait / timed, load_span / timed, landing / timed,
-                 to_group / timed);
+                 to_group / timed, from_first_beat / timed);
   }
   Errors::note("perf: tile gap loading %s at shader latency %u: %.2f pixels per clock over "
                "%.0f tiles in %.0f cycles",
