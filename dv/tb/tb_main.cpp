@@ -1136,7 +1136,9 @@ GroupStats measure_load_gap(Context& c, unsigned shader_latency, bool depth) {
       time.load_last = std::max(time.load_last, e.cycle);
       tile_of_read[(e.port << 16) | (uint32_t(e.client) << 8) | e.tag] = tile;
     }
-    if (e.client == dm::CLIENT_STORE && e.write) time.store_last = std::max(time.store_last, e.cycle);
+    if (e.client == dm::CLIENT_STORE && e.write) {
+      time.store_last = std::max(time.store_last, e.cycle);
+    }
   };
 
   SceneRun run(env, t.scene, t.options);
@@ -1144,8 +1146,10 @@ GroupStats measure_load_gap(Context& c, unsigned shader_latency, bool depth) {
   auto inner = env.shader.on_group;
   env.shader.on_group = [&](uint64_t cycle, uint64_t sequence, const GroupPins& group) {
     inner(cycle, sequence, group);
-    TileTimes& time = times[size_t(group.block_y / 4 * tiles_x + group.block_x / 4)];
-    time.group_first = std::min(time.group_first, cycle);
+    const size_t tile = size_t(group.block_y / 4) * tiles_x + group.block_x / 4;
+    if (group.block_x / 4 < tiles_x && tile < times.size()) {
+      times[tile].group_first = std::min(times[tile].group_first, cycle);
+    }
   };
   run.start();
   auto inner_cycle = env.on_cycle;
