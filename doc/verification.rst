@@ -224,6 +224,12 @@ model.
      - Rate, gap and barycentric figures, measured and judged: the tile gap at shader
        latencies 40 and 120, the front end on up to four bins and on a 1920x1080 mesh, list
        bytes per triangle, and scattered triangles on 1920x1080 (printed)
+   * - ``load_gap``
+     - The tile gap of the ``perf`` scene with every 32x32 tile loading colour and depth
+       (shader latencies 40 and 120) and colour alone (40), judged against 16 cycles. It
+       prints the bytes per tile against what the ports and the resolve unit can move, and
+       each tile's wait, load and landing times. The layers write neither alpha nor depth, so
+       the stored surfaces are compared with the model and with memory as it was before the pass
    * - ``long_random``, ``long_backpressure``, ``long_reorder``
      - Long random runs, declared only with ``LONG=yes``
 
@@ -237,9 +243,13 @@ Corner cases
    * - Case
      - Reached by
    * - Edge through sample centres, on a tile edge, zero-area and one-subpixel slivers
-     - ``raster``, ``top_slivers``
-   * - w = 0, w < 0, triangles spanning the guard band
-     - ``pa``, ``setup_homog``, ``interp``, ``top_w_zero``, ``top_behind_eye``
+     - ``raster``, ``top_slivers`` (fails unless the pair on x = 32 covers tile columns 0 and 1)
+   * - A screen-spanning triangle with one vertex behind the eye
+     - ``setup_homog``, ``top_behind_eye`` (fails unless the triangle takes the homogeneous path
+       and covers all 64 tiles)
+   * - A vertex with w exactly zero, w < 0, triangles spanning the guard band
+     - ``pa``, ``setup_homog``, ``interp``, ``top_w_zero`` (fails unless that triangle takes the
+       homogeneous path and covers samples)
    * - NaN and Inf in positions
      - ``pa``, ``top_err_nan``
    * - List ring exhausted mid-pass, partial render and resume
@@ -252,6 +262,8 @@ Corner cases
      - ``mem_switch``, the switch proof
    * - Next tile of a buffer reaching a block before the previous tile's store has read it
      - ``resolve``, ``top_handoff``
+   * - Loaded colour and depth that come back wrong
+     - ``top_load_gap``, ``top_tile_targets``
    * - Reset in traffic, random power-up contents of tables and RAMs
      - ``cmd``, ``pa``, ``list_writer``, ``mem_switch``, ``top_reset_together``,
        ``top_reset_quiesce``, ``top_rand_init``
