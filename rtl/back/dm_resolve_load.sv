@@ -127,11 +127,18 @@ module dm_resolve_load
     end
   end
 
-  // Loads take the read port first; streamed resolves use the cycles they leave
+  // Load beats are registered on entry, because the switch drives the response from its route
+  // register and the pair bookkeeping behind it would not fit in the same clock. The switch never
+  // stalls a response, so the register takes a beat in every clock and needs no ready.
   logic [LoadTagW-1:0] rsp_tag;
   logic [PairW-1:0] rsp_pair;
   logic load_rsp;
   logic line_in;
+  logic rsp_valid_q;
+  logic [LoadTagW-1:0] rsp_tag_q;
+  logic rsp_last_q;
+  logic [AXI_DATA_W-1:0] rsp_data_q;
+  logic rsp_enter;
 
   // Tags from LoadTags up belong to streamed resolves, and errors are recorded by the memory
   // switch
@@ -139,10 +146,27 @@ module dm_resolve_load
   logic unused_response;
   assign unused_response = ^rd_rsp_i.resp;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign rsp_tag = LoadTagW'(rd_rsp_i.tag);
+  assign rsp_enter = rd_rsp_valid_i && !rd_rsp_i.tag[LoadTagW];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rsp_valid_q <= 1'b0;
+    else rsp_valid_q <= rsp_enter;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_enter) begin
+      rsp_tag_q  <= LoadTagW'(rd_rsp_i.tag);
+      rsp_last_q <= rd_rsp_i.last;
+      rsp_data_q <= rd_rsp_i.data;
+    end
+  end
+
+  assign rsp_tag = rsp_tag_q;
   assign rsp_pair = rsp_tag[LoadTagW-1:1];
-  assign load_rsp = rd_rsp_valid_i && !rd_rsp_i.tag[LoadTagW];
-  assign line_in = load_rsp && rd_rsp_i.last;
+  assign load_rsp = rsp_valid_q;
+  assign line_in = load_rsp && rsp_last_q;
+
+  // Loads take the read port first; streamed resolves use the cycles they leave
 
   assign load_line_ready = (open_q || pair_free_any) && (!rd_req_valid_o || rd_req_ready_i);
   assign tag_alloc = load_line_valid && load_line_ready;
@@ -199,7 +223,7 @@ module dm_resolve_load
       end
       if (line_in) pair_arrived_q[rsp_pair] <= pair_arrived_q[rsp_pair] + 1'b1;
       if (pair_release) pair_busy_q[release_pair] <= 1'b0;
-      if (load_rsp) tag_half_q[rsp_tag] <= !rd_rsp_i.last;
+      if (load_rsp) tag_half_q[rsp_tag] <= !rsp_last_q;
     end
   end
 
@@ -247,8 +271,8 @@ module dm_resolve_load
         .rst_ni      (rst_ni),
         .wr_en_i     (load_rsp && rsp_tag[0] == 1'(h)),
         .wr_addr_i   (rsp_pair),
-        .wr_lane_en_i({rd_rsp_i.last, !rd_rsp_i.last}),
-        .wr_data_i   ({rd_rsp_i.data, rd_rsp_i.data}),
+        .wr_lane_en_i({rsp_last_q, !rsp_last_q}),
+        .wr_data_i   ({rsp_data_q, rsp_data_q}),
         .rd_en_i     (scatter_read),
         .rd_addr_i   (done_entry[PairW:1]),
         .rd_data_o   (line_ram_data[h])
@@ -506,6 +530,6 @@ module dm_resolve_load
   `DM_ASSERT_NEVER(a_done_overflow, pair_done && !done_in_ready)
   `DM_ASSERT_IMPL(a_rsp_tag_busy, load_rsp,
                   pair_busy_q[rsp_pair] && (!rsp_tag[0] || pair_second_q[rsp_pair]))
-  `DM_ASSERT_IMPL(a_rsp_beat_order, load_rsp && rd_rsp_i.last, tag_half_q[rsp_tag])
+  `DM_ASSERT_IMPL(a_rsp_beat_order, line_in, tag_half_q[rsp_tag])
 
 endmodule
