@@ -313,72 +313,44 @@ module dm_blend_half
   localparam int unsigned ProductW = 35;
   localparam int unsigned ShortW = 11;
   localparam int unsigned LongW = 24;
-  localparam int unsigned TreeLevels = 5;
 
   // The significand product is written out as rows, a carry-save tree and a Sklansky prefix add.
   // A plain multiply left its final carry as a 35-bit ripple, which missed the clock in the whole
   // design where the stage-three registers fan out widely.
-  function automatic logic [ProductW-1:0] prefix_add(logic [ProductW-1:0] left,
-                                                     logic [ProductW-1:0] right);
-    logic [ProductW-1:0] carry_generate;
-    logic [ProductW-1:0] carry_propagate;
-    carry_generate  = left & right;
-    carry_propagate = left ^ right;
-    for (int unsigned span = 1; span < ProductW; span = span * 2) begin
-      for (int unsigned i = 0; i < ProductW; i++) begin
-        if ((i / span) % 2 == 1) begin
-          carry_generate[i] = carry_generate[i] |
-              (carry_propagate[i] & carry_generate[(i/span)*span-1]);
-          carry_propagate[i] = carry_propagate[i] & carry_propagate[(i/span)*span-1];
-        end
-      end
-    end
-    return left ^ right ^ {carry_generate[ProductW-2:0], 1'b0};
-  endfunction
-
-  function automatic logic [ProductW-1:0] significand_product(logic [ShortW-1:0] short_factor,
-                                                              logic [LongW-1:0] long_factor);
-    logic [ProductW-1:0] rows[ShortW];
-    logic [ProductW-1:0] next[ShortW];
-    int unsigned count;
-    int unsigned groups;
-
+  function automatic logic [ShortW-1:0][ProductW-1:0] significand_rows(
+      logic [ShortW-2:0] short_fraction, logic [LongW-2:0] long_fraction);
+    logic [ShortW-1:0] short_factor;
+    logic [ShortW-1:0][ProductW-1:0] rows;
+    short_factor = {1'b1, short_fraction};
     for (int unsigned i = 0; i < ShortW; i++) begin
-      rows[i] = short_factor[i] ? ProductW'(long_factor) << i : '0;
+      rows[i] = short_factor[i] ? ProductW'({1'b1, long_fraction}) << i : '0;
     end
-    count = ShortW;
-
-    // Three rows to two, five times over for eleven rows
-    for (int unsigned level = 0; level < TreeLevels; level++) begin
-      groups = count / 3;
-      for (int unsigned i = 0; i < ShortW; i++) begin
-        next[i] = '0;
-      end
-      for (int unsigned g = 0; g < ShortW / 3; g++) begin
-        if (g < groups) begin
-          next[2*g] = rows[3*g] ^ rows[3*g+1] ^ rows[3*g+2];
-          next[2*g+1] = ((rows[3*g] & rows[3*g+1]) | (rows[3*g] & rows[3*g+2])
-                      | (rows[3*g+1] & rows[3*g+2])) << 1;
-        end
-      end
-      for (int unsigned r = 0; r < 2; r++) begin
-        if (r < count - 3 * groups) begin
-          next[2*groups+r] = rows[3*groups+r];
-        end
-      end
-      count = 2 * groups + (count - 3 * groups);
-      rows  = next;
-    end
-
-    return prefix_add(rows[0], rows[1]);
+    return rows;
   endfunction
 
-  function automatic product_t product_of(logic [FP32_W-1:13] a, kind_t a_kind, fp32_t b);
+  logic [Channels-1:0][Factors-1:0][ProductW-1:0] significand_product;
+
+  for (genvar c = 0; c < Channels; c++) begin : gen_significand
+    for (genvar f = 0; f < Factors; f++) begin : gen_factor
+      dm_row_add #(
+          .WIDTH(ProductW),
+          .ROWS (ShortW)
+      ) u_product (
+          .rows_i(significand_rows(
+              (f == 0) ? src_q3[c][22:13] : dst_q3[c][22:13], factor_q3[c][f][22:0]
+          )),
+          .sum_o (significand_product[c][f])
+      );
+    end
+  end
+
+  function automatic product_t product_of(logic [FP32_W-1:23] a, kind_t a_kind, fp32_t b,
+                                          logic [ProductW-1:0] product);
     product_t p;
     p = '0;
     p.sign = a[31] ^ b[31];
     p.exponent = 10'(a[30:23]) + 10'(b[30:23]) - 10'd127;
-    p.product = significand_product({1'b1, a[22:13]}, {1'b1, b[22:0]});
+    p.product = product;
     if (a_kind.nan || is_nan(b[30:0])) begin
       p.special = 1'b1;
       p.special_value = FpNan;
@@ -399,8 +371,10 @@ module dm_blend_half
   always_ff @(posedge clk_i) begin
     if (valid_q[3]) begin
       for (int unsigned c = 0; c < Channels; c++) begin
-        product_q4[c][0] <= product_of(src_q3[c][31:13], src_kind_q3[c], factor_q3[c][0]);
-        product_q4[c][1] <= product_of(dst_q3[c][31:13], dst_kind_q3[c], factor_q3[c][1]);
+        product_q4[c][0] <= product_of(src_q3[c][31:23], src_kind_q3[c], factor_q3[c][0],
+                                       significand_product[c][0]);
+        product_q4[c][1] <= product_of(dst_q3[c][31:23], dst_kind_q3[c], factor_q3[c][1],
+                                       significand_product[c][1]);
         src_less_q4[c]   <= src_less_q3[c];
         dst_less_q4[c]   <= dst_less_q3[c];
       end

@@ -7,6 +7,7 @@ rtl/common/dm_ram_1r1w.sv
 rtl/common/dm_ram_sp.sv
 rtl/common/dm_fifo_ram.sv
 rtl/common/dm_rr_arb.sv
+rtl/common/dm_row_add.sv
 rtl/common/dm_fp32_add.sv
 rtl/common/dm_fp32_mul.sv
 rtl/common/dm_fp32_recip.sv

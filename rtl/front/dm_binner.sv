@@ -124,31 +124,25 @@ module dm_binner
   logic next_column;
   logic [3:0] in_range;
 
-  // Edge values are added with a Sklansky prefix carry, because the walker updates them every
-  // clock and a 46-bit ripple with the step mux behind it left little margin in the whole design
-  function automatic logic [HW-1:0] prefix_add(logic [HW-1:0] left, logic [HW-1:0] right);
-    logic [HW-1:0] carry_generate;
-    logic [HW-1:0] carry_propagate;
-    carry_generate  = left & right;
-    carry_propagate = left ^ right;
-    for (int unsigned span = 1; span < HW; span = span * 2) begin
-      for (int unsigned i = 0; i < HW; i++) begin
-        if ((i / span) % 2 == 1) begin
-          carry_generate[i] = carry_generate[i] |
-              (carry_propagate[i] & carry_generate[(i/span)*span-1]);
-          carry_propagate[i] = carry_propagate[i] & carry_propagate[(i/span)*span-1];
-        end
-      end
-    end
-    return left ^ right ^ {carry_generate[HW-2:0], 1'b0};
-  endfunction
-
   logic signed [HW-1:0] h_column_next[3];
   logic signed [HW-1:0] h_row_next[3];
 
+  // Edge values are added with a Sklansky prefix carry, because the walker updates them every
+  // clock and a 46-bit ripple with the step mux behind it left little margin in the whole design
   for (genvar i = 0; i < 3; i++) begin : gen_edge_steps
-    assign h_column_next[i] = prefix_add(h_step_q[i], HW'(a_q[i]) <<< 1);
-    assign h_row_next[i] = prefix_add(h_row_q[i], HW'(b_q[i]) <<< 1);
+    dm_row_add #(
+        .WIDTH(HW)
+    ) u_column_add (
+        .rows_i({HW'(a_q[i]) <<< 1, h_step_q[i]}),
+        .sum_o (h_column_next[i])
+    );
+
+    dm_row_add #(
+        .WIDTH(HW)
+    ) u_row_add (
+        .rows_i({HW'(b_q[i]) <<< 1, h_row_q[i]}),
+        .sum_o (h_row_next[i])
+    );
   end
 
   assign final_step  = !walk_q || (columns_left_q == '0 && rows_left_q == '0);
@@ -217,9 +211,26 @@ module dm_binner
   logic signed [HW-1:0] h_diagonal[3];
 
   for (genvar i = 0; i < 3; i++) begin : gen_corner_values
-    assign h_right[i] = prefix_add(h_step_q[i], HW'(a_q[i]));
-    assign h_below[i] = prefix_add(h_step_q[i], HW'(b_q[i]));
-    assign h_diagonal[i] = prefix_add(h_step_q[i], HW'(ab_q[i]));
+    dm_row_add #(
+        .WIDTH(HW)
+    ) u_right_add (
+        .rows_i({HW'(a_q[i]), h_step_q[i]}),
+        .sum_o (h_right[i])
+    );
+
+    dm_row_add #(
+        .WIDTH(HW)
+    ) u_below_add (
+        .rows_i({HW'(b_q[i]), h_step_q[i]}),
+        .sum_o (h_below[i])
+    );
+
+    dm_row_add #(
+        .WIDTH(HW)
+    ) u_diagonal_add (
+        .rows_i({HW'(ab_q[i]), h_step_q[i]}),
+        .sum_o (h_diagonal[i])
+    );
   end
 
   always_comb begin

@@ -355,25 +355,6 @@ module dm_binner_prep
 
   // The first corner sums three terms in one clock, so they go through a carry-save row and a
   // Sklansky prefix add in place of two chained ripples
-  function automatic logic [HW-1:0] prefix_add(logic [HW-1:0] left, logic [HW-1:0] right);
-    logic [HW-1:0] carry_generate;
-    logic [HW-1:0] carry_propagate;
-    carry_generate  = left & right;
-    carry_propagate = left ^ right;
-    for (int unsigned span = 1; span < HW; span = span * 2) begin
-      for (int unsigned i = 0; i < HW; i++) begin
-        if ((i / span) % 2 == 1) begin
-          carry_generate[i] = carry_generate[i] |
-              (carry_propagate[i] & carry_generate[(i/span)*span-1]);
-          carry_propagate[i] = carry_propagate[i] & carry_propagate[(i/span)*span-1];
-        end
-      end
-    end
-    return left ^ right ^ {carry_generate[HW-2:0], 1'b0};
-  endfunction
-
-  logic [HW-1:0] corner_sum[3];
-  logic [HW-1:0] corner_carry[3];
   logic [HW-1:0] corner[3];
 
   for (genvar i = 0; i < 3; i++) begin : gen_corner
@@ -382,10 +363,14 @@ module dm_binner_prep
 
     assign fraction_step = HW'(r4_q[i] >>> StepShift);
     assign exclusion = {HW{zero_excluded4_q[i]}};
-    assign corner_sum[i] = h_sum4_q[i] ^ fraction_step ^ exclusion;
-    assign corner_carry[i] = ((h_sum4_q[i] & fraction_step) | (h_sum4_q[i] & exclusion) |
-                              (fraction_step & exclusion)) << 1;
-    assign corner[i] = prefix_add(corner_sum[i], corner_carry[i]);
+
+    dm_row_add #(
+        .WIDTH(HW),
+        .ROWS (3)
+    ) u_corner_add (
+        .rows_i({exclusion, fraction_step, h_sum4_q[i]}),
+        .sum_o (corner[i])
+    );
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

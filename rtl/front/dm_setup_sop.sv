@@ -44,25 +44,6 @@ module dm_setup_sop #(
   localparam int unsigned ChunkW = 32;
   localparam int unsigned WideW = Chunks * ChunkW;
 
-  function automatic int unsigned next_count(int unsigned count);
-    return (count <= 2) ? count : (count / 3) * 2 + count % 3;
-  endfunction
-
-  function automatic int unsigned level_total(int unsigned terms);
-    int unsigned count;
-    int unsigned levels;
-    count  = terms;
-    levels = 0;
-    while (count > 2) begin
-      count  = next_count(count);
-      levels = levels + 1;
-    end
-    return levels;
-  endfunction
-
-  localparam int unsigned Levels = level_total(Terms);
-  localparam int unsigned RowLevels = level_total(FactorW);
-
   // Limb of an operand: lower limbs unsigned, top limb signed
   function automatic logic signed [LimbW:0] limb_a(logic [A_W-1:0] value, int unsigned index);
     logic [LimbsA*LimbW-1:0] wide;
@@ -117,13 +98,10 @@ module dm_setup_sop #(
   // which otherwise missed the clock where the limb registers fan out widely.
   localparam logic [PartialW-1:0] ProductOffset = PartialW'((1 << (PartialW - 1)) - (1 << FactorW));
 
-  function automatic logic [1:0][PartialW-1:0] limb_product(logic [FactorW-1:0] left,
-                                                            logic [FactorW-1:0] right);
-    logic [PartialW-1:0] rows[FactorW];
-    logic [PartialW-1:0] next[FactorW];
+  function automatic logic [FactorW-1:0][PartialW-1:0] limb_rows(logic [FactorW-1:0] left,
+                                                                 logic [FactorW-1:0] right);
+    logic [FactorW-1:0][PartialW-1:0] rows;
     logic [FactorW-1:0] bits;
-    int unsigned count;
-    int unsigned groups;
 
     for (int unsigned i = 0; i < FactorW; i++) begin
       for (int unsigned j = 0; j < FactorW; j++) begin
@@ -136,42 +114,29 @@ module dm_setup_sop #(
       end
       rows[i] = PartialW'(bits) << i;
     end
-    count = FactorW;
-
-    for (int unsigned l = 0; l < RowLevels; l++) begin
-      groups = count / 3;
-      for (int unsigned i = 0; i < FactorW; i++) begin
-        next[i] = '0;
-      end
-      for (int unsigned g = 0; g < FactorW / 3; g++) begin
-        if (g < groups) begin
-          next[2*g] = rows[3*g] ^ rows[3*g+1] ^ rows[3*g+2];
-          next[2*g+1] = ((rows[3*g] & rows[3*g+1]) | (rows[3*g] & rows[3*g+2])
-                      | (rows[3*g+1] & rows[3*g+2])) << 1;
-        end
-      end
-      for (int unsigned r = 0; r < 2; r++) begin
-        if (r < count - 3 * groups) begin
-          next[2*groups+r] = rows[3*groups+r];
-        end
-      end
-      count = next_count(count);
-      rows  = next;
-    end
-
-    return {rows[1], rows[0]};
+    return rows;
   endfunction
 
   // Partial products
+  logic [1:0][PartialW-1:0] limb_product[Partials];
   logic [1:0][PartialW-1:0] partial_q[Partials];
   logic [OUT_W-1:0] addend_q;
 
+  for (genvar i = 0; i < Partials; i++) begin : gen_limb_product
+    dm_row_add #(
+        .WIDTH  (PartialW),
+        .ROWS   (FactorW),
+        .RESULTS(2)
+    ) u_rows (
+        .rows_i(limb_rows(limb_left[i], limb_right[i])),
+        .sum_o (limb_product[i])
+    );
+  end
+
   always_ff @(posedge clk_i) begin
     if (en_i) begin
-      for (int unsigned i = 0; i < Partials; i++) begin
-        partial_q[i] <= limb_product(limb_left[i], limb_right[i]);
-      end
-      addend_q <= addend_i;
+      partial_q <= limb_product;
+      addend_q  <= addend_i;
     end
   end
 
@@ -199,15 +164,10 @@ module dm_setup_sop #(
   endfunction
 
   // Carry-save reduction in one stage
-  logic [OUT_W-1:0] reduced_sum;
-  logic [OUT_W-1:0] reduced_carry;
+  logic [Terms-1:0][OUT_W-1:0] terms;
+  logic [1:0][OUT_W-1:0] reduced;
 
   always_comb begin
-    logic [OUT_W-1:0] terms[Terms];
-    logic [OUT_W-1:0] next[Terms];
-    int unsigned count;
-    int unsigned groups;
-
     for (int unsigned p = 0; p < N; p++) begin
       for (int unsigned u = 0; u < LimbsA; u++) begin
         for (int unsigned v = 0; v < LimbsB; v++) begin
@@ -220,32 +180,16 @@ module dm_setup_sop #(
     end
     terms[2*Partials] = addend_q;
     terms[2*Partials+1] = correction();
-    count = Terms;
-
-    for (int unsigned l = 0; l < Levels; l++) begin
-      groups = count / 3;
-      for (int unsigned i = 0; i < Terms; i++) begin
-        next[i] = '0;
-      end
-      for (int unsigned g = 0; g < Terms / 3; g++) begin
-        if (g < groups) begin
-          next[2*g] = terms[3*g] ^ terms[3*g+1] ^ terms[3*g+2];
-          next[2*g+1] = ((terms[3*g] & terms[3*g+1]) | (terms[3*g] & terms[3*g+2])
-                      | (terms[3*g+1] & terms[3*g+2])) << 1;
-        end
-      end
-      for (int unsigned r = 0; r < 2; r++) begin
-        if (r < count - 3 * groups) begin
-          next[2*groups+r] = terms[3*groups+r];
-        end
-      end
-      count = next_count(count);
-      terms = next;
-    end
-
-    reduced_sum   = terms[0];
-    reduced_carry = terms[1];
   end
+
+  dm_row_add #(
+      .WIDTH  (OUT_W),
+      .ROWS   (Terms),
+      .RESULTS(2)
+  ) u_reduce (
+      .rows_i(terms),
+      .sum_o (reduced)
+  );
 
   // Carry-propagate add, one 32-bit piece per stage
   function automatic logic [ChunkW:0] add_piece(logic [WideW-1:0] left, logic [WideW-1:0] right,
@@ -261,8 +205,8 @@ module dm_setup_sop #(
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
-      left_q[0]   <= WideW'(reduced_sum);
-      right_q[0]  <= WideW'(reduced_carry);
+      left_q[0]   <= WideW'(reduced[0]);
+      right_q[0]  <= WideW'(reduced[1]);
       result_q[0] <= '0;
       carry_q[0]  <= 1'b0;
       for (int unsigned q = 0; q < Chunks; q++) begin
