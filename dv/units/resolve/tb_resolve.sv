@@ -177,15 +177,21 @@ module tb_resolve;
       .clear_mark_blocks_i(mark_blocks)
   );
 
-  int unsigned errors;
-  int unsigned errors_shown;
+  int unsigned misses;
   int unsigned cycle;
 
-  // A few messages per scenario
+  // The first mismatch ends the run, because what follows it only takes time, and a mutant that
+  // breaks the unit must fail fast
   task automatic fail(string message);
-    errors++;
-    errors_shown++;
-    if (errors_shown <= 8) $display("ERROR cycle %0d: %s", cycle, message);
+    $display("ERROR cycle %0d: %s", cycle, message);
+    $display("tb_resolve FAIL (stopped at the first mismatch)");
+    $fatal(1);
+  endtask
+
+  // A rate below its target is reported and the run goes on, so that every rate is printed
+  task automatic miss(string message);
+    misses++;
+    $display("ERROR cycle %0d: %s", cycle, message);
   endtask
 
   // -----------------------------------------------------------------------------------------
@@ -908,9 +914,7 @@ module tb_resolve;
 
   task automatic run_scenario(bit reset_midway, bit streamed, int rate_case);
     int limit;
-    int unsigned errors_before;
     bit pending_push;
-    errors_shown = 0;
     make_pass(streamed, rate_case);
     make_jobs(streamed);
     limit = cycle + 400000;
@@ -947,17 +951,7 @@ module tb_resolve;
     if (int'(cycle) >= limit) fail("scenario did not finish");
     repeat (20) @(negedge clk);
     resolve_model_run();
-    errors_before = errors;
     check_memory();
-    if (errors != errors_before) begin
-      $display("  pass: msaa4 %0d tile %s area %0dx%0d", pass.msaa4, pass.tile_size.name(),
-               pass.width, pass.height);
-      for (int t = 0; t < MAX_TARGETS; t++) begin
-        $display("  target %0d: enable %0d %s %s %s", t, pass.target[t].enable,
-                 pass.target[t].format.name(), pass.target[t].load_op.name(),
-                 pass.target[t].store_op.name());
-      end
-    end
   endtask
 
   // Each rate pass is four 32x32 tiles of one RGBA8 target, loaded or stored back to back with
@@ -1004,12 +998,12 @@ module tb_resolve;
                  rate[rate_case], lines, clocks);
       end
       if (rate[rate_case] < 32.0) begin
-        fail($sformatf("%s at %0.1f B/clk, below 32 B/clk", names[rate_case], rate[rate_case]));
+        miss($sformatf("%s at %0.1f B/clk, below 32 B/clk", names[rate_case], rate[rate_case]));
       end
     end
   endtask
 
-  task automatic check_region(longint base, longint pitch, int rows);
+  task automatic check_region(string surface, longint base, longint pitch, int rows);
     for (int y = 0; y < rows; y++) begin
       for (longint b = 0; b < pitch; b++) begin
         longint addr;
@@ -1017,7 +1011,15 @@ module tb_resolve;
         addr = base + longint'(y) * pitch + b;
         want = 8'(resolve_model_byte(addr));
         if (memory_byte(addr) !== want) begin
-          fail($sformatf("memory %h is %h, want %h", addr, memory_byte(addr), want));
+          $display("  pass: msaa4 %0d tile %s area %0dx%0d", pass.msaa4, pass.tile_size.name(),
+                   pass.width, pass.height);
+          for (int t = 0; t < MAX_TARGETS; t++) begin
+            $display("  target %0d: enable %0d %s %s %s", t, pass.target[t].enable,
+                     pass.target[t].format.name(), pass.target[t].load_op.name(),
+                     pass.target[t].store_op.name());
+          end
+          fail($sformatf("%s, row %0d byte %0d: memory %h is %h, want %h", surface, y, b, addr,
+                         memory_byte(addr), want));
         end
       end
     end
@@ -1027,22 +1029,25 @@ module tb_resolve;
     int rows;
     rows = int'(pass.height) + 2;
     for (int t = 0; t < MAX_TARGETS; t++) begin
-      check_region(longint'(pass.target[t].base), longint'(pass.target[t].pitch), rows);
+      check_region($sformatf("target %0d", t), longint'(pass.target[t].base),
+                   longint'(pass.target[t].pitch), rows);
       if (pass.msaa4) begin
-        check_region(longint'(pass.target[t].ms_base), 4 * longint'(pass.target[t].pitch), rows);
+        check_region($sformatf("target %0d samples", t), longint'(pass.target[t].ms_base),
+                     4 * longint'(pass.target[t].pitch), rows);
       end
     end
     if (pass.msaa4) begin
-      check_region(longint'(pass.depth.ms_base), 4 * longint'(pass.depth.pitch), rows);
+      check_region("depth samples", longint'(pass.depth.ms_base), 4 * longint'(pass.depth.pitch),
+                   rows);
     end else begin
-      check_region(longint'(pass.depth.base), longint'(pass.depth.pitch), rows);
+      check_region("depth", longint'(pass.depth.base), longint'(pass.depth.pitch), rows);
     end
   endtask
 
   initial begin
     int seed;
     int scenarios;
-    errors = 0;
+    misses = 0;
     cycle = 0;
     lines_read = 0;
     lines_written = 0;
@@ -1125,9 +1130,13 @@ module tb_resolve;
     $display("resolve: grants held back in %0d scatter and %0d read cycles", scatter_held,
              reads_held);
     $display("resolve: %0d tiles loaded before their buffer was read out", early_tiles);
-    if (errors == 0) $display("tb_resolve PASS");
-    else $display("tb_resolve FAIL (%0d errors)", errors);
-    $finish(errors != 0);
+    if (misses == 0) begin
+      $display("tb_resolve PASS");
+      $finish;
+    end else begin
+      $display("tb_resolve FAIL (%0d rates below their target)", misses);
+      $fatal(1);
+    end
   end
 
   initial begin
