@@ -43,22 +43,36 @@ gate-reset: $(GATE_NETLIST) gate-check-inputs
 	  { echo "gate: reset check did not finish"; false; }
 	@echo "gate: every control output known in and after reset"
 
+# Plain cell models for the C++ build, one assign or always block a cell, from the Liberty files
+# that synthesis read. The kit's models with their primitives and path delays took over 14 GB.
+GATE_LIBERTY = $(filter $(ASAP7_LIB)/asap7sc7p5t_%,$(SYNTH_LIBS))
+GATE_MODELS := $(GATE_DIR)/models/asap7_plain.v
+
+$(GATE_MODELS): dv/gate/cell_models.py
+	@mkdir -p $(dir $@)
+	@for library in $(GATE_LIBERTY); do \
+	  test -f $$library || { echo "gate: library $$library is missing"; exit 1; }; \
+	done
+	@$(PYTHON) dv/gate/cell_models.py $(addprefix --liberty ,$(GATE_LIBERTY)) --out $@
+
 # The top-level C++ harness around the netlist, as in make test
 GATE_TRIANGLE_DIR := $(GATE_DIR)/top_triangle
 GATE_TO_ROOT := $(subst $(space),/,$(patsubst %,..,$(subst /, ,$(GATE_TRIANGLE_DIR)/obj)))
 GATE_CPP = $(sort $(wildcard dv/tb/*.cpp)) $(sort $(wildcard dv/model/*.cpp))
-GATE_VERILATE_FLAGS := --cc --exe --timing -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
+GATE_VERILATE_FLAGS := --cc --exe -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
                        -CFLAGS -I$(GATE_TO_ROOT) -CFLAGS -I$(GATE_TO_ROOT)/dv/tb -CFLAGS -I$(GATE_TO_ROOT)/dv/model
+GATE_PLAIN_SOURCES = rtl/common/dm_tbr_pkg.sv $(GATE_NETLIST) $(GATE_MODELS) -f $(SIM_MACROS)
 
 GATE_TIMEOUT ?= 7200
+GATE_JOBS    ?= 3
 
-gate-triangle: $(GATE_NETLIST) gate-check-inputs
+gate-triangle: $(GATE_NETLIST) $(GATE_MODELS) gate-check-inputs
 	@rm -f $(GATE_TRIANGLE_DIR)/build.status $(GATE_TRIANGLE_DIR)/seed_*
 	@mkdir -p $(GATE_TRIANGLE_DIR)/obj
 	@echo "gate: top_triangle on $(GATE_NETLIST) (log: $(GATE_TRIANGLE_DIR)/build.log)"
 	@if $(POPPY) verilate $(GATE_VERILATE_FLAGS) --top-module dm_tbr --Mdir $(GATE_TRIANGLE_DIR)/obj \
-	    -o top_triangle $(GATE_SOURCES) $(GATE_CPP) > $(GATE_TRIANGLE_DIR)/build.log 2>&1 && \
-	  $(MAKE) -C $(GATE_TRIANGLE_DIR)/obj -f Vdm_tbr.mk $(VERILATOR_MAKE_ARGS) -j$(PNR_CORES) \
+	    -o top_triangle $(GATE_PLAIN_SOURCES) $(GATE_CPP) > $(GATE_TRIANGLE_DIR)/build.log 2>&1 && \
+	  $(MAKE) -C $(GATE_TRIANGLE_DIR)/obj -f Vdm_tbr.mk $(VERILATOR_MAKE_ARGS) -j$(GATE_JOBS) \
 	    >> $(GATE_TRIANGLE_DIR)/build.log 2>&1; then \
 	  echo ok > $(GATE_TRIANGLE_DIR)/build.status; \
 	else \
