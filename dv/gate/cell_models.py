@@ -2,8 +2,9 @@
 """Write plain simulation models of standard cells from their Liberty functions.
 
 Each cell becomes a module with one assign per output, or one always block for a flip-flop or
-latch, in place of the kit's models with their primitives, timing checks and path delays. A
-netlist of millions of cells then builds in a cycle-based simulator within a few GB.
+latch, in place of the kit's models with their primitives, timing checks and path delays, so a
+cycle-based simulator builds a large netlist in less memory. The testbench that --compare writes
+runs every model beside the kit's model of the same cell.
 """
 
 import argparse
@@ -209,7 +210,7 @@ def expression(tree, inputs):
     return render(tree, {pin: pin for pin in inputs})
 
 
-def write_model(cell, out):
+def write_model(cell, out, suffix=""):
     outputs = cell.outputs()
     inputs = cell.inputs()
     names = cell.state["args"] if cell.state else []
@@ -217,7 +218,7 @@ def write_model(cell, out):
     functions = {pin: parse_function(cell.pins[pin]["function"], known) for pin in outputs}
     state = next((pin for pin in outputs if cell.state and functions[pin] == names[0]), None)
 
-    out.write(f"module {cell.name} ({', '.join(outputs + inputs)});\n")
+    out.write(f"module {cell.name}{suffix} ({', '.join(outputs + inputs)});\n")
     for pin in outputs:
         out.write(f"  output {'reg' if pin == state else 'wire'} {pin};\n")
     for pin in inputs:
@@ -239,7 +240,8 @@ def write_model(cell, out):
         out.write(f"  reg {state};\n")
 
     # Asynchronous controls in the order that the state takes them. Where clear and preset are
-    # both active, clear_preset_var1 gives the state.
+    # both active, clear_preset_var1 gives the state, but the release of one of them while the
+    # other stays active is no event here. The netlists tie one of the two inactive.
     levels = {"L": "1'b0", "H": "1'b1"}
     clear = parse_function(attrs["clear"], set(inputs)) if "clear" in attrs else None
     preset = parse_function(attrs["preset"], set(inputs)) if "preset" in attrs else None
@@ -280,10 +282,83 @@ def write_model(cell, out):
     out.write("endmodule\n\n")
 
 
+def write_comparison(cells, out, suffix, steps):
+    """A testbench that drives each plain model beside the kit's model of the same cell.
+
+    Combinational cells get every input pattern, sequential cells random patterns, and each
+    output is compared wherever the kit's model gives 0 or 1.
+    """
+    out.write("module tb_cell_models;\n")
+    out.write("  int unsigned compared = 0;\n  int unsigned unknown = 0;\n  int unsigned errors = 0;\n\n")
+    for index, name in enumerate(sorted(cells)):
+        cell = cells[name]
+        inputs = cell.inputs()
+        outputs = cell.outputs()
+        out.write(f"  // {name}\n")
+        out.write(f"  logic [{max(len(inputs), 1) - 1}:0] in_{index};\n")
+        for kind in ("kit", "plain"):
+            out.write(f"  wire [{len(outputs) - 1}:0] {kind}_{index};\n")
+        for kind, module in (("kit", name), ("plain", name + suffix)):
+            pins = [f".{pin}({kind}_{index}[{position}])" for position, pin in enumerate(outputs)]
+            pins += [f".{pin}(in_{index}[{position}])" for position, pin in enumerate(inputs)]
+            out.write(f"  {module} {kind}_cell_{index} ({', '.join(pins)});\n")
+        out.write("\n")
+
+    out.write("  task automatic check(input string name, input logic [7:0] kit, input logic [7:0] plain);\n")
+    out.write("    for (int bit_index = 0; bit_index < 8; bit_index++) begin\n")
+    out.write("      if ($isunknown(kit[bit_index])) unknown++;\n")
+    out.write("      else begin\n        compared++;\n")
+    out.write("        if (plain[bit_index] !== kit[bit_index]) begin\n          errors++;\n")
+    out.write("          if (errors <= 20) $display(\"ERROR: %s output %0d: kit %b, plain %b\", "
+              "name, bit_index, kit[bit_index], plain[bit_index]);\n")
+    out.write("        end\n      end\n    end\n  endtask\n\n")
+
+    out.write("  initial begin\n")
+    for index, name in enumerate(sorted(cells)):
+        cell = cells[name]
+        inputs = cell.inputs()
+        width = len(inputs)
+        pad = 8 - len(cell.outputs())
+        compare = (f"check(\"{name}\", {{{pad}'b0, kit_{index}}}, {{{pad}'b0, plain_{index}}});"
+                   if pad else f"check(\"{name}\", kit_{index}, plain_{index});")
+        if not width:
+            out.write(f"    #1 {compare}\n")
+        elif cell.state is None:
+            out.write(f"    for (int pattern = 0; pattern < {1 << width}; pattern++) begin\n")
+            out.write(f"      in_{index} = pattern[{width - 1}:0];\n      #1 {compare}\n    end\n")
+        else:
+            # Both models start from the same state once a random run has set it
+            out.write(f"    in_{index} = '0;\n")
+            out.write(f"    for (int step = 0; step < {steps}; step++) begin\n")
+            out.write(f"      in_{index} = $urandom;\n")
+            # Clear and preset never act together: the netlist ties one of the two inactive,
+            # and the kit's model and the Liberty function disagree on that state
+            levels = []
+            for control in ("clear", "preset"):
+                tree = parse_function(cell.state["attrs"].get(control, "0"), set(inputs))
+                if isinstance(tree, tuple) and tree[0] == "not" and tree[1] in inputs:
+                    levels.append((inputs.index(tree[1]), 0))
+                elif tree in inputs:
+                    levels.append((inputs.index(tree), 1))
+            if len(levels) == 2:
+                (clear, clear_level), (preset, preset_level) = levels
+                out.write(f"      if (in_{index}[{clear}] == {clear_level} && in_{index}[{preset}] == "
+                          f"{preset_level}) in_{index}[{preset}] = {1 - preset_level};\n")
+            out.write(f"      #1 if (step > 8) {compare}\n    end\n")
+    out.write("    $display(\"cell models: %0d outputs compared, %0d unknown in the kit's models, %0d errors\", "
+              "compared, unknown, errors);\n")
+    out.write("    if (errors != 0 || compared == 0) $error(\"cell models differ from the kit's models\");\n")
+    out.write("    else $display(\"cell models check done\");\n")
+    out.write("    $finish;\n  end\nendmodule\n")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--liberty", action="append", required=True, help="a cell library")
     parser.add_argument("--out", required=True, help="the Verilog file of the models")
+    parser.add_argument("--suffix", default="", help="added to each model's name")
+    parser.add_argument("--compare", help="also write a testbench against the kit's models here")
+    parser.add_argument("--steps", type=int, default=400, help="random steps a sequential cell")
     args = parser.parse_args()
 
     cells = {}
@@ -292,18 +367,19 @@ def main():
 
     # Cells without a function for every output (clock gates) get no model, so a netlist that
     # uses one fails to elaborate
-    written = 0
+    usable = {name: cell for name, cell in cells.items()
+              if cell.outputs() and all(cell.pins[pin].get("function") for pin in cell.outputs())}
     with open(args.out, "w") as out:
         out.write("// Generated by dv/gate/cell_models.py from the Liberty files of the cells\n\n")
-        for name in sorted(cells):
-            cell = cells[name]
-            if cell.outputs() and all(cell.pins[pin].get("function") for pin in cell.outputs()):
-                try:
-                    write_model(cell, out)
-                except (ValueError, KeyError) as error:
-                    raise SystemExit(f"{name}: {error}")
-                written += 1
-    print(f"cell models: {written} of {len(cells)} cells written to {args.out}")
+        for name in sorted(usable):
+            try:
+                write_model(usable[name], out, args.suffix)
+            except (ValueError, KeyError) as error:
+                raise SystemExit(f"{name}: {error}")
+    if args.compare:
+        with open(args.compare, "w") as out:
+            write_comparison(usable, out, args.suffix, args.steps)
+    print(f"cell models: {len(usable)} of {len(cells)} cells written to {args.out}")
 
 
 if __name__ == "__main__":
