@@ -6,9 +6,9 @@ ASAP7_CELLS  ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS    = $(sort $(wildcard $(ASAP7_CELLS)/asap7sc7p5t_*_RVT_TT_*.v))
 GATE_SOURCES  = rtl/common/dm_tbr_pkg.sv $(GATE_NETLIST) $(GATE_CELLS) -f $(SIM_MACROS)
 
-.PHONY: gate-synth gate-check-inputs gate-reset gate-triangle gate
+.PHONY: gate-synth gate-check-inputs gate-cells gate-reset gate-triangle gate
 
-gate: gate-reset gate-triangle
+gate: gate-cells gate-reset gate-triangle
 
 # Timing is left to the layout of each unit, so a missed clock does not stop the netlist
 gate-synth:
@@ -54,6 +54,20 @@ $(GATE_MODELS): dv/gate/cell_models.py
 	  test -f $$library || { echo "gate: library $$library is missing"; exit 1; }; \
 	done
 	@$(PYTHON) dv/gate/cell_models.py $(addprefix --liberty ,$(GATE_LIBERTY)) --out $@
+
+# Every plain model against the kit's model of its cell, in four states: all input patterns of a
+# gate and random runs of a flip-flop or latch
+gate-cells:
+	@test -d $(ASAP7_CELLS) || { echo "gate: no ASAP7 cell models in $(ASAP7_CELLS)"; false; }
+	@mkdir -p $(GATE_DIR)/cells
+	@$(PYTHON) dv/gate/cell_models.py $(addprefix --liberty ,$(GATE_LIBERTY)) --suffix _plain \
+	  --out $(GATE_DIR)/cells/models.v --compare $(GATE_DIR)/cells/tb_cell_models.sv
+	@$(POPPY) sim -nospecify --top tb_cell_models --seed 1 $(GATE_CELLS) $(GATE_DIR)/cells/models.v \
+	  $(GATE_DIR)/cells/tb_cell_models.sv > $(GATE_DIR)/cells/sim.log 2>&1 || \
+	  { grep -m 20 -E "ERROR|error" $(GATE_DIR)/cells/sim.log; echo "gate: cell model check failed"; false; }
+	@grep -q "cell models check done" $(GATE_DIR)/cells/sim.log || \
+	  { echo "gate: cell model check did not finish"; false; }
+	@grep "outputs compared" $(GATE_DIR)/cells/sim.log
 
 # The top-level C++ harness around the netlist, as in make test
 GATE_TRIANGLE_DIR := $(GATE_DIR)/top_triangle
