@@ -55,7 +55,6 @@ def read_liberty(path, cells):
             line = text.count("\n", 0, position) + 1
             raise SystemExit(f"{path}:{line}: unparsed Liberty text: {text[position:position + 60]!r}")
         position = match.end()
-        kind = match.lastgroup if match.lastgroup not in ("group_args", "value") else None
         if match.group("group"):
             name = match.group("group")
             args = [arg.strip().strip('"') for arg in match.group("group_args").split(",")]
@@ -78,8 +77,6 @@ def read_liberty(path, cells):
         elif match.group("simple"):
             if stack and stack[-1]["kind"] in KEPT_GROUPS:
                 stack[-1]["attrs"][match.group("simple")] = match.group("value").strip().strip('"')
-        elif kind in ("space", "comment", "complex"):
-            pass
     if stack:
         raise SystemExit(f"{path}: unbalanced braces at the end")
 
