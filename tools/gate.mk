@@ -6,9 +6,9 @@ ASAP7_CELLS  ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS    = $(sort $(wildcard $(ASAP7_CELLS)/asap7sc7p5t_*_RVT_TT_*.v))
 GATE_SOURCES  = rtl/common/dm_tbr_pkg.sv $(GATE_NETLIST) $(GATE_CELLS) -f $(SIM_MACROS)
 
-.PHONY: gate-synth gate-check-inputs gate-cells gate-reset gate-triangle gate
+.PHONY: gate-synth gate-check-inputs gate-cells gate-split-check gate-reset gate-triangle gate
 
-gate: gate-cells gate-reset gate-triangle
+gate: gate-cells gate-split-check gate-reset gate-triangle
 
 # Timing is left to the layout of each unit, so a missed clock does not stop the netlist
 gate-synth:
@@ -69,25 +69,49 @@ gate-cells:
 	  { echo "gate: cell model check did not finish"; false; }
 	@grep "outputs compared" $(GATE_DIR)/cells/sim.log
 
-# The top-level C++ harness around the netlist, as in make test
+# The top-level C++ harness around the netlist, as in make test. One build of the whole netlist
+# ran out of memory under a 10 GB cap even with the plain models, so the netlist is split into
+# parts by unit, each part is built on its own, and a generated model joins them under the
+# harness. Parts are built GATE_BUILDS at a time.
 GATE_TRIANGLE_DIR := $(GATE_DIR)/top_triangle
-GATE_TO_ROOT := $(subst $(space),/,$(patsubst %,..,$(subst /, ,$(GATE_TRIANGLE_DIR)/obj)))
+GATE_SPLIT_DIR    := $(GATE_TRIANGLE_DIR)/split
 GATE_CPP = $(sort $(wildcard dv/tb/*.cpp)) $(sort $(wildcard dv/model/*.cpp))
-GATE_VERILATE_FLAGS := --cc --exe -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
-                       -CFLAGS -I$(GATE_TO_ROOT) -CFLAGS -I$(GATE_TO_ROOT)/dv/tb -CFLAGS -I$(GATE_TO_ROOT)/dv/model
-GATE_PLAIN_SOURCES = rtl/common/dm_tbr_pkg.sv $(GATE_NETLIST) $(GATE_MODELS) -f $(SIM_MACROS)
+GATE_VERILATE_FLAGS := --cc -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
 
 GATE_TIMEOUT ?= 7200
-GATE_JOBS    ?= 3
+GATE_PARTS   ?= 4
+GATE_BUILDS  ?= 2
+GATE_PART_LIST = $(shell seq 0 $$(($(GATE_PARTS) - 1)))
+GATE_PART_LIBS = $(foreach part,$(GATE_PART_LIST),$(GATE_TRIANGLE_DIR)/part$(part)/libVdm_tbr_part$(part).a)
+GATE_CXXFLAGS ?= -std=c++17 -O2
+
+.PHONY: gate-triangle-build gate-triangle-split
+
+gate-triangle-split:
+	@rm -rf $(GATE_SPLIT_DIR) && mkdir -p $(GATE_SPLIT_DIR)
+	$(PYTHON) dv/gate/split_netlist.py $(addprefix --liberty ,$(GATE_LIBERTY)) --parts $(GATE_PARTS) \
+	  --out $(GATE_SPLIT_DIR) $(GATE_NETLIST)
+
+gate-triangle-part%: gate-triangle-split
+	@rm -rf $(GATE_TRIANGLE_DIR)/part$*
+	$(POPPY) verilate $(GATE_VERILATE_FLAGS) --prefix Vdm_tbr_part$* --top-module dm_tbr_part$* \
+	  --Mdir $(GATE_TRIANGLE_DIR)/part$* rtl/common/dm_tbr_pkg.sv $(GATE_SPLIT_DIR)/dm_tbr_part$*.v \
+	  $(GATE_MODELS) -f $(SIM_MACROS)
+	$(MAKE) -C $(GATE_TRIANGLE_DIR)/part$* -f Vdm_tbr_part$*.mk $(VERILATOR_MAKE_ARGS)
+
+gate-triangle-build: $(addprefix gate-triangle-part,$(GATE_PART_LIST))
+	@mkdir -p $(GATE_TRIANGLE_DIR)/obj
+	$(CXX) $(GATE_CXXFLAGS) -I$(GATE_SPLIT_DIR) -I$(GATE_TRIANGLE_DIR)/part0/pvroot/include \
+	  -I$(GATE_TRIANGLE_DIR)/part0/pvroot/include/vltstd $(addprefix -I$(GATE_TRIANGLE_DIR)/part,$(GATE_PART_LIST)) \
+	  -I. -Idv/tb -Idv/model $(GATE_CPP) $(GATE_SPLIT_DIR)/Vdm_tbr.cpp $(GATE_PART_LIBS) \
+	  $(GATE_TRIANGLE_DIR)/part0/libverilated.a -lpthread -o $(GATE_TRIANGLE_DIR)/obj/top_triangle
 
 gate-triangle: $(GATE_NETLIST) $(GATE_MODELS) gate-check-inputs
-	@rm -f $(GATE_TRIANGLE_DIR)/build.status $(GATE_TRIANGLE_DIR)/seed_*
-	@mkdir -p $(GATE_TRIANGLE_DIR)/obj
-	@echo "gate: top_triangle on $(GATE_NETLIST) (log: $(GATE_TRIANGLE_DIR)/build.log)"
-	@if $(POPPY) verilate $(GATE_VERILATE_FLAGS) --top-module dm_tbr --Mdir $(GATE_TRIANGLE_DIR)/obj \
-	    -o top_triangle $(GATE_PLAIN_SOURCES) $(GATE_CPP) > $(GATE_TRIANGLE_DIR)/build.log 2>&1 && \
-	  $(MAKE) -C $(GATE_TRIANGLE_DIR)/obj -f Vdm_tbr.mk $(VERILATOR_MAKE_ARGS) -j$(GATE_JOBS) \
-	    >> $(GATE_TRIANGLE_DIR)/build.log 2>&1; then \
+	@rm -f $(GATE_TRIANGLE_DIR)/build.status $(GATE_TRIANGLE_DIR)/seed_* $(GATE_TRIANGLE_DIR)/obj/top_triangle
+	@mkdir -p $(GATE_TRIANGLE_DIR)
+	@echo "gate: top_triangle on $(GATE_NETLIST) in $(GATE_PARTS) parts (log: $(GATE_TRIANGLE_DIR)/build.log)"
+	@if $(MAKE) gate-triangle-build -j$(GATE_BUILDS) BUILD=$(BUILD) GATE_NETLIST=$(GATE_NETLIST) \
+	    > $(GATE_TRIANGLE_DIR)/build.log 2>&1; then \
 	  echo ok > $(GATE_TRIANGLE_DIR)/build.status; \
 	else \
 	  echo failed > $(GATE_TRIANGLE_DIR)/build.status; tail -20 $(GATE_TRIANGLE_DIR)/build.log; \
@@ -96,3 +120,35 @@ gate-triangle: $(GATE_NETLIST) $(GATE_MODELS) gate-check-inputs
 	  --timeout $(GATE_TIMEOUT) -- $(GATE_TRIANGLE_DIR)/obj/top_triangle $(call TEST_RUN_ARGS,1) +test=triangle
 	@$(PYTHON) $(SCRIPTS)/testrun.py summary --dir $(GATE_DIR) --known $(KNOWN_ISSUES) \
 	  --declared "$(UNIT_TESTS)" --test top_triangle=1
+
+# The split and the joining model against one build of a whole unit netlist, from zero state on
+# random inputs, so every output must agree in every cycle
+GATE_CHECK_TOP     ?= dm_binner
+GATE_CHECK_NETLIST ?= $(SYNTH_DIR)/$(GATE_CHECK_TOP).v
+GATE_CHECK_DIR     := $(GATE_DIR)/split_check
+
+$(SYNTH_DIR)/$(GATE_CHECK_TOP).v:
+	@$(MAKE) synth SYNTH_TOP=$(GATE_CHECK_TOP) BUILD=$(BUILD)
+
+gate-split-check: $(GATE_CHECK_NETLIST) $(GATE_MODELS)
+	@rm -rf $(GATE_CHECK_DIR) && mkdir -p $(GATE_CHECK_DIR)/split
+	@$(PYTHON) dv/gate/split_netlist.py $(addprefix --liberty ,$(GATE_LIBERTY)) --parts 2 \
+	  --prefix $(GATE_CHECK_TOP)_part --out $(GATE_CHECK_DIR)/split --compare $(GATE_CHECK_DIR)/split/check.cpp \
+	  $(GATE_CHECK_NETLIST)
+	@for model in whole:$(GATE_CHECK_TOP):$(GATE_CHECK_NETLIST) \
+	    $(GATE_CHECK_TOP)_part0:$(GATE_CHECK_TOP)_part0:$(GATE_CHECK_DIR)/split/$(GATE_CHECK_TOP)_part0.v \
+	    $(GATE_CHECK_TOP)_part1:$(GATE_CHECK_TOP)_part1:$(GATE_CHECK_DIR)/split/$(GATE_CHECK_TOP)_part1.v; do \
+	  name=$${model%%:*}; rest=$${model#*:}; top=$${rest%%:*}; file=$${rest#*:}; \
+	  $(POPPY) verilate $(GATE_VERILATE_FLAGS) --prefix V$$name --top-module $$top --Mdir $(GATE_CHECK_DIR)/$$name \
+	    rtl/common/dm_tbr_pkg.sv $$file $(GATE_MODELS) -f $(SIM_MACROS) >> $(GATE_CHECK_DIR)/build.log 2>&1 && \
+	  $(MAKE) -C $(GATE_CHECK_DIR)/$$name -f V$$name.mk >> $(GATE_CHECK_DIR)/build.log 2>&1 || \
+	    { echo "gate: build of $$name failed (log: $(GATE_CHECK_DIR)/build.log)"; exit 1; }; \
+	done
+	@$(CXX) $(GATE_CXXFLAGS) -I$(GATE_CHECK_DIR)/split -I$(GATE_CHECK_DIR)/whole/pvroot/include \
+	  -I$(GATE_CHECK_DIR)/whole -I$(GATE_CHECK_DIR)/$(GATE_CHECK_TOP)_part0 -I$(GATE_CHECK_DIR)/$(GATE_CHECK_TOP)_part1 \
+	  $(GATE_CHECK_DIR)/split/check.cpp $(GATE_CHECK_DIR)/split/V$(GATE_CHECK_TOP).cpp \
+	  $(GATE_CHECK_DIR)/$(GATE_CHECK_TOP)_part0/libV$(GATE_CHECK_TOP)_part0.a \
+	  $(GATE_CHECK_DIR)/$(GATE_CHECK_TOP)_part1/libV$(GATE_CHECK_TOP)_part1.a \
+	  $(GATE_CHECK_DIR)/whole/libVwhole.a $(GATE_CHECK_DIR)/whole/libverilated.a -lpthread -o $(GATE_CHECK_DIR)/check
+	@$(GATE_CHECK_DIR)/check +verilator+rand+reset+0 | tee $(GATE_CHECK_DIR)/check.log | tail -4
+	@grep -q "split check: PASS" $(GATE_CHECK_DIR)/check.log
