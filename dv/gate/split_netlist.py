@@ -50,9 +50,10 @@ class Netlist:
     def bits(self, text):
         text = text.strip()
         if text.startswith("{"):
-            if not text.endswith("}"):
-                raise ValueError(f"unparsed connection {text[:60]}")
-            return [self.net(part) for part in text[1:-1].split(",")]
+            parts = text[1:-1].split(",")
+            if not text.endswith("}") or any("{" in part or "}" in part for part in parts):
+                raise SystemExit(f"unparsed connection {text[:60]}")
+            return [self.net(part) for part in parts]
         if not text:
             return []
         return [self.net(text)]
