@@ -32,13 +32,17 @@ module dm_ram_1r1w #(
 );
 
   localparam int unsigned FlopLimit = 4096;
-  localparam int unsigned NumShapes = 3;
+  localparam int unsigned NumShapes = 2;
 
-  // Macro shapes: fakeregfile_128x64, fakeregfile_64x64, fakeregfile_32x46
-  localparam int unsigned ShapeDepth[NumShapes] = '{128, 64, 32};
-  localparam int unsigned ShapeWidth[NumShapes] = '{64, 64, 46};
+  // Macro shapes: fakeregfile_64x64, fakeregfile_32x46
+  // We leave out fakeregfile_128x64 although it is the densest. The router
+  // cannot reach its M4 pins without spacing faults, because its M4 power
+  // straps run to within 0.024 um of the pin ends, so deep arrays are tiled
+  // from 64x64 instead.
+  localparam int unsigned ShapeDepth[NumShapes] = '{64, 32};
+  localparam int unsigned ShapeWidth[NumShapes] = '{64, 46};
   // Footprint with a 2 um placement halo on every side, in um^2 x 1000
-  localparam longint unsigned ShapeArea[NumShapes] = '{464736, 395520, 209664};
+  localparam longint unsigned ShapeArea[NumShapes] = '{395520, 209664};
 
   function automatic int unsigned pick_shape();
     longint unsigned best_area;
@@ -159,19 +163,7 @@ module dm_ram_1r1w #(
         assign col_mask = wr_mask_pad[c*MacroWidth+:MacroWidth];
         assign col_wen  = wr_en_i && (wr_row == RowWidth'(r)) && (|col_mask);
 
-        if (Shape == 0) begin : gen_128x64
-          fakeregfile_128x64 u_macro (
-              .rclk     (clk_i),
-              .ren_in   (row_ren),
-              .raddr_in (rd_macro_addr),
-              .rdata_out(rd_data_rows[r][c*MacroWidth+:MacroWidth]),
-              .wclk     (clk_i),
-              .wen_in   (col_wen),
-              .waddr_in (wr_macro_addr),
-              .wdata_in (wr_data_pad[c*MacroWidth+:MacroWidth]),
-              .wmask_in (col_mask)
-          );
-        end else if (Shape == 1) begin : gen_64x64
+        if (Shape == 0) begin : gen_64x64
           fakeregfile_64x64 u_macro (
               .rclk     (clk_i),
               .ren_in   (row_ren),
