@@ -34,6 +34,9 @@ export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2
 
-# Timing steps
-export PRE_CTS_TCL           = $(SYN_DIR)/time_resets.tcl
-export POST_FINAL_REPORT_TCL = $(SYN_DIR)/corner_report.tcl
+# Timing steps. The repair after the clock tree runs in input_hold.tcl, once
+# the input ports count from the tree.
+export PRE_CTS_TCL            = $(SYN_DIR)/time_resets.tcl
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(SYN_DIR)/input_hold.tcl
+export POST_FINAL_REPORT_TCL  = $(SYN_DIR)/corner_report.tcl
