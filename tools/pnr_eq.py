@@ -47,8 +47,10 @@ def main():
 
     # Reference from the same sources and parameters as synthesis
     synth_dir = os.path.join(unit_dir, "synth")
+    # --all-boxes keeps the macros that synthesis keeps by -keep_macros
     reference = [os.environ.get("GATESYN", "gatesyn"), "ref", "--top", args.top, "--ignore-assertions",
-                 "--findings", os.path.join(inputs, "ref.findings"), "-o", os.path.join(inputs, "ref.v")]
+                 "--all-boxes", "--findings", os.path.join(inputs, "ref.findings"),
+                 "-o", os.path.join(inputs, "ref.v")]
     for library in args.libraries:
         reference += ["--lib", os.path.realpath(library)]
     for folder in read_lines(os.path.join(synth_dir, "incdirs.txt")):

@@ -23,7 +23,9 @@ foreach parameter $parameters {
   read_rtl -parameter $parameter
 }
 read_rtl -top $top -ignore_assertions {*}[read_words $sources_file]
-set_design_rules -same_polarity
+# Keep every RAM macro, also one whose outputs the logic never uses, so that the
+# equivalence check finds each macro of the reference in the netlist
+set_design_rules -same_polarity -keep_macros
 set_thread_count 4
 read_sdc $sdc
 
