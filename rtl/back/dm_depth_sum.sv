@@ -30,7 +30,15 @@ module dm_depth_sum #(
       assign carry_in = carry_q[s-1];
     end
 
-    assign total = {1'b0, a_i[s]} + {1'b0, b_i[s]} + (SliceW + 1)'(carry_in);
+    // Prefix add, because synthesis of the whole design built these slices as ripple chains
+    dm_row_add #(
+        .WIDTH  (SliceW + 1),
+        .ROWS   (3),
+        .RESULTS(1)
+    ) u_add (
+        .rows_i({{1'b0, a_i[s]}, {1'b0, b_i[s]}, (SliceW + 1)'(carry_in)}),
+        .sum_o (total)
+    );
 
     always_ff @(posedge clk_i) begin
       sum_o[s] <= total[SliceW-1:0];

@@ -228,16 +228,29 @@ module dm_raster_cover
   edge_t s5_edge_q[3];
   test_t s5_col_q [3] [Cols][Slots];
   term_t s5_row_q [3] [Cols][Slots];
+  test_t s5_col   [3] [Cols][Slots];
+
+  // Prefix adds, because synthesis of the whole design built these sums as ripple chains
+  for (genvar e = 0; e < 3; e++) begin : gen_col_edge
+    for (genvar c = 0; c < Cols; c++) begin : gen_col
+      for (genvar s = 0; s < Slots; s++) begin : gen_slot
+        dm_row_add #(
+            .WIDTH  (TestW),
+            .ROWS   (2),
+            .RESULTS(1)
+        ) u_add (
+            .rows_i({s4_start_q[e], test_t'(s4_col_q[e][c][s])}),
+            .sum_o (s5_col[e][c][s])
+        );
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < 3; e++) begin
       s5_edge_q[e] <= s4_edge_q[e];
       s5_row_q[e]  <= s4_row_q[e];
-      for (int c = 0; c < Cols; c++) begin
-        for (int s = 0; s < Slots; s++) begin
-          s5_col_q[e][c][s] <= s4_start_q[e] + test_t'(s4_col_q[e][c][s]);
-        end
-      end
+      s5_col_q[e]  <= s5_col[e];
     end
   end
 
