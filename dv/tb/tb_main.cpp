@@ -57,6 +57,38 @@ void expect_counter(const SceneRun& run, unsigned counter, uint32_t at_least, co
   }
 }
 
+// Samples and 32x32 tiles (ty << 16 | tx) in which the model rasterizes the triangles of a draw,
+// or only the one that holds the given vertex
+constexpr uint32_t kAnyVertex = ~0u;
+
+struct TriangleReach {
+  bool found = false;
+  bool homogeneous = false;
+  uint64_t samples = 0;
+  std::set<uint32_t> tiles;
+};
+
+TriangleReach triangle_reach(const SceneRun& run, uint16_t draw_id, uint32_t vertex) {
+  TriangleReach reach;
+  for (const dm::TriangleResult& triangle : run.expected().triangles) {
+    const uint32_t* index = triangle.id.index;
+    if (triangle.id.draw_id != draw_id) continue;
+    if (vertex != kAnyVertex && index[0] != vertex && index[1] != vertex && index[2] != vertex) {
+      continue;
+    }
+    reach.found = true;
+    reach.homogeneous = triangle.geometry.homogeneous;
+    for (const dm::BlockCoverage& block : triangle.raster) {
+      for (const uint16_t quad : block.quad) {
+        if (quad == 0) continue;
+        reach.samples += unsigned(__builtin_popcount(quad));
+        reach.tiles.insert((uint32_t(block.block_y / 4) << 16) | (block.block_x / 4));
+      }
+    }
+  }
+  return reach;
+}
+
 // A random scene must reach the shader and store tiles, and its STATUS probes must have run
 void expect_traffic(const SceneRun& run) {
   expect_counter(run, dm::CNT_GROUPS, 1, "groups");
@@ -1024,6 +1056,222 @@ void test_perf(Context& c) {
   if (!missed.empty()) Errors::report("perf: targets missed: %s", missed.c_str());
 }
 
+// Tile gap on tiles that load
+
+// Load and store rate of the resolve unit, bytes per clock each way
+constexpr double kResolveRate = 32.0;
+
+// The gap scene of top_perf again, with the colour target and, when asked, depth loaded in
+// every tile and the memory at its usual latency and ready. The layers write neither alpha nor
+// depth, so the stored surfaces hold every loaded alpha byte and depth word and the image check
+// catches a load that lands wrong.
+GroupStats measure_load_gap(Context& c, unsigned shader_latency, bool depth) {
+  EnvConfig config = c.config;
+  config.shader.ready = 1.0;
+  config.shader.mean_latency = shader_latency;
+  Env env(c.argc, c.argv, config);
+  env.reset(8, true);
+  TestScene t;
+  t.scene.name = "load gap";
+  t.scene.memory = dm::Memory(c.random.next() | 1);
+  dm::SceneBuilder b(t.scene);
+  const uint32_t w = 256, h = 256;
+  dm::PassState pass = rgba8_pass(c.random, 0, w, h);
+  pass.target[0].load_op = dm::LOAD_LOAD;
+  if (depth) {
+    pass.depth.enable = true;
+    pass.depth.load_op = dm::LOAD_LOAD;
+    pass.depth.store_op = dm::DEPTH_STORE_STORE;
+    pass.depth.base = kDepthBase;
+    pass.depth.pitch = w * 4;
+  }
+  b.pass_begin(pass);
+  const unsigned layers = 4;
+  for (uint16_t layer = 0; layer < layers; layer++) {
+    dm::DrawState state = plain_state(w, h, uint16_t(layer + 1));
+    state.be.blend[0].write_mask = 0x7;
+    state.be.depth_test = depth;
+    state.be.depth_write = false;
+    state.be.depth_func = dm::CMP_ALWAYS;
+    b.draw_state(state);
+    const uint32_t base = 4 * layer;
+    const dm::Vertex v0 = vertex_at(base, 0, 0, w, h), v1 = vertex_at(base + 1, w, 0, w, h);
+    const dm::Vertex v2 = vertex_at(base + 2, 0, h, w, h), v3 = vertex_at(base + 3, w, h, w, h);
+    b.draw(dm::TOPO_TRI_LIST, {v0, v1, v2, v2, v1, v3});
+    t.options.meshes.push_back({uint16_t(layer + 1), w, h, 0, 0, w, h, 1});
+  }
+  b.pass_end();
+  const uint64_t loads_before = env.axi.reads[dm::CLIENT_LOAD];
+  const uint64_t stores_before = env.axi.writes[dm::CLIENT_STORE];
+
+  // Per tile, by row-major tile number: first and last load request, first and last load beat,
+  // last store request and first group at the port. Both surfaces have a 1024-byte pitch and four
+  // bytes a pixel.
+  struct TileTimes {
+    uint64_t load_first = ~uint64_t(0);
+    uint64_t load_last = 0;
+    uint64_t beat_first = ~uint64_t(0);
+    uint64_t load_landed = 0;
+    uint64_t store_last = 0;
+    uint64_t group_first = ~uint64_t(0);
+  };
+  const uint32_t tiles_x = w / 32;
+  std::vector<TileTimes> times(tiles_x * (h / 32));
+  auto tile_of = [&](uint64_t addr) -> int {
+    for (const uint64_t base : {pass.target[0].base, kDepthBase}) {
+      if (addr < base || addr >= base + uint64_t(h) * pass.target[0].pitch) continue;
+      const uint64_t offset = addr - base;
+      const uint64_t y = offset / pass.target[0].pitch, x = offset % pass.target[0].pitch / 4;
+      return int(y / 32 * tiles_x + x / 32);
+    }
+    return -1;
+  };
+  std::map<uint32_t, int> tile_of_read;  // by port and ID
+  env.axi.on_address = [&](const AxiEvent& e) {
+    const int tile = tile_of(e.addr);
+    if (tile < 0) return;
+    TileTimes& time = times[size_t(tile)];
+    if (e.client == dm::CLIENT_LOAD && !e.write) {
+      time.load_first = std::min(time.load_first, e.cycle);
+      time.load_last = std::max(time.load_last, e.cycle);
+      tile_of_read[(e.port << 16) | (uint32_t(e.client) << 8) | e.tag] = tile;
+    }
+    if (e.client == dm::CLIENT_STORE && e.write) {
+      time.store_last = std::max(time.store_last, e.cycle);
+    }
+  };
+
+  SceneRun run(env, t.scene, t.options);
+  run.prepare();
+  auto inner = env.shader.on_group;
+  env.shader.on_group = [&](uint64_t cycle, uint64_t sequence, const GroupPins& group) {
+    inner(cycle, sequence, group);
+    const size_t tile = size_t(group.block_y / 4) * tiles_x + group.block_x / 4;
+    if (group.block_x / 4 < tiles_x && tile < times.size()) {
+      times[tile].group_first = std::min(times[tile].group_first, cycle);
+    }
+  };
+  run.start();
+  auto inner_cycle = env.on_cycle;
+  env.on_cycle = [&] {
+    if (inner_cycle) inner_cycle();
+    for (unsigned port = 0; port < kAxiPorts; port++) {
+      const AxiSubordinatePins& in = env.axi_in[port];
+      if (!in.rvalid || !env.axi_out[port].rready) continue;
+      const auto found = tile_of_read.find((port << 16) | in.rid);
+      if (found == tile_of_read.end()) continue;
+      TileTimes& time = times[size_t(found->second)];
+      time.beat_first = std::min(time.beat_first, env.cycle());
+      if (in.rlast) time.load_landed = std::max(time.load_landed, env.cycle());
+    }
+  };
+  run.run_to_idle();
+  run.check();
+  env.axi.on_address = nullptr;
+  const GroupStats& g = run.groups();
+  const char* what = depth ? "colour and depth" : "colour";
+
+  // Loaded bytes that no layer writes must be stored as they were in memory, whatever the model
+  // says, so this check does not rest on the model's loads
+  const dm::Memory& before = t.scene.memory;
+  uint64_t alpha_wrong = 0, depth_wrong = 0;
+  for (uint32_t y = 0; y < h; y++) {
+    for (uint32_t x = 0; x < w; x++) {
+      const uint64_t alpha = pass.target[0].base + uint64_t(y) * pass.target[0].pitch + 4 * x + 3;
+      if (env.memory.read8(alpha) != before.read8(alpha)) alpha_wrong++;
+      const uint64_t word = pass.depth.base + uint64_t(y) * pass.depth.pitch + 4 * x;
+      if (depth && env.memory.read32(word) != before.read32(word)) depth_wrong++;
+    }
+  }
+  if (alpha_wrong || depth_wrong) {
+    Errors::report("loads stored back wrong: %llu alpha bytes and %llu depth words differ from "
+                   "the memory before the pass",
+                   (unsigned long long)alpha_wrong, (unsigned long long)depth_wrong);
+  }
+
+  // What memory allows. Loads take the two R channels and stores the two W channels, 32 bytes
+  // a beat each, with a beat offered or taken at the memory model's rates.
+  const double tiles = double(run.expected().counters[dm::CNT_TILES]);
+  const double load_bytes = 64.0 * double(env.axi.reads[dm::CLIENT_LOAD] - loads_before) / tiles;
+  const double store_bytes =
+      64.0 * double(env.axi.writes[dm::CLIENT_STORE] - stores_before) / tiles;
+  const double read_capacity = 2 * 32 * config.axi.response;
+  const double write_capacity = 2 * 32 * config.axi.ready;
+  const double memory_cycles = std::max(load_bytes / read_capacity, store_bytes / write_capacity);
+  const double resolve_cycles = std::max(load_bytes, store_bytes) / kResolveRate;
+  const double cycles = double(g.last_cycle - g.first_cycle + 1);
+  const double render_cycles = (cycles - double(g.gap_sum)) / tiles;
+  const double mean_gap = g.tile_changes ? double(g.gap_sum) / double(g.tile_changes) : 0.0;
+  Errors::note("perf: tile gap loading %s at shader latency %u: at most %llu cycles between "
+               "non-empty tiles, mean %.1f over %llu changes, %llu above 16 (target at most 16)",
+               what, shader_latency, (unsigned long long)g.max_tile_gap, mean_gap,
+               (unsigned long long)g.tile_changes, (unsigned long long)g.gaps_over_16);
+  Errors::note("perf: tile gap loading %s at shader latency %u: %.0f B loaded and %.0f B stored "
+               "per tile, which the two ports move in %.1f cycles (reads %.1f B/clk, writes "
+               "%.1f B/clk), against %.1f cycles of groups per tile, so memory forces a mean gap "
+               "of at least %.1f",
+               what, shader_latency, load_bytes, store_bytes, memory_cycles, read_capacity,
+               write_capacity, render_cycles, std::max(0.0, memory_cycles - render_cycles));
+  Errors::note("perf: tile gap loading %s at shader latency %u: at %.0f B/clk each way the "
+               "resolve unit moves a tile in %.1f cycles",
+               what, shader_latency, kResolveRate, resolve_cycles);
+
+  // Tiles take the two buffers in turn, so tile n waits for the read-out of tile n - 2
+  double wait = 0, load_span = 0, landing = 0, to_group = 0, from_first_beat = 0;
+  unsigned timed = 0;
+  for (size_t n = 2; n < times.size(); n++) {
+    const TileTimes& time = times[n];
+    const uint64_t store_last = times[n - 2].store_last;
+    if (time.load_landed == 0 || store_last == 0 || time.group_first == ~uint64_t(0)) continue;
+    wait += double(time.load_first) - double(store_last);
+    load_span += double(time.load_last - time.load_first);
+    landing += double(time.load_landed) - double(time.load_last);
+    to_group += double(time.group_first) - double(time.load_landed);
+    from_first_beat += double(time.group_first) - double(time.beat_first);
+    timed++;
+  }
+  if (timed + 2 < times.size()) {
+    Errors::report("the scene does not reach its case: %u of %zu tiles have loads, stores and "
+                   "groups",
+                   timed + 2, times.size());
+  }
+  if (timed > 0) {
+    Errors::note("perf: tile gap loading %s at shader latency %u: means over %u tiles, the "
+                 "first load request comes %.1f cycles after the last store request of the "
+                 "previous tile of its buffer, the load requests span %.1f cycles, the last load "
+                 "beat comes %.1f cycles after the last request and the first group %.1f cycles "
+                 "after the last beat and %.1f after the first",
+                 what, shader_latency, timed, wait / timed, load_span / timed, landing / timed,
+                 to_group / timed, from_first_beat / timed);
+  }
+  Errors::note("perf: tile gap loading %s at shader latency %u: %.2f pixels per clock over "
+               "%.0f tiles in %.0f cycles",
+               what, shader_latency, double(g.pixels) / cycles, tiles, cycles);
+  if (tiles < 64 || g.tile_changes + 1 < 64) {
+    Errors::report("the scene does not reach its case: %.0f tiles and %llu tile changes", tiles,
+                   (unsigned long long)g.tile_changes);
+  }
+  if (load_bytes == 0) Errors::report("the scene does not reach its case: no tile loads");
+  return g;
+}
+
+void test_load_gap(Context& c) {
+  std::string missed;
+  for (const unsigned latency : {kRasterShaderLatency, kSlowShaderLatency}) {
+    const GroupStats g = measure_load_gap(c, latency, true);
+    if (g.max_tile_gap > 16) {
+      missed += strprintf("%stile gap loading colour and depth at shader latency %u",
+                          missed.empty() ? "" : ", ", latency);
+    }
+  }
+  const GroupStats g = measure_load_gap(c, kRasterShaderLatency, false);
+  if (g.max_tile_gap > 16) {
+    missed += strprintf("%stile gap loading colour at shader latency %u",
+                        missed.empty() ? "" : ", ", kRasterShaderLatency);
+  }
+  if (!missed.empty()) Errors::report("perf: targets missed: %s", missed.c_str());
+}
+
 // Random runs
 
 void test_random(Context& c, unsigned size, unsigned scenes) {
@@ -1176,19 +1424,48 @@ int main(int argc, char** argv) {
       {"orders", [](Context& c) { run_scene(c, scene_orders(c.random)); }},
       {"hd", [](Context& c) { run_scene(c, scene_hd(c.random)); }},
       {"uhd", [](Context& c) { run_scene(c, scene_uhd(c.random)); }},
-      {"slivers", [](Context& c) { run_scene(c, scene_slivers(c.random)); }},
+      {"slivers",
+       [](Context& c) {
+         run_scene(c, scene_slivers(c.random), [](SceneRun& run) {
+           // The pair on x = 32 must draw on both sides of the tile edge
+           const TriangleReach reach = triangle_reach(run, 1, kAnyVertex);
+           std::set<uint32_t> columns;
+           for (const uint32_t tile : reach.tiles) columns.insert(tile & 0xFFFF);
+           if (columns != std::set<uint32_t>{0, 1}) {
+             Errors::report("the scene does not reach its case: the pair on the tile edge x = 32 "
+                            "covers samples in %zu tile columns, not in columns 0 and 1",
+                            columns.size());
+           }
+         });
+       }},
       {"discard_order", test_discard_order},
       {"blend_order", test_blend_order},
       {"w_zero",
        [](Context& c) {
          run_scene(c, scene_w_zero(c.random), [](SceneRun& run) {
            expect_counter(run, dm::CNT_TRI_HOMOG, 1, "homogeneous-path triangles");
+           const TriangleReach reach = triangle_reach(run, 1, kWZeroVertex);
+           Errors::note("the triangle with w = 0 covers %llu samples in %zu tiles",
+                        (unsigned long long)reach.samples, reach.tiles.size());
+           if (!reach.found || !reach.homogeneous || reach.samples == 0) {
+             Errors::report("the scene does not reach its case: the triangle with w = 0 is not "
+                            "rasterized on the homogeneous path");
+           }
          });
        }},
       {"behind_eye",
        [](Context& c) {
          run_scene(c, scene_behind_eye(c.random), [](SceneRun& run) {
            expect_counter(run, dm::CNT_TRI_HOMOG, 1, "homogeneous-path triangles");
+           const TriangleReach reach = triangle_reach(run, 1, kBehindEyeVertex);
+           Errors::note("the triangle with a vertex behind the eye covers %llu samples in %zu "
+                        "tiles",
+                        (unsigned long long)reach.samples, reach.tiles.size());
+           if (!reach.found || !reach.homogeneous || reach.tiles.size() < kBehindEyeTiles) {
+             Errors::report("the scene does not reach its case: the triangle with a vertex "
+                            "behind the eye does not reach all %u tiles",
+                            kBehindEyeTiles);
+           }
          });
        }},
       {"err_opcode", [](Context& c) { test_command_error(c, dm::CMD_ERR_OPCODE); }},
@@ -1232,6 +1509,7 @@ int main(int argc, char** argv) {
          test_random(c, 0, 3);
        }},
       {"perf", test_perf},
+      {"load_gap", test_load_gap},
       {"tile_targets", test_tile_targets},
       {"handoff", test_handoff},
       {"long_random", [](Context& c) { test_random(c, 2, 12); }},
