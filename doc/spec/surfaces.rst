@@ -48,11 +48,17 @@ Case                                The attachment's samples in the tile buffer
 A load reads the colour target surface in a single-sample pass and the multisample surface in a
 4x pass, and the depth-stencil surface that holds the pass's samples. A depth-stencil attachment
 that is not enabled starts at ``clear_depth`` and ``clear_stencil`` and is never loaded or
-stored. When every load of the tile has landed in the buffer, ``tile_loaded_o[buffer]`` pulses
-once and the rasterizer may start on the tile. A tile that loads nothing is reported as soon as
-its clear is set up, in the clock after its clear values are written. ``tile_loaded_o`` is
-driven from a register. The next command is prepared once the tile's last line has been requested,
-so the loads of consecutive tiles overlap.
+stored.
+
+A load is walked one row of blocks at a time (four rows in a 32x32 tile, two otherwise), every
+loaded attachment of a row before the next row, so the lines come in about the order in which
+the store reads the buffer's previous tile out. A block row is loaded once every line walked for
+it has been written into the tile buffer. ``tile_loaded_o[buffer]`` pulses once, from a register,
+in the clock after the load starts, and the rasterizer may then start on the tile. Its groups
+wait block by block as described under buffer hand-off, and a block is not ready before its row
+is loaded. A tile that loads nothing is reported in the clock after its clear values are
+written. The next command is prepared once the tile's last line has been walked, so the loads of
+consecutive tiles overlap.
 
 Once the tile's last group has been issued (``tile_issued_i[buffer]``), the tile is stored in
 pairs of horizontally adjacent 8x8 blocks, block ``2k`` with block ``2k + 1`` of the tile's
@@ -110,17 +116,26 @@ The next tile of the buffer is prepared as follows:
 ==================================== ===========================================================
 Next tile                            Preparation
 ==================================== ===========================================================
-Loads an attachment, or has another  Waits until every block of the stored tile is read out,
-tile size than the stored tile       then is cleared and loaded whole as described above
-Loads nothing, same tile size        Fast cleared at once in the blocks already read out, and
-                                     in each other block as soon as it is read out.
-                                     ``tile_loaded_o[buffer]`` pulses without waiting for them.
+Another tile size than the stored    Waits until every block of the stored tile is read out,
+tile                                 then is cleared and loaded as described above
+Same tile size                       Fast cleared at once in the blocks already read out, and
+                                     in each other block as soon as it is read out. Its load,
+                                     if any, is issued at once.
 ==================================== ===========================================================
 
-``block_ready_o[buffer][k]`` is high when block k of the buffer is read out and prepared for
-the buffer's newest tile. It is decoded from registers only. A block that is read out is
-normally fast cleared by a mark in the next clock and is ready in the clock after the mark. A
-clear of a new tile or a mark of the other buffer can delay the mark by a clock.
+A block is prepared when it is read out and the new tile's clear has reached it. Loaded lines
+wait in the load's line RAM, and a pair of lines is written into the buffer only once the block
+pairs of both lines are prepared. A load therefore never writes a block that the store has not
+read out yet. The line RAM holds 128 lines, which is a whole 32x32 tile of one RGBA8 target and
+depth at 1x, so such a load is normally in the line RAM before the store of the previous tile
+has finished.
+
+``block_ready_o[buffer][k]`` is high when block k of the buffer is prepared and its block row
+of the buffer's newest tile is loaded. It is decoded from registers only. A block that is read
+out is normally fast cleared by a mark in the next clock and is prepared in the clock after the
+mark. A clear of a new tile or a mark of the other buffer can delay the mark by a clock. No load
+writes a block row after it has been reported loaded, so a group never reads a block before its
+load has landed there.
 
 The wait is in order. The rasterizer's output stops at the first group whose block is not
 ready, and no later group and no marker passes it. The marker itself waits for no block, and it
@@ -176,9 +191,9 @@ Ordering and completion
 ^^^^^^^^^^^^^^^^^^^^^^^
 
 The resolve unit takes tile commands in order. It issues no load and no store of a job until
-every store of the earlier jobs has been acknowledged on B. A tile that takes its buffer during
-the previous tile's store loads nothing, so the hand-off adds no memory traffic to these rules. A tile's load therefore never
-overtakes an earlier job's store of the same lines, and two stores to one line from different
+every store of the earlier jobs has been acknowledged on B. A tile that loads while the previous
+tile of its buffer is stored therefore belongs to the same job, and the hand-off adds no
+ordering rule for memory. A tile's load never overtakes an earlier job's store of the same lines, and two stores to one line from different
 jobs reach memory in job order. Within one job the surfaces of a pass must not overlap, and
 tiles never share a line, so the order of a job's own loads and stores is free.
 

@@ -1,13 +1,14 @@
 // Resolve: tile loads and fast clears before rendering, block-pair stores after it, and the
 // clear stores and streamed resolves of empty tiles.
 //
-// Commands pass a prepare stage, which clears and loads the tile buffer and reports the tile
-// loaded, and then the store stage, which waits for the tile's last group and stores each pair of
-// blocks once both have drained. A tile that loads nothing may take its buffer while the previous
-// tile's store still reads it: its clear marks each block once the store has read the block out,
-// and the rasterizer holds the groups of blocks that are not ready. A job's loads and stores start
-// only after every store of the earlier jobs has been acknowledged, and a job is reported stored
-// once its last command is done and its writes are acknowledged.
+// Commands pass a prepare stage, which clears the tile buffer, issues the tile's load and reports
+// the tile loaded, and then the store stage, which waits for the tile's last group and stores
+// each pair of blocks once both have drained. A tile of the stored tile's size takes its buffer
+// while the previous tile's store still reads it: its clear marks each block once the store has
+// read the block out, its load lands there after that, and the rasterizer holds the groups of
+// blocks that are not ready. A job's loads and stores start only after every store of the
+// earlier jobs has been acknowledged, and a job is reported stored once its last command is done
+// and its writes are acknowledged.
 
 `include "dm_assert.svh"
 
@@ -114,16 +115,15 @@ module dm_resolve
   pass_state_t cmd_pass;
   logic load_idle;
   logic load_walked;
-  logic [NUM_TILE_BUFFERS-1:0] load_pending;
-  logic [NUM_TILE_BUFFERS-1:0] loading_q;
+  logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] load_owed;
   logic load_start;
   logic store_queue_ready;
   logic store_queue_push;
 
   assign cmd_pass = job_table_i[cmd.tile.job_slot].pass;
 
-  // Blocks of the buffer that the previous tile's store has not read out yet. A tile that loads,
-  // or whose size differs and so puts its blocks in other words, waits until there are none.
+  // Blocks of the buffer that the previous tile's store has not read out yet. A tile whose size
+  // differs, and so puts its blocks in other words, waits until there are none.
   logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] held;
   tile_size_e [NUM_TILE_BUFFERS-1:0] held_size;
   logic [BLOCKS_PER_TILE_MAX-1:0] cmd_blocks;
@@ -140,8 +140,7 @@ module dm_resolve
 
   assign cmd_held = held[cmd.tile.buffer];
   assign prep_go = (prep_q == PREP_IDLE) && cmd_valid && (cmd.kind == TCMD_RENDER)
-      && (cmd_held == '0
-          || (load_slots(cmd, cmd_pass) == '0 && held_size[cmd.tile.buffer] == cmd.tile.tile_size));
+      && (cmd_held == '0 || held_size[cmd.tile.buffer] == cmd.tile.tile_size);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -149,19 +148,9 @@ module dm_resolve
       load_seq_q <= '0;
       clear_set_valid_o <= 1'b0;
       tile_loaded_o <= '0;
-      loading_q <= '0;
     end else begin
       clear_set_valid_o <= 1'b0;
       tile_loaded_o <= '0;
-
-      // A loaded tile is reported once its last line is in the buffer. The next tile's walk may
-      // start before, so loads of consecutive tiles overlap.
-      for (int unsigned b = 0; b < NUM_TILE_BUFFERS; b++) begin
-        if (loading_q[b] && !load_pending[b]) begin
-          tile_loaded_o[b] <= 1'b1;
-          loading_q[b] <= 1'b0;
-        end
-      end
 
       unique case (prep_q)
         PREP_IDLE: begin
@@ -182,12 +171,15 @@ module dm_resolve
             prep_q <= PREP_LOAD;
           end
         end
-        PREP_LOAD: prep_q <= PREP_DRAIN;
+        // A loading tile is reported as its load starts, when its block rows become owed, and
+        // its groups wait block by block. The next command is prepared once the tile's last line
+        // has been walked, so the loads of consecutive tiles overlap.
+        PREP_LOAD: begin
+          tile_loaded_o[cmd.tile.buffer] <= 1'b1;
+          prep_q <= PREP_DRAIN;
+        end
         PREP_DRAIN: begin
-          if (load_walked) begin
-            loading_q[cmd.tile.buffer] <= 1'b1;
-            prep_q <= PREP_HAND;
-          end
+          if (load_walked) prep_q <= PREP_HAND;
         end
         PREP_HAND: begin
           if (store_queue_ready) begin
@@ -271,11 +263,15 @@ module dm_resolve
     end
   end
 
-  // A block is ready for the rasterizer once it is read out and marked
+  // A block is prepared once it is read out and marked, and ready for the rasterizer once its
+  // load has landed as well
+  logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] prepared;
+
   for (genvar b = 0; b < NUM_TILE_BUFFERS; b++) begin : gen_block_ready
-    assign block_ready_o[b] = ~(held[b] | want_q[b]
+    assign prepared[b] = ~(held[b] | want_q[b]
         | ({BLOCKS_PER_TILE_MAX{clear_mark_valid_o && clear_mark_buffer_o == 1'(b)}}
            & clear_mark_blocks_o));
+    assign block_ready_o[b] = prepared[b] & ~load_owed[b];
   end
 
   // Loads
@@ -292,8 +288,9 @@ module dm_resolve
       .tile_i        (cmd.tile),
       .pass_i        (cmd_pass),
       .walked_o      (load_walked),
-      .pending_o     (load_pending),
       .idle_o        (load_idle),
+      .prepared_i    (prepared),
+      .owed_o        (load_owed),
       .cwr_valid_o   (cwr_valid_o),
       .cwr_gnt_i     (cwr_gnt_i),
       .cwr_o         (cwr_o),
@@ -431,17 +428,18 @@ module dm_resolve
   );
 
   assign busy_o = cmd_valid || (prep_q != PREP_IDLE) || store_busy || !load_idle || !reader_idle
-      || !writes_done || (want_q != '0) || clear_mark_valid_o || (loading_q != '0);
+      || !writes_done || (want_q != '0) || clear_mark_valid_o || (load_owed != '0);
 
   // Checks
   `DM_ASSERT_NEVER(a_clear_and_mark, clear_set_valid_o && clear_mark_valid_o)
-  `DM_ASSERT_IMPL(a_load_on_held, load_start, held[cmd.tile.buffer] == '0)
+  `DM_ASSERT_IMPL(a_load_size, load_start,
+                  held[cmd.tile.buffer] == '0 || held_size[cmd.tile.buffer] == cmd.tile.tile_size)
   `DM_ASSERT_NEVER(a_clear_over_marks, prep_go && (want_q[cmd.tile.buffer] != '0
                    || (clear_mark_valid_o && clear_mark_buffer_o == cmd.tile.buffer)))
   for (genvar b = 0; b < NUM_TILE_BUFFERS; b++) begin : gen_free_checks
     `DM_ASSERT_IMPL(a_free_marked, buffer_free_o[b], want_q[b] == '0)
   end
-  `DM_ASSERT_NEVER(a_load_while_loading, load_start && loading_q[cmd.tile.buffer])
+  `DM_ASSERT_NEVER(a_load_while_loading, load_start && load_owed[cmd.tile.buffer] != '0)
   `DM_ASSERT_KNOWN(a_ctrl_known, {tcmd_valid_i, rd_rsp_valid_i, wr_rsp_valid_i})
   `DM_ASSERT_NEVER(
       a_layers_fit_tile,

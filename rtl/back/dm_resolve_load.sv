@@ -1,7 +1,10 @@
-// Tile loads: a line walker cuts the tile into surface lines, which are read with tags, land in
-// a line RAM and are scattered into the tile buffer a quad pair per step. The two rows of a quad
-// are read as a pair of tags, so both are written in the same steps. The read port is shared with
-// the streamed resolves, which take the clocks that loads leave.
+// Tile loads: a line walker cuts the tile into surface lines, one row of blocks at a time, which
+// are read with tags, land in a line RAM and are scattered into the tile buffer a quad pair per
+// step. The two rows of a quad are read as a pair of tags, so both are written in the same steps.
+// A load may be issued while the previous tile of its buffer is still read out: a line waits in
+// the line RAM until its block pair is prepared, and a block row is reported loaded once every
+// line walked for it has been scattered. The read port is shared with the streamed resolves,
+// which take the clocks that loads leave.
 
 `include "dm_assert.svh"
 
@@ -18,8 +21,11 @@ module dm_resolve_load
     input  tile_t                   tile_i,
     input  pass_state_t             pass_i,
     output logic                    walked_o,
-    output logic [NUM_TILE_BUFFERS-1:0] pending_o,
     output logic                    idle_o,
+
+    // Blocks read out and cleared for their new tile, and blocks whose load has not landed
+    input  logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] prepared_i,
+    output logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] owed_o,
 
     // Tile buffer write ports
     output logic       [TB_BANKS-1:0] cwr_valid_o,
@@ -30,10 +36,10 @@ module dm_resolve_load
     output tb_wr_req_t [TB_BANKS-1:0] dwr_o,
 
     // Streamed resolve reads
-    output logic                         stream_free_o,
-    input  logic                         stream_issue_i,
-    input  logic       [  MEM_TAG_W-1:0] stream_tag_i,
-    input  logic       [LINE_ADDR_W-1:0] stream_line_i,
+    output logic                   stream_free_o,
+    input  logic                   stream_issue_i,
+    input  logic [  MEM_TAG_W-1:0] stream_tag_i,
+    input  logic [LINE_ADDR_W-1:0] stream_line_i,
 
     // Memory client 3
     output logic        rd_req_valid_o,
@@ -46,31 +52,65 @@ module dm_resolve_load
   localparam int unsigned LoadTags = LOAD_TAGS;
   localparam int unsigned LoadTagW = LOAD_TAG_W;
 
-  logic load_line_valid;
-  logic load_lines_busy;
-  logic load_idle;
+  logic  load_line_valid;
+  logic  load_lines_busy;
+  logic  load_idle;
 
   logic  load_line_ready;
   line_t load_line;
-
-  // The load walk is started only when the walker is idle and its lines are not counted
-  /* verilator lint_off UNUSEDSIGNAL */
   logic  load_emit;
   logic  load_last_step;
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Block rows are walked one after the other, the next starting in the last step of the one
+  // before, so that lines come in the order in which the store reads the previous tile out
+  localparam int unsigned Rows = BLOCKS_PER_TILE_MAX / 4;
+  localparam int unsigned RowW = $clog2(Rows);
+
+  logic walk_start;
+  logic more_q;
+  logic [RowW-1:0] next_row_q;
+  logic [RowW-1:0] walk_row_q;
+  logic walk_buffer_q;
+  logic [RowW-1:0] start_row;
+  logic [RowW-1:0] last_row;
+
+  assign last_row   = (tile_i.tile_size == TILE_32X32) ? RowW'(Rows - 1) : RowW'(1);
+  assign walk_start = start_i || (more_q && (!load_lines_busy || load_last_step));
+  assign start_row  = start_i ? '0 : next_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      more_q <= 1'b0;
+      next_row_q <= '0;
+      walk_row_q <= '0;
+      walk_buffer_q <= 1'b0;
+    end else begin
+      if (start_i) begin
+        more_q <= (last_row != '0);
+        next_row_q <= RowW'(1);
+      end else if (walk_start) begin
+        more_q <= (next_row_q != last_row);
+        next_row_q <= next_row_q + 1'b1;
+      end
+      if (walk_start) begin
+        walk_row_q <= start_row;
+        walk_buffer_q <= tile_i.buffer;
+      end
+    end
+  end
 
   dm_resolve_lines #(
       .ROW_PAIRS(1'b1)
   ) u_load_lines (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .start_i     (start_i),
+      .start_i     (walk_start),
       .kind_i      (LINE_LOAD),
       .slots_i     (slots_i),
       .x_i         (PIX_W'(32'(tile_i.tx) * tile_width(tile_i.tile_size))),
-      .y_i         (PIX_W'(32'(tile_i.ty) * tile_height(tile_i.tile_size))),
+      .y_i         (PIX_W'(32'(tile_i.ty) * tile_height(tile_i.tile_size) + 8 * 32'(start_row))),
       .width_i     (PIX_W'(tile_width(tile_i.tile_size))),
-      .height_i    (PIX_W'(tile_height(tile_i.tile_size))),
+      .height_i    (PIX_W'(8)),
       .tile_i      (tile_i),
       .pass_i      (pass_i),
       .line_valid_o(load_line_valid),
@@ -93,6 +133,8 @@ module dm_resolve_load
     logic [2:0] steps;
     logic depth;
     logic buffer;
+    logic [RowW-1:0] row;
+    logic [RowW:0] pair;
     logic [LINE_LANES-1:0] owned;
     logic [LINE_LANES-1:0][1:0] step;
     logic [LINE_LANES-1:0][1:0] bank;
@@ -174,7 +216,7 @@ module dm_resolve_load
 
   // The end of a walk closes an open pair in a clock without a completed line, so that at most
   // one pair completes per clock
-  assign end_close = open_q && !load_lines_busy && !load_line_valid && !line_in;
+  assign end_close = open_q && !more_q && !load_lines_busy && !load_line_valid && !line_in;
 
   logic pair_done;
   logic [PairW:0] pair_done_entry;
@@ -339,9 +381,35 @@ module dm_resolve_load
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign ahead_merge  = ahead_entry_q[0] && pair_below(ahead_line_q[0], ahead_line_q[1]);
-  assign ahead_move   = ahead_valid_q && (!scatter_valid_q || scatter_last);
-  assign done_ready   = !read_pending_q && !ahead_valid_q;
+  // Block row and block pair of a line. Tiles start on a multiple of their own size, and a line
+  // never crosses a 16-pixel boundary.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [RowW-1:0] line_row(line_t line);
+    return (line.tile_size == TILE_32X32) ? line.y[4:3] : {1'b0, line.y[3]};
+  endfunction
+
+  function automatic logic [RowW:0] line_pair(line_t line);
+    return (line.tile_size == TILE_16X16) ? {1'b0, line_row(line)} : {line_row(line), line.x[4]};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic pair_prepared(logic [BLOCKS_PER_TILE_MAX-1:0] prepared,
+                                         logic [RowW:0] pair);
+    return prepared[{pair, 1'b0}] && prepared[{pair, 1'b1}];
+  endfunction
+
+  // A waiting pair of lines moves on only once the previous tile's store has read out and the
+  // new tile's clear has marked the blocks of both its lines
+  logic ahead_prepared;
+
+  assign ahead_prepared = pair_prepared(
+      prepared_i[ahead_line_q[0].buffer], line_pair(ahead_line_q[0])
+  ) && (!ahead_entry_q[0] || pair_prepared(
+      prepared_i[ahead_line_q[1].buffer], line_pair(ahead_line_q[1])
+  ));
+  assign ahead_merge = ahead_entry_q[0] && pair_below(ahead_line_q[0], ahead_line_q[1]);
+  assign ahead_move = ahead_valid_q && ahead_prepared && (!scatter_valid_q || scatter_last);
+  assign done_ready = !read_pending_q && !ahead_valid_q;
   assign scatter_read = done_valid && done_ready;
 
   // Where each lane of a waiting line goes, worked out before the line reaches the scatter
@@ -353,6 +421,8 @@ module dm_resolve_load
     map.steps  = 3'(line_steps(line));
     map.depth  = (line.surface == SURF_DEPTH) || (line.surface == SURF_DEPTH_SAMPLES);
     map.buffer = line.buffer;
+    map.row    = line_row(line);
+    map.pair   = line_pair(line);
     for (int unsigned l = 0; l < LINE_LANES; l++) begin
       int unsigned pixel;
       int unsigned sample;
@@ -375,8 +445,8 @@ module dm_resolve_load
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign ahead_map[0] = scatter_map(ahead_line_q[0]);
-  assign ahead_map[1] = scatter_map(ahead_line_q[1]);
+  assign ahead_map[0]  = scatter_map(ahead_line_q[0]);
+  assign ahead_map[1]  = scatter_map(ahead_line_q[1]);
 
   assign scatter_steps = 4'(scatter_map_q.steps);
   assign scatter_banks = scatter_map_q.step_banks[scatter_step_q[1:0]];
@@ -393,7 +463,7 @@ module dm_resolve_load
     scatter_wr = '0;
     for (int unsigned k = 0; k < TB_BANKS; k++) begin
       scatter_wr[k].buffer = scatter_map_q.buffer;
-      scatter_wr[k].addr = scatter_map_q.step_addr[scatter_step_q[1:0]][k];
+      scatter_wr[k].addr   = scatter_map_q.step_addr[scatter_step_q[1:0]][k];
       for (int unsigned w = 0; w < TB_LANES; w++) begin
         for (int unsigned l = 0; l < LINE_LANES; l++) begin
           logic here;
@@ -445,17 +515,17 @@ module dm_resolve_load
       else if (ahead_move) ahead_valid_q <= 1'b0;
 
       if (ahead_move) begin
-        scatter_valid_q <= 1'b1;
-        scatter_merge_q <= ahead_merge;
+        scatter_valid_q  <= 1'b1;
+        scatter_merge_q  <= ahead_merge;
         scatter_second_q <= ahead_entry_q[0] && !ahead_merge;
-        scatter_step_q <= '0;
-        scatter_done_q <= '0;
+        scatter_step_q   <= '0;
+        scatter_done_q   <= '0;
       end else if (scatter_last) begin
         scatter_valid_q <= 1'b0;
       end else if (scatter_line_end) begin
         scatter_second_q <= 1'b0;
-        scatter_step_q <= '0;
-        scatter_done_q <= '0;
+        scatter_step_q   <= '0;
+        scatter_done_q   <= '0;
       end else if (scatter_valid_q) begin
         if (scatter_step_done) begin
           scatter_done_q <= '0;
@@ -491,35 +561,60 @@ module dm_resolve_load
   assign load_idle = (pair_busy_q == '0) && !open_q && !read_pending_q && !ahead_valid_q
       && !scatter_valid_q && !rd_req_valid_o;
 
-  // Lines of each buffer between their tag and the end of their scatter. A merged pair ends both
-  // of its lines in one step.
-  localparam int unsigned LineCountW = LoadTagW + 1;
+  // Lines of each block row between their walk and the end of their scatter. A row is loaded
+  // once its walk has ended and none of its lines is left. A merged pair ends both of its lines
+  // in one step.
+  localparam int unsigned RowCountW = LoadTagW + 2;
 
-  logic [NUM_TILE_BUFFERS-1:0][LineCountW-1:0] lines_q;
+  logic [NUM_TILE_BUFFERS-1:0][Rows-1:0][RowCountW-1:0] row_lines_q;
+  logic [NUM_TILE_BUFFERS-1:0][Rows-1:0] walked_q;
+  logic [NUM_TILE_BUFFERS-1:0][Rows-1:0] owed_q;
+  logic [NUM_TILE_BUFFERS-1:0] wide_q;
+  logic [Rows-1:0] tile_rows;
+
+  assign tile_rows = (tile_i.tile_size == TILE_32X32) ? '1 : Rows'(2'b11);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lines_q <= '0;
+      row_lines_q <= '0;
+      walked_q <= '0;
+      owed_q <= '0;
+      wide_q <= '0;
     end else begin
       for (int unsigned b = 0; b < NUM_TILE_BUFFERS; b++) begin
-        logic taken;
-        logic [1:0] ended;
-        taken = tag_alloc && (load_line.buffer == 1'(b));
-        ended = '0;
-        if (scatter_line_end && (scatter_map_q.buffer == 1'(b))) begin
-          ended = scatter_merge_q ? 2'd2 : 2'd1;
+        for (int unsigned r = 0; r < Rows; r++) begin
+          logic emitted;
+          logic ended;
+          emitted = load_emit && (walk_buffer_q == 1'(b)) && (walk_row_q == RowW'(r));
+          ended = scatter_line_end && (scatter_map_q.buffer == 1'(b))
+              && (scatter_map_q.row == RowW'(r));
+          row_lines_q[b][r] <= row_lines_q[b][r] + RowCountW'(emitted)
+              - (ended ? (scatter_merge_q ? RowCountW'(2) : RowCountW'(1)) : '0);
+          if (owed_q[b][r] && walked_q[b][r] && row_lines_q[b][r] == '0) owed_q[b][r] <= 1'b0;
         end
-        lines_q[b] <= lines_q[b] + LineCountW'(taken) - LineCountW'(ended);
+      end
+      if (load_last_step) walked_q[walk_buffer_q][walk_row_q] <= 1'b1;
+      if (start_i) begin
+        owed_q[tile_i.buffer]   <= tile_rows;
+        walked_q[tile_i.buffer] <= '0;
+        wide_q[tile_i.buffer]   <= (tile_i.tile_size != TILE_16X16);
       end
     end
   end
 
-  for (genvar b = 0; b < NUM_TILE_BUFFERS; b++) begin : gen_pending
-    assign pending_o[b] = (lines_q[b] != '0);
+  // Blocks of rows still owed: four to a row in tiles 32 pixels wide, two in 16x16 tiles
+  for (genvar b = 0; b < NUM_TILE_BUFFERS; b++) begin : gen_owed
+    for (genvar k = 0; k < BLOCKS_PER_TILE_MAX; k++) begin : gen_block
+      if (k < 2 * Rows) begin : gen_narrow
+        assign owed_o[b][k] = wide_q[b] ? owed_q[b][k/4] : owed_q[b][k/2];
+      end else begin : gen_wide
+        assign owed_o[b][k] = wide_q[b] && owed_q[b][k/4];
+      end
+    end
   end
 
-  assign walked_o = !load_lines_busy && !load_line_valid;
-  assign idle_o = load_idle && !load_lines_busy && !load_line_valid;
+  assign walked_o = !more_q && !load_lines_busy && !load_line_valid;
+  assign idle_o = load_idle && walked_o;
   assign stream_free_o = !tag_alloc && (!rd_req_valid_o || rd_req_ready_i);
 
   // Checks
@@ -531,5 +626,16 @@ module dm_resolve_load
   `DM_ASSERT_IMPL(a_rsp_tag_busy, load_rsp,
                   pair_busy_q[rsp_pair] && (!rsp_tag[0] || pair_second_q[rsp_pair]))
   `DM_ASSERT_IMPL(a_rsp_beat_order, line_in, tag_half_q[rsp_tag])
+  `DM_ASSERT_IMPL(a_start_idle, start_i, walked_o && owed_q[tile_i.buffer] == '0)
+
+  // A load never writes a block that the previous tile's store has not read out, nor a row that
+  // was reported loaded and may already hold the tile's groups
+  logic scatter_writes;
+  assign scatter_writes = (cwr_valid_o | dwr_valid_o) != '0;
+  `DM_ASSERT_IMPL(a_scatter_prepared, scatter_writes, pair_prepared(
+                  prepared_i[scatter_map_q.buffer], scatter_map_q.pair))
+  `DM_ASSERT_IMPL(a_scatter_owed, scatter_writes, owed_q[scatter_map_q.buffer][scatter_map_q.row])
+  `DM_ASSERT_NEVER(a_row_lines_wrap,
+                   scatter_line_end && row_lines_q[scatter_map_q.buffer][scatter_map_q.row] == '0)
 
 endmodule

@@ -823,6 +823,7 @@ module tb_resolve;
   bit cmd_taken;
   int unsigned early_tiles;
   bit all_ready_seen[NUM_TILE_BUFFERS];
+  bit landing[NUM_TILE_BUFFERS];
 
 
   task automatic edge_events();
@@ -838,9 +839,13 @@ module tb_resolve;
             break;
           end
         end
-        if (rate_mode && tiles_loaded < 4) loaded_at[tiles_loaded++] = cycle;
+        if (rate_mode) landing[b] = 1;
         if (render_queue[b].size() == 0) fail("tile loaded without a command");
         else start_render(b);
+      end
+      if (landing[b] && block_ready[b] == '1) begin
+        landing[b] = 0;
+        if (tiles_loaded < 4) loaded_at[tiles_loaded++] = cycle;
       end
       // The store takes a tile, and so frees its buffer, only once every block is ready
       if (block_ready[b] == '1) all_ready_seen[b] = 1;
@@ -965,8 +970,8 @@ module tb_resolve;
   // state, from the first event of tile 1 to the last event of tile 3, so that a gap between
   // tiles counts: returned load beats, which stop when the unit runs out of tags, and store
   // requests. Loads must run at 32 B/clk at 1x and 4x, and stores of RGBA8 samples and of their
-  // resolve too. The clocks from a tile's first returned beat to its tile_loaded pulse are
-  // printed as the load latency.
+  // resolve too. The clocks from a tile's first returned beat to the clock in which every block
+  // of it is ready are printed as the load latency.
   task automatic run_rates();
     string names[5] = '{"", "1x RGBA8 load", "4x RGBA8 load", "1x RGBA8 store", "4x RGBA8 resolve store"};
     real rate[5];
@@ -991,7 +996,7 @@ module tb_resolve;
         rate[rate_case] = 64.0 * real'(lines) / real'(clocks);
         $display("resolve rate: %s %0.1f B/clk (%0d lines in %0d clocks), latency %0d clocks %s",
                  names[rate_case], rate[rate_case], lines, clocks, tile_clocks / 4,
-                 "a tile from first beat to tile_loaded");
+                 "a tile from first beat to every block ready");
       end else begin
         if (span_lines[1][1] == 0 || span_lines[1][3] == 0) begin
           fail($sformatf("%s: the pass did not store four tiles", names[rate_case]));
