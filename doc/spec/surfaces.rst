@@ -128,7 +128,8 @@ wait in the load's line RAM, and a pair of lines is written into the buffer only
 pairs of both lines are prepared. A load therefore never writes a block that the store has not
 read out yet. The line RAM holds 128 lines, which is a whole 32x32 tile of one RGBA8 target and
 depth at 1x, so such a load is normally in the line RAM before the store of the previous tile
-has finished.
+has finished. Colour lines and depth-stencil lines are written by two engines, each through its
+own side write port of the tile buffer, so a tile that loads both is written at up to 64 B/clk.
 
 ``block_ready_o[buffer][k]`` is high when block k of the buffer is prepared and its block row
 of the buffer's newest tile is loaded. It is decoded from registers only. A block that is read

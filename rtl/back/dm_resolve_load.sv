@@ -1,6 +1,7 @@
 // Tile loads: a line walker cuts the tile into surface lines, one row of blocks at a time, which
 // are read with tags, land in a line RAM and are scattered into the tile buffer a quad pair per
-// step. The two rows of a quad are read as a pair of tags, so both are written in the same steps.
+// step, colour lines and depth lines by two engines at once through their own write ports. The
+// two rows of a quad are read as a pair of tags, so both are written in the same steps.
 // A load may be issued while the previous tile of its buffer is still read out: a line waits in
 // the line RAM until its block pair is prepared, and a block row is reported loaded once every
 // line walked for it has been scattered. The read port is shared with the streamed resolves,
@@ -148,15 +149,20 @@ module dm_resolve_load
   logic [Pairs-1:0] pair_second_q;
   logic [Pairs-1:0][1:0] pair_arrived_q;
   logic [LoadTags-1:0] tag_half_q;
+  logic [Pairs-1:0] pair_class_q;
   logic open_q;
+  logic open_class_q;
   logic [PairW-1:0] open_pair_q;
   logic [PairW-1:0] free_pair;
   logic pair_free_any;
   logic tag_alloc;
   logic [LoadTagW-1:0] alloc_tag;
   logic end_close;
-  logic pair_release;
-  logic [PairW-1:0] release_pair;
+
+  localparam int unsigned Engines = 2;
+
+  logic [Engines-1:0] pair_release;
+  logic [Engines-1:0][PairW-1:0] release_pair;
 
   always_comb begin
     free_pair = '0;
@@ -203,32 +209,48 @@ module dm_resolve_load
     end
   end
 
-  assign rsp_tag = rsp_tag_q;
+  assign rsp_tag  = rsp_tag_q;
   assign rsp_pair = rsp_tag[LoadTagW-1:1];
   assign load_rsp = rsp_valid_q;
-  assign line_in = load_rsp && rsp_last_q;
+  assign line_in  = load_rsp && rsp_last_q;
+
+  // Colour lines go to engine 0 and depth lines to engine 1, and the two lines of a tag pair
+  // always go to the same engine. A line of the other class closes the open pair first, which
+  // happens only where a walk leaves out the row below a line at the edge of the render area.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic line_class(line_t line);
+    return (line.surface == SURF_DEPTH) || (line.surface == SURF_DEPTH_SAMPLES);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic class_break;
 
   // Loads take the read port first; streamed resolves use the cycles they leave
-
-  assign load_line_ready = (open_q || pair_free_any) && (!rd_req_valid_o || rd_req_ready_i);
+  assign class_break = open_q && load_line_valid && (line_class(load_line) != open_class_q);
+  assign load_line_ready = (open_q ? !class_break : pair_free_any)
+      && (!rd_req_valid_o || rd_req_ready_i);
   assign tag_alloc = load_line_valid && load_line_ready;
   assign alloc_tag = open_q ? {open_pair_q, 1'b1} : {free_pair, 1'b0};
 
-  // The end of a walk closes an open pair in a clock without a completed line, so that at most
-  // one pair completes per clock
-  assign end_close = open_q && !more_q && !load_lines_busy && !load_line_valid && !line_in;
+  // The end of a walk, or a line of the other class, closes an open pair in a clock without a
+  // completed line, so that at most one pair completes per clock
+  assign end_close = open_q && !line_in
+      && (class_break || (!more_q && !load_lines_busy && !load_line_valid));
 
   logic pair_done;
+  logic pair_done_class;
   logic [PairW:0] pair_done_entry;
 
   always_comb begin
     pair_done = 1'b0;
+    pair_done_class = pair_class_q[rsp_pair];
     pair_done_entry = {rsp_pair, pair_second_q[rsp_pair]};
     if (line_in) begin
       pair_done = pair_closed_q[rsp_pair]
           && (pair_arrived_q[rsp_pair] == 2'(pair_second_q[rsp_pair]));
     end else if (end_close) begin
       pair_done = (pair_arrived_q[open_pair_q] == 2'd1);
+      pair_done_class = open_class_q;
       pair_done_entry = {open_pair_q, 1'b0};
     end
   end
@@ -241,7 +263,9 @@ module dm_resolve_load
       pair_second_q <= '0;
       pair_arrived_q <= '0;
       tag_half_q <= '0;
+      pair_class_q <= '0;
       open_q <= 1'b0;
+      open_class_q <= 1'b0;
       open_pair_q <= '0;
     end else begin
       if (tag_alloc || stream_issue_i) rd_req_valid_o <= 1'b1;
@@ -256,7 +280,9 @@ module dm_resolve_load
         pair_closed_q[free_pair] <= 1'b0;
         pair_second_q[free_pair] <= 1'b0;
         pair_arrived_q[free_pair] <= '0;
+        pair_class_q[free_pair] <= line_class(load_line);
         open_q <= 1'b1;
+        open_class_q <= line_class(load_line);
         open_pair_q <= free_pair;
       end
       if (end_close) begin
@@ -264,7 +290,9 @@ module dm_resolve_load
         open_q <= 1'b0;
       end
       if (line_in) pair_arrived_q[rsp_pair] <= pair_arrived_q[rsp_pair] + 1'b1;
-      if (pair_release) pair_busy_q[release_pair] <= 1'b0;
+      for (int unsigned e = 0; e < Engines; e++) begin
+        if (pair_release[e]) pair_busy_q[release_pair[e]] <= 1'b0;
+      end
       if (load_rsp) tag_half_q[rsp_tag] <= !rsp_last_q;
     end
   end
@@ -281,10 +309,13 @@ module dm_resolve_load
 
   // Descriptors and data of the lines in flight, one RAM of each for either line of a pair. A
   // line is complete with its last beat.
+  logic [Engines-1:0] engine_read;
   logic scatter_read;
-  logic done_valid;
-  logic done_ready;
-  logic [PairW:0] done_entry;
+  logic [PairW:0] read_entry;
+  logic [Engines-1:0] done_valid;
+  logic [Engines-1:0] done_ready;
+  logic [Engines-1:0] done_in_ready;
+  logic [Engines-1:0][PairW:0] done_entry;
   line_t [1:0] tag_line;
   logic [1:0][LINE_W-1:0] line_ram_data;
 
@@ -300,7 +331,7 @@ module dm_resolve_load
         .wr_lane_en_i(1'b1),
         .wr_data_i   (load_line),
         .rd_en_i     (scatter_read),
-        .rd_addr_i   (done_entry[PairW:1]),
+        .rd_addr_i   (read_entry[PairW:1]),
         .rd_data_o   (tag_line[h])
     );
 
@@ -316,63 +347,41 @@ module dm_resolve_load
         .wr_lane_en_i({rsp_last_q, !rsp_last_q}),
         .wr_data_i   ({rsp_data_q, rsp_data_q}),
         .rd_en_i     (scatter_read),
-        .rd_addr_i   (done_entry[PairW:1]),
+        .rd_addr_i   (read_entry[PairW:1]),
         .rd_data_o   (line_ram_data[h])
     );
   end
 
-  // Fill level of the done FIFO is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [LoadTagW-1:0] done_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Completed pairs wait in one FIFO per engine
+  for (genvar e = 0; e < Engines; e++) begin : gen_done
+    // Fill level of the done FIFO is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [LoadTagW-1:0] done_count;
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  logic done_in_ready;
-  dm_fifo_ram #(
-      .T    (logic [PairW:0]),
-      .DEPTH(Pairs)
-  ) u_done_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (pair_done),
-      .in_ready_o (done_in_ready),
-      .in_data_i  (pair_done_entry),
-      .out_valid_o(done_valid),
-      .out_ready_i(done_ready),
-      .out_data_o (done_entry),
-      .count_o    (done_count)
-  );
+    dm_fifo_ram #(
+        .T    (logic [PairW:0]),
+        .DEPTH(Pairs)
+    ) u_done_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (pair_done && pair_done_class == 1'(e)),
+        .in_ready_o (done_in_ready[e]),
+        .in_data_i  (pair_done_entry),
+        .out_valid_o(done_valid[e]),
+        .out_ready_i(engine_read[e]),
+        .out_data_o (done_entry[e]),
+        .count_o    (done_count)
+    );
+  end
 
-  // Scatter: one step writes the lanes of up to two quads of one layer. A completed pair is read
-  // from the line RAMs into a waiting register while the pair before it is still being written.
-  // The two rows of a quad are written in the same steps, because the row below sits eight word
-  // lanes further on; the lines of any other pair are written one after the other.
-  logic read_pending_q;
-  logic [PairW:0] read_entry_q;
-  logic ahead_valid_q;
-  logic [PairW:0] ahead_entry_q;
-  line_t [1:0] ahead_line_q;
-  logic [1:0][LINE_W-1:0] ahead_data_q;
-  logic ahead_merge;
-  logic ahead_move;
-  logic scatter_valid_q;
-  logic scatter_merge_q;
-  logic scatter_second_q;
-  logic [PairW-1:0] scatter_pair_q;
-  scatter_map_t scatter_map_q;
-  scatter_map_t scatter_next_map_q;
-  scatter_map_t [1:0] ahead_map;
-  logic [LINE_W-1:0] scatter_data_q;
-  logic [LINE_W-1:0] scatter_next_data_q;
-  logic scatter_line_end;
-  logic scatter_last;
-  logic [3:0] scatter_step_q;
-  logic [TB_BANKS-1:0] scatter_done_q;
-  logic [3:0] scatter_steps;
-  logic [TB_BANKS-1:0] scatter_banks;
-  tb_wr_req_t [TB_BANKS-1:0] scatter_wr;
-  logic [TB_BANKS-1:0] scatter_gnt;
-  logic scatter_step_done;
+  // The engines share the line RAMs' read port. The depth engine reads first, and neither reads
+  // again before its waiting register has moved on, so each gets a read every few clocks.
+  assign engine_read[1] = done_valid[1] && done_ready[1];
+  assign engine_read[0] = done_valid[0] && done_ready[0] && !engine_read[1];
+  assign scatter_read = engine_read != '0;
+  assign read_entry = engine_read[1] ? done_entry[1] : done_entry[0];
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic pair_below(line_t top, line_t below);
@@ -397,20 +406,6 @@ module dm_resolve_load
                                          logic [RowW:0] pair);
     return prepared[{pair, 1'b0}] && prepared[{pair, 1'b1}];
   endfunction
-
-  // A waiting pair of lines moves on only once the previous tile's store has read out and the
-  // new tile's clear has marked the blocks of both its lines
-  logic ahead_prepared;
-
-  assign ahead_prepared = pair_prepared(
-      prepared_i[ahead_line_q[0].buffer], line_pair(ahead_line_q[0])
-  ) && (!ahead_entry_q[0] || pair_prepared(
-      prepared_i[ahead_line_q[1].buffer], line_pair(ahead_line_q[1])
-  ));
-  assign ahead_merge = ahead_entry_q[0] && pair_below(ahead_line_q[0], ahead_line_q[1]);
-  assign ahead_move = ahead_valid_q && ahead_prepared && (!scatter_valid_q || scatter_last);
-  assign done_ready = !read_pending_q && !ahead_valid_q;
-  assign scatter_read = done_valid && done_ready;
 
   // Where each lane of a waiting line goes, worked out before the line reaches the scatter
   // stage, so that a step only compares its number and selects lanes
@@ -445,121 +440,185 @@ module dm_resolve_load
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign ahead_map[0]  = scatter_map(ahead_line_q[0]);
-  assign ahead_map[1]  = scatter_map(ahead_line_q[1]);
+  // Scatter engines, colour and depth. In each, a completed pair is read from the line RAMs into
+  // a waiting register while the pair before it is still being written, and one step writes the
+  // lanes of up to two quads of one layer. The two rows of a quad are written in the same steps,
+  // because the row below sits eight word lanes further on; the lines of any other pair are
+  // written one after the other.
+  logic [Engines-1:0][TB_BANKS-1:0] engine_valid;
+  tb_wr_req_t [Engines-1:0][TB_BANKS-1:0] engine_wr;
+  logic [Engines-1:0][TB_BANKS-1:0] engine_gnt;
+  logic [Engines-1:0] engine_writes;
+  logic [Engines-1:0][RowW:0] engine_pair;
+  logic [Engines-1:0] engine_idle;
+  logic [Engines-1:0] line_end;
+  logic [Engines-1:0] line_end_merged;
+  logic [Engines-1:0] line_end_buffer;
+  logic [Engines-1:0][RowW-1:0] line_end_row;
 
-  assign scatter_steps = 4'(scatter_map_q.steps);
-  assign scatter_banks = scatter_map_q.step_banks[scatter_step_q[1:0]];
+  assign engine_gnt[0] = cwr_gnt_i;
+  assign engine_gnt[1] = dwr_gnt_i;
+  assign cwr_valid_o = engine_valid[0];
+  assign cwr_o = engine_wr[0];
+  assign dwr_valid_o = engine_valid[1];
+  assign dwr_o = engine_wr[1];
 
-  // Each word lane has at most one source, so the selects are ORed rather than prioritised
-  logic [LINE_LANES-1:0] scatter_hit;
+  for (genvar e = 0; e < Engines; e++) begin : gen_engine
+    logic read_pending_q;
+    logic [PairW:0] read_entry_q;
+    logic ahead_valid_q;
+    logic [PairW:0] ahead_entry_q;
+    line_t [1:0] ahead_line_q;
+    logic [1:0][LINE_W-1:0] ahead_data_q;
+    logic ahead_prepared;
+    logic ahead_merge;
+    logic ahead_move;
+    scatter_map_t [1:0] ahead_map;
+    logic scatter_valid_q;
+    logic scatter_merge_q;
+    logic scatter_second_q;
+    logic [PairW-1:0] scatter_pair_q;
+    scatter_map_t scatter_map_q;
+    scatter_map_t scatter_next_map_q;
+    logic [LINE_W-1:0] scatter_data_q;
+    logic [LINE_W-1:0] scatter_next_data_q;
+    logic scatter_line_end;
+    logic scatter_last;
+    logic [3:0] scatter_step_q;
+    logic [TB_BANKS-1:0] scatter_done_q;
+    logic [3:0] scatter_steps;
+    logic [TB_BANKS-1:0] scatter_banks;
+    tb_wr_req_t [TB_BANKS-1:0] scatter_wr;
+    logic scatter_step_done;
+    logic [LINE_LANES-1:0] scatter_hit;
 
-  for (genvar l = 0; l < LINE_LANES; l++) begin : gen_scatter_hit
-    assign scatter_hit[l] = scatter_map_q.owned[l]
-        && (scatter_map_q.step[l] == scatter_step_q[1:0]);
-  end
+    // A waiting pair of lines moves on only once the previous tile's store has read out and the
+    // new tile's clear has marked the blocks of both its lines
+    assign ahead_prepared = pair_prepared(
+        prepared_i[ahead_line_q[0].buffer], line_pair(ahead_line_q[0])
+    ) && (!ahead_entry_q[0] || pair_prepared(
+        prepared_i[ahead_line_q[1].buffer], line_pair(ahead_line_q[1])
+    ));
+    assign ahead_merge = ahead_entry_q[0] && pair_below(ahead_line_q[0], ahead_line_q[1]);
+    assign ahead_move = ahead_valid_q && ahead_prepared && (!scatter_valid_q || scatter_last);
+    assign done_ready[e] = !read_pending_q && !ahead_valid_q;
 
-  always_comb begin
-    scatter_wr = '0;
-    for (int unsigned k = 0; k < TB_BANKS; k++) begin
-      scatter_wr[k].buffer = scatter_map_q.buffer;
-      scatter_wr[k].addr   = scatter_map_q.step_addr[scatter_step_q[1:0]][k];
-      for (int unsigned w = 0; w < TB_LANES; w++) begin
-        for (int unsigned l = 0; l < LINE_LANES; l++) begin
-          logic here;
-          logic below;
-          here = scatter_hit[l] && (32'(scatter_map_q.bank[l]) == k);
-          below = here && scatter_merge_q && (32'(scatter_map_q.word_lane[l] | 4'd8) == w);
-          here = here && (32'(scatter_map_q.word_lane[l]) == w);
-          scatter_wr[k].lane_en[w] = scatter_wr[k].lane_en[w] | here | below;
-          scatter_wr[k].data[TB_LANE_W*w+:TB_LANE_W] = scatter_wr[k].data[TB_LANE_W*w+:TB_LANE_W]
-              | ({TB_LANE_W{here}} & scatter_data_q[TB_LANE_W*l+:TB_LANE_W])
-              | ({TB_LANE_W{below}} & scatter_next_data_q[TB_LANE_W*l+:TB_LANE_W]);
+    assign ahead_map[0] = scatter_map(ahead_line_q[0]);
+    assign ahead_map[1] = scatter_map(ahead_line_q[1]);
+
+    assign scatter_steps = 4'(scatter_map_q.steps);
+    assign scatter_banks = scatter_map_q.step_banks[scatter_step_q[1:0]];
+
+    // Each word lane has at most one source, so the selects are ORed rather than prioritised
+    for (genvar l = 0; l < LINE_LANES; l++) begin : gen_scatter_hit
+      assign scatter_hit[l] = scatter_map_q.owned[l]
+          && (scatter_map_q.step[l] == scatter_step_q[1:0]);
+    end
+
+    always_comb begin
+      scatter_wr = '0;
+      for (int unsigned k = 0; k < TB_BANKS; k++) begin
+        scatter_wr[k].buffer = scatter_map_q.buffer;
+        scatter_wr[k].addr   = scatter_map_q.step_addr[scatter_step_q[1:0]][k];
+        for (int unsigned w = 0; w < TB_LANES; w++) begin
+          for (int unsigned l = 0; l < LINE_LANES; l++) begin
+            logic here;
+            logic below;
+            here = scatter_hit[l] && (32'(scatter_map_q.bank[l]) == k);
+            below = here && scatter_merge_q && (32'(scatter_map_q.word_lane[l] | 4'd8) == w);
+            here = here && (32'(scatter_map_q.word_lane[l]) == w);
+            scatter_wr[k].lane_en[w] = scatter_wr[k].lane_en[w] | here | below;
+            scatter_wr[k].data[TB_LANE_W*w+:TB_LANE_W] =
+                scatter_wr[k].data[TB_LANE_W*w+:TB_LANE_W]
+                | ({TB_LANE_W{here}} & scatter_data_q[TB_LANE_W*l+:TB_LANE_W])
+                | ({TB_LANE_W{below}} & scatter_next_data_q[TB_LANE_W*l+:TB_LANE_W]);
+          end
         end
       end
     end
-  end
 
-  logic scatter_depth;
-  assign scatter_depth = scatter_map_q.depth;
+    for (genvar k = 0; k < TB_BANKS; k++) begin : gen_scatter_port
+      assign engine_valid[e][k] = scatter_valid_q && scatter_banks[k] && !scatter_done_q[k];
+    end
+    assign engine_wr[e] = scatter_wr;
 
-  for (genvar k = 0; k < TB_BANKS; k++) begin : gen_scatter_port
-    assign cwr_valid_o[k] = scatter_valid_q && !scatter_depth && scatter_banks[k]
-        && !scatter_done_q[k];
-    assign dwr_valid_o[k] = scatter_valid_q && scatter_depth && scatter_banks[k]
-        && !scatter_done_q[k];
-    assign cwr_o[k] = scatter_wr[k];
-    assign dwr_o[k] = scatter_wr[k];
-    assign scatter_gnt[k] = scatter_depth ? dwr_gnt_i[k] : cwr_gnt_i[k];
-  end
+    assign scatter_step_done =
+        ((scatter_done_q | (engine_gnt[e] & engine_valid[e])) & scatter_banks) == scatter_banks;
 
-  assign scatter_step_done = ((scatter_done_q | (scatter_gnt & (cwr_valid_o | dwr_valid_o)))
-                              & scatter_banks) == scatter_banks;
+    assign scatter_line_end = scatter_valid_q && scatter_step_done
+        && (scatter_step_q + 1'b1 >= scatter_steps);
+    assign scatter_last = scatter_line_end && !scatter_second_q;
 
-  assign scatter_line_end = scatter_valid_q && scatter_step_done
-      && (scatter_step_q + 1'b1 >= scatter_steps);
-  assign scatter_last = scatter_line_end && !scatter_second_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_pending_q <= 1'b0;
-      ahead_valid_q <= 1'b0;
-      scatter_valid_q <= 1'b0;
-      scatter_merge_q <= 1'b0;
-      scatter_second_q <= 1'b0;
-      scatter_step_q <= '0;
-      scatter_done_q <= '0;
-    end else begin
-      read_pending_q <= scatter_read;
-      if (read_pending_q) ahead_valid_q <= 1'b1;
-      else if (ahead_move) ahead_valid_q <= 1'b0;
-
-      if (ahead_move) begin
-        scatter_valid_q  <= 1'b1;
-        scatter_merge_q  <= ahead_merge;
-        scatter_second_q <= ahead_entry_q[0] && !ahead_merge;
-        scatter_step_q   <= '0;
-        scatter_done_q   <= '0;
-      end else if (scatter_last) begin
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_pending_q <= 1'b0;
+        ahead_valid_q <= 1'b0;
         scatter_valid_q <= 1'b0;
-      end else if (scatter_line_end) begin
+        scatter_merge_q <= 1'b0;
         scatter_second_q <= 1'b0;
-        scatter_step_q   <= '0;
-        scatter_done_q   <= '0;
-      end else if (scatter_valid_q) begin
-        if (scatter_step_done) begin
-          scatter_done_q <= '0;
-          scatter_step_q <= scatter_step_q + 1'b1;
-        end else begin
-          scatter_done_q <= scatter_done_q | (scatter_gnt & (cwr_valid_o | dwr_valid_o));
+        scatter_step_q <= '0;
+        scatter_done_q <= '0;
+      end else begin
+        read_pending_q <= engine_read[e];
+        if (read_pending_q) ahead_valid_q <= 1'b1;
+        else if (ahead_move) ahead_valid_q <= 1'b0;
+
+        if (ahead_move) begin
+          scatter_valid_q  <= 1'b1;
+          scatter_merge_q  <= ahead_merge;
+          scatter_second_q <= ahead_entry_q[0] && !ahead_merge;
+          scatter_step_q   <= '0;
+          scatter_done_q   <= '0;
+        end else if (scatter_last) begin
+          scatter_valid_q <= 1'b0;
+        end else if (scatter_line_end) begin
+          scatter_second_q <= 1'b0;
+          scatter_step_q   <= '0;
+          scatter_done_q   <= '0;
+        end else if (scatter_valid_q) begin
+          if (scatter_step_done) begin
+            scatter_done_q <= '0;
+            scatter_step_q <= scatter_step_q + 1'b1;
+          end else begin
+            scatter_done_q <= scatter_done_q | (engine_gnt[e] & engine_valid[e]);
+          end
         end
       end
     end
+
+    always_ff @(posedge clk_i) begin
+      if (engine_read[e]) read_entry_q <= read_entry;
+      if (read_pending_q) begin
+        ahead_entry_q <= read_entry_q;
+        ahead_data_q  <= line_ram_data;
+        ahead_line_q  <= tag_line;
+      end
+      if (ahead_move) begin
+        scatter_pair_q      <= ahead_entry_q[PairW:1];
+        scatter_map_q       <= ahead_map[0];
+        scatter_data_q      <= ahead_data_q[0];
+        scatter_next_map_q  <= ahead_map[1];
+        scatter_next_data_q <= ahead_data_q[1];
+      end else if (scatter_line_end) begin
+        scatter_map_q  <= scatter_next_map_q;
+        scatter_data_q <= scatter_next_data_q;
+      end
+    end
+
+    assign pair_release[e] = scatter_last;
+    assign release_pair[e] = scatter_pair_q;
+    assign engine_idle[e] = !read_pending_q && !ahead_valid_q && !scatter_valid_q;
+    assign engine_writes[e] = engine_valid[e] != '0;
+    assign engine_pair[e] = scatter_map_q.pair;
+    assign line_end[e] = scatter_line_end;
+    assign line_end_merged[e] = scatter_merge_q;
+    assign line_end_buffer[e] = scatter_map_q.buffer;
+    assign line_end_row[e] = scatter_map_q.row;
+
+    `DM_ASSERT_IMPL(a_engine_class, scatter_valid_q, scatter_map_q.depth == 1'(e))
   end
 
-  always_ff @(posedge clk_i) begin
-    if (scatter_read) read_entry_q <= done_entry;
-    if (read_pending_q) begin
-      ahead_entry_q <= read_entry_q;
-      ahead_data_q  <= line_ram_data;
-      ahead_line_q  <= tag_line;
-    end
-    if (ahead_move) begin
-      scatter_pair_q      <= ahead_entry_q[PairW:1];
-      scatter_map_q       <= ahead_map[0];
-      scatter_data_q      <= ahead_data_q[0];
-      scatter_next_map_q  <= ahead_map[1];
-      scatter_next_data_q <= ahead_data_q[1];
-    end else if (scatter_line_end) begin
-      scatter_map_q  <= scatter_next_map_q;
-      scatter_data_q <= scatter_next_data_q;
-    end
-  end
-
-  assign pair_release = scatter_last;
-  assign release_pair = scatter_pair_q;
-  assign load_idle = (pair_busy_q == '0) && !open_q && !read_pending_q && !ahead_valid_q
-      && !scatter_valid_q && !rd_req_valid_o;
+  assign load_idle = (pair_busy_q == '0) && !open_q && (engine_idle == '1) && !rd_req_valid_o;
 
   // Lines of each block row between their walk and the end of their scatter. A row is loaded
   // once its walk has ended and none of its lines is left. A merged pair ends both of its lines
@@ -584,12 +643,15 @@ module dm_resolve_load
       for (int unsigned b = 0; b < NUM_TILE_BUFFERS; b++) begin
         for (int unsigned r = 0; r < Rows; r++) begin
           logic emitted;
-          logic ended;
+          logic [RowCountW-1:0] ended;
           emitted = load_emit && (walk_buffer_q == 1'(b)) && (walk_row_q == RowW'(r));
-          ended = scatter_line_end && (scatter_map_q.buffer == 1'(b))
-              && (scatter_map_q.row == RowW'(r));
-          row_lines_q[b][r] <= row_lines_q[b][r] + RowCountW'(emitted)
-              - (ended ? (scatter_merge_q ? RowCountW'(2) : RowCountW'(1)) : '0);
+          ended   = '0;
+          for (int unsigned e = 0; e < Engines; e++) begin
+            if (line_end[e] && line_end_buffer[e] == 1'(b) && line_end_row[e] == RowW'(r)) begin
+              ended = ended + (line_end_merged[e] ? RowCountW'(2) : RowCountW'(1));
+            end
+          end
+          row_lines_q[b][r] <= row_lines_q[b][r] + RowCountW'(emitted) - ended;
           if (owed_q[b][r] && walked_q[b][r] && row_lines_q[b][r] == '0) owed_q[b][r] <= 1'b0;
         end
       end
@@ -620,9 +682,13 @@ module dm_resolve_load
   // Checks
   `DM_ASSERT_NEVER(a_pair_overrun,
                    line_in && pair_arrived_q[rsp_pair] > 2'(pair_second_q[rsp_pair]))
-  `DM_ASSERT_IMPL(a_pair_release_busy, pair_release, pair_busy_q[release_pair])
+  for (genvar e = 0; e < Engines; e++) begin : gen_release_checks
+    `DM_ASSERT_IMPL(a_pair_release_busy, pair_release[e], pair_busy_q[release_pair[e]])
+  end
+  `DM_ASSERT_NEVER(a_release_same_pair, pair_release == '1 && release_pair[0] == release_pair[1])
   `DM_ASSERT_STABLE_HS(a_rd_stable, rd_req_valid_o, rd_req_ready_i, rd_req_o)
-  `DM_ASSERT_NEVER(a_done_overflow, pair_done && !done_in_ready)
+  `DM_ASSERT_NEVER(a_done_overflow, pair_done && !done_in_ready[pair_done_class])
+  `DM_ASSERT_IMPL(a_pair_class, tag_alloc && open_q, line_class(load_line) == open_class_q)
   `DM_ASSERT_IMPL(a_rsp_tag_busy, load_rsp,
                   pair_busy_q[rsp_pair] && (!rsp_tag[0] || pair_second_q[rsp_pair]))
   `DM_ASSERT_IMPL(a_rsp_beat_order, line_in, tag_half_q[rsp_tag])
@@ -630,12 +696,12 @@ module dm_resolve_load
 
   // A load never writes a block that the previous tile's store has not read out, nor a row that
   // was reported loaded and may already hold the tile's groups
-  logic scatter_writes;
-  assign scatter_writes = (cwr_valid_o | dwr_valid_o) != '0;
-  `DM_ASSERT_IMPL(a_scatter_prepared, scatter_writes, pair_prepared(
-                  prepared_i[scatter_map_q.buffer], scatter_map_q.pair))
-  `DM_ASSERT_IMPL(a_scatter_owed, scatter_writes, owed_q[scatter_map_q.buffer][scatter_map_q.row])
-  `DM_ASSERT_NEVER(a_row_lines_wrap,
-                   scatter_line_end && row_lines_q[scatter_map_q.buffer][scatter_map_q.row] == '0)
+  for (genvar e = 0; e < Engines; e++) begin : gen_scatter_checks
+    `DM_ASSERT_IMPL(a_scatter_prepared, engine_writes[e], pair_prepared(
+                    prepared_i[line_end_buffer[e]], engine_pair[e]))
+    `DM_ASSERT_IMPL(a_scatter_owed, engine_writes[e], owed_q[line_end_buffer[e]][line_end_row[e]])
+    `DM_ASSERT_NEVER(a_row_lines_wrap,
+                     line_end[e] && row_lines_q[line_end_buffer[e]][line_end_row[e]] == '0)
+  end
 
 endmodule
