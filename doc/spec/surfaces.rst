@@ -194,8 +194,8 @@ Ordering and completion
 The resolve unit takes tile commands in order. It issues no load and no store of a job until
 every store of the earlier jobs has been acknowledged on B. A tile that loads while the previous
 tile of its buffer is stored therefore belongs to the same job, and the hand-off adds no
-ordering rule for memory. A tile's load never overtakes an earlier job's store of the same lines, and two stores to one line from different
-jobs reach memory in job order. Within one job the surfaces of a pass must not overlap, and
+ordering rule for memory. A tile's load never overtakes an earlier job's store of the same
+lines, and two stores to one line from different jobs reach memory in job order. Within one job the surfaces of a pass must not overlap, and
 tiles never share a line, so the order of a job's own loads and stores is free.
 
 ``job_stored_o`` pulses, with the job's slot in ``job_stored_slot_o``, once the command whose
