@@ -91,6 +91,7 @@ void AxiMemory::check_address(unsigned port, bool write, uint16_t id, uint64_t a
 
 void AxiMemory::commit(const Write& write) {
   memory_.write_masked(write.addr, write.data, write.strb, 64);
+  written_strobes[(write.id >> 8) & 7][write.addr] |= write.strb;
 }
 
 void AxiMemory::clock(uint64_t cycle, const AxiManagerPins manager[kAxiPorts],

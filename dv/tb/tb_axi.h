@@ -67,6 +67,8 @@ class AxiMemory {
   uint64_t writes[8] = {};
   uint64_t error_responses = 0;
   unsigned max_reads_in_flight[kAxiPorts] = {};
+  // Strobes of every line written, per client, until the harness clears them
+  std::unordered_map<uint64_t, uint64_t> written_strobes[8];
 
   // Port of a line by the address hash of the memory section
   static unsigned port_of(uint64_t addr);

@@ -135,6 +135,7 @@ void SceneRun::prepare() {
 
   env_.memory = scene_.memory;
   scene_.write_ring(env_.memory);
+  for (auto& lines : env_.axi.written_strobes) lines.clear();
   env_.axi.set_faults(scene_.faults);
   env_.axi.config().arcache = scene_.axi_attr & 0xF;
   env_.axi.config().awcache = (scene_.axi_attr >> 4) & 0xF;
@@ -776,6 +777,48 @@ void SceneRun::check_resolve() {
   }
 }
 
+// Stores may set strobes only on the surfaces of a valid pass and list writes only inside its
+// ring. The image check compares the surfaces alone, so a write past a surface's last row or
+// elsewhere in memory is caught only here.
+void SceneRun::check_write_ranges() {
+  struct Range {
+    uint64_t begin;
+    uint64_t end;
+  };
+  std::vector<Range> surfaces, rings;
+  for (const dm::PassResult& pass : expected_.passes) {
+    if (!pass.valid) continue;
+    for (const dm::SurfaceRange& range : dm::pass_surfaces(pass.state)) {
+      surfaces.push_back({range.addr, range.addr + range.bytes});
+    }
+    rings.push_back({pass.state.ring_base, pass.state.ring_base + pass.state.ring_size});
+  }
+
+  auto check_client = [](const std::unordered_map<uint64_t, uint64_t>& lines,
+                         const std::vector<Range>& allowed, const char* who, const char* where) {
+    unsigned reported = 0;
+    for (const auto& [line, strobes] : lines) {
+      for (unsigned k = 0; k < 64; k++) {
+        if (((strobes >> k) & 1) == 0) continue;
+        const uint64_t addr = line + k;
+        const bool inside = std::any_of(allowed.begin(), allowed.end(), [addr](const Range& r) {
+          return addr >= r.begin && addr < r.end;
+        });
+        if (inside) continue;
+        if (++reported <= 8) {
+          Errors::report("%s wrote byte 0x%010llx (line strobes 0x%016llx), outside %s", who,
+                         (unsigned long long)addr, (unsigned long long)strobes, where);
+        }
+        break;
+      }
+    }
+  };
+  check_client(env_.axi.written_strobes[dm::CLIENT_STORE], surfaces, "a store",
+               "every surface of the valid passes");
+  check_client(env_.axi.written_strobes[dm::CLIENT_LIST], rings, "the list writer",
+               "the rings of the valid passes");
+}
+
 void SceneRun::check() {
   if (env_.vertices.taken() != expected_.vertices_consumed) {
     Errors::report("the block took %zu vertices, the model %zu", env_.vertices.taken(),
@@ -800,6 +843,7 @@ void SceneRun::check() {
     }
   }
   if (options_.registers) check_registers();
+  check_write_ranges();
   if (options_.image) {
     check_image();
     check_resolve();

@@ -87,6 +87,7 @@ class SceneRun {
   void match_group(const GroupPins& group);
   void check_group_stream_end();
   void check_resolve();
+  void check_write_ranges();
   void probe_status();
 
   Env& env_;
