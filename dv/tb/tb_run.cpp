@@ -491,12 +491,13 @@ void SceneRun::match_group(const GroupPins& g) {
   };
   constexpr size_t kWindow = 256;
 
-  // Groups that reach the shader neither way are passed over without counting
+  // Groups that may be culled early are passed over without counting, because a covered
+  // tile can hold more of them than the window
   size_t found = stream.size();
   size_t candidates = 0;
   for (size_t k = stream_cursor_; k < stream.size() && candidates < kWindow; k++) {
     if (!stream[k].possible()) continue;
-    candidates++;
+    if (stream[k].certain()) candidates++;
     if (matches(stream[k], g)) {
       found = k;
       break;
