@@ -352,12 +352,24 @@ module dm_resolve_lines
     if (walk_q == WALK_ROW) pitch_up_q <= -pitch_down;
   end
 
+  // The step has a prefix add of its own, so the walk state only selects between the sums
+  logic [ADDR_W-1:0] row_stepped;
+
+  dm_row_add #(
+      .WIDTH  (ADDR_W),
+      .ROWS   (2),
+      .RESULTS(1)
+  ) u_row_step (
+      .rows_i({row_address_q, row_delta}),
+      .sum_o (row_stepped)
+  );
+
   always_ff @(posedge clk_i) begin
     if (walk_q == WALK_ORIGIN) begin
       row_address_q <= base_q + origin_q;
       source_row_q <= source_base_q + (origin_q << 2);
     end else if (step && row_move_q) begin
-      row_address_q <= row_address_q + row_delta;
+      row_address_q <= row_stepped;
       source_row_q <= source_row_q + source_delta;
     end
   end

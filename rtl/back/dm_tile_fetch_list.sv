@@ -277,6 +277,7 @@ module dm_tile_fetch_list
   /* verilator lint_on UNUSEDSIGNAL */
   logic                             sel_noread;
   logic                             sel_issue;
+  logic        [FETCH_CONTEXTS-1:0] ctx_noread;
   ring_line_t                       sel_line;
 
   // Stage 2 request register
@@ -302,6 +303,7 @@ module dm_tile_fetch_list
       needs_next = m.first_of_chunk && !m.chunk0;
       elig[c] = ctx_valid_q[c] && (pend_q[c] != '0) &&
           (m.marker || dead_q[c] || !needs_next || next_valid_q[c]);
+      ctx_noread[c] = m.marker || dead_q[c];
       ctx_meta[c] = m;
       ctx_line[c] = (needs_next ? next_q[c] : base_q[c]) + ring_line_t'(m.line);
     end
@@ -324,16 +326,16 @@ module dm_tile_fetch_list
   assign sel_ctx = ctx_head_q + sel_offset;
   assign sel_slot = iss_slot_q[sel_ctx];
   assign sel_meta = ctx_meta[sel_ctx];
-  assign sel_noread = sel_meta.marker || dead_q[sel_ctx];
   assign sel_needs_next = sel_meta.first_of_chunk && !sel_meta.chunk0;
 
-  // Each context's line is formed ahead of the pick, and a one-hot pick selects it, so that the
-  // line does not wait for the context number
+  // Each context's line and no-read flag are formed ahead of the pick, and a one-hot pick selects
+  // them, so that neither the line nor the pending counts wait for the context number
   logic [FETCH_CONTEXTS-1:0] pick_rot;
   logic [FETCH_CONTEXTS-1:0] pick;
 
   assign pick_rot = elig_rot & ~(elig_rot - 1'b1);
   assign pick = FETCH_CONTEXTS'({pick_rot, pick_rot} >> (FETCH_CONTEXTS - 32'(ctx_head_q)));
+  assign sel_noread = |(pick & ctx_noread);
 
   always_comb begin
     sel_line = '0;
@@ -640,7 +642,7 @@ module dm_tile_fetch_list
       for (int unsigned c = 0; c < FETCH_CONTEXTS; c++) begin
         pend_q[c] <= pend_q[c]
             + ChunkCountW'((alloc_line || alloc_marker) && (alc_ctx_q == ctx_t'(c)))
-            - ChunkCountW'(sel_issue && (sel_ctx == ctx_t'(c)));
+            - ChunkCountW'(sel_issue && pick[c]);
       end
 
       // Issue
