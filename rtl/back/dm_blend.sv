@@ -13,7 +13,11 @@
 
 module dm_blend
   import dm_tbr_pkg::*;
-(
+#(
+    // Lanes of each bank word that get their own arithmetic. A layout of the unit alone may set
+    // fewer, so that it fits the flow with every stage kept; the lanes above it write zero.
+    parameter int unsigned Lanes = TB_LANES
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -316,17 +320,21 @@ module dm_blend
   for (genvar k = 0; k < TB_BANKS; k++) begin : gen_bank
     for (genvar l = 0; l < TB_LANES; l++) begin : gen_lane
       localparam int unsigned Pixel = 4 * k + l / 4;
-      dm_blend_unorm u_unorm (
-          .clk_i     (clk_i),
-          .rst_ni    (rst_ni),
-          .en_i      (math_in.valid && math_in.bank_en[k] && !math_ops.half),
-          .rgb10_i   (math_ops.rgb10),
-          .state_i   (math_ops.state),
-          .source_i  (math_ops.color[Pixel]),
-          .constant_i(math_ops.constant),
-          .stored_i  (stored[k][TB_LANE_W*l+:TB_LANE_W]),
-          .result_o  (unorm_result[k][TB_LANE_W*l+:TB_LANE_W])
-      );
+      if (l < Lanes) begin : gen_computed
+        dm_blend_unorm u_unorm (
+            .clk_i     (clk_i),
+            .rst_ni    (rst_ni),
+            .en_i      (math_in.valid && math_in.bank_en[k] && !math_ops.half),
+            .rgb10_i   (math_ops.rgb10),
+            .state_i   (math_ops.state),
+            .source_i  (math_ops.color[Pixel]),
+            .constant_i(math_ops.constant),
+            .stored_i  (stored[k][TB_LANE_W*l+:TB_LANE_W]),
+            .result_o  (unorm_result[k][TB_LANE_W*l+:TB_LANE_W])
+        );
+      end else begin : gen_absent
+        assign unorm_result[k][TB_LANE_W*l+:TB_LANE_W] = '0;
+      end
     end
   end
 
@@ -360,20 +368,25 @@ module dm_blend
   logic [HalfUnits-1:0][COLOR_W-1:0] half_out;
 
   for (genvar u = 0; u < HalfUnits; u++) begin : gen_half
-    logic [1:0] bank;
-    logic [2:0] lane;
-    assign bank = math_ops.wide ? {math_ops.pair, 1'(u / 8)} : 2'(u / 4);
-    assign lane = math_ops.wide ? 3'(u % 8) : 3'(2 * (u % 4));
-    dm_blend_half u_half (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .en_i      (math_in.valid && math_in.bank_en[bank] && math_ops.half),
-        .state_i   (math_ops.state),
-        .source_i  (math_ops.color[{bank, lane[2:1]}]),
-        .constant_i(math_ops.constant),
-        .stored_i  (stored[bank][COLOR_W*lane+:COLOR_W]),
-        .result_o  (half_out[u])
-    );
+    // A unit is built when it serves a computed lane in either mode
+    if (u % HalfLanes < Lanes / 2 || 2 * (u % 4) < Lanes / 2) begin : gen_computed
+      logic [1:0] bank;
+      logic [2:0] lane;
+      assign bank = math_ops.wide ? {math_ops.pair, 1'(u / 8)} : 2'(u / 4);
+      assign lane = math_ops.wide ? 3'(u % 8) : 3'(2 * (u % 4));
+      dm_blend_half u_half (
+          .clk_i     (clk_i),
+          .rst_ni    (rst_ni),
+          .en_i      (math_in.valid && math_in.bank_en[bank] && math_ops.half),
+          .state_i   (math_ops.state),
+          .source_i  (math_ops.color[{bank, lane[2:1]}]),
+          .constant_i(math_ops.constant),
+          .stored_i  (stored[bank][COLOR_W*lane+:COLOR_W]),
+          .result_o  (half_out[u])
+      );
+    end else begin : gen_absent
+      assign half_out[u] = '0;
+    end
   end
 
   // Format of each pass at the write
@@ -419,7 +432,14 @@ module dm_blend
     assign tb_wr_o[k].buffer = write_pass.buffer;
     assign tb_wr_o[k].addr = write_pass.addr[k];
     assign tb_wr_o[k].lane_en = write_pass.lanes[k];
-    assign tb_wr_o[k].data = half_q[MathStages-1] ? half_result[k] : result[k];
+    for (genvar l = 0; l < TB_LANES; l++) begin : gen_lane
+      if (l < Lanes) begin : gen_computed
+        assign tb_wr_o[k].data[TB_LANE_W*l+:TB_LANE_W] = half_q[MathStages-1]
+            ? half_result[k][TB_LANE_W*l+:TB_LANE_W] : result[k][TB_LANE_W*l+:TB_LANE_W];
+      end else begin : gen_absent
+        assign tb_wr_o[k].data[TB_LANE_W*l+:TB_LANE_W] = '0;
+      end
+    end
   end
 
   assign busy_o = s0_valid_q || (|flight_q);
@@ -448,6 +468,7 @@ module dm_blend
   end
 
   // Checks
+  `DM_STATIC_ASSERT(gen_lanes_check, Lanes >= 2 && Lanes <= TB_LANES && Lanes % 2 == 0)
   `DM_ASSERT_NEVER(a_no_stale_read, stale_read)
   `DM_ASSERT_KNOWN(a_in_valid_known, in_valid_i)
   `DM_ASSERT_STABLE_HS(a_in_stable, in_valid_i, in_ready_o, in_i)
