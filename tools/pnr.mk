@@ -14,7 +14,7 @@ PNR_ROOT  := $(BUILD)/pnr
 PNR_DIR    = $(PNR_ROOT)/$(PNR_TOP)
 
 # Units laid out at reduced size, by parameters of their own top module
-PNR_PARAMS_dm_blend  ?=
+PNR_PARAMS_dm_blend  ?= Lanes=4
 PNR_PARAMS_dm_interp ?= Pixels=4
 PNR_PARAMS = $(PNR_PARAMS_$(PNR_TOP))
 
