@@ -13,7 +13,12 @@
 
 module dm_tile_buffer
   import dm_tbr_pkg::*;
-(
+#(
+    // Parity banks of each kind that get their RAMs. A layout of the unit alone may set fewer,
+    // so that the router fits in memory. The ports of the banks left out read as zero and never
+    // grant.
+    parameter int unsigned Banks = TB_BANKS
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -172,7 +177,7 @@ module dm_tile_buffer
   end
 
   // Colour banks
-  for (genvar k = 0; k < TB_BANKS; k++) begin : gen_color
+  for (genvar k = 0; k < Banks; k++) begin : gen_color
     dm_tile_buffer_bank #(
         .WORD_ADDR_W(TB_COLOR_ADDR_W)
     ) u_bank (
@@ -200,7 +205,7 @@ module dm_tile_buffer
     );
   end
 
-  for (genvar k = 0; k < TB_BANKS; k++) begin : gen_depth
+  for (genvar k = 0; k < Banks; k++) begin : gen_depth
     dm_tile_buffer_bank #(
         .WORD_ADDR_W(TB_DEPTH_ADDR_W)
     ) u_bank (
@@ -228,10 +233,23 @@ module dm_tile_buffer
     );
   end
 
+  // Banks left out
+  for (genvar k = Banks; k < TB_BANKS; k++) begin : gen_absent
+    assign bl_rd_data_o[k]  = '0;
+    assign rs_crd_gnt_o[k]  = 1'b0;
+    assign rs_crd_data_o[k] = '0;
+    assign rs_cwr_gnt_o[k]  = 1'b0;
+    assign dp_rd_data_o[k]  = '0;
+    assign rs_drd_gnt_o[k]  = 1'b0;
+    assign rs_drd_data_o[k] = '0;
+    assign rs_dwr_gnt_o[k]  = 1'b0;
+  end
+
   // Checks
   `DM_ASSERT_KNOWN(a_clear_known, {clear_set_valid_i, clear_mark_valid_i})
   `DM_ASSERT_NEVER(a_clear_and_mark, clear_set_valid_i && clear_mark_valid_i)
   `DM_STATIC_ASSERT(gen_words_check, ColorWords == 256 && DepthWords == 64)
   `DM_STATIC_ASSERT(gen_slots_check, TB_CLEAR_SLOTS == 8 && FillRepeat == 8)
+  `DM_STATIC_ASSERT(gen_banks_check, Banks >= 1 && Banks <= TB_BANKS)
 
 endmodule

@@ -11,7 +11,11 @@
 module dm_list_writer
   import dm_tbr_pkg::*;
   import dm_lw_pkg::*;
-(
+#(
+    // Words of each tail table bank. A layout of the unit alone may set fewer, so that the router
+    // fits in memory; the bins above then share the words of the bins below.
+    parameter int unsigned TableWords = LW_TABLE_DEPTH
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -291,7 +295,9 @@ module dm_list_writer
   logic rec_info_valid;
   lw_rec_info_t rec_info;
 
-  dm_lw_hits u_hits (
+  dm_lw_hits #(
+      .TableWords(TableWords)
+  ) u_hits (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .issue_i          (issue_out),

@@ -12,7 +12,11 @@
 module dm_lw_hits
   import dm_tbr_pkg::*;
   import dm_lw_pkg::*;
-(
+#(
+    // Words of each tail table bank. A layout of the unit alone may set fewer, so that the router
+    // fits in memory. The bins above then share the words of the bins below.
+    parameter int unsigned TableWords = LW_TABLE_DEPTH
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -51,6 +55,7 @@ module dm_lw_hits
 
   localparam int unsigned TailWidth = $bits(lw_tail_t);
   localparam int unsigned RemWidth = RING_LINE_W + 1;
+  localparam int unsigned TableAddrW = $clog2(TableWords);
 
   // ---------------------------------------------------------------------------------------------
   // Stage registers
@@ -120,17 +125,17 @@ module dm_lw_hits
     end
 
     dm_ram_1r1w #(
-        .DEPTH(LW_TABLE_DEPTH),
+        .DEPTH(TableWords),
         .WIDTH(TailWidth)
     ) u_table (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .wr_en_i     (tbl_wr_en[b]),
-        .wr_addr_i   (tbl_wr_addr[b]),
+        .wr_addr_i   (tbl_wr_addr[b][TableAddrW-1:0]),
         .wr_lane_en_i(1'b1),
         .wr_data_i   (tbl_wr_data[b]),
         .rd_en_i     (tbl_rd_en[b]),
-        .rd_addr_i   (tbl_rd_addr[b]),
+        .rd_addr_i   (tbl_rd_addr[b][TableAddrW-1:0]),
         .rd_data_o   (rd_raw)
     );
 
@@ -506,6 +511,8 @@ module dm_lw_hits
   assign busy_o                 = s3_valid_q || s4_valid_q || (|w1_valid_q) || (|op_valid_q);
 
   // Checks
+  `DM_STATIC_ASSERT(gen_table_check, TableWords >= 2 && TableWords <= LW_TABLE_DEPTH
+                    && (1 << TableAddrW) == TableWords)
   `DM_ASSERT_NEVER(a_ext_during_issue,
                    (ext_wr_i || ext_rd_i) && (issue_i.valid || s3_q.valid || s4_q.valid))
   `DM_ASSERT_IMPL(a_reset_idle, ring_reset_i, !s4_q.valid)
