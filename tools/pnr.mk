@@ -16,6 +16,8 @@ PNR_DIR    = $(PNR_ROOT)/$(PNR_TOP)
 # Units laid out at reduced size, by parameters of their own top module
 PNR_PARAMS_dm_blend  ?=
 PNR_PARAMS_dm_interp ?= Pixels=4
+PNR_PARAMS_dm_tile_buffer ?= Banks=1
+PNR_PARAMS_dm_list_writer ?= TableWords=128
 PNR_PARAMS = $(PNR_PARAMS_$(PNR_TOP))
 
 .PHONY: pnr pnr-unit pnr-synth pnr-flow pnr-report pnr-eq
