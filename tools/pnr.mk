@@ -20,6 +20,10 @@ PNR_PARAMS_dm_tile_buffer ?= Banks=1
 PNR_PARAMS_dm_list_writer ?= TableWords=128
 PNR_PARAMS = $(PNR_PARAMS_$(PNR_TOP))
 
+# Flow settings of single units. The tile buffer at reduced size keeps the ports of every bank,
+# which need pins on every track of its smaller die
+PNR_FLOW_ARGS_dm_tile_buffer ?= PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks"
+
 .PHONY: pnr pnr-unit pnr-synth pnr-flow pnr-report pnr-eq
 
 ifeq ($(PNR_TOP),)
@@ -66,7 +70,7 @@ pnr-flow:
 	@env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk PNR_TOP=$(PNR_TOP) \
 	  WORK_HOME=$(abspath $(PNR_DIR)/flow) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
-	  SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/synth/$(PNR_TOP).v) $(PNR_FLOW_ARGS) \
+	  SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/synth/$(PNR_TOP).v) $(PNR_FLOW_ARGS_$(PNR_TOP)) $(PNR_FLOW_ARGS) \
 	  > $(PNR_DIR)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; echo "pnr: the flow failed for $(PNR_TOP)"; false; }
 
 pnr-report:
