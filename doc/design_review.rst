@@ -189,7 +189,8 @@ Tile buffer hand-off review
 The store now runs in drain order at 32 B/clk, and a tile that loads nothing takes its buffer
 block by block as the store reads the previous tile out. The review worked cases through the
 rules as written. Where a case did not hold in the RTL, the rule it needed was written into the
-specification and the case kept as a regression.
+specification and the case kept as a regression. Rows H8 to H11 come from a later review of
+the early load that fixes H5, worked from the specification without the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -239,9 +240,15 @@ specification and the case kept as a regression.
        loses by the review's count about 150 to 190 raster cycles per tile change with 32x32
        tiles that load colour and depth.
      - Medium
-     - None yet. Loads are outside the hand-off. Issuing a tile's load reads ahead into the
-       load line RAM and scattering each pair once it is read out would hide most of it.
-     - Not measured. Listed in the known-issues list, with ``resolve_rate`` for 1x loads.
+     - A tile of the stored tile's size takes its buffer and issues its load at once. Its lines
+       wait in the 128-line load RAM until their block pair is read out and marked, the load is
+       walked a block row at a time, and a block is ready once its row has landed. Colour and
+       depth lines are written by two engines in the same clock. A tile of another size still
+       waits for the whole read-out.
+     - ``top_load_gap``: at most 220 cycles (mean 66.9) at shader latency 40, from 611 (mean
+       293), still above 16 and listed in the known-issues list. Assertions ``a_scatter_prepared``
+       and ``a_scatter_owed`` in ``dm_resolve_load``, ``a_group_block_ready`` in ``dm_tbr``.
+       ``resolve_rate`` for 1x loads (27.3 B/clk).
    * - H6
      - The hand-off state after reset was not specified, and read-out flags reset to zero
        would hang the first tile.
@@ -256,3 +263,33 @@ specification and the case kept as a regression.
      - Low
      - Each rule is stated in the surfaces and tiles sections.
      - Read against the RTL by its designer. No separate test.
+   * - H8
+     - A tile's early load fills the 128-line load RAM while the store of the buffer's previous
+       tile waits for a slow write path. A 32x32 4x tile with four layers and depth needs 320
+       lines for one block row.
+     - None found
+     - None. Lines enter the load RAM in command order, and each waits only for the read-out of
+       an earlier tile or for an earlier job's acknowledgements. The read-out needs nothing from
+       the load, so the wait has no cycle.
+     - ``resolve_handoff_load``, which loads every attachment behind the slow write path
+   * - H9
+     - Load lines return out of order across block rows, within a few clocks of their request
+       or with SLVERR, and a reset comes while lines wait in the load RAM.
+     - None found
+     - None. A row is loaded only after every walked line of it is written, and an errored
+       line is scattered like any other.
+     - ``resolve_handoff_load`` with reads answered in 1 to 5 clocks on odd passes, one beat in
+       32 with SLVERR and a reset in 3 of its 12 passes
+   * - H10
+     - A pass change, another tile size or the first tile of a new job takes the buffer during
+       the read-out.
+     - None found
+     - None. A pass belongs to a job, and no load of a job is issued before every store of the
+       earlier jobs is acknowledged, so such a tile is only cleared early, as in H1.
+     - Reasoned only, because the unit testbench runs one pass per scene
+   * - H11
+     - The hand-off scenes cleared every attachment, so the early load behind a slow store was
+       reached only in the random scenario at 70% ready and a 150-clock memory.
+     - Medium (verification)
+     - The loading hand-off scene was added.
+     - ``resolve_handoff_load``

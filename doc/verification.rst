@@ -152,7 +152,15 @@ Unit tests
      - 1 2 3
      - Jobs of tile commands against the model's memory, behind a 150-cycle memory at 70%
        ready. Half the tiles drain at once, so tiles take their buffer before the store of the
-       previous tile has read it out, and the test fails if none does
+       previous tile has read it out, and the test fails if none does. The run stops at the
+       first mismatch with the cycle, the check and, for memory, the surface, row and byte
+   * - ``resolve_handoff``, ``resolve_handoff_load``
+     - 1 2 3 4
+     - Back-to-back tiles behind a slow write path, so each tile takes its buffer while the
+       previous one is read out. The cleared scenes store every attachment, none, or one 1x
+       target in 16x16 tiles. The loading scene loads every attachment, answers reads in 1 to 5
+       clocks on odd passes, returns one load beat in 32 with SLVERR and resets passes with
+       load lines waiting
    * - ``resolve_half``, ``resolve_rate``
      - 1 2 3, 1
      - RGBA16F pixel resolve against host arithmetic, and load and store rates in steady
@@ -184,9 +192,11 @@ Top-level tests
 Each top-level test is ``top_NAME`` and runs scene ``NAME`` in the harness. As the scene asks,
 the harness matches every group on the group port against the model's group stream, in order
 (tile buffer, block, quad slots, coverage, draw, facing, targets, depth and barycentrics), so a
-lost, extra or reordered group is reported where it appears. It also checks the lists in
-memory, the registers and interrupts, and the final image and resolved surfaces against the
-model.
+lost, extra or reordered group is reported where it appears. Groups that an early test may
+remove are skipped freely, while a group that reaches the shader either way must appear. It
+also checks the lists in memory, the registers and interrupts, and the final image and resolved
+surfaces against the model. Every write strobe is checked as well: stores may touch only the
+surfaces of valid passes, and list writes only their rings.
 
 .. list-table::
    :header-rows: 1
@@ -232,6 +242,26 @@ model.
        the stored surfaces are compared with the model and with memory as it was before the pass
    * - ``long_random``, ``long_backpressure``, ``long_reorder``
      - Long random runs, declared only with ``LONG=yes``
+
+Gate level
+----------
+
+``make gate-reset`` runs the whole design's netlist from unknown state through reset in four
+states and checks that every valid, ready, interrupt and handshake output is known.
+``make gate-triangle`` runs the top-level harness with scene ``triangle`` on the same netlist,
+built in four parts on plain cell models and joined in C++ (see ``tools/README.rst``).
+``make gate-cells`` compares every plain cell model with the kit's model in four states, and
+``make gate-split-check`` compares the joined parts of the binner's netlist with one build of the
+whole of it. These targets run outside CI.
+
+Extra seeds
+-----------
+
+Beyond CI's seeds, the random top-level scenes were run on 24 to 50 further seeds each, the
+other scenes on 5 to 20, and most unit tests on 14, about 790 runs in all (``NAME_SEEDS='...'``
+on the make command line). No run showed data corruption or a hang. The failures were one
+harness fault (the group matcher's window, now fixed) and reach checks of unit testbenches that
+leave their case to chance, which are listed in ``dv/known_issues.txt``.
 
 Corner cases
 ------------

@@ -235,6 +235,7 @@ module tb_resolve;
   // for the write path. Scene 1 stores every attachment, scene 2 stores none and scene 3 has
   // one 1x RGBA8 target in 16x16 tiles, so a tile has few lines to store.
   int handoff_scene;
+  bit fast_reads;
   int handoff_passes;
   int timed_clears;
 
@@ -279,6 +280,7 @@ module tb_resolve;
       longint base;
       base = longint'(rd_req.line) << LINE_SHIFT;
       r.due = cycle + Latency + $urandom_range(0, 40);
+      if (fast_reads) r.due = cycle + 1 + $urandom_range(0, 4);
       r.tag = rd_req.tag;
       r.second = 0;
       for (int b = 0; b < LINE_BYTES; b++) r.data[8*b+:8] = memory_byte(base + b);
@@ -312,6 +314,7 @@ module tb_resolve;
         rd_rsp_valid = 1'b1;
         rd_rsp.tag = reads[i].tag;
         rd_rsp.resp = AXI_OKAY;
+        if (handoff_scene == 4 && $urandom_range(0, 31) == 0) rd_rsp.resp = AXI_SLVERR;
         rd_rsp.last = reads[i].second;
         rd_rsp.data = reads[i].second ? reads[i].data[LINE_W-1:AXI_DATA_W]
                                       : reads[i].data[AXI_DATA_W-1:0];
@@ -485,7 +488,7 @@ module tb_resolve;
       pass.height = 13'(tile_h * $urandom_range(1, 3) + $urandom_range(1, 4));
       tiles_y = (int'(pass.height) + tile_h - 1) / tile_h;
       for (int t = 0; t < MAX_TARGETS; t++) begin
-        pass.target[t].load_op = LOAD_CLEAR;
+        pass.target[t].load_op = (handoff_scene == 4) ? LOAD_LOAD : LOAD_CLEAR;
         if (handoff_scene == 2) pass.target[t].store_op = STORE_NONE;
         else if (pass.target[t].store_op == STORE_NONE) pass.target[t].store_op = STORE_SAMPLES;
       end
@@ -505,7 +508,7 @@ module tb_resolve;
     pass.depth.load_op = main_busy ? LOAD_LOAD : load_op_e'($urandom_range(0, 2));
     pass.depth.store_op = depth_store_e'($urandom_range(0, 1));
     if (handoff_scene != 0) begin
-      pass.depth.load_op  = LOAD_CLEAR;
+      pass.depth.load_op  = (handoff_scene == 4) ? LOAD_LOAD : LOAD_CLEAR;
       pass.depth.store_op = (handoff_scene == 2) ? DEPTH_STORE_DISCARD : DEPTH_STORE_STORE;
     end
     pass.depth.clear_depth = 24'($urandom);
@@ -564,6 +567,7 @@ module tb_resolve;
     int count;
     entries.delete();
     jobs = streamed ? 2 : ((rate_mode || handoff_scene != 0) ? 1 : $urandom_range(1, 3));
+    if (handoff_scene == 4) jobs = $urandom_range(1, 2);
     for (int j = 0; j < jobs; j++) begin
       bit partial;
       int last_tile;
@@ -689,7 +693,7 @@ module tb_resolve;
     count = rate_mode ? 0 : $urandom_range(0, 200);
     if (handoff_scene != 0) begin
       count = (e.cmd.tile.tx == 0 && e.cmd.tile.ty == 0) ? 200
-            : $urandom_range(0, (handoff_scene == 3) ? 24 : 3);
+            : $urandom_range(0, (handoff_scene == 3) ? 24 : ((handoff_scene == 4) ? 60 : 3));
     end
     for (int i = 0; i < count; i++) begin
       sample_t smp;
@@ -1063,6 +1067,7 @@ module tb_resolve;
     half_resolves = 0;
     half_streams = 0;
     early_tiles = 0;
+    fast_reads = 0;
     rst_n = 1'b0;
     tcmd_valid = 1'b0;
     tcmd = '0;
@@ -1094,6 +1099,14 @@ module tb_resolve;
     rate_mode = $test$plusargs("rate");
     if (rate_mode) begin
       run_rates();
+    end else if ($test$plusargs("handoff_load")) begin
+      for (int i = 0; i < 12; i++) begin
+        handoff_scene = 4;
+        fast_reads = (i % 2 == 1);
+        run_scenario(i % 4 == 3, 0, 0);
+      end
+      handoff_scene = 0;
+      fast_reads = 0;
     end else if ($test$plusargs("handoff")) begin
       for (int i = 0; i < 12; i++) begin
         handoff_scene = (i % 3) + 1;

@@ -39,3 +39,14 @@ resolve_handoff_SEEDS := 1 2 3 4
 resolve_handoff_VFLAGS := $(resolve_VFLAGS)
 resolve_handoff_TIMEOUT := 300
 resolve_handoff_SHARE := resolve
+
+# Hand-off scenes that load every attachment, so that load lines wait for the read-out
+UNIT_TESTS += resolve_handoff_load
+resolve_handoff_load_TOP := $(resolve_TOP)
+resolve_handoff_load_FILES := $(resolve_FILES)
+resolve_handoff_load_CPP := $(resolve_CPP)
+resolve_handoff_load_ARGS := +handoff_load
+resolve_handoff_load_SEEDS := 1 2 3 4
+resolve_handoff_load_VFLAGS := $(resolve_VFLAGS)
+resolve_handoff_load_TIMEOUT := 300
+resolve_handoff_load_SHARE := resolve
