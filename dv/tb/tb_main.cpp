@@ -1275,6 +1275,8 @@ void test_load_gap(Context& c) {
 // Random runs
 
 void test_random(Context& c, unsigned size, unsigned scenes) {
+  // The watchdog counts over the whole run, and a large random scene can take 800,000 cycles
+  c.config.cycle_budget = std::max<uint64_t>(c.config.cycle_budget, uint64_t{scenes} * 1000000);
   Env env(c.argc, c.argv, c.config);
   for (unsigned k = 0; k < scenes; k++) {
     env.reset(8, true);
