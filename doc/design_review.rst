@@ -248,7 +248,7 @@ the early load that fixes H5, worked from the specification without the RTL.
      - ``top_load_gap``: at most 220 cycles (mean 66.9) at shader latency 40, from 611 (mean
        293), still above 16 and listed in the known-issues list. Assertions ``a_scatter_prepared``
        and ``a_scatter_owed`` in ``dm_resolve_load``, ``a_group_block_ready`` in ``dm_tbr``.
-       ``resolve_rate`` for 1x loads (27.3 B/clk).
+       ``resolve_rate`` for 1x loads (27.1 B/clk).
    * - H6
      - The hand-off state after reset was not specified, and read-out flags reset to zero
        would hang the first tile.

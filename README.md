@@ -81,22 +81,31 @@ the machine, as do the team's synthesis tools.
 ## Status
 
 Every unit is built at its planned microarchitecture and runs in the top-level tests, which
-compare the memory image, the group stream and the counters with the C++ reference model. The
-block is not released. The depth unit and the whole design miss 3.125 ns in synthesis, three
-units leave router DRC violations beside their register-file macros and seven units have not
-been laid out, and the gate-level top-level test does not build here. Each of these is a line
-in `dv/known_issues.txt`.
+compare the memory image, the group stream, every write strobe and the counters with the C++
+reference model. About 790 runs on extra seeds found no data corruption or hang, and of the long
+random runs one ran past its whole-run cycle budget while still making progress (listed). The
+whole design's netlist passes the top-level `triangle` scene and leaves reset with every control
+output known.
+
+The block is not released, because `make pnr` does not pass yet. The depth unit's layout stops
+in global routing on congestion beside one group of RAM macros, the routed rasterizer, blend and
+resolve units have no equivalence verdict, and the whole design misses 3.125 ns before repair on
+one group of paths into the tile buffer's RAM macros. Each of these is a line in
+`dv/known_issues.txt`, as are the figures below that miss their targets.
 
 ### Measured rates
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Front end, triangles on up to four bins, AXI at 150 cycles and 70% ready | 0.5 triangles per clock | 0.562 | `make test TESTS=top_perf` |
+| Front end, triangles on up to four bins, AXI at 150 cycles and 70% ready | 0.5 triangles per clock | 0.547 | `make test TESTS=top_perf` |
 | Front end, 1920x1080 mesh of 10-pixel cells, AXI at 150 cycles and 70% ready | 0.5 triangles per clock | 0.596 | `make test TESTS=top_perf` |
 | Raster, four opaque full-screen layers, shader latency 40 | 14.4 pixels per clock | 15.66 | `make test TESTS=top_perf` |
-| Small triangles | 0.5 per clock | 0.698 | `make test TESTS=top_perf` |
+| Small triangles | 0.5 per clock | 0.686 | `make test TESTS=top_perf` |
 | Gap between non-empty tiles, shader latency 40 | at most 16 cycles | at most 1 | `make test TESTS=top_perf` |
-| Gap between non-empty tiles, shader latency 120 | at most 16 cycles | at most 7 | `make test TESTS=top_perf` |
+| Gap between non-empty tiles, shader latency 120 | at most 16 cycles | at most 8 | `make test TESTS=top_perf` |
+| Gap between non-empty tiles that load colour and depth, shader latency 40 | at most 16 cycles | at most 220 (mean 66.9) | `make test TESTS=top_load_gap` |
+| Gap between non-empty tiles that load colour and depth, shader latency 120 | at most 16 cycles | at most 173 (mean 48.9) | `make test TESTS=top_load_gap` |
+| Gap between non-empty tiles that load colour, shader latency 40 | at most 16 cycles | at most 146 (mean 54.2) | `make test TESTS=top_load_gap` |
 | Barycentric error against double precision | 2^-14 | 2^-23.6 | `make test TESTS=top_perf` |
 | Setup alone | 0.5 triangles per clock | 1.000 | `make test TESTS=setup` |
 | Binner walk | 4 bins per clock | 3.98 | `make test TESTS=binner` |
@@ -112,14 +121,17 @@ in `dv/known_issues.txt`.
 The resolve unit stores a tile's blocks in the order they drain, at 32 bytes per clock over
 back-to-back tiles. A tile that loads nothing takes its buffer as soon as the previous tile has
 drained, and is cleared block by block as the store reads the old blocks out, so the raster
-waits only at a block that has not been read out yet. At shader latency 120 the raster rate
-falls to 10.78 pixels per clock, because 128 groups in flight no longer cover the round trip
-(not a target). Tiles that load still wait for the whole previous tile, and their gap is not
-measured. 1x loads reach 27.1 B/clk in steady state, because a buffer's next load starts only
-after its previous tile is read out while the test's memory answers in 150 to 190 clocks.
-Scattered small triangles on 1920x1080 bin at 0.192 per clock against 0.5, because their 215
-bytes of list writes per triangle exceed the two ports' write capacity (`make test
-TESTS=top_perf`, listed as a known issue).
+waits only at a block that has not been read out yet. A tile of the same size that loads takes
+its buffer at the same point and issues its load at once. Its lines wait in the load line RAM
+until their block pair is read out, and its groups go a block row at a time as the rows land.
+Such tiles still open a gap of up to 220 cycles, because a tile's load starts only when the
+previous tile of its buffer has drained and its round trip is longer than the other buffer's
+tile takes to render. At shader latency 120 the raster rate falls to 10.66 pixels per clock,
+because 128 groups in flight no longer cover the round trip (not a target). 1x loads reach
+27.1 B/clk in steady state against the test memory's 150 to 190-clock answers. Scattered small
+triangles on 1920x1080 bin at 0.193 per clock against 0.5, because their 215 bytes of list
+writes per triangle exceed the two ports' write capacity (`make test TESTS=top_perf`). Each of
+these misses is listed as a known issue.
 
 ### Synthesis
 
@@ -127,12 +139,15 @@ Slack is at the slow corner and 3.125 ns, by ideal clocks with wires estimated f
 before any repair, and a negative figure fails the target. Synthesis also prints an estimate
 after buffering and placement, but the tables keep the stricter figure.
 
-The whole design (`make synth` at commit 81b38b3, 17 minutes and 10.8 GB) comes to 3.32 million
-cells, 635 thousand of them registers, area 638,803 um2, and misses by 177.4 ps. The failing
-paths are the resolve load's done FIFO counter behind the switch's read response register
-(-177.4 ps), the depth unit's blend FIFO read pointer behind the blend unit's ready (-128.7 ps)
-and the depth evaluation's wide sums (-113.4 ps). The layout estimate of the same run meets
-3.125 ns with 121 ps to spare.
+The whole design (`make synth` at commit b887986, 812 s of CPU time and 10.3 GB) comes to
+3.41 million cells, 648 thousand of them registers, area 711,828 um2, and misses by 323.5 ps before repair.
+Every failing endpoint is a read address pin of the tile buffer's colour RAM macros behind the
+resolve reader's line register, where one gate drives 32 macro pins unbuffered after 2.2 ns of
+lane placement and port selection. These paths came with the move from fakeregfile_128x64 to
+twice as many fakeregfile_64x64 macros that the router needed. The layout estimate of the same
+run meets 3.125 ns with 8 ps to spare. The run just before that move (55bc3c9 with the adder and
+pick fixes of 47164ed and 76bfb3a) met 3.125 ns by 7.4 ps before repair, after -177.4 ps at
+81b38b3.
 
 Each unit alone (`make synth SYNTH_TOP=dm_<unit>`), run on the unit's RTL as of the commit
 given:
@@ -141,18 +156,18 @@ given:
 |---|---|---|---|
 | dm_cmd | +647 ps | 20 k | 4e44dd5 |
 | dm_pa | +270 ps | 247 k | 090b26e |
-| dm_setup | +218 ps | 319 k | 090b26e |
-| dm_binner | +591 ps | 46 k | 090b26e |
+| dm_setup | +218 ps | 319 k | 14ed45a |
+| dm_binner | +591 ps | 46 k | 14ed45a |
 | dm_list_writer | +132 ps | 113 k | 4e44dd5, before the FIFO and arbiter changes |
 | dm_tile_sched | +392 ps | 22 k | 4e44dd5 |
 | dm_tile_fetch | +190 ps | 105 k | d206a20 |
 | dm_raster | +45 ps | 149 k | 08503c6 |
-| dm_depth | -173 ps | 266 k | c2613db |
+| dm_depth | +133 ps | 272 k | d3a2bdf |
 | dm_interp | +92 ps | 525 k | 08503c6 |
 | dm_scoreboard | +84 ps | 114 k | 32ea1d7 |
 | dm_tile_buffer | +877 ps | not recorded | 88cb44c |
 | dm_blend | +171 ps | 968 k | 090b26e |
-| dm_resolve | +53 ps | not recorded | 88cb44c, before the store's hand-off fix |
+| dm_resolve | +189 ps | 279 k | c1ac25e |
 | dm_mem_switch | +1090 ps | 85 k | 4e44dd5, before the ready change |
 | dm_regs | +1281 ps | not recorded | 4e44dd5 |
 
@@ -160,8 +175,12 @@ given:
 
 Each unit is laid out alone from `syn/config.mk` and `syn/constraints.sdc` (`make pnr
 PNR_TOP=dm_<unit>`), at WC and BC, and its routed netlist is proved equal to its RTL (`make
-pnr-eq PNR_TOP=dm_<unit>`). The interpolator is laid out at reduced size, with four pixels of
-arithmetic (`Pixels=4`) instead of sixteen. Slacks are in ps.
+pnr-eq PNR_TOP=dm_<unit>`). Four units are laid out at reduced size through parameters of their
+own RTL that keep every stage: the interpolator with four pixels of arithmetic (`Pixels=4`)
+instead of sixteen, blend with four lanes of arithmetic per bank word (`Lanes=4`) instead of
+sixteen, the tile buffer with one colour and one depth-stencil bank (`Banks=1`, 80 of its 320
+RAM macros) and the list writer with 128-word tail table banks (`TableWords=128`, 149 of its 389
+macros). Slacks are in ps.
 
 | Unit | Size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Equivalence | Commit |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -171,35 +190,59 @@ arithmetic (`Pixels=4`) instead of sixteen. Slacks are in ps.
 | dm_pa | full | 248,837 | 35,572 | +972.4 | +56.8 | +1806.0 | +22.1 | 0 | equal | 61ae893 |
 | dm_setup | full | 320,565 | 47,558 | +920.8 | +55.1 | +1909.9 | +20.3 | 0 | equal | 90a8816 |
 | dm_interp | `Pixels=4` | 194,531 | 30,327 | +35.3 | +26.3 | +1373.8 | +20.5 | 0 | equal | 790fa5f |
-| dm_tile_sched | full | 41,520 | 7,272 | +703.5 | -150.9 | +1666.1 | -78.1 | 325 | equal | 1953e58 |
-| dm_mem_switch | full | 85,091 | not reported | none | none | none | none | 3970 | equal | aa92ed0 |
-| dm_scoreboard | full | 153,946 | 29,636 | none | none | none | none | 2581 | equal | 790fa5f |
+| dm_tile_sched | full | 30,009 | 6,876 | +1376.8 | +38.4 | +1767.5 | +25.8 | 0 | equal | 347572f |
+| dm_mem_switch | full | 110,463 | 26,167 | +1430.7 | +28.3 | +1659.1 | +31.4 | 0 | equal | 347572f |
+| dm_scoreboard | full | 145,360 | 34,823 | +1289.8 | +42.1 | +1878.3 | +15.3 | 0 | equal | 347572f |
+| dm_tile_fetch | full | 141,042 | 46,594 | +1025.7 | +35.1 | +1864.9 | +18.9 | 0 | equal | 7403523 |
+| dm_tile_buffer | `Banks=1` | 77,765 | 27,381 | +1641.0 | +37.4 | +1748.0 | +35.3 | 0 | equal | 868c98e |
+| dm_list_writer | `TableWords=128` | 146,699 | 36,369 | +1334.6 | +37.3 | +2006.7 | +12.2 | 0 | equal | 868c98e |
+| dm_raster | full | 184,052 | 28,824 | +647.7 | +40.5 | +1914.1 | +12.1 | 0 | no verdict | baefb2b |
+| dm_blend | `Lanes=4` | 381,725 | 47,659 | +196.9 | +38.1 | +1461.2 | +11.6 | 0 | no verdict | 46fbd86 |
+| dm_resolve | full | 351,179 | 51,297 | +628.1 | +14.7 | +1560.2 | +4.9 | 0 | no verdict yet | 6a3d3bc |
+| dm_depth | full | not routed | none | none | none | none | none | none | not run | 6a3d3bc |
 
-Every net was routed in each unit. The tile scheduler, switch and scoreboard leave DRC
-violations on M4 beside their fakeregfile_128x64 macros, whose pins all sit on M4 along one
-edge, and extraction refuses the switch's and the scoreboard's shorts. The list writer, tile
-buffer, blend, tile fetcher, rasterizer, depth and resolve units have not been laid out. The
-binner, pa and setup rows are from before the whole-design timing fixes of those units.
+Every net was routed in each unit of the table but depth. The RAM wrapper tiles arrays from
+fakeregfile_64x64 and fakeregfile_32x46 only, because the router left spacing faults on M4
+beside every fakeregfile_128x64, whose power straps end 0.024 um from its pin ends. Input ports
+count their minimum delay from the unit's earliest register leaf after the clock tree is built
+(`syn/input_hold.tcl`), because in the chip they are driven by registers of neighbouring units
+on the same tree; timed from the ideal edge, hold repair ran out of buffers. The rows from the
+regs unit to the interpolator were made before both changes. The resolve unit's detailed routing
+needed more than 8.5 GB of virtual memory, and passed when that step was run again under 13 GB.
+The depth unit stops in global routing on congestion beside the RAM macros of its output FIFO to
+blend, in both of its attempts. The equivalence
+checker gave no verdict on the routed rasterizer (its time budget, then memory) and blend (no
+relation found between the two netlists' registers), and its run on the routed resolve unit had
+not finished when these figures were taken.
 
 The whole design's netlist leaves reset with every valid, ready, interrupt and AXI and APB
-handshake output known when it starts from unknown state (`make gate-reset`). The top-level
-`triangle` scene on gates (`make gate-triangle`) does not build here: the simulator's build of
-the 3.2 million-cell netlist runs out of memory.
+handshake output known when it starts from unknown state (`make gate-reset`), and it runs the
+top-level `triangle` scene like the RTL (`make gate-triangle`, 144 groups in 3160 cycles).
+One build of the 3.4 million-cell netlist does not fit in memory here, so the gate-level run
+cuts the netlist by unit into four parts, builds each on plain cell models written from the
+Liberty functions, and joins them in a generated C++ model behind the block's ports.
+`make gate-cells` checks every plain cell model against the kit's model, and `make
+gate-split-check` checks the join against one build of the whole binner netlist.
+Both ran on the netlist of `make synth` at commit b887986.
 
 ### Verification
 
-The figures below are from one run of `.ci/run` on a clean clone of commit 81b38b3 with an empty
-home folder, which took 27 minutes on 8 cores shared with other work. Now that every unit runs at
-the top level, CI aims at half an hour.
+The figures below are from one run of `.ci/run` on a clean clone of commit 6a3d3bc with an empty
+home folder, on 8 cores shared with layout runs, so its tests took 58 minutes where CI aims at
+half an hour. That run failed `make mutants` on two rows whose lines the changes of this round
+had rewritten (M008 and M028). Those rows left the table and two rows drawn in their place
+(M031, M032) were run alone and killed (`dv/mutants/README`). After that run, the commits change
+the mutant table, the documents, the known-issues text, a new resolve hand-off scene
+(`resolve_handoff_load`, run alone) and the watchdog budget of the long random scenes.
 
 | Check | Result | Make target |
 |---|---|---|
 | Lint | every file list clean with Verilator and slang | `make lint` |
-| Tests | 65 unit and top-level tests pass, besides the one known failure (`resolve_rate`) | `make test` |
+| Tests | 65 unit and top-level tests pass, besides the two known failures (`resolve_rate`, `top_load_gap`) | `make test` |
 | Elaboration | no latch, loop, undriven or multiply driven net | `make elab` |
-| Mutants | 25 killed, 3 proved equivalent, 2 waived, of 30 | `make mutants` |
+| Mutants | 23 killed, 3 proved equivalent, 2 waived in that run, and the two new rows killed, of 30 | `make mutants` |
 | Formal | scoreboard order and free list proved unbounded, whole scoreboard to depth 15, switch bounded wait proved unbounded; each property also runs in simulation, in Verilator and in four states | `make formal` |
-| Coverage | 97.7% of lines, 97.2% of branches, 36 of 36 cover points | `make test COVERAGE=yes`, `make coverage-report` |
+| Coverage | 97.9% of lines, 97.3% of branches, 36 of 36 cover points | `make test COVERAGE=yes`, `make coverage-report` |
 
 `doc/verification.rst` is the test plan.
 
@@ -208,14 +251,16 @@ the top level, CI aims at half an hour.
 Each line of `dv/known_issues.txt` is a failing test, a missed target, a missing feature or a
 weakness of the testbench, with its reason. The main ones:
 
-- The whole design misses 3.125 ns by 177.4 ps before repair, on two paths that cross a unit
-  boundary without a register and on the depth evaluation's wide sums, and dm_depth alone misses
-  by 173 ps.
-- Three units leave router DRC violations beside their register-file macros, seven units have
-  not been laid out, and the gate-level top-level test does not build here.
-- Tiles that load wait for the whole previous tile of their buffer, so their gap is far above
-  16 cycles (not measured), and 1x tile loads reach 27.1 B/clk against 32 in steady state.
-- Scattered small triangles on 1920x1080 bin at 0.192 per clock against 0.5, bound by list
+- The depth unit's layout stops in global routing on congestion beside the RAM macros of its
+  output FIFO to blend, and the routed rasterizer, blend and resolve units have no
+  equivalence verdict.
+- The whole design misses 3.125 ns by 323.5 ps before repair, on the tile buffer's RAM address
+  pins behind the resolve reader, where one gate drives 32 macro pins. Synthesis's own layout
+  estimate meets the clock by 8 ps.
+- Tiles that load open a gap of up to 220 cycles between non-empty tiles against 16, and 1x
+  tile loads reach 27.1 B/clk against 32 in steady state.
+- Scattered small triangles on 1920x1080 bin at 0.193 per clock against 0.5, bound by list
   write bandwidth.
-- The scoreboard's wait bound is checked only in simulation, and blended passes to one word run
-  at one per 10 clocks.
+- The scoreboard's wait bound is checked only in simulation, blended passes to one word run at
+  one per 10 clocks, and some unit testbenches leave a reach check to chance on seeds beyond
+  CI's.
