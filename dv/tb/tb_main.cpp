@@ -921,22 +921,34 @@ std::vector<dm::Vertex> mesh_rows(uint32_t width, uint32_t height, double cell, 
   return list;
 }
 
-// Four opaque full-screen layers. Tiles change only at the group port, so the gap counts from
-// the last group of one non-empty tile to the first group of the next.
-GroupStats measure_raster(Context& c, unsigned shader_latency, bool rate_judged) {
+// The tile gap scenes: four opaque full-screen layers over 256x256 in 32x32 tiles, behind a
+// shader that takes every group at once. The pass and each layer's draw state may be changed
+// before they go into the command stream.
+constexpr uint32_t kLayerSize = 256;
+constexpr uint16_t kLayers = 4;
+
+EnvConfig gap_config(const Context& c, unsigned shader_latency) {
   EnvConfig config = c.config;
   config.shader.ready = 1.0;
   config.shader.mean_latency = shader_latency;
-  Env env(c.argc, c.argv, config);
-  env.reset(8, true);
+  return config;
+}
+
+TestScene layer_scene(Context& c, const char* name, dm::PassState* pass,
+                      const std::function<void(dm::PassState&)>& edit_pass = nullptr,
+                      const std::function<void(dm::DrawState&)>& edit_state = nullptr) {
   TestScene t;
-  t.scene.name = "raster rate";
+  t.scene.name = name;
   t.scene.memory = dm::Memory(c.random.next() | 1);
   dm::SceneBuilder b(t.scene);
-  const uint32_t w = 256, h = 256;
-  b.pass_begin(rgba8_pass(c.random, 0, w, h));
-  for (uint16_t layer = 0; layer < 4; layer++) {
-    b.draw_state(plain_state(w, h, uint16_t(layer + 1)));
+  const uint32_t w = kLayerSize, h = kLayerSize;
+  *pass = rgba8_pass(c.random, 0, w, h);
+  if (edit_pass) edit_pass(*pass);
+  b.pass_begin(*pass);
+  for (uint16_t layer = 0; layer < kLayers; layer++) {
+    dm::DrawState state = plain_state(w, h, uint16_t(layer + 1));
+    if (edit_state) edit_state(state);
+    b.draw_state(state);
     const uint32_t base = 4 * layer;
     const dm::Vertex v0 = vertex_at(base, 0, 0, w, h), v1 = vertex_at(base + 1, w, 0, w, h);
     const dm::Vertex v2 = vertex_at(base + 2, 0, h, w, h), v3 = vertex_at(base + 3, w, h, w, h);
@@ -944,6 +956,30 @@ GroupStats measure_raster(Context& c, unsigned shader_latency, bool rate_judged)
     t.options.meshes.push_back({uint16_t(layer + 1), w, h, 0, 0, w, h, 1});
   }
   b.pass_end();
+  return t;
+}
+
+// The layer scene with an environment of its own, out of reset
+struct LayerScene {
+  LayerScene(Context& c, const EnvConfig& config, const char* name,
+             const std::function<void(dm::PassState&)>& edit_pass = nullptr,
+             const std::function<void(dm::DrawState&)>& edit_state = nullptr)
+      : env(c.argc, c.argv, config) {
+    env.reset(8, true);
+    test = layer_scene(c, name, &pass, edit_pass, edit_state);
+  }
+
+  Env env;
+  TestScene test;
+  dm::PassState pass;
+};
+
+// Tiles change only at the group port, so the gap counts from the last group of one non-empty
+// tile to the first group of the next
+GroupStats measure_raster(Context& c, unsigned shader_latency, bool rate_judged) {
+  LayerScene layers(c, gap_config(c, shader_latency), "raster rate");
+  Env& env = layers.env;
+  TestScene& t = layers.test;
   SceneRun run(env, t.scene, t.options);
   run.run();
   const GroupStats& g = run.groups();
@@ -1065,42 +1101,54 @@ constexpr double kResolveRate = 32.0;
 // every tile and the memory at its usual latency and ready. The layers write neither alpha nor
 // depth, so the stored surfaces hold every loaded alpha byte and depth word and the image check
 // catches a load that lands wrong.
-GroupStats measure_load_gap(Context& c, unsigned shader_latency, bool depth) {
-  EnvConfig config = c.config;
-  config.shader.ready = 1.0;
-  config.shader.mean_latency = shader_latency;
-  Env env(c.argc, c.argv, config);
-  env.reset(8, true);
-  TestScene t;
-  t.scene.name = "load gap";
-  t.scene.memory = dm::Memory(c.random.next() | 1);
-  dm::SceneBuilder b(t.scene);
-  const uint32_t w = 256, h = 256;
-  dm::PassState pass = rgba8_pass(c.random, 0, w, h);
+// Colour, and depth when asked, loaded in every tile of the layer scene. The layers write
+// neither alpha nor depth.
+void load_layers(dm::PassState& pass, bool depth) {
   pass.target[0].load_op = dm::LOAD_LOAD;
-  if (depth) {
-    pass.depth.enable = true;
-    pass.depth.load_op = dm::LOAD_LOAD;
-    pass.depth.store_op = dm::DEPTH_STORE_STORE;
-    pass.depth.base = kDepthBase;
-    pass.depth.pitch = w * 4;
+  if (!depth) return;
+  pass.depth.enable = true;
+  pass.depth.load_op = dm::LOAD_LOAD;
+  pass.depth.store_op = dm::DEPTH_STORE_STORE;
+  pass.depth.base = kDepthBase;
+  pass.depth.pitch = pass.width * 4;
+}
+
+void keep_loaded(dm::DrawState& state, bool depth) {
+  state.be.blend[0].write_mask = 0x7;
+  state.be.depth_test = depth;
+  state.be.depth_write = false;
+  state.be.depth_func = dm::CMP_ALWAYS;
+}
+
+// Loaded bytes that no layer writes must be stored as they were in memory, whatever the model
+// says, so this check does not rest on the model's loads
+void check_loads_kept(Env& env, const dm::Memory& before, const dm::PassState& pass) {
+  uint64_t alpha_wrong = 0, depth_wrong = 0;
+  for (uint32_t y = 0; y < pass.height; y++) {
+    for (uint32_t x = 0; x < pass.width; x++) {
+      const uint64_t alpha = pass.target[0].base + uint64_t(y) * pass.target[0].pitch + 4 * x + 3;
+      if (env.memory.read8(alpha) != before.read8(alpha)) alpha_wrong++;
+      const uint64_t word = pass.depth.base + uint64_t(y) * pass.depth.pitch + 4 * x;
+      if (pass.depth.enable && env.memory.read32(word) != before.read32(word)) depth_wrong++;
+    }
   }
-  b.pass_begin(pass);
-  const unsigned layers = 4;
-  for (uint16_t layer = 0; layer < layers; layer++) {
-    dm::DrawState state = plain_state(w, h, uint16_t(layer + 1));
-    state.be.blend[0].write_mask = 0x7;
-    state.be.depth_test = depth;
-    state.be.depth_write = false;
-    state.be.depth_func = dm::CMP_ALWAYS;
-    b.draw_state(state);
-    const uint32_t base = 4 * layer;
-    const dm::Vertex v0 = vertex_at(base, 0, 0, w, h), v1 = vertex_at(base + 1, w, 0, w, h);
-    const dm::Vertex v2 = vertex_at(base + 2, 0, h, w, h), v3 = vertex_at(base + 3, w, h, w, h);
-    b.draw(dm::TOPO_TRI_LIST, {v0, v1, v2, v2, v1, v3});
-    t.options.meshes.push_back({uint16_t(layer + 1), w, h, 0, 0, w, h, 1});
+  if (alpha_wrong || depth_wrong) {
+    Errors::report("loads stored back wrong: %llu alpha bytes and %llu depth words differ from "
+                   "the memory before the pass",
+                   (unsigned long long)alpha_wrong, (unsigned long long)depth_wrong);
   }
-  b.pass_end();
+}
+
+GroupStats measure_load_gap(Context& c, unsigned shader_latency, bool depth) {
+  LayerScene layers(
+      c, gap_config(c, shader_latency), "load gap",
+      [depth](dm::PassState& pass) { load_layers(pass, depth); },
+      [depth](dm::DrawState& state) { keep_loaded(state, depth); });
+  Env& env = layers.env;
+  const EnvConfig& config = env.config;
+  TestScene& t = layers.test;
+  const dm::PassState& pass = layers.pass;
+  const uint32_t w = kLayerSize, h = kLayerSize;
   const uint64_t loads_before = env.axi.reads[dm::CLIENT_LOAD];
   const uint64_t stores_before = env.axi.writes[dm::CLIENT_STORE];
 
@@ -1171,23 +1219,7 @@ GroupStats measure_load_gap(Context& c, unsigned shader_latency, bool depth) {
   const GroupStats& g = run.groups();
   const char* what = depth ? "colour and depth" : "colour";
 
-  // Loaded bytes that no layer writes must be stored as they were in memory, whatever the model
-  // says, so this check does not rest on the model's loads
-  const dm::Memory& before = t.scene.memory;
-  uint64_t alpha_wrong = 0, depth_wrong = 0;
-  for (uint32_t y = 0; y < h; y++) {
-    for (uint32_t x = 0; x < w; x++) {
-      const uint64_t alpha = pass.target[0].base + uint64_t(y) * pass.target[0].pitch + 4 * x + 3;
-      if (env.memory.read8(alpha) != before.read8(alpha)) alpha_wrong++;
-      const uint64_t word = pass.depth.base + uint64_t(y) * pass.depth.pitch + 4 * x;
-      if (depth && env.memory.read32(word) != before.read32(word)) depth_wrong++;
-    }
-  }
-  if (alpha_wrong || depth_wrong) {
-    Errors::report("loads stored back wrong: %llu alpha bytes and %llu depth words differ from "
-                   "the memory before the pass",
-                   (unsigned long long)alpha_wrong, (unsigned long long)depth_wrong);
-  }
+  check_loads_kept(env, t.scene.memory, pass);
 
   // What memory allows. Loads take the two R channels and stores the two W channels, 32 bytes
   // a beat each, with a beat offered or taken at the memory model's rates.
