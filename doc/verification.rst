@@ -235,11 +235,12 @@ surfaces of valid passes, and list writes only their rings.
        latencies 40 and 120, the front end on up to four bins and on a 1920x1080 mesh, list
        bytes per triangle, and scattered triangles on 1920x1080 (printed)
    * - ``load_gap``
-     - The tile gap of the ``perf`` scene with every 32x32 tile loading colour and depth
-       (shader latencies 40 and 120) and colour alone (40), judged against 16 cycles. It
-       prints the bytes per tile against what the ports and the resolve unit can move, and
-       each tile's wait, load and landing times. The layers write neither alpha nor depth, so
-       the stored surfaces are compared with the model and with memory as it was before the pass
+     - The tile gap of the ``perf`` scene with every 32x32 tile loading colour and depth, and
+       colour alone, each at shader latencies 40 and 120, and every one of the four judged
+       against 16 cycles. It prints the maximum and mean gap of each, the bytes per tile
+       against what the ports and the resolve unit can move, and each tile's wait, load and
+       landing times. The layers write neither alpha nor depth, so the stored surfaces are
+       compared with the model and with memory as it was before the pass
    * - ``long_random``, ``long_backpressure``, ``long_reorder``
      - Long random runs, declared only with ``LONG=yes``
 

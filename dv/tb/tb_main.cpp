@@ -1287,20 +1287,36 @@ GroupStats measure_load_gap(Context& c, unsigned shader_latency, bool depth) {
   return g;
 }
 
+// Gap between consecutive non-empty tiles, in raster cycles
+constexpr uint64_t kTileGapTarget = 16;
+
 void test_load_gap(Context& c) {
+  struct Setting {
+    unsigned latency;
+    bool depth;
+  };
+  // Colour alone at 120 comes last, so the first three keep the scenes they had before it
+  const Setting settings[] = {{kRasterShaderLatency, true},
+                              {kSlowShaderLatency, true},
+                              {kRasterShaderLatency, false},
+                              {kSlowShaderLatency, false}};
   std::string missed;
-  for (const unsigned latency : {kRasterShaderLatency, kSlowShaderLatency}) {
-    const GroupStats g = measure_load_gap(c, latency, true);
-    if (g.max_tile_gap > 16) {
-      missed += strprintf("%stile gap loading colour and depth at shader latency %u",
-                          missed.empty() ? "" : ", ", latency);
+  std::string summary;
+  for (const Setting& setting : settings) {
+    const GroupStats g = measure_load_gap(c, setting.latency, setting.depth);
+    const char* what = setting.depth ? "colour and depth" : "colour";
+    const double mean = g.tile_changes ? double(g.gap_sum) / double(g.tile_changes) : 0.0;
+    const bool met = g.tile_changes > 0 && g.max_tile_gap <= kTileGapTarget;
+    summary += strprintf("\n  %-16s at shader latency %3u: max %4llu, mean %6.1f, %s", what,
+                         setting.latency, (unsigned long long)g.max_tile_gap, mean,
+                         met ? "met" : "missed");
+    if (!met) {
+      missed += strprintf("%stile gap loading %s at shader latency %u", missed.empty() ? "" : ", ",
+                          what, setting.latency);
     }
   }
-  const GroupStats g = measure_load_gap(c, kRasterShaderLatency, false);
-  if (g.max_tile_gap > 16) {
-    missed += strprintf("%stile gap loading colour at shader latency %u",
-                        missed.empty() ? "" : ", ", kRasterShaderLatency);
-  }
+  Errors::note("perf: tile gap on tiles that load, target at most %llu cycles:%s",
+               (unsigned long long)kTileGapTarget, summary.c_str());
   if (!missed.empty()) Errors::report("perf: targets missed: %s", missed.c_str());
 }
 

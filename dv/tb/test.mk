@@ -61,8 +61,9 @@ $(eval $(call top_test,reorder,1 2))
 $(eval $(call top_test,perf,1))
 top_perf_TIMEOUT := 1200
 
-# The tile gap again with the colour target and depth loaded in every tile
+# The tile gap again with the colour target, and with colour and depth, loaded in every tile
 $(eval $(call top_test,load_gap,1))
+top_load_gap_TIMEOUT := 900
 
 # Long runs, declared only with LONG=yes because make test runs every declared test: a 3840x2160
 # pass, partial renders at 4x and the long random scenes, one set with back-pressure and the
