@@ -224,12 +224,16 @@ void AxiMemory::clock(uint64_t cycle, const AxiManagerPins manager[kAxiPorts],
 
 void AxiMemory::next_outputs(uint64_t cycle, unsigned p, AxiSubordinatePins& out) {
   Port& port = ports_[p];
+  // The draws are made whether or not the write path stalls, so a run without stalls keeps
+  // its sequence
+  const bool stalled = config_.write_stall_period > 0 &&
+                       cycle % config_.write_stall_period < config_.write_stall;
   out.awready = random_.chance(config_.ready);
-  out.wready = random_.chance(config_.ready);
+  out.wready = random_.chance(config_.ready) && !stalled;
   out.arready = random_.chance(config_.ready);
 
   // Write response: a random one of those due
-  if (port.offered_b < 0 && random_.chance(config_.response)) {
+  if (port.offered_b < 0 && random_.chance(config_.response) && !stalled) {
     std::vector<int> due;
     for (size_t k = 0; k < port.awaiting_response.size(); k++) {
       if (port.awaiting_response[k].due <= cycle) due.push_back(int(k));

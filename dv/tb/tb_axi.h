@@ -19,6 +19,10 @@ struct AxiConfig {
   unsigned jitter = 24;     // random extra cycles per transaction, so IDs complete out of order
   double ready = 0.7;       // chance of AWREADY, WREADY and ARREADY in each cycle
   double response = 0.9;    // chance that a due response is offered in a cycle
+  // Slow write path: WREADY is low and no write response is offered in the first write_stall
+  // cycles of every write_stall_period
+  unsigned write_stall = 0;
+  unsigned write_stall_period = 0;
   // Expected AXI_ATTR fields on every transaction
   uint8_t arcache = 0;
   uint8_t awcache = 0;

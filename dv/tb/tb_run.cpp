@@ -855,4 +855,185 @@ void SceneRun::check() {
   }
 }
 
+// Tile loads and stores at the ports
+
+ResolveTraffic::~ResolveTraffic() { detach(); }
+
+void ResolveTraffic::add_pass(unsigned n, const dm::PassState& pass,
+                              const std::vector<uint16_t>& draw_ids) {
+  passes_[n] = pass;
+  for (const uint16_t id : draw_ids) pass_of_draw_[id] = n;
+  uint32_t tile_w = 32, tile_h = 32;
+  tile_extent(pass.tile_size, &tile_w, &tile_h);
+  for (const dm::TargetConfig& target : pass.target) {
+    if (!target.enable) continue;
+    const uint32_t bytes = target.format == dm::FMT_RGBA16F ? 8 : 4;
+    surfaces_.push_back({n, target.base, target.pitch, bytes, pass.height, tile_w, tile_h});
+  }
+  if (pass.depth.enable) {
+    surfaces_.push_back({n, pass.depth.base, pass.depth.pitch, 4, pass.height, tile_w, tile_h});
+  }
+}
+
+void ResolveTraffic::attach() {
+  auto inner_cycle = env_.on_cycle;
+  env_.on_cycle = [this, inner_cycle] {
+    if (inner_cycle) inner_cycle();
+    on_cycle();
+  };
+  auto inner_group = env_.shader.on_group;
+  env_.shader.on_group = [this, inner_group](uint64_t cycle, uint64_t sequence,
+                                             const GroupPins& group) {
+    if (inner_group) inner_group(cycle, sequence, group);
+    on_group(cycle, group);
+  };
+  attached_ = true;
+}
+
+// SceneRun clears the hooks when it ends, so only a recorder that outlives its run has any left
+void ResolveTraffic::detach() {
+  if (!attached_) return;
+  env_.on_cycle = nullptr;
+  env_.shader.on_group = nullptr;
+  attached_ = false;
+}
+
+ResolveTraffic::Placement ResolveTraffic::place(uint64_t addr) const {
+  for (const Surface& s : surfaces_) {
+    if (addr < s.base || addr >= s.base + uint64_t(s.height) * s.pitch) continue;
+    const uint64_t offset = addr - s.base;
+    const uint64_t y = offset / s.pitch;
+    const uint64_t x = offset % s.pitch / s.bytes_per_pixel;
+    Placement placement;
+    placement.tile = (uint64_t(s.pass) << 40) | ((y / s.tile_h) << 16) | (x / s.tile_w);
+    placement.pair = unsigned(y % s.tile_h / 8 * (s.tile_w / 16) + x % s.tile_w / 16);
+    return placement;
+  }
+  return Placement();
+}
+
+ResolveTraffic::Tile& ResolveTraffic::tile_of(uint64_t key) {
+  Tile& tile = tiles_[key];
+  tile.key = key;
+  const auto pass = passes_.find(unsigned(key >> 40));
+  if (pass != passes_.end()) tile.tile_size = pass->second.tile_size;
+  return tile;
+}
+
+void ResolveTraffic::on_cycle() {
+  const uint64_t cycle = env_.cycle();
+  for (unsigned p = 0; p < kAxiPorts; p++) {
+    const AxiManagerPins& out = env_.axi_out[p];
+    const AxiSubordinatePins& in = env_.axi_in[p];
+
+    // Addresses first, because a W beat may come with its own AW
+    if (out.arvalid && ar_since_[p] == kNever) ar_since_[p] = cycle;
+    if (out.awvalid && aw_since_[p] == kNever) aw_since_[p] = cycle;
+    const uint64_t ar_since = ar_since_[p], aw_since = aw_since_[p];
+    if (out.arvalid && in.arready) ar_since_[p] = kNever;
+    if (out.awvalid && in.awready) aw_since_[p] = kNever;
+    if (out.arvalid && in.arready && (out.arid >> 8) == dm::CLIENT_LOAD) {
+      Line line;
+      line.addr = out.araddr & ~uint64_t(63);
+      line.requested = ar_since;
+      line.issued = cycle;
+      const Placement placement = place(line.addr);
+      line.tile = placement.tile;
+      line.pair = placement.pair;
+      if (line.tile != kNever) tile_of(line.tile).loads.push_back(loads_.size());
+      read_of_id_[(p << 11) | out.arid] = loads_.size();
+      loads_.push_back(line);
+      loads_in_flight_++;
+    }
+    if (out.awvalid && in.awready) {
+      if ((out.awid >> 8) == dm::CLIENT_STORE) {
+        Line line;
+        line.addr = out.awaddr & ~uint64_t(63);
+        line.requested = aw_since;
+        line.issued = cycle;
+        const Placement placement = place(line.addr);
+        line.tile = placement.tile;
+        line.pair = placement.pair;
+        if (line.tile != kNever) tile_of(line.tile).stores.push_back(stores_.size());
+        write_of_id_[(p << 11) | out.awid] = stores_.size();
+        write_order_[p].push_back(int64_t(stores_.size()));
+        stores_.push_back(line);
+      } else {
+        write_order_[p].push_back(-1);
+      }
+    }
+
+    // Data and responses
+    if (out.wvalid && in.wready && !write_order_[p].empty()) {
+      if (++write_beats_[p] == 2) {
+        const int64_t store = write_order_[p].front();
+        if (store >= 0) stores_[size_t(store)].written = cycle;
+        write_order_[p].pop_front();
+        write_beats_[p] = 0;
+      }
+    }
+    if (in.rvalid && out.rready && in.rlast) {
+      const auto found = read_of_id_.find((p << 11) | in.rid);
+      if (found != read_of_id_.end()) {
+        loads_[found->second].done = cycle;
+        read_of_id_.erase(found);
+        loads_in_flight_--;
+        loads_landed_++;
+      }
+    }
+    if (in.bvalid && out.bready) {
+      const auto found = write_of_id_.find((p << 11) | in.bid);
+      if (found != write_of_id_.end()) {
+        stores_[found->second].done = cycle;
+        write_of_id_.erase(found);
+      }
+    }
+  }
+}
+
+void ResolveTraffic::on_group(uint64_t cycle, const GroupPins& group) {
+  const auto pass = pass_of_draw_.find(group.draw_id);
+  if (pass == pass_of_draw_.end()) return;
+  uint32_t tile_w = 32, tile_h = 32;
+  tile_extent(passes_[pass->second].tile_size, &tile_w, &tile_h);
+  const uint64_t key = (uint64_t(pass->second) << 40) | (uint64_t(8u * group.block_y / tile_h) << 16) |
+                       (8u * group.block_x / tile_w);
+  Tile& tile = tile_of(key);
+  tile.buffer = group.buffer;
+  tile.group_first = std::min(tile.group_first, cycle);
+  tile.group_last = std::max(tile.group_last, cycle);
+}
+
+std::vector<const ResolveTraffic::Tile*> ResolveTraffic::tiles_by_first_group() const {
+  std::vector<const Tile*> order;
+  for (const auto& entry : tiles_) {
+    if (entry.second.group_first != kNever) order.push_back(&entry.second);
+  }
+  std::sort(order.begin(), order.end(),
+            [](const Tile* a, const Tile* b) { return a->group_first < b->group_first; });
+  return order;
+}
+
+std::vector<const ResolveTraffic::Tile*> ResolveTraffic::previous_in_buffer(
+    const std::vector<const Tile*>& order) const {
+  std::vector<const Tile*> previous(order.size(), nullptr);
+  const Tile* last[2] = {nullptr, nullptr};
+  for (size_t k = 0; k < order.size(); k++) {
+    const int buffer = order[k]->buffer & 1;
+    previous[k] = last[buffer];
+    last[buffer] = order[k];
+  }
+  return previous;
+}
+
+uint64_t ResolveTraffic::pair_written(const Tile& tile, unsigned pair) const {
+  uint64_t written = kNever;
+  for (const size_t k : tile.stores) {
+    const Line& line = stores_[k];
+    if (line.pair != pair) continue;
+    written = written == kNever ? line.written : std::max(written, line.written);
+  }
+  return written;
+}
+
 }  // namespace tb

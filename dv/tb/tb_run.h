@@ -3,6 +3,7 @@
 
 #include <array>
 #include <cstdint>
+#include <deque>
 #include <map>
 #include <string>
 #include <tuple>
@@ -134,5 +135,98 @@ void write_shares(Env& env, const uint32_t share[5]);
 
 // Width and height of a tile size in pixels
 void tile_extent(uint8_t tile_size, uint32_t* width, uint32_t* height);
+
+// Tile loads and stores as seen at the AXI ports and the group port
+
+constexpr uint64_t kNever = ~uint64_t(0);
+
+class ResolveTraffic {
+ public:
+  // One line of a load (client 3 read) or a store (client 4 write). For a load, issued is the
+  // AR handshake and done the last R beat; for a store, issued is the AW handshake, written the
+  // last W beat and done the B response. A transfer that never finished keeps kNever.
+  struct Line {
+    uint64_t addr = 0;
+    uint64_t requested = kNever;  // first cycle of ARVALID or AWVALID
+    uint64_t issued = kNever;
+    uint64_t written = kNever;
+    uint64_t done = kNever;
+    uint64_t tile = kNever;
+    unsigned pair = 0;
+  };
+
+  // Per tile, keyed by pass << 40 | ty << 16 | tx
+  struct Tile {
+    uint64_t key = 0;
+    int buffer = -1;
+    uint8_t tile_size = dm::TILE_32X32;
+    uint64_t group_first = kNever;
+    uint64_t group_last = 0;
+    std::vector<size_t> loads;   // indices into loads()
+    std::vector<size_t> stores;  // indices into stores()
+  };
+
+  explicit ResolveTraffic(Env& env) : env_(env) {}
+  ~ResolveTraffic();
+
+  // The surfaces and draws of pass n, so that lines and groups find their tile. Passes must
+  // not share surface bytes.
+  void add_pass(unsigned n, const dm::PassState& pass, const std::vector<uint16_t>& draw_ids);
+  // Chains onto the AXI, cycle and group hooks; call after SceneRun::start
+  void attach();
+  void detach();
+
+  const std::vector<Line>& loads() const { return loads_; }
+  const std::vector<Line>& stores() const { return stores_; }
+  const std::map<uint64_t, Tile>& tiles() const { return tiles_; }
+  // Tiles with groups in the order of their first group
+  std::vector<const Tile*> tiles_by_first_group() const;
+  // For each of those tiles, the one before it in its buffer, or nullptr
+  std::vector<const Tile*> previous_in_buffer(const std::vector<const Tile*>& order) const;
+  // Load reads in flight and load lines landed so far
+  size_t loads_in_flight() const { return loads_in_flight_; }
+  uint64_t loads_landed() const { return loads_landed_; }
+
+  // The last W beat of a pair's stores in a tile, kNever when it has none or one is unwritten
+  uint64_t pair_written(const Tile& tile, unsigned pair) const;
+
+ private:
+  struct Surface {
+    unsigned pass = 0;
+    uint64_t base = 0;
+    uint32_t pitch = 0;
+    uint32_t bytes_per_pixel = 4;
+    uint32_t height = 0;
+    uint32_t tile_w = 32;
+    uint32_t tile_h = 32;
+  };
+  struct Placement {
+    uint64_t tile = kNever;
+    unsigned pair = 0;
+  };
+
+  Placement place(uint64_t addr) const;
+  Tile& tile_of(uint64_t key);
+  void on_address(const AxiEvent& event);
+  void on_cycle();
+  void on_group(uint64_t cycle, const GroupPins& group);
+
+  Env& env_;
+  bool attached_ = false;
+  std::vector<Surface> surfaces_;
+  std::map<uint16_t, unsigned> pass_of_draw_;
+  std::map<unsigned, dm::PassState> passes_;
+  std::vector<Line> loads_;
+  std::vector<Line> stores_;
+  std::map<uint64_t, Tile> tiles_;
+  std::map<uint32_t, size_t> read_of_id_;   // port << 11 | AXI ID
+  std::map<uint32_t, size_t> write_of_id_;
+  std::deque<int64_t> write_order_[kAxiPorts];  // store index, or -1 for another client
+  unsigned write_beats_[kAxiPorts] = {};
+  uint64_t ar_since_[kAxiPorts] = {kNever, kNever};
+  uint64_t aw_since_[kAxiPorts] = {kNever, kNever};
+  size_t loads_in_flight_ = 0;
+  uint64_t loads_landed_ = 0;
+};
 
 }  // namespace tb
