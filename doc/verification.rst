@@ -29,8 +29,15 @@ port checker holds the AXI, APB, vertex and group handshake rules and the reset 
 C++ side models the two AXI slaves (150-cycle latency with jitter, so responses come out of
 order, and random ready), the vertex source and the shader. The shader answers each group after
 a random latency with its beats in random target order, and in some scenes holds groups back
-and returns overlapping ones newest first. One binary holds every scene, and ``+test=NAME``
-picks one.
+and returns overlapping ones newest first. Some scenes give the memory a slow write path, in
+which WREADY is low and no B response is offered for the first part of every period (for
+example 2000 of every 4000 cycles). One binary holds every scene, and ``+test=NAME`` picks one.
+
+The load scenes also record the resolve unit's traffic at the ports. Each load read (client 3)
+and store write (client 4) is placed in its pass, tile and block pair by its address, with the
+cycles of its address, its last data beat and its response. The group port gives each tile's
+buffer and its first and last group. Their reach checks are built from these records alone,
+so they look at nothing inside the block.
 
 Reference model
 ---------------
@@ -241,6 +248,29 @@ surfaces of valid passes, and list writes only their rings.
        against what the ports and the resolve unit can move, and each tile's wait, load and
        landing times. The layers write neither alpha nor depth, so the stored surfaces are
        compared with the model and with memory as it was before the pass
+   * - ``load_ahead``
+     - The ``load_gap`` scene loading colour and depth behind a memory at 190 cycles and 70%
+       ready. It fails unless some tile reads a load line before the last store request of the
+       previous tile of its buffer, and prints how many read before that tile's last group
+   * - ``load_slow_write``
+     - The same scene behind a slow write path (W and B stalled for 1500 to 2500 of every 4000
+       cycles). A load line that lands before the store of its block pair in the buffer's
+       previous tile has been written must wait in the load line RAM. The test fails unless
+       128 such lines, the RAM's size, are waiting at one time
+   * - ``load_job_boundary``
+     - Two loaded passes on one set of surfaces, with partial renders in both and a slow write
+       path, so every job loads what the job before it stored. Every load of a line that was
+       stored before must be requested after the B response of that store and of every store
+       issued before it, as the resolve unit's job order requires. It fails unless some line
+       is loaded after a store
+   * - ``load_sizes``
+     - Four loaded passes of 128x64 in 32x32, 32x16 and 16x16 tiles (the two smaller ones in
+       random order) and 32x32 again, with a second target in the smaller tiles. It fails
+       unless a loaded tile follows a larger tile in its buffer and another a smaller one
+   * - ``reset_load``
+     - Reset together in the loaded ``load_gap`` scene, once with load reads in flight and once
+       with load lines landed behind a stalled store, each followed by a whole loaded frame
+       checked against the model and against memory before it
    * - ``long_random``, ``long_backpressure``, ``long_reorder``
      - Long random runs, declared only with ``LONG=yes``
 
@@ -294,7 +324,21 @@ Corner cases
    * - Next tile of a buffer reaching a block before the previous tile's store has read it
      - ``resolve``, ``top_handoff``
    * - Loaded colour and depth that come back wrong
-     - ``top_load_gap``, ``top_tile_targets``
+     - ``top_load_gap``, ``top_tile_targets``, every ``top_load_*`` test
+   * - A tile's load read while the buffer's previous tile is still stored
+     - ``top_load_ahead`` (fails unless a tile reads a load line before that tile's last store
+       request)
+   * - The load line RAM full behind a stalled store
+     - ``top_load_slow_write`` (fails unless 128 landed lines wait on the store at one time)
+   * - A job loading lines that the job before it stored
+     - ``top_load_job_boundary`` (fails unless a line is loaded after its store, and on any load
+       requested before the B response of a store issued before the line's own)
+   * - Tile sizes changing in one buffer with loads
+     - ``top_load_sizes`` (fails unless a loaded tile follows a larger and another a smaller
+       tile in its buffer)
+   * - Reset while tiles load
+     - ``top_reset_load`` (fails unless load reads are in flight, or lines have landed behind
+       the stalled store, at the reset)
    * - Reset in traffic, random power-up contents of tables and RAMs
      - ``cmd``, ``pa``, ``list_writer``, ``mem_switch``, ``top_reset_together``,
        ``top_reset_quiesce``, ``top_rand_init``

@@ -1320,6 +1320,326 @@ void test_load_gap(Context& c) {
   if (!missed.empty()) Errors::report("perf: targets missed: %s", missed.c_str());
 }
 
+// Tile loads against the stores and tiles around them
+
+// Lines of the resolve unit's load line RAM
+constexpr uint64_t kLoadLines = 128;
+
+uint64_t first_issued(const ResolveTraffic& traffic, const std::vector<size_t>& lines,
+                      bool load) {
+  uint64_t first = kNever;
+  for (const size_t k : lines) {
+    first = std::min(first, (load ? traffic.loads() : traffic.stores())[k].issued);
+  }
+  return first;
+}
+
+uint64_t last_issued(const ResolveTraffic& traffic, const std::vector<size_t>& lines) {
+  uint64_t last = 0;
+  for (const size_t k : lines) last = std::max(last, traffic.stores()[k].issued);
+  return last;
+}
+
+// One scene with the recorder on its ports, from start to its end checks
+void run_recorded(SceneRun& run, ResolveTraffic& traffic) {
+  run.prepare();
+  for (const dm::PassResult& pass : run.expected().passes) {
+    if (!pass.valid) Errors::report("the model refuses a pass of the scene");
+  }
+  std::map<unsigned, std::vector<uint16_t>> draws;
+  for (const dm::TriangleResult& triangle : run.expected().triangles) {
+    draws[triangle.id.pass].push_back(triangle.id.draw_id);
+  }
+  for (size_t n = 0; n < run.expected().passes.size(); n++) {
+    traffic.add_pass(unsigned(n), run.expected().passes[n].state, draws[unsigned(n)]);
+  }
+  run.start();
+  traffic.attach();
+  run.run_to_idle();
+  run.check();
+  print_stats(run);
+  expect_traffic(run);
+}
+
+void test_load_ahead(Context& c) {
+  EnvConfig config = gap_config(c, kRasterShaderLatency);
+  config.axi.latency = 190;
+  LayerScene layers(
+      c, config, "load ahead", [](dm::PassState& pass) { load_layers(pass, true); },
+      [](dm::DrawState& state) { keep_loaded(state, true); });
+  SceneRun run(layers.env, layers.test.scene, layers.test.options);
+  ResolveTraffic traffic(layers.env);
+  run_recorded(run, traffic);
+  check_loads_kept(layers.env, layers.test.scene.memory, layers.pass);
+
+  // Tiles whose first load read comes before the last store request of the buffer's previous
+  // tile, and before its last group
+  const auto order = traffic.tiles_by_first_group();
+  const auto previous = traffic.previous_in_buffer(order);
+  unsigned followers = 0, before_store = 0, before_group = 0;
+  double lead = 0;
+  for (size_t k = 0; k < order.size(); k++) {
+    if (!previous[k] || order[k]->loads.empty() || previous[k]->stores.empty()) continue;
+    followers++;
+    const uint64_t load = first_issued(traffic, order[k]->loads, true);
+    const uint64_t store = last_issued(traffic, previous[k]->stores);
+    if (load < store) {
+      before_store++;
+      lead += double(store - load);
+    }
+    if (load < previous[k]->group_last) before_group++;
+  }
+  const GroupStats& g = run.groups();
+  Errors::note("load ahead: of %u tiles after another in their buffer, %u read their first load "
+               "line before the last store request of that tile (by %.1f cycles on average) and "
+               "%u before its last group; tile gap at most %llu, mean %.1f (not judged here)",
+               followers, before_store, before_store ? lead / before_store : 0.0, before_group,
+               (unsigned long long)g.max_tile_gap,
+               g.tile_changes ? double(g.gap_sum) / double(g.tile_changes) : 0.0);
+  if (before_store == 0) {
+    Errors::report("the scene does not reach its case: no tile reads its load before the "
+                   "previous tile of its buffer has finished storing");
+  }
+}
+
+// Lines landed while the store of their block pair in the buffer's previous tile was not yet
+// written, at the worst cycle. Such lines can only wait in the load line RAM.
+uint64_t peak_waiting_lines(const ResolveTraffic& traffic, uint64_t* at) {
+  const auto order = traffic.tiles_by_first_group();
+  const auto previous = traffic.previous_in_buffer(order);
+  std::vector<std::pair<uint64_t, int>> events;
+  for (size_t k = 0; k < order.size(); k++) {
+    if (!previous[k]) continue;
+    for (const size_t n : order[k]->loads) {
+      const ResolveTraffic::Line& line = traffic.loads()[n];
+      if (line.done == kNever) continue;
+      const uint64_t written = traffic.pair_written(*previous[k], line.pair);
+      if (written <= line.done) continue;
+      events.push_back({line.done, 1});
+      if (written != kNever) events.push_back({written, -1});
+    }
+  }
+  std::sort(events.begin(), events.end());
+  uint64_t peak = 0;
+  int64_t waiting = 0;
+  for (const auto& event : events) {
+    waiting += event.second;
+    if (uint64_t(waiting) > peak) {
+      peak = uint64_t(waiting);
+      *at = event.first;
+    }
+  }
+  return peak;
+}
+
+void test_load_slow_write(Context& c) {
+  EnvConfig config = gap_config(c, kRasterShaderLatency);
+  config.axi.write_stall_period = 4000;
+  config.axi.write_stall = 1500 + c.random.below(1000);
+  LayerScene layers(
+      c, config, "load slow write", [](dm::PassState& pass) { load_layers(pass, true); },
+      [](dm::DrawState& state) { keep_loaded(state, true); });
+  SceneRun run(layers.env, layers.test.scene, layers.test.options);
+  ResolveTraffic traffic(layers.env);
+  run_recorded(run, traffic);
+  check_loads_kept(layers.env, layers.test.scene.memory, layers.pass);
+
+  uint64_t at = 0;
+  const uint64_t peak = peak_waiting_lines(traffic, &at);
+  Errors::note("load slow write: W and B stall for %u of every %u cycles; at most %llu load lines "
+               "landed ahead of the writes of their pairs in the previous tile of the buffer "
+               "(cycle %llu), the line RAM holds %llu",
+               config.axi.write_stall, config.axi.write_stall_period, (unsigned long long)peak,
+               (unsigned long long)at, (unsigned long long)kLoadLines);
+  if (peak < kLoadLines) {
+    Errors::report("the scene does not reach its case: the load line RAM never fills behind a "
+                   "stalled store");
+  }
+}
+
+// A line's first read after its store must follow the store's B response, and every store
+// issued before that store must have its response as well, because the job that reads the line
+// comes after the job that stored it
+void check_load_after_store(const ResolveTraffic& traffic, uint64_t* reloaded) {
+  const auto& stores = traffic.stores();
+  std::vector<uint64_t> acknowledged(stores.size());
+  std::map<uint64_t, std::vector<size_t>> stores_of_line;
+  uint64_t latest = 0;
+  for (size_t k = 0; k < stores.size(); k++) {
+    latest = stores[k].done == kNever ? kNever : std::max(latest, stores[k].done);
+    acknowledged[k] = latest;
+    stores_of_line[stores[k].addr].push_back(k);
+  }
+  uint64_t line_margin = kNever, job_margin = kNever;
+  unsigned errors = 0;
+  *reloaded = 0;
+  for (const ResolveTraffic::Line& load : traffic.loads()) {
+    const auto found = stores_of_line.find(load.addr);
+    if (found == stores_of_line.end()) continue;
+    size_t store = stores.size();
+    for (const size_t k : found->second) {
+      if (stores[k].issued < load.requested) store = k;
+    }
+    if (store == stores.size()) continue;
+    (*reloaded)++;
+    const ResolveTraffic::Line& stored = stores[store];
+    if (stored.done == kNever || stored.done >= load.requested) {
+      if (++errors <= 5) {
+        Errors::report("load of line 0x%010llx requested at cycle %llu, before the B response "
+                       "of its store (AW at %llu, B at %lld)",
+                       (unsigned long long)load.addr, (unsigned long long)load.requested,
+                       (unsigned long long)stored.issued,
+                       stored.done == kNever ? -1ll : (long long)stored.done);
+      }
+      continue;
+    }
+    if (acknowledged[store] >= load.requested) {
+      size_t late = 0;
+      while (stores[late].done != kNever && stores[late].done < load.requested) late++;
+      if (++errors <= 5) {
+        Errors::report("load of line 0x%010llx requested at cycle %llu while the store of line "
+                       "0x%010llx, issued before the load's own store, has no B response yet "
+                       "(AW at %llu, B at %lld)",
+                       (unsigned long long)load.addr, (unsigned long long)load.requested,
+                       (unsigned long long)stores[late].addr,
+                       (unsigned long long)stores[late].issued,
+                       stores[late].done == kNever ? -1ll : (long long)stores[late].done);
+      }
+      continue;
+    }
+    line_margin = std::min(line_margin, load.requested - stored.done);
+    job_margin = std::min(job_margin, load.requested - acknowledged[store]);
+  }
+  Errors::note("%llu load lines read after a store of that line; closest cycles from the B "
+               "response to the read request: %lld for the line's own store, %lld for every "
+               "earlier store",
+               (unsigned long long)*reloaded, line_margin == kNever ? -1ll : (long long)line_margin,
+               job_margin == kNever ? -1ll : (long long)job_margin);
+}
+
+void test_load_job_boundary(Context& c) {
+  c.config.axi.write_stall_period = 3000;
+  c.config.axi.write_stall = 400 + c.random.below(800);
+  Env env(c.argc, c.argv, c.config);
+  env.reset(8, true);
+  TestScene t = scene_load_job_boundary(c.random);
+  SceneRun run(env, t.scene, t.options);
+  ResolveTraffic traffic(env);
+  run_recorded(run, traffic);
+  expect_counter(run, dm::CNT_PARTIAL, 2, "partial renders");
+  uint64_t reloaded = 0;
+  check_load_after_store(traffic, &reloaded);
+  if (reloaded == 0) {
+    Errors::report("the scene does not reach its case: no line is loaded after a store of it");
+  }
+}
+
+void test_load_sizes(Context& c) {
+  Env env(c.argc, c.argv, c.config);
+  env.reset(8, true);
+  TestScene t = scene_load_sizes(c.random);
+  SceneRun run(env, t.scene, t.options);
+  ResolveTraffic traffic(env);
+  run_recorded(run, traffic);
+
+  // Consecutive tiles of one buffer with different sizes, by the group stream
+  const auto order = traffic.tiles_by_first_group();
+  const auto previous = traffic.previous_in_buffer(order);
+  unsigned to_smaller = 0, to_larger = 0;
+  for (size_t k = 0; k < order.size(); k++) {
+    if (!previous[k] || previous[k]->tile_size == order[k]->tile_size) continue;
+    if (order[k]->loads.empty()) continue;
+    const bool smaller = order[k]->tile_size > previous[k]->tile_size;
+    (smaller ? to_smaller : to_larger)++;
+    const uint64_t load = first_issued(traffic, order[k]->loads, true);
+    const uint64_t store = last_issued(traffic, previous[k]->stores);
+    Errors::note("buffer %d: tile size %u after %u, first load read %lld cycles after the last "
+                 "store request of the tile before, first group %llu cycles after its last group",
+                 order[k]->buffer, order[k]->tile_size, previous[k]->tile_size,
+                 (long long)load - (long long)store,
+                 (unsigned long long)(order[k]->group_first - previous[k]->group_last));
+  }
+  if (to_smaller == 0 || to_larger == 0) {
+    Errors::report("the scene does not reach its case: %u loaded tiles follow a larger tile and "
+                   "%u a smaller one in their buffer",
+                   to_smaller, to_larger);
+  }
+}
+
+// Reset together with the memory, vertex source and shader while tiles load: with reads in
+// flight, then with load lines landed behind a stalled store. A full loaded frame follows.
+void test_reset_load(Context& c) {
+  Env env(c.argc, c.argv, c.config);
+  for (unsigned round = 0; round < 2; round++) {
+    env.reset(8, true);
+    dm::PassState pass;
+    TestScene first = layer_scene(
+        c, "interrupted load", &pass, [](dm::PassState& p) { load_layers(p, true); },
+        [](dm::DrawState& state) { keep_loaded(state, true); });
+    auto interrupted = std::make_unique<SceneRun>(env, first.scene, first.options);
+    auto traffic = std::make_unique<ResolveTraffic>(env);
+    interrupted->prepare();
+    traffic->add_pass(0, pass, {1, 2, 3, 4});
+    const unsigned period = 4000, stall = 3000;
+    if (round == 1) {
+      env.axi.config().write_stall_period = period;
+      env.axi.config().write_stall = stall;
+    }
+    interrupted->start();
+    traffic->attach();
+
+    const uint64_t landed = 64 * (1 + c.random.below(24));
+    uint64_t landed_in_stall = 0, stall_start = kNever;
+    env.wait_until(
+        [&] {
+          if (traffic->loads_landed() < landed) return false;
+          if (round == 0) return traffic->loads_in_flight() >= 8;
+          const uint64_t phase = env.cycle() % period;
+          if (phase == 0) stall_start = traffic->loads_landed();
+          if (stall_start == kNever) return false;
+          landed_in_stall = traffic->loads_landed() - stall_start;
+          return phase > stall / 2 && phase < stall && landed_in_stall >= 32;
+        },
+        400000, "loads before the reset");
+    const size_t in_flight = traffic->loads_in_flight();
+    Errors::note("reset together with %zu load reads in flight, %llu load lines landed, %llu of "
+                 "them while the write path stalled, %zu AXI transactions and %zu groups in "
+                 "flight",
+                 in_flight, (unsigned long long)traffic->loads_landed(),
+                 (unsigned long long)landed_in_stall, env.axi.in_flight(), env.shader.pending());
+    if (round == 0 && in_flight == 0) {
+      Errors::report("the scene does not reach its case: no load read in flight at the reset");
+    }
+    if (round == 1 && landed_in_stall < 32) {
+      Errors::report("the scene does not reach its case: no load line landed behind the "
+                     "stalled store before the reset");
+    }
+    env.assert_reset(true);
+    traffic.reset();
+    interrupted.reset();
+    env.axi.config().write_stall_period = 0;
+    env.axi.config().write_stall = 0;
+    env.run(3 + c.random.below(5));
+
+    dm::PassState next_pass;
+    TestScene next = layer_scene(
+        c, "frame after reset", &next_pass, [](dm::PassState& p) { load_layers(p, true); },
+        [](dm::DrawState& state) { keep_loaded(state, true); });
+    next.scene.memory = env.memory;
+    SceneRun run(env, next.scene, next.options);
+    run.prepare();
+    env.release_reset();
+    accesses_after_reset(env);
+    run.start();
+    run.run_to_idle();
+    run.check();
+    print_stats(run);
+    expect_traffic(run);
+    check_loads_kept(env, next.scene.memory, next_pass);
+    if (Errors::count()) break;
+  }
+}
+
 // Random runs
 
 void test_random(Context& c, unsigned size, unsigned scenes) {
@@ -1560,6 +1880,11 @@ int main(int argc, char** argv) {
        }},
       {"perf", test_perf},
       {"load_gap", test_load_gap},
+      {"load_ahead", test_load_ahead},
+      {"load_slow_write", test_load_slow_write},
+      {"load_job_boundary", test_load_job_boundary},
+      {"load_sizes", test_load_sizes},
+      {"reset_load", test_reset_load},
       {"tile_targets", test_tile_targets},
       {"handoff", test_handoff},
       {"long_random", [](Context& c) { test_random(c, 2, 12); }},

@@ -978,4 +978,77 @@ TestScene scene_handoff(Random& random, uint8_t tile_size) {
   return t;
 }
 
+// Loaded tiles
+
+// Full-area mesh and random blended triangles with depth tested, each pass's draws numbered from
+// 10 * n + 1
+static void loaded_draws(Random& random, dm::SceneBuilder& b,
+                         const dm::PassState& pass, unsigned n, unsigned draws) {
+  const uint32_t w = pass.width, h = pass.height;
+  uint32_t index = 0;
+  for (unsigned d = 0; d < draws; d++) {
+    const uint16_t draw_id = uint16_t(10 * n + d + 1);
+    dm::DrawState state = plain_state(w, h, draw_id);
+    for (unsigned k = 0; k < dm::kMaxTargets; k++) {
+      if (pass.target[k].enable) random_blend(random, state, true, k);
+    }
+    b.draw_state(state);
+    if (d % 2 == 0) {
+      b.draw(dm::TOPO_TRI_LIST, grid_mesh(random, w, h, 5, 3, index, -1.0f));
+    } else {
+      b.draw(dm::TOPO_TRI_LIST, random_triangles(random, w, h, 12, 60, index));
+    }
+    index += 1000;
+  }
+}
+
+TestScene scene_load_job_boundary(Random& random) {
+  TestScene t;
+  t.scene.name = "load_job_boundary";
+  t.scene.memory = dm::Memory(random.next() | 1);
+  dm::SceneBuilder b(t.scene);
+  const uint32_t w = 128, h = 96;
+  // The second pass renders to the first one's surfaces and loads them
+  dm::PassState first;
+  for (unsigned n = 0; n < 2; n++) {
+    dm::PassState pass = rgba8_pass(random, 0, w, h);
+    pass.ring_base = kRingBase + n * kRingStride;
+    pass.ring_size = min_ring_size(w, h) + 64 * (10 + 6 * n);
+    pass.partial_irq_en = true;
+    pass.target[0].load_op = dm::LOAD_LOAD;
+    add_depth(pass, 0);
+    pass.depth.load_op = n == 0 ? dm::LOAD_CLEAR : dm::LOAD_LOAD;
+    b.pass_begin(pass);
+    loaded_draws(random, b, pass, n, 6);
+    b.pass_end();
+  }
+  return t;
+}
+
+TestScene scene_load_sizes(Random& random) {
+  TestScene t;
+  t.scene.name = "load_sizes";
+  t.scene.memory = dm::Memory(random.next() | 1);
+  dm::SceneBuilder b(t.scene);
+  const uint32_t w = 128, h = 64;
+  uint8_t sizes[] = {dm::TILE_32X32, dm::TILE_32X16, dm::TILE_16X16, dm::TILE_32X32};
+  if (random.chance(0.5)) std::swap(sizes[1], sizes[2]);
+  for (unsigned n = 0; n < 4; n++) {
+    dm::PassState pass = rgba8_pass(random, n, w, h);
+    pass.tile_size = sizes[n];
+    pass.target[0].load_op = dm::LOAD_LOAD;
+    if (sizes[n] != dm::TILE_32X32) {
+      random_target(random, pass, n, 1);
+      pass.target[1].load_op = dm::LOAD_LOAD;
+      fit_targets(pass);
+    }
+    add_depth(pass, n);
+    pass.depth.load_op = dm::LOAD_LOAD;
+    b.pass_begin(pass);
+    loaded_draws(random, b, pass, n, 2);
+    b.pass_end();
+  }
+  return t;
+}
+
 }  // namespace tb

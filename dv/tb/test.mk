@@ -65,6 +65,15 @@ top_perf_TIMEOUT := 1200
 $(eval $(call top_test,load_gap,1))
 top_load_gap_TIMEOUT := 900
 
+# Tile loads against the stores around them: a load read while the buffer's previous tile is
+# stored, loads behind a stalled write path, loads across job boundaries, tile sizes changing in
+# a buffer, and a reset while tiles load
+$(eval $(call top_test,load_ahead,1 2))
+$(eval $(call top_test,load_slow_write,1 2))
+$(eval $(call top_test,load_job_boundary,1 2))
+$(eval $(call top_test,load_sizes,1 2))
+$(eval $(call top_test,reset_load,1 2))
+
 # Long runs, declared only with LONG=yes because make test runs every declared test: a 3840x2160
 # pass, partial renders at 4x and the long random scenes, one set with back-pressure and the
 # shader returning youngest first
