@@ -254,12 +254,15 @@ surfaces of valid passes, and list writes only their rings.
        previous tile of its buffer, and prints how many read before that tile's last group
    * - ``load_slow_write``
      - The same scene behind a slow write path (W and B stalled for 1500 to 2500 of every 4000
-       cycles). A load line that lands before the store of its block pair in the buffer's
-       previous tile has been written must wait in the load line RAM. The test fails unless
-       128 such lines, the RAM's size, are waiting at one time
+       cycles). A load line is counted as waiting from its last R beat until the last W beat of
+       its block pair's store in the buffer's previous tile. This counts high by the lines
+       the store has read out but not yet written, so it only approximates the load line RAM's
+       contents. The test fails unless 128 lines, the RAM's size, wait at one time
    * - ``load_job_boundary``
-     - Two loaded passes on one set of surfaces, with partial renders in both and a slow write
-       path, so every job loads what the job before it stored. Every load of a line that was
+     - Two loaded passes on one set of surfaces behind a slow write path, with partial renders
+       in the first, so every job loads what the job before it stored. The second pass has a
+       ring of the usual size, so its job is queued while the first pass still stores and its
+       loads are held by the job rule alone. Every load of a line that was
        stored before must be requested after the B response of that store and of every store
        issued before it, as the resolve unit's job order requires. It fails unless some line
        is loaded after a store
@@ -329,7 +332,8 @@ Corner cases
      - ``top_load_ahead`` (fails unless a tile reads a load line before that tile's last store
        request)
    * - The load line RAM full behind a stalled store
-     - ``top_load_slow_write`` (fails unless 128 landed lines wait on the store at one time)
+     - ``top_load_slow_write`` (fails unless 128 landed lines wait on the store's writes at one
+       time)
    * - A job loading lines that the job before it stored
      - ``top_load_job_boundary`` (fails unless a line is loaded after its store, and on any load
        requested before the B response of a store issued before the line's own)

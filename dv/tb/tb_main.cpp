@@ -1403,7 +1403,8 @@ void test_load_ahead(Context& c) {
 }
 
 // Lines landed while the store of their block pair in the buffer's previous tile was not yet
-// written, at the worst cycle. Such lines can only wait in the load line RAM.
+// written, at the worst cycle. This stands in for the load line RAM's contents, and counts high
+// by the pairs that the store has read out but not yet written.
 uint64_t peak_waiting_lines(const ResolveTraffic& traffic, uint64_t* at) {
   const auto order = traffic.tiles_by_first_group();
   const auto previous = traffic.previous_in_buffer(order);

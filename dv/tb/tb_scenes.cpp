@@ -1008,12 +1008,13 @@ TestScene scene_load_job_boundary(Random& random) {
   t.scene.memory = dm::Memory(random.next() | 1);
   dm::SceneBuilder b(t.scene);
   const uint32_t w = 128, h = 96;
-  // The second pass renders to the first one's surfaces and loads them
-  dm::PassState first;
+  // The second pass renders to the first one's surfaces and loads them. It has a ring of the
+  // usual size, so its job is queued while the first pass's last job still stores and its loads
+  // wait only on the job rule.
   for (unsigned n = 0; n < 2; n++) {
     dm::PassState pass = rgba8_pass(random, 0, w, h);
     pass.ring_base = kRingBase + n * kRingStride;
-    pass.ring_size = min_ring_size(w, h) + 64 * (10 + 6 * n);
+    if (n == 0) pass.ring_size = min_ring_size(w, h) + 64 * 10;
     pass.partial_irq_en = true;
     pass.target[0].load_op = dm::LOAD_LOAD;
     add_depth(pass, 0);

@@ -80,7 +80,7 @@ TestScene scene_random(Random& random, unsigned size, const RandomShape& shape =
 // Each tile draws into its first block before and after a full-area mesh, so that with those
 // groups held back at the shader the next tile of a buffer reaches block 0 early
 TestScene scene_handoff(Random& random, uint8_t tile_size);
-// Two passes on one set of surfaces, loaded, with partial renders in both, so that every job
+// Two loaded passes on one set of surfaces, partial renders in the first, so that every job
 // loads what the job before it stored
 TestScene scene_load_job_boundary(Random& random);
 // Four loaded passes of 128x64 in 32x32, 32x16 and 16x16 tiles (the two smaller sizes in random
