@@ -261,11 +261,12 @@ surfaces of valid passes, and list writes only their rings.
    * - ``load_job_boundary``
      - Two loaded passes on one set of surfaces behind a slow write path, with partial renders
        in the first, so every job loads what the job before it stored. The second pass has a
-       ring of the usual size, so its job is queued while the first pass still stores and its
-       loads are held by the job rule alone. Every load of a line that was
+       ring of the usual size, so its job can be queued while the first pass still stores.
+       Every load of a line that was
        stored before must be requested after the B response of that store and of every store
        issued before it, as the resolve unit's job order requires. It fails unless some line
-       is loaded after a store
+       is loaded after a store. Note that a store of the earlier job issued after the line's
+       own store is not checked, because the ports do not tell which job it belongs to
    * - ``load_sizes``
      - Four loaded passes of 128x64 in 32x32, 32x16 and 16x16 tiles (the two smaller ones in
        random order) and 32x32 again, with a second target in the smaller tiles. It fails

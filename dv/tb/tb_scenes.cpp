@@ -1009,8 +1009,7 @@ TestScene scene_load_job_boundary(Random& random) {
   dm::SceneBuilder b(t.scene);
   const uint32_t w = 128, h = 96;
   // The second pass renders to the first one's surfaces and loads them. It has a ring of the
-  // usual size, so its job is queued while the first pass's last job still stores and its loads
-  // wait only on the job rule.
+  // usual size, so its job can be queued while the first pass's last job still stores.
   for (unsigned n = 0; n < 2; n++) {
     dm::PassState pass = rgba8_pass(random, 0, w, h);
     pass.ring_base = kRingBase + n * kRingStride;
