@@ -86,18 +86,48 @@ module dm_ram_1r1w #(
 `endif
 
     // Plain always, so the simulation-only initial block may also write the array
-    always @(posedge clk_i) begin
-      for (int unsigned l = 0; l < Lanes; l++) begin
-        if (wr_en_i && wr_lane_en_i[l]) begin
-          mem_q[wr_addr_i][l*LANE+:LANE] <= wr_data_i[l*LANE+:LANE];
+    if (DEPTH == (1 << AddrWidth)) begin : gen_index
+
+      always @(posedge clk_i) begin
+        for (int unsigned l = 0; l < Lanes; l++) begin
+          if (wr_en_i && wr_lane_en_i[l]) begin
+            mem_q[wr_addr_i][l*LANE+:LANE] <= wr_data_i[l*LANE+:LANE];
+          end
         end
       end
-    end
 
-    always_ff @(posedge clk_i) begin
-      if (rd_en_i) begin
-        rd_data_q <= mem_q[rd_addr_i];
+      always_ff @(posedge clk_i) begin
+        if (rd_en_i) begin
+          rd_data_q <= mem_q[rd_addr_i];
+        end
       end
+
+    end else begin : gen_decode
+
+      // The address range runs past the last word, so words are selected by compare and an
+      // address beyond DEPTH - 1 selects none.
+      always @(posedge clk_i) begin
+        for (int unsigned a = 0; a < DEPTH; a++) begin
+          if (wr_en_i && (wr_addr_i == AddrWidth'(a))) begin
+            for (int unsigned l = 0; l < Lanes; l++) begin
+              if (wr_lane_en_i[l]) begin
+                mem_q[a][l*LANE+:LANE] <= wr_data_i[l*LANE+:LANE];
+              end
+            end
+          end
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (rd_en_i) begin
+          for (int unsigned a = 0; a < DEPTH; a++) begin
+            if (rd_addr_i == AddrWidth'(a)) begin
+              rd_data_q <= mem_q[a];
+            end
+          end
+        end
+      end
+
     end
 
     assign rd_data_o = rd_data_q;
@@ -110,19 +140,18 @@ module dm_ram_1r1w #(
     localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
     localparam int unsigned Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
     localparam int unsigned Cols = (WIDTH + MacroWidth - 1) / MacroWidth;
-    localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
     localparam int unsigned PadWidth = Cols * MacroWidth;
 
-    logic [PadWidth-1:0] wr_data_pad;
-    logic [PadWidth-1:0] wr_mask_pad;
+    logic [      PadWidth-1:0] wr_data_pad;
+    logic [      PadWidth-1:0] wr_mask_pad;
     logic [MacroAddrWidth-1:0] wr_macro_addr;
     logic [MacroAddrWidth-1:0] rd_macro_addr;
-    logic [RowWidth-1:0] wr_row;
-    logic [RowWidth-1:0] rd_row;
-    logic [RowWidth-1:0] rd_row_q;
+    logic [          Rows-1:0] wr_row_sel;
+    logic [          Rows-1:0] rd_row_sel;
     // Pad bits of the last column are never read
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [PadWidth-1:0] rd_data_rows[Rows];
+    logic [      PadWidth-1:0] rd_data_rows  [Rows];
+    logic [      PadWidth-1:0] rd_data_row;
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Lane enables as a bit mask
@@ -134,34 +163,68 @@ module dm_ram_1r1w #(
     assign wr_data_pad = PadWidth'(wr_data_i);
     assign wr_mask_pad = PadWidth'(wr_bit_en);
 
-    // Address split
+    // Address split and row select
     if (Rows > 1) begin : gen_rows
+
+      localparam int unsigned RowWidth = $clog2(Rows);
+      localparam int unsigned RowSpan = 1 << RowWidth;
+
+      logic [RowWidth-1:0] wr_row;
+      logic [RowWidth-1:0] rd_row;
+      logic [RowWidth-1:0] rd_row_q;
+      // Read-out rows padded to the span of the row number, the rows past the last tied off
+      logic [PadWidth-1:0] rd_data_span[RowSpan];
+
       assign wr_macro_addr = wr_addr_i[MacroAddrWidth-1:0];
       assign rd_macro_addr = rd_addr_i[MacroAddrWidth-1:0];
       assign wr_row = RowWidth'(wr_addr_i >> MacroAddrWidth);
       assign rd_row = RowWidth'(rd_addr_i >> MacroAddrWidth);
+
+      for (genvar r = 0; r < Rows; r++) begin : gen_sel
+        assign wr_row_sel[r] = (wr_row == RowWidth'(r));
+        assign rd_row_sel[r] = (rd_row == RowWidth'(r));
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (rd_en_i) begin
+          rd_row_q <= rd_row;
+        end
+      end
+
+      for (genvar r = 0; r < RowSpan; r++) begin : gen_span
+        if (r < Rows) begin : gen_used
+          assign rd_data_span[r] = rd_data_rows[r];
+        end else begin : gen_pad
+          assign rd_data_span[r] = '0;
+        end
+      end
+
+      assign rd_data_row = rd_data_span[rd_row_q];
+
+      if (RowSpan != Rows) begin : gen_row_checks
+        `DM_ASSERT_IMPL(a_wr_row_range, wr_en_i, wr_row <= RowWidth'(Rows - 1))
+        `DM_ASSERT_IMPL(a_rd_row_range, rd_en_i, rd_row <= RowWidth'(Rows - 1))
+      end
+
     end else begin : gen_one_row
+
       assign wr_macro_addr = MacroAddrWidth'(wr_addr_i);
       assign rd_macro_addr = MacroAddrWidth'(rd_addr_i);
-      assign wr_row = '0;
-      assign rd_row = '0;
-    end
+      assign wr_row_sel = 1'b1;
+      assign rd_row_sel = 1'b1;
+      assign rd_data_row = rd_data_rows[0];
 
-    always_ff @(posedge clk_i) begin
-      if (rd_en_i) begin
-        rd_row_q <= rd_row;
-      end
     end
 
     for (genvar r = 0; r < Rows; r++) begin : gen_row
       logic row_ren;
-      assign row_ren = rd_en_i && (rd_row == RowWidth'(r));
+      assign row_ren = rd_en_i && rd_row_sel[r];
 
       for (genvar c = 0; c < Cols; c++) begin : gen_col
         logic [MacroWidth-1:0] col_mask;
         logic col_wen;
         assign col_mask = wr_mask_pad[c*MacroWidth+:MacroWidth];
-        assign col_wen  = wr_en_i && (wr_row == RowWidth'(r)) && (|col_mask);
+        assign col_wen  = wr_en_i && wr_row_sel[r] && (|col_mask);
 
         if (Shape == 0) begin : gen_64x64
           fakeregfile_64x64 u_macro (
@@ -191,7 +254,7 @@ module dm_ram_1r1w #(
       end
     end
 
-    assign rd_data_o = rd_data_rows[rd_row_q][WIDTH-1:0];
+    assign rd_data_o = rd_data_row[WIDTH-1:0];
 
   end
 
