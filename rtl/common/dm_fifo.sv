@@ -89,6 +89,7 @@ module dm_fifo #(
     logic ring_to_head;
     logic in_to_head;
     logic in_to_ring;
+    T ring_head;
 
     // Head refill order: ring first, then the input
     assign ring_empty   = (ring_count_q == '0);
@@ -124,16 +125,47 @@ module dm_fifo #(
 
     always_ff @(posedge clk_i) begin
       if (ring_to_head) begin
-        head_data_q <= ring_q[rd_ptr_q];
+        head_data_q <= ring_head;
       end else if (in_to_head) begin
         head_data_q <= in_data_i;
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (in_to_ring) begin
-        ring_q[wr_ptr_q] <= in_data_i;
+    // Ring access
+    if (RingDepth == (1 << PtrWidth)) begin : gen_index
+
+      assign ring_head = ring_q[rd_ptr_q];
+
+      always_ff @(posedge clk_i) begin
+        if (in_to_ring) begin
+          ring_q[wr_ptr_q] <= in_data_i;
+        end
       end
+
+    end else begin : gen_decode
+
+      // The pointers wrap before the end of their range, so entries are selected by compare and
+      // no value of a pointer can index past the ring.
+      always_comb begin
+        ring_head = ring_q[0];
+        for (int unsigned i = 1; i < RingDepth; i++) begin
+          if (rd_ptr_q == PtrWidth'(i)) begin
+            ring_head = ring_q[i];
+          end
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        for (int unsigned i = 0; i < RingDepth; i++) begin
+          if (in_to_ring && (wr_ptr_q == PtrWidth'(i))) begin
+            ring_q[i] <= in_data_i;
+          end
+        end
+      end
+
+      `DM_ASSERT(a_wr_ptr_range, wr_ptr_q <= PtrWidth'(RingDepth - 1))
+      `DM_ASSERT(a_rd_ptr_range, rd_ptr_q <= PtrWidth'(RingDepth - 1))
+
     end
 
     `DM_ASSERT(a_ring_count, ring_count_q + CountWidth'(head_valid_q) == count_q)
