@@ -72,6 +72,7 @@ module dm_tile_fetch_state
 );
 
   localparam int unsigned StateW = $bits(be_state_t);
+  localparam int unsigned StateHighW = StateW - AXI_DATA_W;
   localparam int unsigned RefW = SlotW + 1;
   localparam int unsigned GenW = 2;
   localparam logic [7:0] TagStateBase = 8'(TAG_STATE_BASE);
@@ -79,6 +80,8 @@ module dm_tile_fetch_state
   typedef logic [SlotW-1:0] slot_t;
   typedef logic [LineW-1:0] line_idx_t;
   typedef logic [RING_LINE_W-1:0] ring_line_t;
+
+  `DM_STATIC_ASSERT(gen_state_fit, StateW > AXI_DATA_W && StateW <= LINE_W)
 
   // ---------------------------------------------------------------------------------------------
   // Cache lines
@@ -98,10 +101,7 @@ module dm_tile_fetch_state
   logic                                   new_job_q;
   logic       [AXI_PORTS-1:0]             rsp_error;
   line_idx_t  [AXI_PORTS-1:0]             rsp_line;
-  // Upper part of a state record line is reserved
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic       [AXI_PORTS-1:0][LINE_W-1:0] state_rd_data;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [AXI_PORTS-1:0][StateW-1:0] state_rd_data;
   logic                                   state_lane_q;
 
   for (genvar p = 0; p < AXI_PORTS; p++) begin : gen_rsp
@@ -375,18 +375,20 @@ module dm_tile_fetch_state
   // State record lines, a bank per lane
   // ---------------------------------------------------------------------------------------------
 
+  // The RAM keeps the draw state only, not the reserved rest of the line. The first beat fills
+  // the low AXI_DATA_W bits and the second beat the rest, so the write mask is per bit.
   for (genvar p = 0; p < AXI_PORTS; p++) begin : gen_state_bank
     dm_ram_1r1w #(
         .DEPTH(Lines),
-        .WIDTH(LINE_W),
-        .LANE (AXI_DATA_W)
+        .WIDTH(StateW),
+        .LANE (1)
     ) u_state_ram (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .wr_en_i     (rsp_state_o[p]),
         .wr_addr_i   (rsp_line[p]),
-        .wr_lane_en_i({rsp_i[p].last, !rsp_i[p].last}),
-        .wr_data_i   ({rsp_i[p].data, rsp_i[p].data}),
+        .wr_lane_en_i({{StateHighW{rsp_i[p].last}}, {AXI_DATA_W{!rsp_i[p].last}}}),
+        .wr_data_i   ({rsp_i[p].data[StateHighW-1:0], rsp_i[p].data}),
         .rd_en_i     (state_rd_i),
         .rd_addr_i   (state_rd_line_i),
         .rd_data_o   (state_rd_data[p])
@@ -401,7 +403,7 @@ module dm_tile_fetch_state
     end
   end
 
-  assign state_o = be_state_t'(state_rd_data[state_lane_q][StateW-1:0]);
+  assign state_o = be_state_t'(state_rd_data[state_lane_q]);
 
   // ---------------------------------------------------------------------------------------------
   // Checks
