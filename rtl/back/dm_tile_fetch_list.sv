@@ -428,28 +428,58 @@ module dm_tile_fetch_list
     RD_EMIT
   } rd_state_e;
 
-  rd_state_e                                 rd_state_q;
+  // The chunk buffer keeps each list entry without its reserved bits
+  typedef struct packed {
+    record_kind_e kind;
+    ring_line_t   record_line;
+  } kept_entry_t;
+
+  localparam int unsigned EntryW = $bits(list_entry_t);
+  localparam int unsigned KeptEntryW = $bits(kept_entry_t);
+  localparam int unsigned BeatEntries = AXI_DATA_W / EntryW;
+  localparam int unsigned KeptBeatW = BeatEntries * KeptEntryW;
+  localparam int unsigned KeptLineW = ENTRIES_PER_LINE * KeptEntryW;
+
+  `DM_STATIC_ASSERT(
+      gen_entry_fit,
+      BeatEntries * EntryW == AXI_DATA_W && ENTRIES_PER_LINE == BEATS_PER_LINE * BeatEntries)
+
+  function automatic logic [KeptBeatW-1:0] keep_beat(logic [AXI_DATA_W-1:0] beat);
+    // The reserved bits are dropped
+    /* verilator lint_off UNUSEDSIGNAL */
+    list_entry_t entry;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [KeptBeatW-1:0] kept;
+    for (int unsigned e = 0; e < BeatEntries; e++) begin
+      entry = list_entry_t'(beat[e*EntryW+:EntryW]);
+      kept[e*KeptEntryW+:KeptEntryW] = {entry.kind, entry.record_line};
+    end
+    return kept;
+  endfunction
+
+  rd_state_e                                    rd_state_q;
   // Only some fields are used here
   /* verilator lint_off UNUSEDSIGNAL */
-  chunk_meta_t                               rd_meta_q;
+  chunk_meta_t                                  rd_meta_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                      rd_err_q;
-  logic        [     LINE_W-1:0]             lbuf_q;
-  logic        [EntryCountW-1:0]             rd_index_q;
-  logic                                      rd_begin_q;
-  logic                                      rd_dead_q;
-  logic                                      rd_slot_ready;
-  logic                                      rd_start;
-  logic                                      rd_release;
-  logic        [  AXI_PORTS-1:0][LINE_W-1:0] ram_rd_data;
-  logic                                      rd_lane_q;
-  logic                                      item_in_valid;
-  logic                                      item_in_ready;
-  fetch_item_t                               item_in;
-  logic                                      rd_entries_left;
+  logic                                         rd_err_q;
+  logic        [  KeptLineW-1:0]                lbuf_q;
+  logic        [EntryCountW-1:0]                rd_index_q;
+  logic                                         rd_begin_q;
+  logic                                         rd_dead_q;
+  logic                                         rd_slot_ready;
+  logic                                         rd_start;
+  logic                                         rd_release;
+  logic        [  AXI_PORTS-1:0][KeptLineW-1:0] ram_rd_data;
+  logic                                         rd_lane_q;
+  logic                                         item_in_valid;
+  logic                                         item_in_ready;
+  kept_entry_t                                  item_kept;
+  fetch_item_t                                  item_in;
+  logic                                         rd_entries_left;
   // Fill level is not needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [            1:0]             item_count;
+  logic        [            1:0]                item_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign rd_slot_ready = (slot_count_q != '0) &&
@@ -461,20 +491,22 @@ module dm_tile_fetch_list
   for (genvar p = 0; p < AXI_PORTS; p++) begin : gen_bank
     dm_ram_1r1w #(
         .DEPTH(CHUNK_SLOTS),
-        .WIDTH(LINE_W),
-        .LANE (AXI_DATA_W)
+        .WIDTH(KeptLineW),
+        .LANE (KeptBeatW)
     ) u_chunk_ram (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .wr_en_i     (rsp_mine[p]),
         .wr_addr_i   (rsp_slot[p]),
         .wr_lane_en_i({rsp_i[p].last, !rsp_i[p].last}),
-        .wr_data_i   ({rsp_i[p].data, rsp_i[p].data}),
+        .wr_data_i   ({keep_beat(rsp_i[p].data), keep_beat(rsp_i[p].data)}),
         .rd_en_i     (rd_start),
         .rd_addr_i   (read_ptr_q),
         .rd_data_o   (ram_rd_data[p])
     );
   end
+
+  assign item_kept = lbuf_q[KeptEntryW*rd_index_q[3:0]+:KeptEntryW];
 
   // One item per clock: tile start, entries, tile end
   always_comb begin
@@ -492,8 +524,9 @@ module dm_tile_fetch_list
         item_in.kind  = ITEM_BEGIN;
       end else if (rd_entries_left) begin
         item_in_valid = 1'b1;
-        item_in.kind  = ITEM_PRIM;
-        item_in.entry = lbuf_q[32*rd_index_q[3:0]+:32];
+        item_in.kind = ITEM_PRIM;
+        item_in.entry.kind = item_kept.kind;
+        item_in.entry.record_line = item_kept.record_line;
       end else if (rd_meta_q.last_of_tile) begin
         item_in_valid = 1'b1;
         item_in.kind = ITEM_END;
