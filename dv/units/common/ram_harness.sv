@@ -133,6 +133,7 @@ module ram_harness #(
       @(negedge clk_i);
       if (cycle % 500 == 0) begin
         window_size = ($urandom_range(2) == 0) ? 1 + int'($urandom_range(3)) : DEPTH;
+        if (window_size > DEPTH) window_size = DEPTH;
         window_base = int'($urandom_range(DEPTH - window_size));
       end
       wr_en      = ($urandom_range(2) != 0);

@@ -15,6 +15,7 @@ module stream_harness #(
 
   localparam int unsigned CountWidth = $clog2(DEPTH + 1);
   localparam int unsigned Capacity = (KIND == 2) ? 2 : DEPTH;
+  localparam int MinFills = 20;
 
   logic flush;
   logic in_valid;
@@ -82,6 +83,10 @@ module stream_harness #(
   int stream_pops;
   int stream_cycles;
   bit in_taken;
+  bit was_full;
+  bit drain_next;
+  int fills;
+  int drains;
 
   function automatic T random_data();
     logic [$bits(T)-1:0] bits;
@@ -98,13 +103,28 @@ module stream_harness #(
     end
   endtask
 
-  // New rates every few hundred cycles; some phases stream at full rate
+  // New rates every few hundred cycles; some phases stream at full rate, and some fill the FIFO
+  // with no pops and are followed by a drain with no pushes
   task automatic new_phase();
-    phase_left = 50 + int'($urandom_range(400));
-    streaming  = ($urandom_range(5) == 0);
-    in_rate    = streaming ? 100 : int'($urandom_range(100));
-    out_rate   = streaming ? 100 : int'($urandom_range(100));
-    flush_rate = (KIND != 2 && $urandom_range(3) == 0) ? 2 : 0;
+    flush_rate = 0;
+    streaming  = 1'b0;
+    if (drain_next) begin
+      drain_next = 1'b0;
+      phase_left = Capacity + 20;
+      in_rate    = 0;
+      out_rate   = 100;
+    end else if ($urandom_range(7) == 0) begin
+      drain_next = 1'b1;
+      phase_left = Capacity + 20;
+      in_rate    = 100;
+      out_rate   = 0;
+    end else begin
+      phase_left = 50 + int'($urandom_range(400));
+      streaming  = ($urandom_range(5) == 0);
+      in_rate    = streaming ? 100 : int'($urandom_range(100));
+      out_rate   = streaming ? 100 : int'($urandom_range(100));
+      flush_rate = (KIND != 2 && $urandom_range(3) == 0) ? 2 : 0;
+    end
   endtask
 
   // Model update and checks on the values before each edge
@@ -142,6 +162,17 @@ module stream_harness #(
         end
       end
       if (streaming) stream_cycles++;
+
+      // Fill and drain count, a drain by pops only
+      if (flush) begin
+        was_full = 1'b0;
+      end else if (model.size() == Capacity && !was_full) begin
+        was_full = 1'b1;
+        fills++;
+      end else if (model.size() == 0 && was_full) begin
+        was_full = 1'b0;
+        drains++;
+      end
     end
   end
 
@@ -152,6 +183,10 @@ module stream_harness #(
     transfers_o = 0;
     stream_pops = 0;
     stream_cycles = 0;
+    fills = 0;
+    drains = 0;
+    was_full = 1'b0;
+    drain_next = 1'b0;
     in_taken = 1'b0;
     flush = 1'b0;
     in_valid = 1'b0;
@@ -193,6 +228,15 @@ module stream_harness #(
     if (Capacity >= 2 && stream_cycles > 1000 && stream_pops * 100 < stream_cycles * 95) begin
       report($sformatf("streaming rate too low: %0d pops in %0d cycles", stream_pops, stream_cycles
              ));
+    end
+
+    // Reach: the FIFO must have filled and drained again many times, and its ring wrapped
+    if (fills < MinFills || drains < MinFills) begin
+      report($sformatf("filled %0d and drained %0d times, fewer than %0d", fills, drains,
+                       MinFills));
+    end
+    if (transfers_o < 20 * Capacity) begin
+      report($sformatf("only %0d transfers for %0d entries", transfers_o, Capacity));
     end
     done_o = 1'b1;
   end

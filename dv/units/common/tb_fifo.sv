@@ -7,7 +7,7 @@ module tb_fifo;
     logic [26:0] payload;
   } entry_t;
 
-  localparam int unsigned Harnesses = 8;
+  localparam int unsigned Harnesses = 11;
 
   logic clk;
   logic rst_n;
@@ -49,6 +49,40 @@ module tb_fifo;
       .done_o(done[2]),
       .errors_o(errors[2]),
       .transfers_o(transfers[2])
+  );
+  // Rings of three and five entries end short of their pointer range
+  stream_harness #(
+      .KIND(0),
+      .DEPTH(4),
+      .T(logic [11:0])
+  ) u_depth4 (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .done_o(done[8]),
+      .errors_o(errors[8]),
+      .transfers_o(transfers[8])
+  );
+  stream_harness #(
+      .KIND(0),
+      .DEPTH(5),
+      .T(entry_t)
+  ) u_depth5 (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .done_o(done[9]),
+      .errors_o(errors[9]),
+      .transfers_o(transfers[9])
+  );
+  stream_harness #(
+      .KIND(0),
+      .DEPTH(6),
+      .T(logic [9:0])
+  ) u_depth6 (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .done_o(done[10]),
+      .errors_o(errors[10]),
+      .transfers_o(transfers[10])
   );
   stream_harness #(
       .KIND(0),

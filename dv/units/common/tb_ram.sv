@@ -2,7 +2,7 @@
 
 module tb_ram;
 
-  localparam int unsigned Harnesses = 9;
+  localparam int unsigned Harnesses = 13;
 
   logic clk;
   logic rst_n;
@@ -98,6 +98,58 @@ module tb_ram;
       .done_o(done[8]),
       .errors_o(errors[8]),
       .checks_o(checks[8])
+  );
+
+  // One flop word, and macro rows that fill only part of the row number's range
+  ram_harness #(
+      .KIND (0),
+      .DEPTH(1),
+      .WIDTH(8),
+      .LANE (4)
+  ) u_flop_one (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .done_o(done[9]),
+      .errors_o(errors[9]),
+      .checks_o(checks[9])
+  );
+  ram_harness #(
+      .KIND (0),
+      .DEPTH(130),
+      .WIDTH(64),
+      .LANE (32)
+  ) u_macro_rows3 (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .done_o(done[10]),
+      .errors_o(errors[10]),
+      .checks_o(checks[10])
+  );
+
+  // Shapes of the tile fetcher's state and chunk buffers, one row of macros each
+  ram_harness #(
+      .KIND (0),
+      .DEPTH(16),
+      .WIDTH(322),
+      .LANE (1)
+  ) u_macro_state (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .done_o(done[11]),
+      .errors_o(errors[11]),
+      .checks_o(checks[11])
+  );
+  ram_harness #(
+      .KIND (0),
+      .DEPTH(48),
+      .WIDTH(432),
+      .LANE (216)
+  ) u_macro_chunk (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .done_o(done[12]),
+      .errors_o(errors[12]),
+      .checks_o(checks[12])
   );
 
   // SRAM macros
