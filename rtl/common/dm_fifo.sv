@@ -79,8 +79,10 @@ module dm_fifo #(
 
     localparam int unsigned RingDepth = DEPTH - 1;
     localparam int unsigned PtrWidth = (RingDepth > 1) ? $clog2(RingDepth) : 1;
+    localparam int unsigned RingSpan = 1 << PtrWidth;
 
     T ring_q[RingDepth];
+    T ring_span[RingSpan];
     logic [PtrWidth-1:0] wr_ptr_q;
     logic [PtrWidth-1:0] rd_ptr_q;
     logic [CountWidth-1:0] ring_count_q;
@@ -131,46 +133,34 @@ module dm_fifo #(
       end
     end
 
-    // Ring access
-    if (RingDepth == (1 << PtrWidth)) begin : gen_index
+    // Ring access. Entries are written by compare, and the read side is padded to the range of
+    // the pointer, so no pointer value can index past the ring when its depth is not a power of
+    // two.
+    for (genvar i = 0; i < RingSpan; i++) begin : gen_span
+      if (i < RingDepth) begin : gen_entry
+        assign ring_span[i] = ring_q[i];
+      end else begin : gen_pad
+        assign ring_span[i] = '0;
+      end
+    end
 
-      assign ring_head = ring_q[rd_ptr_q];
+    assign ring_head = ring_span[rd_ptr_q];
 
-      always_ff @(posedge clk_i) begin
-        if (in_to_ring) begin
-          ring_q[wr_ptr_q] <= in_data_i;
+    always_ff @(posedge clk_i) begin
+      for (int unsigned i = 0; i < RingDepth; i++) begin
+        if (in_to_ring && (wr_ptr_q == PtrWidth'(i))) begin
+          ring_q[i] <= in_data_i;
         end
       end
-
-    end else begin : gen_decode
-
-      // The pointers wrap before the end of their range, so entries are selected by compare and
-      // no value of a pointer can index past the ring.
-      always_comb begin
-        ring_head = ring_q[0];
-        for (int unsigned i = 1; i < RingDepth; i++) begin
-          if (rd_ptr_q == PtrWidth'(i)) begin
-            ring_head = ring_q[i];
-          end
-        end
-      end
-
-      always_ff @(posedge clk_i) begin
-        for (int unsigned i = 0; i < RingDepth; i++) begin
-          if (in_to_ring && (wr_ptr_q == PtrWidth'(i))) begin
-            ring_q[i] <= in_data_i;
-          end
-        end
-      end
-
-      `DM_ASSERT(a_wr_ptr_range, wr_ptr_q <= PtrWidth'(RingDepth - 1))
-      `DM_ASSERT(a_rd_ptr_range, rd_ptr_q <= PtrWidth'(RingDepth - 1))
-
     end
 
     `DM_ASSERT(a_ring_count, ring_count_q + CountWidth'(head_valid_q) == count_q)
     `DM_ASSERT(a_ring_bound, ring_count_q <= CountWidth'(RingDepth))
     `DM_ASSERT_IMPL(a_ring_behind_head, !ring_empty, head_valid_q)
+    if (RingSpan != RingDepth) begin : gen_ptr_checks
+      `DM_ASSERT(a_wr_ptr_range, wr_ptr_q <= PtrWidth'(RingDepth - 1))
+      `DM_ASSERT(a_rd_ptr_range, rd_ptr_q <= PtrWidth'(RingDepth - 1))
+    end
 
   end
 

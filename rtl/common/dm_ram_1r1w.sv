@@ -69,7 +69,10 @@ module dm_ram_1r1w #(
 
   if (DEPTH * WIDTH <= FlopLimit) begin : gen_flops
 
-    logic [WIDTH-1:0] mem_q[DEPTH];
+    localparam int unsigned AddrSpan = 1 << AddrWidth;
+
+    logic [WIDTH-1:0] mem_q   [   DEPTH];
+    logic [WIDTH-1:0] mem_span[AddrSpan];
     logic [WIDTH-1:0] rd_data_q;
 
 `ifndef SYNTHESIS
@@ -85,49 +88,33 @@ module dm_ram_1r1w #(
     end
 `endif
 
-    // Plain always, so the simulation-only initial block may also write the array
-    if (DEPTH == (1 << AddrWidth)) begin : gen_index
-
-      always @(posedge clk_i) begin
-        for (int unsigned l = 0; l < Lanes; l++) begin
-          if (wr_en_i && wr_lane_en_i[l]) begin
-            mem_q[wr_addr_i][l*LANE+:LANE] <= wr_data_i[l*LANE+:LANE];
-          end
-        end
-      end
-
-      always_ff @(posedge clk_i) begin
-        if (rd_en_i) begin
-          rd_data_q <= mem_q[rd_addr_i];
-        end
-      end
-
-    end else begin : gen_decode
-
-      // The address range runs past the last word, so words are selected by compare and an
-      // address beyond DEPTH - 1 selects none.
-      always @(posedge clk_i) begin
-        for (int unsigned a = 0; a < DEPTH; a++) begin
-          if (wr_en_i && (wr_addr_i == AddrWidth'(a))) begin
-            for (int unsigned l = 0; l < Lanes; l++) begin
-              if (wr_lane_en_i[l]) begin
-                mem_q[a][l*LANE+:LANE] <= wr_data_i[l*LANE+:LANE];
-              end
+    // Words are written by compare, and the read side is padded to the range of the address, so
+    // no address can index past the array when DEPTH is not a power of two. Plain always, so the
+    // simulation-only initial block may also write the array.
+    always @(posedge clk_i) begin
+      for (int unsigned a = 0; a < DEPTH; a++) begin
+        if (wr_en_i && (wr_addr_i == AddrWidth'(a))) begin
+          for (int unsigned l = 0; l < Lanes; l++) begin
+            if (wr_lane_en_i[l]) begin
+              mem_q[a][l*LANE+:LANE] <= wr_data_i[l*LANE+:LANE];
             end
           end
         end
       end
+    end
 
-      always_ff @(posedge clk_i) begin
-        if (rd_en_i) begin
-          for (int unsigned a = 0; a < DEPTH; a++) begin
-            if (rd_addr_i == AddrWidth'(a)) begin
-              rd_data_q <= mem_q[a];
-            end
-          end
-        end
+    for (genvar a = 0; a < AddrSpan; a++) begin : gen_span
+      if (a < DEPTH) begin : gen_word
+        assign mem_span[a] = mem_q[a];
+      end else begin : gen_pad
+        assign mem_span[a] = '0;
       end
+    end
 
+    always_ff @(posedge clk_i) begin
+      if (rd_en_i) begin
+        rd_data_q <= mem_span[rd_addr_i];
+      end
     end
 
     assign rd_data_o = rd_data_q;
@@ -155,7 +142,7 @@ module dm_ram_1r1w #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Lane enables as a bit mask
-    logic [WIDTH-1:0] wr_bit_en;
+    logic [         WIDTH-1:0] wr_bit_en;
     for (genvar l = 0; l < Lanes; l++) begin : gen_lane_mask
       assign wr_bit_en[l*LANE+:LANE] = {LANE{wr_lane_en_i[l]}};
     end
