@@ -79,8 +79,10 @@ module dm_fifo #(
 
     localparam int unsigned RingDepth = DEPTH - 1;
     localparam int unsigned PtrWidth = (RingDepth > 1) ? $clog2(RingDepth) : 1;
+    localparam int unsigned RingSpan = 1 << PtrWidth;
 
     T ring_q[RingDepth];
+    T ring_span[RingSpan];
     logic [PtrWidth-1:0] wr_ptr_q;
     logic [PtrWidth-1:0] rd_ptr_q;
     logic [CountWidth-1:0] ring_count_q;
@@ -89,6 +91,7 @@ module dm_fifo #(
     logic ring_to_head;
     logic in_to_head;
     logic in_to_ring;
+    T ring_head;
 
     // Head refill order: ring first, then the input
     assign ring_empty   = (ring_count_q == '0);
@@ -124,21 +127,40 @@ module dm_fifo #(
 
     always_ff @(posedge clk_i) begin
       if (ring_to_head) begin
-        head_data_q <= ring_q[rd_ptr_q];
+        head_data_q <= ring_head;
       end else if (in_to_head) begin
         head_data_q <= in_data_i;
       end
     end
 
+    // Ring access. Entries are written by compare, and the read side is padded to the range of
+    // the pointer, so no pointer value can index past the ring when its depth is not a power of
+    // two.
+    for (genvar i = 0; i < RingSpan; i++) begin : gen_span
+      if (i < RingDepth) begin : gen_entry
+        assign ring_span[i] = ring_q[i];
+      end else begin : gen_pad
+        assign ring_span[i] = '0;
+      end
+    end
+
+    assign ring_head = ring_span[rd_ptr_q];
+
     always_ff @(posedge clk_i) begin
-      if (in_to_ring) begin
-        ring_q[wr_ptr_q] <= in_data_i;
+      for (int unsigned i = 0; i < RingDepth; i++) begin
+        if (in_to_ring && (wr_ptr_q == PtrWidth'(i))) begin
+          ring_q[i] <= in_data_i;
+        end
       end
     end
 
     `DM_ASSERT(a_ring_count, ring_count_q + CountWidth'(head_valid_q) == count_q)
     `DM_ASSERT(a_ring_bound, ring_count_q <= CountWidth'(RingDepth))
     `DM_ASSERT_IMPL(a_ring_behind_head, !ring_empty, head_valid_q)
+    if (RingSpan != RingDepth) begin : gen_ptr_checks
+      `DM_ASSERT(a_wr_ptr_range, wr_ptr_q <= PtrWidth'(RingDepth - 1))
+      `DM_ASSERT(a_rd_ptr_range, rd_ptr_q <= PtrWidth'(RingDepth - 1))
+    end
 
   end
 
