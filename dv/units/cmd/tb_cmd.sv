@@ -472,16 +472,37 @@ module tb_cmd;
     return pending.size() == 0 && packets_left == 0 && cfg.cmd_wptr == write_offset
         && model.pa.size() == 0 && model.pass.size() == 0 && model.state.size() == 0
         && model.cfg_errors.size() == 0 && model.cmd_errors.size() == 0
-        && !busy && reads.size() == 0;
+        && !busy && !rd_req_valid && reads.size() == 0;
   endfunction
+
+  task automatic check_boundary();
+    bit found;
+    found = 0;
+    foreach (model.boundaries[i]) if (model.boundaries[i] == rptr) found = 1;
+    if (!found) fail($sformatf("stopped at %0x, which is not a packet boundary", rptr));
+  endtask
 
   task automatic run_until_drained(string phase, int limit, bit toggles);
     int waited;
     int stop_cycles;
+    bit free;
+    bit resumed;
     waited = 0;
     stop_cycles = 0;
-    while (!drained()) begin
+    resumed = 0;
+    forever begin
+      // A stopped or disabled processor can be idle before packets that yield nothing, so we
+      // end the phase only after a clock in which it ran with the stop clear and the ring
+      // enabled. It parses a dword per clock, so it is then busy, fetching or done.
+      if (drained()) begin
+        if (resumed) break;
+        if (cfg.stop_request) check_boundary();
+        cfg.stop_request = 0;
+        cfg.enable = 1;
+      end
+      free = !cfg.stop_request && cfg.enable;
       @(negedge clk);
+      resumed = free;
       waited++;
       if (toggles) begin
         // Stop requests: held for a while, then the processor must be idle at a boundary
@@ -491,11 +512,8 @@ module tb_cmd;
         end else if (cfg.stop_request) begin
           stop_cycles++;
           if (stop_cycles == 800) begin
-            bit found;
             if (busy) fail("still busy 800 cycles after a stop request");
-            found = 0;
-            foreach (model.boundaries[i]) if (model.boundaries[i] == rptr) found = 1;
-            if (!found) fail($sformatf("stopped at %0x, which is not a packet boundary", rptr));
+            check_boundary();
             cfg.stop_request = 0;
           end
         end
