@@ -161,6 +161,12 @@ module tb_cmd;
   int write_pct;
   int publish_pct;
 
+  // Configuration error codes of the passes in the random rounds. Their second half forces a
+  // pass for every code that chance has not produced yet.
+  bit [15:0] cfg_codes_made;
+  bit track_codes;
+  bit force_codes;
+
   function automatic bit [31:0] ring_next(bit [31:0] offset);
     return (offset + 4 == cfg.cmd_ring_size) ? 0 : offset + 4;
   endfunction
@@ -250,6 +256,34 @@ module tb_cmd;
     return p;
   endfunction
 
+  // A valid pass given one fault that yields the code
+  function automatic pass_state_t faulty_pass(cfg_error_e code);
+    pass_state_t p;
+    do p = random_pass(); while (cmd_model::check_pass(p) != CFG_ERR_NONE);
+    case (code)
+      CFG_ERR_AREA: p.width = 0;
+      CFG_ERR_BIN_BANKS: begin
+        p.width  = 13'd4096;
+        p.height = 13'($urandom_range(2049, 2080));
+      end
+      CFG_ERR_TILE_BYTES: begin
+        p.msaa4 = 1;
+        p.tile_size = TILE_32X32;
+        for (int t = 0; t < 4; t++) begin
+          p.target[t].enable = 1;
+          p.target[t].format = FMT_RGBA16F;
+          p.target[t].base[5:0] = 0;
+          p.target[t].pitch[5:0] = 0;
+          p.target[t].ms_base[5:0] = 0;
+        end
+        p.depth.ms_base[5:0] = 0;
+      end
+      CFG_ERR_RING: p.ring_size[5:0] = 6'($urandom_range(1, 63));
+      default: p.tile_order = tile_order_e'(2'd3);
+    endcase
+    return p;
+  endfunction
+
   function automatic bit [PASS_DWORDS*32-1:0] pass_payload(pass_state_t p);
     bit [PASS_DWORDS*32-1:0] payload;
     payload = '0;
@@ -303,6 +337,15 @@ module tb_cmd;
       emit_packet(OP_NOP, length, payload, 0);
     end else if (!generator_in_pass) begin
       p = random_pass();
+      if (force_codes) begin
+        for (int code = 1; code <= 5; code++) begin
+          if (!cfg_codes_made[code]) begin
+            p = faulty_pass(cfg_error_e'(code));
+            break;
+          end
+        end
+      end
+      if (track_codes) cfg_codes_made[cmd_model::check_pass(p)] = 1'b1;
       emit_packet(OP_PASS_BEGIN, PASS_DWORDS, pass_payload(p), $bits(pass_state_t));
       generator_in_pass = 1;
     end else if (r < 20) begin
@@ -623,13 +666,17 @@ module tb_cmd;
     rst_n = 1;
 
     // Random streams on rings of several sizes
+    track_codes = 1;
     for (int round = 0; round < 4; round++) begin
       int sizes[4] = '{128, 320, 4096, 65536};
+      force_codes = (round >= 2);
       if (round == 0) configure(sizes[round]);
       else move_ring(sizes[round]);
       packets_left = RandomPackets / 4;
       run_until_drained($sformatf("random round %0d", round), 400000, 1);
     end
+    track_codes = 0;
+    force_codes = 0;
 
     // Every command error
     for (int kind = 0; kind <= 7; kind++) error_case(kind);
