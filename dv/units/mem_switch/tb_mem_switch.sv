@@ -873,6 +873,10 @@ module tb_mem_switch;
     drain($sformatf("held port, client %0d", c));
   endtask
 
+  function automatic bit at_limits(int p);
+    return axi_reads_peak[p] == ReadsPerPort && axi_writes_peak[p] == WritesPerPort;
+  endfunction
+
   task automatic do_reset(int hold);
     rst_n = 1'b0;
     run_cycles(hold);
@@ -883,6 +887,7 @@ module tb_mem_switch;
 
   initial begin
     int  seed;
+    int  waited;
     real total;
     real rd_total;
     real wr_total;
@@ -1082,10 +1087,28 @@ module tb_mem_switch;
       axi_reads_peak[p]  = 0;
       axi_writes_peak[p] = 0;
     end
-    run_cycles(3000);
+
+    // The last reads of a port's limit need matches for that port in consecutive cycles.
+    // Lines that alternate between the ports stop one read short, and random lines do on some
+    // seeds, so the phase opens with lines of port 0 only until it is at its limits, then of
+    // port 1.
+    waited = 0;
+    for (int p = 0; p < Ports; p++) begin
+      for (int c = 0; c < Clients; c++) begin
+        addr_mode[c]   = 3;
+        target_port[c] = p;
+      end
+      while (!at_limits(p) && waited < 2500) begin
+        run_cycles(1);
+        waited++;
+      end
+    end
+    for (int c = 0; c < Clients; c++) addr_mode[c] = 0;
+    run_cycles(3000 - waited);
     stray_pct = 0;
     drain("stray responses");
-    $display("stray responses: %0d", strays);
+    $display("stray responses: %0d, lines of one port at a time for the first %0d cycles", strays,
+             waited);
     if (strays == 0) fail("no stray response sent");
     for (int p = 0; p < Ports; p++) begin
       $display("port %0d: peak of %0d reads and %0d writes on AXI with stray responses", p,
