@@ -176,6 +176,8 @@ module tb_depth;
     logic [63:0] survive;
     bit occluded;
     bit writes_stencil;
+    bit after_drain;
+    bit drained_block;
   } item_t;
 
   item_t items[int];
@@ -207,6 +209,8 @@ module tb_depth;
   int unsigned hiz_rejected;
   int unsigned occluded_count;
   int unsigned occluded_rejected;
+  int unsigned drained_block_count;
+  int unsigned drained_block_rejected;
   int unsigned stencil_behind_count;
   int unsigned beats_checked;
   int unsigned pending_late_seen;
@@ -331,6 +335,8 @@ module tb_depth;
     item.group = g;
     item.occluded = 0;
     item.writes_stencil = 0;
+    item.after_drain = 0;
+    item.drained_block = 0;
     enqueue(item);
   endtask
 
@@ -384,6 +390,8 @@ module tb_depth;
     item.discard = '0;
     item.occluded = 0;
     item.writes_stencil = 0;
+    item.after_drain = 0;
+    item.drained_block = 0;
     enqueue(item);
   endtask
 
@@ -420,6 +428,8 @@ module tb_depth;
     item.discard = '0;
     item.occluded = 0;
     item.writes_stencil = 0;
+    item.after_drain = 0;
+    item.drained_block = 0;
     return item;
   endfunction
 
@@ -524,6 +534,32 @@ module tb_depth;
       end
       if (round % 3 == 2) submit_marker(buffer);
     end
+
+    // One block covered whole by occluders in a new tile, then groups behind them. The first
+    // occluder waits until the unit has drained, as it would behind the buffer's store in the
+    // block, because a write of the old tile that lands after the ranges are dropped widens the
+    // new range. The first group behind waits again, so the occluders are in the range.
+    begin
+      int block;
+      block = $urandom_range(0, 3);
+      for (int part = 0; part < 4; part++) begin
+        item_t occluder;
+        occluder = scene_group(buffer, block, part, 1, 0.2, CMP_ALWAYS, 1);
+        occluder.after_drain = (part == 0);
+        enqueue(occluder);
+      end
+      for (int i = 0; i < 8; i++) begin
+        item_t item;
+        item = scene_group(buffer, block, i % 4, 0, 0.55,
+                           $urandom_range(0, 1) ? CMP_LESS : CMP_LEQUAL, 1'($urandom));
+        item.occluded = 1;
+        item.after_drain = (i == 0);
+        item.drained_block = 1;
+        occluded_count++;
+        drained_block_count++;
+        enqueue(item);
+      end
+    end
   endtask
 
   // Early groups with one target each, each at a location that none of the 127 before it used,
@@ -605,6 +641,7 @@ module tb_depth;
           fail($sformatf("hierarchical Z rejected group %0d whose depth fail writes stencil", id));
         end
         if (items[id].occluded) occluded_rejected++;
+        if (items[id].drained_block) drained_block_rejected++;
       end
     end
 
@@ -768,11 +805,19 @@ module tb_depth;
     end
   endtask
 
+  // A group that waits for every earlier group to have retired and the unit to be idle
+  function automatic bit held(int id);
+    if (!items[id].after_drain) return 0;
+    return next_outcome >= submit_order.size() || submit_order[next_outcome] != id
+        || flight.size() != 0 || beat_queue.size() != 0 || blend_expected.size() != 0 || busy;
+  endfunction
+
   // New values driven at a falling edge
   task automatic drive();
     if (!grp_valid || grp_taken) begin
       grp_valid = 1'b0;
-      if (raster_queue.size() > 0 && $urandom_range(0, 99) >= gap_rate) begin
+      if (raster_queue.size() > 0 && !held(raster_queue[0])
+          && $urandom_range(0, 99) >= gap_rate) begin
         grp_valid = 1'b1;
         grp = items[raster_queue[0]].group;
       end
@@ -952,6 +997,8 @@ module tb_depth;
     hiz_rejected = 0;
     occluded_count = 0;
     occluded_rejected = 0;
+    drained_block_count = 0;
+    drained_block_rejected = 0;
     stencil_behind_count = 0;
     beats_checked = 0;
     pending_late_seen = 0;
@@ -991,8 +1038,9 @@ module tb_depth;
     end
     if (occluded_rejected == 0) fail("hierarchical Z rejected no occluded group");
     $display(
-        "depth: hierarchical Z rejected %0d groups, %0d of %0d occluded; %0d shadow-volume groups behind depth",
-        hiz_rejected, occluded_rejected, occluded_count, stencil_behind_count);
+        "depth: hierarchical Z rejected %0d groups, %0d of %0d occluded (%0d of %0d behind a drained block); %0d shadow-volume groups behind depth",
+        hiz_rejected, occluded_rejected, occluded_count, drained_block_rejected,
+        drained_block_count, stencil_behind_count);
     $display(
         "depth: %0d early, %0d late (%0d by pending count), %0d dropped, %0d markers, %0d beats",
         early_count, late_count, pending_late_seen, dropped_count, marker_count, beats_checked);
