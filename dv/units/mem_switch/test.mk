@@ -4,7 +4,7 @@ mem_switch_TOP := tb_mem_switch
 mem_switch_FILES := -f rtl/filelists/dm_mem_switch.f -f rtl/filelists/dm_sim_macros.f dv/units/mem_switch/tb_mem_switch.sv
 mem_switch_CPP :=
 mem_switch_ARGS :=
-mem_switch_SEEDS := 1 2 3
+mem_switch_SEEDS := 1 2 3 4 5 6
 # The testbench model updates its own state with blocking assignments in its clocked block and
 # samples the reset there, its loop variables are wider than the fields they index, and its
 # clock starts from a declaration value
