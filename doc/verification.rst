@@ -87,7 +87,7 @@ Unit tests
      - Seeds
      - Checks
    * - ``cmd``
-     - 1 2 3
+     - 1 to 6
      - Random packet streams in the ring behind a memory with random latency and out-of-order
        responses, stops, disables, every command error, reset in traffic, parse rate at
        150-cycle latency
@@ -166,7 +166,7 @@ Unit tests
      - RGBA16F pixel resolve against host arithmetic, and load and store rates in steady
        state over back-to-back tiles (tiles 1 to 3 of four), which must reach 32 B/clk
    * - ``mem_switch``
-     - 1 2 3
+     - 1 to 6
      - Five random clients and two AXI slaves, every transaction and response, errors,
        bandwidth shares, bounded wait, reset in traffic
    * - ``ms_busy``
@@ -262,6 +262,17 @@ other scenes on 5 to 20, and most unit tests on 14, about 790 runs in all (``NAM
 on the make command line). No run showed data corruption or a hang. The failures were one
 harness fault (the group matcher's window, now fixed) and reach checks of unit testbenches that
 leave their case to chance, which are listed in ``dv/known_issues.txt``.
+
+The ``cmd``, ``depth`` and ``mem_switch`` testbenches steer part of every run at the case that
+their reach check asks for, and seeds 1 to 20 of each pass (``make test`` with ``NAME_SEEDS``
+set). In ``cmd`` the second half of the random rounds forces a pass for every configuration
+error code that has not come up yet. The hierarchical Z scene of ``depth`` ends with a block
+that occluders cover whole in a new tile, followed by groups behind them. The first occluder and
+the first group behind wait until the unit has drained, so no write of the old tile widens the
+block's range and the occluders are in it. The phase of ``mem_switch`` with stray responses
+opens with lines of port 0 only and then of port 1 only, because a port takes the last reads of
+its limit only from matches in consecutive cycles, which lines that alternate between the ports
+never give.
 
 Corner cases
 ------------
