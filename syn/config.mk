@@ -34,6 +34,15 @@ export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2
 
+# The depth unit's 146 macros stand in one row per FIFO, each with a free
+# channel on its pin side. Rows are cut across the whole channel, so no cells
+# crowd the pins, and the die is a little larger for the room this takes.
+ifeq ($(PNR_TOP),dm_depth)
+export CORE_UTILIZATION    = 40
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/depth_macros.tcl
+export MACRO_ROWS_HALO_X   = 5
+endif
+
 # Timing steps. The repair after the clock tree runs in input_hold.tcl, once
 # the input ports count from the tree.
 export PRE_CTS_TCL            = $(SYN_DIR)/time_resets.tcl
