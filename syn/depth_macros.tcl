@@ -1,11 +1,9 @@
 # Depth unit: each RAM FIFO's macros in a row of their own across the core
 
-# Every fakeregfile_32x46 has all of its pins on its left edge. Packed into a
-# block with 2 um halos, the inner macros could only reach their cells through
-# 4 um gaps, and global routing overflowed beside the FIFO to blend. Here the
-# macros of one FIFO stand side by side with a free channel on the pin side of
-# each, and the FIFOs take evenly spaced rows, so the pins of every macro leave
-# through their own channel to the cells above and below.
+# Every fakeregfile_32x46 has all of its pins on its left edge, and packed with
+# 2 um halos the macros left 4 um gaps for them, which global routing could not
+# cross. We give each macro a free channel on its pin side instead, so its wires
+# leave through that channel to the cells above and below its row.
 
 set fifo_rows {
   u_grp_payload
