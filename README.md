@@ -199,9 +199,9 @@ macros). Slacks are in ps.
 | dm_raster | full | 184,052 | 28,824 | +647.7 | +40.5 | +1914.1 | +12.1 | 0 | no verdict | baefb2b |
 | dm_blend | `Lanes=4` | 381,725 | 47,659 | +196.9 | +38.1 | +1461.2 | +11.6 | 0 | no verdict | 46fbd86 |
 | dm_resolve | full | 351,179 | 51,297 | +628.1 | +14.7 | +1560.2 | +4.9 | 0 | no verdict yet | 6a3d3bc |
-| dm_depth | full | not routed | none | none | none | none | none | none | not run | 6a3d3bc |
+| dm_depth | full | 386,316 | 65,952 | +570.5 | +11.9 | +1643.2 | +3.8 | 0 | no verdict | 586ab9a |
 
-Every net was routed in each unit of the table but depth. The RAM wrapper tiles arrays from
+Every net was routed in each unit of the table. The RAM wrapper tiles arrays from
 fakeregfile_64x64 and fakeregfile_32x46 only, because the router left spacing faults on M4
 beside every fakeregfile_128x64, whose power straps end 0.024 um from its pin ends. Input ports
 count their minimum delay from the unit's earliest register leaf after the clock tree is built
@@ -209,11 +209,22 @@ count their minimum delay from the unit's earliest register leaf after the clock
 on the same tree; timed from the ideal edge, hold repair ran out of buffers. The rows from the
 regs unit to the interpolator were made before both changes. The resolve unit's detailed routing
 needed more than 8.5 GB of virtual memory, and passed when that step was run again under 13 GB.
-The depth unit stops in global routing on congestion beside the RAM macros of its output FIFO to
-blend, in both of its attempts. The equivalence
-checker gave no verdict on the routed rasterizer (its time budget, then memory) and blend (no
-relation found between the two netlists' registers), and its run on the routed resolve unit had
-not finished when these figures were taken.
+The equivalence checker gave no verdict on the routed rasterizer (its time budget, then memory)
+and blend (no relation found between the two netlists' registers), and its run on the routed
+resolve unit had not finished when these figures were taken.
+
+The depth unit's six RAM FIFOs take 146 fakeregfile_32x46 macros, 23 or 25 side by side for each
+entry of 1,044 or 1,123 bits, and every pin of these macros is on its left edge. With the 2 um
+halos of the other units, macros placed next to each other leave 4 um gaps on their pin sides,
+and global routing stopped on congestion beside the FIFO to blend. Each FIFO's macros now stand
+in a row of their own, with a channel of 7.5 to 8.7 um free of cells on the pin side of every
+macro (`syn/depth_macros.tcl`), and the unit is laid out at 40% utilization instead of 45%. The
+FIFOs keep their 32 entries. The output FIFOs need about 20 to cover credits that come back up
+to 19 cycles after admission, far beyond the 4,096 bits that the wrapper builds from flops, and
+each macro is 32 deep anyway, so a shallower FIFO would save no macro. The equivalence checker
+gave no verdict on the routed depth unit in its one run of 3600 s, because it found no partner
+for 7,262 registers. The first of its searches in that run was ended when the machine
+ran out of memory.
 
 The whole design's netlist leaves reset with every valid, ready, interrupt and AXI and APB
 handshake output known when it starts from unknown state (`make gate-reset`), and it runs the
