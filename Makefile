@@ -216,10 +216,12 @@ test-seeds-%:
 MUTANT_TABLE  ?= dv/mutants/mutants.tsv
 MUTANT_ACTIVE ?= dv/mutants/active_units.txt
 MUTANT_JOBS   ?= $(NPROC)
+MUTANT_ROWS   ?=
 
 mutants:
 	@$(PYTHON) $(SCRIPTS)/mutants.py --table $(MUTANT_TABLE) --active $(MUTANT_ACTIVE) \
-	  --jobs $(MUTANT_JOBS) --build $(BUILD)/mutants --known $(KNOWN_ISSUES)
+	  --jobs $(MUTANT_JOBS) --build $(BUILD)/mutants --known $(KNOWN_ISSUES) \
+	  $(if $(strip $(MUTANT_ROWS)),--rows $(MUTANT_ROWS))
 
 # Synthesis, elaboration and layout
 

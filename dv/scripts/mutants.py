@@ -3,7 +3,6 @@
 
 import argparse
 import concurrent.futures
-import importlib.util
 import json
 import math
 import os
@@ -14,6 +13,8 @@ import sys
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import filelist  # noqa: E402
+import formal  # noqa: E402
 import known_issues  # noqa: E402
 import testrun  # noqa: E402
 
@@ -25,6 +26,8 @@ MAX_WAIVED = 2
 # leaves the testbench to count out its cycle limits, which takes far longer than a clean run.
 TIMEOUT_FACTOR = 30
 MIN_TIMEOUT = 30
+PROOF_TIMEOUT = 1800
+PROOFS = os.path.join("dv", "mutants", "proofs")
 ROOT = os.getcwd()
 
 
@@ -242,23 +245,87 @@ def clean_seconds(base, test):
     return longest
 
 
-def load_prover():
-    path = os.path.join(ROOT, "dv", "mutants", "proofs", "prove.py")
-    spec = importlib.util.spec_from_file_location("prove", path)
-    module = importlib.util.module_from_spec(spec)
-    spec.loader.exec_module(module)
-    return module
+def write_sources(work, row):
+    """File lists of a proof: clean.f for the clean copy of the unit, and mutant.f with the one
+    mutated file, which mutant.map puts in a library of its own."""
+    here = os.getcwd()
+    os.chdir(os.path.join(work, "clean"))
+    try:
+        parsed = filelist.parse(f"rtl/filelists/dm_{row['unit']}.f")
+        macros = filelist.parse("rtl/filelists/dm_sim_macros.f")
+    finally:
+        os.chdir(here)
+    clean = os.path.join(work, "clean")
+    lines = [f"+incdir+{os.path.join(clean, d)}" for d in dict.fromkeys(parsed["incdirs"])]
+    lines += [f"+define+{d}" for d in parsed["defines"]]
+    lines += [os.path.join(clean, s) for s in parsed["sources"] + macros["sources"]]
+    mutated = os.path.join(work, "mutant", row["file"])
+    files = {"clean.f": "\n".join(lines), "mutant.f": mutated, "mutant.map": f"library mutant {mutated};"}
+    for name, text in files.items():
+        with open(os.path.join(work, name), "w", encoding="utf-8") as handle:
+            handle.write(text + "\n")
 
 
-def mutate(row, out, limits, prover, known):
+def prove(row, out):
+    """Run every task of the row's SymbiYosys job on a clean and a mutated copy of rtl/.
+
+    It passes only when every task passes, one task proves without a bound and one reaches its
+    covers.
+    """
+    job = os.path.join(PROOFS, f"{row['id']}.sby")
+    if not os.path.isfile(os.path.join(ROOT, job)):
+        return False, f"{job} does not exist"
+    if shutil.which("sby") is None:
+        return False, "sby is not on PATH"
+    work = os.path.join(out, "proofs", row["id"])
+    if os.path.exists(work):
+        shutil.rmtree(work)
+    os.makedirs(work)
+    for side in ("clean", "mutant"):
+        make_tree(os.path.join(work, side))
+    problem = apply(row, os.path.join(work, "mutant"))
+    if problem:
+        return False, f"not applied, {problem}"
+    with open(os.path.join(work, "clean", row["file"]), encoding="utf-8") as clean, \
+            open(os.path.join(work, "mutant", row["file"]), encoding="utf-8") as mutant:
+        if clean.read() == mutant.read():
+            return False, "the mutated file equals the clean one"
+    try:
+        write_sources(work, row)
+    except (OSError, filelist.FileListError) as error:
+        return False, f"could not list the sources: {error}"
+
+    words, modes, failed = [], set(), False
+    for task in formal.tasks_of(job):
+        _, _, mode, scope, status, detail, seconds = formal.run_task(job, task, work, PROOF_TIMEOUT)
+        scope = proof_scope(job, task) or scope
+        words.append(f"{task or mode} {status} ({scope}, {seconds} s{'' if status == 'PASS' else ', ' + detail})")
+        failed = failed or status != "PASS"
+        modes.add("unbounded" if scope.startswith("unbounded") else mode)
+    for wanted, missing in (("unbounded", "no task proves without a bound"), ("cover", "no task has covers")):
+        if wanted not in modes:
+            words.append(missing)
+            failed = True
+    note = f" [{row['note']}]" if row.get("note") else ""
+    return not failed, ", ".join(words) + note
+
+
+def proof_scope(job, task):
+    """Scope of a task whose ABC engine pairs registers before PDR (abc &get -n; &scorr; &put; pdr)."""
+    mode, engine, _ = formal.describe(job, task)
+    commands = [command.strip() for command in engine.split(";")]
+    if mode == "prove" and commands[0].startswith("abc") and commands[-1] == "pdr":
+        return f"unbounded, {engine}"
+    return None
+
+
+def mutate(row, out, limits, known):
     start = time.monotonic()
     if row["status"].startswith("equivalent") and row["id"] in known:
         return row, "known", "its proof is not run", time.monotonic() - start
     if row["status"].startswith("equivalent"):
         # The proof stands in for the test, and anything short of a proof is a failure
-        if prover is None:
-            return row, "unproved", "the equivalence prover could not be loaded", time.monotonic() - start
-        proved, detail = prover.prove(dict(row), os.path.join(out, "proofs"), 1)
+        proved, detail = prove(row, out)
         return row, "proved" if proved else "unproved", detail, time.monotonic() - start
     directory = os.path.join(out, row["id"])
     make_tree(directory)
@@ -346,14 +413,8 @@ def main():
         if row not in runnable:
             failed.append(row["id"])
             print(f"{row['id']}: not run, {broken[row['test']]}")
-    prover = None
-    if any(row["status"].startswith("equivalent") for row in runnable):
-        try:
-            prover = load_prover()
-        except (OSError, ImportError, SyntaxError) as error:
-            print(f"mutants: the equivalence prover does not load: {error}")
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for row, status, detail, seconds in pool.map(lambda r: mutate(r, out, limits, prover, known), runnable):
+        for row, status, detail, seconds in pool.map(lambda r: mutate(r, out, limits, known), runnable):
             label = f"{row['id']} ({row['unit']} {row['file']}:{row['line']} {row['operator']}, {row['test']})"
             note = f" [{row['note']}]" if row.get("note") else ""
             took = f" ({seconds:.0f} s)"

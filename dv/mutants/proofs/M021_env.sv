@@ -1,6 +1,6 @@
 // Memory behaviour the fetcher relies on: a state line response answers an outstanding request
 
-module dm_miter_env
+module M021_env
   import dm_tbr_pkg::*;
   import dm_tile_fetch_pkg::*;
 (
