@@ -26,7 +26,7 @@ MAX_WAIVED = 2
 # leaves the testbench to count out its cycle limits, which takes far longer than a clean run.
 TIMEOUT_FACTOR = 30
 MIN_TIMEOUT = 30
-PROOF_TIMEOUT = 1800
+PROOF_TIMEOUT = 3600
 PROOFS = os.path.join("dv", "mutants", "proofs")
 ROOT = os.getcwd()
 

@@ -109,6 +109,36 @@ module M007_miter
       .busy_o(mutant.busy)
   );
 
+  // RAM wrappers are cut out, and the job ties the mutated copy's read data to the clean
+  // copy's, so both copies must send each RAM the same writes and reads
+  logic [NUM_CLIENTS-1:0] table_same;
+  logic [  AXI_PORTS-1:0] queue_same;
+  logic                   table_read_same;
+
+  for (genvar c = 0; c < NUM_CLIENTS; c++) begin : gen_table
+    assign table_same[c] =
+        {u_clean.table_write[c], u_clean.table_tag[c], u_clean.table_line[c]} ==
+        {u_mutant.table_write[c], u_mutant.table_tag[c], u_mutant.table_line[c]};
+  end
+
+  for (genvar p = 0; p < AXI_PORTS; p++) begin : gen_port
+    assign queue_same[p] =
+        {u_clean.gen_port[p].u_r_queue.ram_write, u_clean.gen_port[p].u_r_queue.wr_ptr_q,
+         u_clean.gen_port[p].u_r_queue.in_data_i, u_clean.gen_port[p].u_r_queue.ram_read,
+         u_clean.gen_port[p].u_r_queue.rd_ptr_q, u_clean.gen_port[p].u_b_queue.ram_write,
+         u_clean.gen_port[p].u_b_queue.wr_ptr_q, u_clean.gen_port[p].u_b_queue.in_data_i,
+         u_clean.gen_port[p].u_b_queue.ram_read, u_clean.gen_port[p].u_b_queue.rd_ptr_q} ==
+        {u_mutant.gen_port[p].u_r_queue.ram_write, u_mutant.gen_port[p].u_r_queue.wr_ptr_q,
+         u_mutant.gen_port[p].u_r_queue.in_data_i, u_mutant.gen_port[p].u_r_queue.ram_read,
+         u_mutant.gen_port[p].u_r_queue.rd_ptr_q, u_mutant.gen_port[p].u_b_queue.ram_write,
+         u_mutant.gen_port[p].u_b_queue.wr_ptr_q, u_mutant.gen_port[p].u_b_queue.in_data_i,
+         u_mutant.gen_port[p].u_b_queue.ram_read, u_mutant.gen_port[p].u_b_queue.rd_ptr_q};
+  end
+
+  // Every table read comes from the first error stage
+  assign table_read_same =
+      {u_clean.e1_valid_q, u_clean.e1_id_q} == {u_mutant.e1_valid_q, u_mutant.e1_id_q};
+
   // Lemma on the clean copy
   M007_lemma u_lemma (.rst_ni(rst_n));
 
@@ -116,7 +146,7 @@ module M007_miter
   always_comb begin
     if (started_q) begin
 `ifndef LEMMA
-      assert (clean == mutant);
+      assert ((clean == mutant) && (&table_same) && (&queue_same) && table_read_same);
 `endif
       cover (rst_n && (u_clean.e1_valid_q != u_clean.e2_valid_q));
     end
