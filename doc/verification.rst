@@ -456,14 +456,17 @@ which must fail. A row's seeds run one after another and the run stops at the fi
 fails. Rows judged equivalent are proved so instead of being run. ``dv/mutants/README`` gives
 the format and the waived rows.
 
-Three rows are proved equivalent. M007 and M020 are proved in two steps. A lemma is proved on
-the clean unit from reset with every input free (3-step induction for M007, PDR for M020). A
-one-step check then shows that the clean and mutated units, run from one shared state, give the
-same outputs and next states wherever the lemma holds. Without the lemma the check finds a
-difference, and some state meets its assumptions. M021 is proved on the fetcher's state stage
-alone at two cache lines and four slots, with memory responses limited to outstanding requests
-as the memory interface requires, by PDR. Each proof runs in ``make mutants`` through
-``dv/mutants/proofs/prove.py``.
+Three rows are proved equivalent, each by a SymbiYosys job on a miter that holds the clean unit
+and the mutated copy side by side (``dv/mutants/proofs/<id>.sby``). The miter asserts that every
+output matches, its prove task runs to every depth, and a cover task must reach a state in which
+both units are out of reset and working, so the proof cannot pass on an empty state space. M007
+and M020 first prove a lemma on the clean unit with every input free (3-step induction for M007,
+PDR on the whole list writer for M020), and the miter assumes it. M021 is proved on the fetcher's
+state stage alone at two cache lines and four slots, with memory responses limited to
+outstanding requests as the memory interface requires. ``make mutants`` runs the jobs, and a row
+passes only when every task of its job passes. Registers and RAM words without a reset start at
+zero in both copies of a miter, so these proofs cover that power-up state and not every one (a
+line of the known-issues list).
 
 Coverage
 --------
