@@ -228,8 +228,6 @@ module dm_resolve_read
 
   // Reads of the current line's steps
   logic cur_depth;
-  logic [TB_BANKS-1:0] cur_banks;
-  tb_rd_req_t [TB_BANKS-1:0] cur_rd;
   logic [TB_BANKS-1:0] cur_gnt;
   logic [TB_BANKS-1:0] cur_granted;
   logic cur_step_done;
@@ -239,44 +237,68 @@ module dm_resolve_read
       || (cur_line_q.surface == SURF_DEPTH_SAMPLES);
   assign cur_steps = 4'(line_steps(cur_line_q));
 
-  // Where each lane of the line comes from, worked out as the read is issued so that the return
-  // path only selects lanes
-  logic [TB_BANKS-1:0][LINE_LANES-1:0] cur_hit;
-  logic [LINE_LANES-1:0][3:0] cur_word_lane;
+  // Where each lane of a line comes from in one step, worked out as the read is issued so that
+  // the return path only selects lanes
+  typedef struct packed {
+    logic buffer;
+    logic [TB_BANKS-1:0] banks;
+    logic [TB_BANKS-1:0][TB_COLOR_ADDR_W-1:0] addr;
+    logic [TB_BANKS-1:0][LINE_LANES-1:0] hit;
+    logic [LINE_LANES-1:0][3:0] word_lane;
+  } place_t;
 
-  always_comb begin
-    cur_banks = '0;
-    cur_rd = '0;
-    cur_hit = '0;
-    cur_word_lane = '0;
-    for (int unsigned k = 0; k < TB_BANKS; k++) cur_rd[k].buffer = cur_line_q.buffer;
+  function automatic place_t place(line_t line, logic [3:0] step);
+    place_t result;
+    result = '0;
+    result.buffer = line.buffer;
     for (int unsigned l = 0; l < LINE_LANES; l++) begin
       int unsigned pixel;
       int unsigned sample;
       int unsigned upper;
       source_t src;
-      lane_pixel(cur_line_q.surface, cur_line_q.half, l, pixel, sample, upper);
-      if (cur_line_q.surface == SURF_RESOLVE && cur_line_q.half) sample = 2 * 32'(cur_step_q[0]);
-      src = locate(cur_line_q, 32'(cur_line_q.x) + pixel, sample, upper);
-      cur_word_lane[l] = src.lane;
-      if (step_owns(cur_line_q, src, 32'(cur_step_q))) begin
-        cur_banks[src.bank]   = 1'b1;
-        cur_rd[src.bank].addr = src.addr;
-        cur_hit[src.bank][l]  = !(cur_line_q.surface == SURF_RESOLVE && cur_line_q.half);
+      lane_pixel(line.surface, line.half, l, pixel, sample, upper);
+      if (line.surface == SURF_RESOLVE && line.half) sample = 2 * 32'(step[0]);
+      src = locate(line, 32'(line.x) + pixel, sample, upper);
+      result.word_lane[l] = src.lane;
+      if (step_owns(line, src, 32'(step))) begin
+        result.banks[src.bank]  = 1'b1;
+        result.addr[src.bank]   = src.addr;
+        result.hit[src.bank][l] = !(line.surface == SURF_RESOLVE && line.half);
       end
     end
-  end
+    return result;
+  endfunction
+
+  // The placement of the current step is registered, formed a clock ahead from the line and step
+  // that come next, because the lane placement is too slow in front of the macro address pins.
+  // A waiting line keeps the placement of its first step beside it.
+  place_t next_place_q;
+  place_t step_place;
+  place_t new_place;
+  place_t cur_place;
+  logic cur_place_load;
+  logic [TB_BANKS-1:0] cur_banks_q;
+  logic [TB_BANKS-1:0][LINE_LANES-1:0] cur_hit_q;
+  logic [LINE_LANES-1:0][3:0] cur_word_lane_q;
+
+  assign step_place = place(cur_line_q, cur_step_q + 1'b1);
+  assign new_place  = place(line_i, '0);
+
+  // The colour and depth ports each get their own copy of the bank addresses, which keeps the
+  // fan-out of each copy to one set of RAMs. Synthesis must not join them.
+  (* dont_touch = "true" *) tb_rd_req_t [TB_BANKS-1:0] crd_q;
+  (* dont_touch = "true" *) tb_rd_req_t [TB_BANKS-1:0] drd_q;
 
   for (genvar k = 0; k < TB_BANKS; k++) begin : gen_read_port
-    assign crd_valid_o[k] = cur_valid_q && !cur_depth && cur_banks[k] && !cur_done_q[k];
-    assign drd_valid_o[k] = cur_valid_q && cur_depth && cur_banks[k] && !cur_done_q[k];
-    assign crd_o[k] = cur_rd[k];
-    assign drd_o[k] = cur_rd[k];
+    assign crd_valid_o[k] = cur_valid_q && !cur_depth && cur_banks_q[k] && !cur_done_q[k];
+    assign drd_valid_o[k] = cur_valid_q && cur_depth && cur_banks_q[k] && !cur_done_q[k];
+    assign crd_o[k] = crd_q[k];
+    assign drd_o[k] = drd_q[k];
     assign cur_gnt[k] = cur_depth ? drd_gnt_i[k] : crd_gnt_i[k];
   end
 
   assign cur_granted   = cur_gnt & (crd_valid_o | drd_valid_o);
-  assign cur_step_done = cur_valid_q && (((cur_done_q | cur_granted) & cur_banks) == cur_banks);
+  assign cur_step_done = cur_valid_q && (((cur_done_q | cur_granted) & cur_banks_q) == cur_banks_q);
 
   // Returns two cycles after the grant
   typedef struct packed {
@@ -307,8 +329,8 @@ module dm_resolve_read
         return_q[0][k].depth <= cur_depth;
         return_q[0][k].resolve <= (cur_line_q.surface == SURF_RESOLVE);
         return_q[0][k].rgb10 <= (pass_i.target[cur_line_q.target].format == FMT_RGB10A2);
-        return_q[0][k].hit <= cur_hit[k];
-        return_q[0][k].word_lane <= cur_word_lane;
+        return_q[0][k].hit <= cur_hit_q[k];
+        return_q[0][k].word_lane <= cur_word_lane_q;
       end
       for (int unsigned d = 1; d < TB_RD_LATENCY; d++) return_q[d] <= return_q[d-1];
     end
@@ -420,6 +442,26 @@ module dm_resolve_read
 
   assign cur_last = cur_step_done && (cur_step_q + 1'b1 >= cur_steps);
   assign cur_load = !cur_valid_q || cur_last;
+
+  // Placement of the step in the next clock, taken as the line registers below take their line
+  // or step
+  assign cur_place_load = cur_load ? (next_valid_q || (accept_line && take_read)) : cur_step_done;
+  assign cur_place = cur_load ? (next_valid_q ? next_place_q : new_place) : step_place;
+
+  always_ff @(posedge clk_i) begin
+    if (cur_place_load) begin
+      cur_banks_q <= cur_place.banks;
+      cur_hit_q <= cur_place.hit;
+      cur_word_lane_q <= cur_place.word_lane;
+      for (int unsigned k = 0; k < TB_BANKS; k++) begin
+        crd_q[k].buffer <= cur_place.buffer;
+        crd_q[k].addr   <= cur_place.addr[k];
+        drd_q[k].buffer <= cur_place.buffer;
+        drd_q[k].addr   <= cur_place.addr[k];
+      end
+    end
+    if (accept_line && take_read && !(cur_load && !next_valid_q)) next_place_q <= new_place;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -71,6 +71,10 @@ module dm_tile_buffer
   localparam int unsigned DepthWords = 1 << TB_DEPTH_ADDR_W;
   localparam int unsigned FillRepeat = TB_WORD_W / COLOR_W;
 
+  // A colour RAM is read in four column groups of 128 bits, so that each read address drives
+  // eight macros rather than 32
+  localparam int unsigned ColorReadGroups = 4;
+
   // Colour slots cleared by this request
   logic [MAX_TARGETS-1:0] targets_cleared;
   logic [TB_CLEAR_SLOTS-1:0] slots_cleared;
@@ -179,7 +183,8 @@ module dm_tile_buffer
   // Colour banks
   for (genvar k = 0; k < Banks; k++) begin : gen_color
     dm_tile_buffer_bank #(
-        .WORD_ADDR_W(TB_COLOR_ADDR_W)
+        .WORD_ADDR_W(TB_COLOR_ADDR_W),
+        .READ_GROUPS(ColorReadGroups)
     ) u_bank (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),

@@ -17,7 +17,9 @@
 module dm_tile_buffer_bank
   import dm_tbr_pkg::*;
 #(
-    parameter int unsigned WORD_ADDR_W = TB_COLOR_ADDR_W
+    parameter int unsigned WORD_ADDR_W = TB_COLOR_ADDR_W,
+    // Column groups of each RAM, each with a read address of its own
+    parameter int unsigned READ_GROUPS = 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -47,6 +49,8 @@ module dm_tile_buffer_bank
 
   localparam int unsigned Words = 1 << WORD_ADDR_W;
   localparam int unsigned SlotW = $clog2(TB_CLEAR_SLOTS);
+  localparam int unsigned GroupWidth = TB_WORD_W / READ_GROUPS;
+  localparam int unsigned GroupLanes = GroupWidth / TB_LANE_W;
 
   function automatic logic [SlotW-1:0] slot_of(logic [WORD_ADDR_W-1:0] addr);
     return SlotW'(addr >> (WORD_ADDR_W - SlotW));
@@ -220,21 +224,29 @@ module dm_tile_buffer_bank
       end
     end
 
-    dm_ram_1r1w #(
-        .DEPTH(Words),
-        .WIDTH(TB_WORD_W),
-        .LANE (TB_LANE_W)
-    ) u_ram (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .wr_en_i     (wr_en[b]),
-        .wr_addr_i   (wr_addr[b]),
-        .wr_lane_en_i(wr_lanes[b]),
-        .wr_data_i   (wr_data[b]),
-        .rd_en_i     (rd_en[b]),
-        .rd_addr_i   (rd_addr[b]),
-        .rd_data_o   (rd_data[b])
-    );
+    // The port select is repeated for every column group, so that each gate drives the address
+    // pins of a few macros only. Synthesis must not join the copies.
+    for (genvar g = 0; g < READ_GROUPS; g++) begin : gen_group
+      (* dont_touch = "true" *) logic [WORD_ADDR_W-1:0] group_rd_addr;
+
+      assign group_rd_addr = main_rd_here ? main_rd_addr : side_rd_addr;
+
+      dm_ram_1r1w #(
+          .DEPTH(Words),
+          .WIDTH(GroupWidth),
+          .LANE (TB_LANE_W)
+      ) u_ram (
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .wr_en_i     (wr_en[b]),
+          .wr_addr_i   (wr_addr[b]),
+          .wr_lane_en_i(wr_lanes[b][g*GroupLanes+:GroupLanes]),
+          .wr_data_i   (wr_data[b][g*GroupWidth+:GroupWidth]),
+          .rd_en_i     (rd_en[b]),
+          .rd_addr_i   (group_rd_addr),
+          .rd_data_o   (rd_data[b][g*GroupWidth+:GroupWidth])
+      );
+    end
   end
 
   // Read pipeline: RAM cycle, then the clear merge into the output register
@@ -340,6 +352,8 @@ module dm_tile_buffer_bank
   `DM_ASSERT_NEVER(a_forward_not_marked, main_valid_q && main_forward_q && main_marked_q)
   `DM_ASSERT_NEVER(a_mark_during_read, mark_valid_i && rd_en[mark_buffer_i]
                    && mark_hits(rd_addr[mark_buffer_i]))
+  `DM_STATIC_ASSERT(gen_groups_check,
+                   READ_GROUPS >= 1 && GroupLanes * TB_LANE_W * READ_GROUPS == TB_WORD_W)
   `DM_ASSERT_IMPL(a_side_rd_only_free, side_rd_gnt_o,
                   !(main_rd_valid_i && main_rd_i.buffer == side_rd_i.buffer))
 
