@@ -139,15 +139,17 @@ Slack is at the slow corner and 3.125 ns, by ideal clocks with wires estimated f
 before any repair, and a negative figure fails the target. Synthesis also prints an estimate
 after buffering and placement, but the tables keep the stricter figure.
 
-The whole design (`make synth` at commit b887986, 812 s of CPU time and 10.3 GB) comes to
-3.41 million cells, 648 thousand of them registers, area 711,828 um2, and misses by 323.5 ps before repair.
-Every failing endpoint is a read address pin of the tile buffer's colour RAM macros behind the
-resolve reader's line register, where one gate drives 32 macro pins unbuffered after 2.2 ns of
-lane placement and port selection. These paths came with the move from fakeregfile_128x64 to
-twice as many fakeregfile_64x64 macros that the router needed. The layout estimate of the same
-run meets 3.125 ns with 8 ps to spare. The run just before that move (55bc3c9 with the adder and
-pick fixes of 47164ed and 76bfb3a) met 3.125 ns by 7.4 ps before repair, after -177.4 ps at
-81b38b3.
+The whole design (`make synth` at commit d9c1a91, 1692 s of CPU time and 10.7 GB) comes to
+3.41 million cells, 648 thousand of them registers, area 712,149 um2, and misses by 279.7 ps
+before repair. Every failing endpoint in the report is a read address pin of the list writer's
+hit table macros. The dump reader forms its table address from the bin position and half the
+grid width by a multiply and add in the same clock, and one gate after the port select drives
+the 64 macros of a table unbuffered. The layout estimate of the same run meets 3.125 ns with 23 ps to spare. The
+tile buffer's colour RAM address pins, which missed by 323.5 ps at b887986, are no longer among
+the failing endpoints. Their address now comes from a register in the resolve reader, formed a
+clock ahead, and each colour RAM is read in four column groups of eight macros with a port select
+of its own. The run before the move to fakeregfile_64x64 (55bc3c9 with the adder and pick fixes
+of 47164ed and 76bfb3a) met 3.125 ns by 7.4 ps before repair.
 
 Each unit alone (`make synth SYNTH_TOP=dm_<unit>`), run on the unit's RTL as of the commit
 given:
