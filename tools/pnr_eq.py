@@ -80,6 +80,10 @@ def main():
         f"golden_x: {golden_x}",
         "coarse_cells: true",
         "clock: ['clk_i']",
+        # Without the reset named, eqcheck finds no register relation: the netlist may power up in
+        # states of its own, so both designs start from the reset held low for two ticks
+        "reset: {rst_ni: 0}",
+        "reset_cycles: 2",
         "hints: ['in/stages']",
         f"budget_wall_s: {args.budget}",
         "report_json: 'report.json'",
