@@ -83,11 +83,11 @@ descriptor per non-empty tile and the resolve unit one command per tile that nee
 store. The fetcher turns each tile into a stream of a tile start, the tile's primitives with
 their decoded draw state, and a tile end.
 
-The rasterizer waits at a tile start until the resolve unit reports that the tile's buffer holds
-its initial contents. A tile that loads nothing may start while the previous tile of its buffer
-is still being stored, and then each of its groups waits in front of the depth unit until the
-store has read its block out and the block has been cleared. At each tile end it emits a marker group with no quads. The marker goes to
-the scoreboard only, which then knows that the tile's last group has been issued.
+The rasterizer waits at a tile start until the resolve unit has handed the tile its buffer. The
+tile may start while the previous tile of its buffer is still being stored, and then each of its
+groups waits in front of the depth unit until its block has been read out, cleared and, if the
+tile loads, loaded. At each tile end the rasterizer emits a marker group with no quads. The
+marker goes to the scoreboard only, which then knows that the tile's last group has been issued.
 
 Groups take a tag and holding slots from the scoreboard before they enter the depth pipeline,
 and only when the pipeline's output has room, so the pipeline never stalls on its early output.
@@ -96,8 +96,41 @@ per-location order, one beat per render target, go through the late test where n
 to blend. Blend reports each group's commit back to the scoreboard, which lowers the group's
 block count only then. The resolve unit stores a block once the tile's last group has been
 issued and the block's count is zero. Once every block of the tile has drained and the buffer's
-previous tile has been read out, the resolve unit frees the buffer for the scheduler's next
+previous tile has been read out, the resolve unit frees the buffer for its next
 tile, which is cleared block by block as the store reads the old blocks out.
+
+Tile loads
+----------
+
+A tile that loads colour and depth brings 8 KB through the one response lane of client 3, which
+takes 256 clocks at 32 B/clk, while the tile renders in about 261. The load must therefore run
+continuously and reach its tile buffer while the tile before it renders. We do not wait for the
+buffer. The scheduler sends every command as soon as it is found, and the resolve unit takes it
+into a load stage that walks the tile's lines and issues their reads while the previous tile of
+the same buffer is still being rendered. The command then waits in a four-entry queue until the
+prepare stage hands it the buffer, as before, once the buffer has been freed.
+
+The load stage starts a tile's walk once the walk before it has ended, the previous tile of its
+buffer has been handed the buffer and every store of the earlier jobs has been acknowledged.
+The second condition keeps at most two tiles per buffer with lines in the unit, the one that
+owns the buffer and the next one. Every line carries a generation bit of its buffer, which is
+flipped for each tile handed the buffer, so a line is scattered only once its own tile owns the
+buffer. Each buffer keeps a count of outstanding lines per block and generation, and a block is
+loaded when its row has been walked and its count is zero. A line of 16 pixels at 4 bytes counts
+in both blocks of its pair.
+
+Issue is held only by the line RAM. A read takes a line slot (a pair of load tags) in the clock
+it is issued, and the slot is freed when the line has been scattered. Each scatter engine takes
+its lines in issue order from a queue that is written when a tag pair is closed, not when its
+data arrives. A line of a later tile can then never stand in front of a line of an earlier tile
+that the later one waits for, so lines that wait for their block never block the tile that
+would free it.
+
+Three hazards need care. A load must not write a block that the previous tile of its
+buffer still renders or that the store has not read out, which the generation bit and the
+prepared check rule out. A block must not be reported ready while a line for it is in flight,
+which the per-block counts rule out, since the count is raised when the line is walked. The
+tiles of a resumed partial render read what the job before stored, which the job rule covers.
 
 Memory clients
 --------------
@@ -129,7 +162,16 @@ Bin tail table                 8192 entries in 4 banks           1R1W
 Scoreboard holding buffer      128 beats of 128 bytes            1R1W
 Fetch reorder and record buffer about 20 KB                      1R1W
 Write-combining lines          128 x 64 bytes                    1R1W
-Resolve load lines             128 x 64 bytes                    1R1W
+Resolve load lines             192 x 64 bytes                    1R1W
 Touched bits                   32768 bits, one per tile          1R1W
 Small FIFOs and skid buffers   under 4096 bits each              flops
 ============================== ================================= =========================
+
+The load line RAM is sized for a continuous load. The test memory answers at most 190 clocks
+after a request, and the switch and the unit's own request and response registers add about 10,
+so a load at 32 B/clk has about 200 x 32 = 6400 bytes, or 100 lines, in flight. On top of those,
+the lines of one block row of colour and depth of a 32x32 RGBA8 tile (32 lines) must already
+wait in the RAM when the store reads the previous tile's row out, so that the load keeps up with
+the read-out. That gives 132 lines. Each of the two RAMs (one per line of a tag pair) is built by
+the RAM wrapper from 64-row macros, and we take 96 pairs, 192 lines, which leaves load tags 0 to
+191 and streamed-resolve tags 192 to 207 inside client 3's eight tag bits.

@@ -265,8 +265,10 @@ List writes and back-end reads of one job        The back end reads a job only a
                                                  of that job has been acknowledged on B
 Ring reuse after a partial render                The ring is rewritten only after every read of
                                                  the partial job has returned its data
-Tile load and an earlier store that may overlap  The load is issued only after that store has
-                                                 been acknowledged
+Tile load and a store of an earlier job          The load is issued only after every store of
+                                                 the earlier jobs has been acknowledged
+Tile load and stores of earlier tiles of the     No order. The load may be issued before them,
+same job                                         because tiles share no line
 Two stores to one line                           The later store is issued only after the earlier
                                                  one has been acknowledged, so memory holds the
                                                  later data

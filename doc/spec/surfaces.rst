@@ -50,15 +50,47 @@ A load reads the colour target surface in a single-sample pass and the multisamp
 that is not enabled starts at ``clear_depth`` and ``clear_stencil`` and is never loaded or
 stored.
 
-A load is walked one row of blocks at a time (four rows in a 32x32 tile, two otherwise), every
-loaded attachment of a row before the next row, so the lines come in about the order in which
-the store reads the buffer's previous tile out. A block row is loaded once every line walked for
-it has been written into the tile buffer. ``tile_loaded_o[buffer]`` pulses once, from a register,
-in the clock after the load starts, and the rasterizer may then start on the tile. Its groups
-wait block by block as described under buffer hand-off, and a block is not ready before its row
-is loaded. A tile that loads nothing is reported in the clock after its clear values are
-written. The next command is prepared once the tile's last line has been walked, so the loads of
-consecutive tiles overlap.
+Tile loads
+^^^^^^^^^^
+
+The resolve unit takes tile commands in order into a load stage, which runs ahead of the buffer
+hand-off described below. A load is walked one row of blocks at a time (four rows in a 32x32
+tile, two otherwise), every loaded attachment of a row before the next row, so the lines come in
+about the order in which the store reads the buffer's previous tile out. The walk of a
+TCMD_RENDER that loads starts once all of the following hold:
+
+* the walk of the previous tile that loads has ended, so reads are issued in tile order;
+* the previous TCMD_RENDER of the same buffer has been handed its buffer, which is seen at the
+  ports as its ``clear_set_valid_o`` pulse;
+* every store of the earlier jobs has been acknowledged on B.
+
+The load of a tile is therefore normally issued while the previous tile of its buffer is still
+being rendered. Reads are issued in walk order, each as soon as the load's line RAM has room for
+its data. The RAM holds 192 lines and counts them as credits. A line takes a credit in the clock
+in which its read request is issued and gives it back once it has been written into the tile
+buffer, so at most 192 load lines are between request and write at any time. Nothing else holds
+a read back, and no line is dropped or read twice.
+
+A loaded line waits in the line RAM and is written into the tile buffer (scattered) once its tile
+has been handed the buffer and both blocks of the line's block pair are prepared for that tile
+(see buffer hand-off). Colour lines and depth-stencil lines are scattered by two engines, each
+through its own side write port of the tile buffer, so a tile that loads both is written at up
+to 64 B/clk. Each engine scatters its lines in the order in which their reads were issued, so a
+line whose data or block is late holds back the later lines of its engine.
+
+Block k of a tile is loaded once the walk of its block row has ended and every line walked for
+block k has been scattered. A line that holds pixels of both blocks of a pair (16 pixels of 4
+bytes) counts for both. ``block_ready_o[buffer][k]`` is high when block k of the buffer is
+prepared and loaded for the tile that was last handed the buffer, so the first groups of a
+loading tile go as soon as their own blocks have landed, while later block rows are still being
+loaded. No load writes a block after it has been reported ready.
+
+``tile_loaded_o[buffer]`` pulses once per TCMD_RENDER, from a register, in the clock after the
+tile's ``clear_set_valid_o`` pulse, whether the tile loads or not. The rasterizer may then start
+on the tile, and its groups wait block by block as described under buffer hand-off.
+
+Tile stores
+^^^^^^^^^^^
 
 Once the tile's last group has been issued (``tile_issued_i[buffer]``), the tile is stored in
 pairs of horizontally adjacent 8x8 blocks, block ``2k`` with block ``2k + 1`` of the tile's
@@ -92,7 +124,7 @@ Buffer hand-off
 A buffer is handed to its next tile before its store has finished. A tile has drained when
 ``tile_issued_i[buffer]`` is high and ``block_busy_i`` is low for every block of the tile. The
 clock after the tile has drained, ``tile_issued_clear_o[buffer]`` and ``buffer_free_o[buffer]``
-pulse once each from registers, and the scheduler may send the buffer's next TCMD_RENDER. A
+pulse once each from registers, and the buffer may be handed to its next TCMD_RENDER. A
 block is read out when every surface line of its pair has been read from the tile buffer, which
 happens before the lines are written to memory. Until then the block still holds the stored
 tile's samples.
@@ -111,32 +143,26 @@ drained and the pairs taken before it are read out. In a 1920x1080 pass of 32x32
 example, blocks 12 to 15 of the bottom tile row lie below line 1080. Pairs 6 and 7 read no
 line, and each is read out as soon as it has drained and the pairs taken before it are read out.
 
-The next tile of the buffer is prepared as follows:
+The resolve unit hands a buffer to its next TCMD_RENDER in command order, once the buffer has
+been freed by a ``buffer_free_o`` pulse since its previous tile was handed it, and for a tile of
+another size than the stored tile once every block of the stored tile is read out. After reset
+both buffers are free. At the hand-off the tile's clear values are written
+(``clear_set_valid_o``), and the tile is then prepared as follows:
 
 ==================================== ===========================================================
 Next tile                            Preparation
 ==================================== ===========================================================
 Another tile size than the stored    Waits until every block of the stored tile is read out,
-tile                                 then is cleared and loaded as described above
+tile                                 then is cleared
 Same tile size                       Fast cleared at once in the blocks already read out, and
-                                     in each other block as soon as it is read out. Its load,
-                                     if any, is issued at once.
+                                     in each other block as soon as it is read out
 ==================================== ===========================================================
 
-A block is prepared when it is read out and the new tile's clear has reached it. Loaded lines
-wait in the load's line RAM, and a pair of lines is written into the buffer only once the block
-pairs of both lines are prepared. A load therefore never writes a block that the store has not
-read out yet. The line RAM holds 128 lines, which is a whole 32x32 tile of one RGBA8 target and
-depth at 1x, so such a load is normally in the line RAM before the store of the previous tile
-has finished. Colour lines and depth-stencil lines are written by two engines, each through its
-own side write port of the tile buffer, so a tile that loads both is written at up to 64 B/clk.
-
-``block_ready_o[buffer][k]`` is high when block k of the buffer is prepared and its block row
-of the buffer's newest tile is loaded. It is decoded from registers only. A block that is read
-out is normally fast cleared by a mark in the next clock and is prepared in the clock after the
-mark. A clear of a new tile or a mark of the other buffer can delay the mark by a clock. No load
-writes a block row after it has been reported loaded, so a group never reads a block before its
-load has landed there.
+A block is prepared when it is read out and the new tile's clear has reached it. A block that is
+read out is normally fast cleared by a mark in the next clock and is prepared in the clock after
+the mark. A clear of a new tile or a mark of the other buffer can delay the mark by a clock. A
+load never writes a block that the store has not read out yet, nor a block of a tile that has
+not been handed the buffer.
 
 The wait is in order. The rasterizer's output stops at the first group whose block is not
 ready, and no later group and no marker passes it. The marker itself waits for no block, and it
@@ -153,7 +179,10 @@ only in a ready block, and are rebuilt from that tile's own writes.
 
 After reset every block is read out and ready, no buffer holds a stored tile and no mark is
 owed. A reset during a store drops the store, and the first tile after reset in either buffer
-is prepared as a whole.
+is prepared as a whole. A reset during a load drops the walk, every credit and every line in
+the line RAM, and the commands that the resolve unit holds. The line RAM's contents are never
+read before a response after the reset has written them, and responses to reads issued before
+the reset must not arrive afterwards, as stated for the block.
 
 The tile buffer keeps two sets of clear values per buffer, colour and depth-stencil alike, and
 every fast-cleared word names its set. A clear writes the set that the buffer's previous clear
@@ -192,11 +221,13 @@ Ordering and completion
 ^^^^^^^^^^^^^^^^^^^^^^^
 
 The resolve unit takes tile commands in order. It issues no load and no store of a job until
-every store of the earlier jobs has been acknowledged on B. A tile that loads while the previous
-tile of its buffer is stored therefore belongs to the same job, and the hand-off adds no
-ordering rule for memory. A tile's load never overtakes an earlier job's store of the same
-lines, and two stores to one line from different jobs reach memory in job order. Within one job the surfaces of a pass must not overlap, and
-tiles never share a line, so the order of a job's own loads and stores is free.
+every store of the earlier jobs has been acknowledged on B, so a tile's load never overtakes an
+earlier job's store of the same lines, and two stores to one line from different jobs reach
+memory in job order. A resumed partial render therefore loads what the job before it stored.
+Within one job the surfaces of a pass must not overlap, and tiles never share a line, so the
+order of a job's own loads and stores is free. The loads of a tile are issued before the stores
+of earlier tiles of the same job, as a rule before those of the previous tile of its buffer and
+of the tile in the other buffer.
 
 ``job_stored_o`` pulses, with the job's slot in ``job_stored_slot_o``, once the command whose
 tile has ``last_of_job`` set has been carried out and every store of the job has been
