@@ -510,7 +510,6 @@ module dm_tbr
       .tcmd_ready_i     (tcmd_ready),
       .tcmd_o           (tcmd),
       .job_table_o      (job_table),
-      .buffer_free_i    (buffer_free),
       .job_stored_i     (job_stored),
       .job_stored_slot_i(job_stored_slot),
       .tile_started_o   (tile_started),

@@ -1,14 +1,15 @@
 // Resolve: tile loads and fast clears before rendering, block-pair stores after it, and the
 // clear stores and streamed resolves of empty tiles.
 //
-// Commands pass a prepare stage, which clears the tile buffer, issues the tile's load and reports
-// the tile loaded, and then the store stage, which waits for the tile's last group and stores
-// each pair of blocks once both have drained. A tile of the stored tile's size takes its buffer
-// while the previous tile's store still reads it: its clear marks each block once the store has
-// read the block out, its load lands there after that, and the rasterizer holds the groups of
-// blocks that are not ready. A job's loads and stores start only after every store of the
-// earlier jobs has been acknowledged, and a job is reported stored once its last command is done
-// and its writes are acknowledged.
+// Commands pass a load stage, which walks the tile's load while the previous tile of its buffer
+// still renders, a prepare stage, which hands the tile its buffer once the buffer is free, clears
+// it and reports the tile loaded, and then the store stage, which waits for the tile's last
+// group and stores each pair of blocks once both have drained. A tile of the stored tile's size
+// takes its buffer while the previous tile's store still reads it: its clear marks each block
+// once the store has read the block out, its load lands there after that, and the rasterizer
+// holds the groups of blocks that are not ready. A job's loads and stores start only after every
+// store of the earlier jobs has been acknowledged, and a job is reported stored once its last
+// command is done and its writes are acknowledged.
 
 `include "dm_assert.svh"
 
@@ -75,10 +76,11 @@ module dm_resolve
 );
 
   localparam int unsigned SeqW = 2;
+  localparam int unsigned PrepDepth = 4;
 
-  logic cmd_valid;
-  logic cmd_pop;
-  tile_cmd_t cmd;
+  logic front_valid;
+  logic front_pop;
+  tile_cmd_t front;
 
   // Fill level is not needed
   /* verilator lint_off UNUSEDSIGNAL */
@@ -95,31 +97,111 @@ module dm_resolve
       .in_valid_i (tcmd_valid_i),
       .in_ready_o (tcmd_ready_o),
       .in_data_i  (tcmd_i),
-      .out_valid_o(cmd_valid),
-      .out_ready_i(cmd_pop),
-      .out_data_o (cmd),
+      .out_valid_o(front_valid),
+      .out_ready_i(front_pop),
+      .out_data_o (front),
       .count_o    (cmd_count)
   );
 
-  typedef enum logic [2:0] {
+  // Load stage. A tile's walk starts once the walk before it has ended, the previous tile of its
+  // buffer has been handed the buffer and the earlier jobs' stores are acknowledged. Every render
+  // takes the next generation bit of its buffer, so that the lines of the tile walked ahead are
+  // told apart from those of the tile that owns the buffer.
+  logic [SeqW-1:0] stored_seq;
+  logic [SeqW-1:0] front_seq_q;
+  pass_state_t front_pass;
+  logic front_render;
+  logic front_loads;
+  logic front_go;
+  logic prep_room;
+  logic [NUM_TILE_BUFFERS-1:0] waiting_q;
+  logic [NUM_TILE_BUFFERS-1:0] front_gen_q;
+  logic [NUM_TILE_BUFFERS-1:0] owner_gen_q;
+  logic walk_start_q;
+  tile_cmd_t walk_cmd_q;
+  logic walk_gen_q;
+  pass_state_t walk_pass;
+  logic load_walked;
+  logic prep_go;
+  logic prep_valid;
+  logic prep_pop;
+  tile_cmd_t prep_cmd;
+
+  assign front_pass = job_table_i[front.tile.job_slot].pass;
+  assign front_render = (front.kind == TCMD_RENDER);
+  assign front_loads = front_render && (load_slots(front, front_pass) != '0);
+  assign front_go = front_valid && prep_room
+      && (!front_render || !waiting_q[front.tile.buffer])
+      && (!front_loads || (load_walked && !walk_start_q && front_seq_q == stored_seq));
+  assign front_pop = front_go;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      front_seq_q <= '0;
+      waiting_q <= '0;
+      front_gen_q <= '0;
+      walk_start_q <= 1'b0;
+      walk_gen_q <= 1'b0;
+    end else begin
+      walk_start_q <= front_go && front_loads;
+      if (front_go && front.tile.last_of_job) front_seq_q <= front_seq_q + 1'b1;
+      for (int unsigned b = 0; b < NUM_TILE_BUFFERS; b++) begin
+        if (front_go && front_render && front.tile.buffer == 1'(b)) begin
+          waiting_q[b] <= 1'b1;
+          front_gen_q[b] <= !front_gen_q[b];
+        end else if (prep_go && prep_cmd.tile.buffer == 1'(b)) begin
+          waiting_q[b] <= 1'b0;
+        end
+      end
+      if (front_go && front_loads) walk_gen_q <= front_gen_q[front.tile.buffer];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (front_go && front_loads) walk_cmd_q <= front;
+  end
+
+  assign walk_pass = job_table_i[walk_cmd_q.tile.job_slot].pass;
+
+  // Commands wait here, their loads under way, until their buffer is free
+
+  // Fill level is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(PrepDepth+1)-1:0] prep_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  dm_fifo #(
+      .T    (tile_cmd_t),
+      .DEPTH(PrepDepth)
+  ) u_prep_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (front_go),
+      .in_ready_o (prep_room),
+      .in_data_i  (front),
+      .out_valid_o(prep_valid),
+      .out_ready_i(prep_pop),
+      .out_data_o (prep_cmd),
+      .count_o    (prep_count)
+  );
+
+  typedef enum logic [1:0] {
     PREP_IDLE,
-    PREP_ORDER,
-    PREP_LOAD,
-    PREP_DRAIN,
+    PREP_LOADED,
     PREP_HAND
   } prep_e;
 
   prep_e prep_q;
-  logic [SeqW-1:0] load_seq_q;
-  logic [SeqW-1:0] stored_seq;
+  tile_cmd_t cmd;
   pass_state_t cmd_pass;
   logic load_idle;
-  logic load_walked;
   logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] load_owed;
-  logic load_start;
   logic store_queue_ready;
   logic store_queue_push;
+  logic [NUM_TILE_BUFFERS-1:0] free_q;
 
+  assign cmd = prep_cmd;
   assign cmd_pass = job_table_i[cmd.tile.job_slot].pass;
 
   // Blocks of the buffer that the previous tile's store has not read out yet. A tile whose size
@@ -128,7 +210,6 @@ module dm_resolve
   tile_size_e [NUM_TILE_BUFFERS-1:0] held_size;
   logic [BLOCKS_PER_TILE_MAX-1:0] cmd_blocks;
   logic [BLOCKS_PER_TILE_MAX-1:0] cmd_held;
-  logic prep_go;
 
   always_comb begin
     unique case (cmd.tile.tile_size)
@@ -138,63 +219,56 @@ module dm_resolve
     endcase
   end
 
+  // A render is handed its buffer once the buffer has been freed since its previous tile. The
+  // free flag is registered, which costs a clock only on a path that the tile in the other
+  // buffer covers.
   assign cmd_held = held[cmd.tile.buffer];
-  assign prep_go = (prep_q == PREP_IDLE) && cmd_valid && (cmd.kind == TCMD_RENDER)
+  assign prep_go = (prep_q == PREP_IDLE) && prep_valid && (cmd.kind == TCMD_RENDER)
+      && free_q[cmd.tile.buffer]
       && (cmd_held == '0 || held_size[cmd.tile.buffer] == cmd.tile.tile_size);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prep_q <= PREP_IDLE;
-      load_seq_q <= '0;
+      free_q <= '1;
+      owner_gen_q <= '1;
       clear_set_valid_o <= 1'b0;
       tile_loaded_o <= '0;
     end else begin
       clear_set_valid_o <= 1'b0;
       tile_loaded_o <= '0;
 
+      for (int unsigned b = 0; b < NUM_TILE_BUFFERS; b++) begin
+        if (prep_go && cmd.tile.buffer == 1'(b)) free_q[b] <= 1'b0;
+        else if (buffer_free_o[b]) free_q[b] <= 1'b1;
+      end
+      if (prep_go) owner_gen_q[cmd.tile.buffer] <= !owner_gen_q[cmd.tile.buffer];
+
       unique case (prep_q)
         PREP_IDLE: begin
           if (prep_go) begin
             clear_set_valid_o <= 1'b1;
-            prep_q <= PREP_ORDER;
-          end else if (cmd_valid && cmd.kind != TCMD_RENDER) begin
+            prep_q <= PREP_LOADED;
+          end else if (prep_valid && cmd.kind != TCMD_RENDER) begin
             prep_q <= PREP_HAND;
           end
         end
         // The tile is reported before its command joins the store queue, which may still hold
-        // the store of the buffer's previous tile
-        PREP_ORDER: begin
-          if (load_slots(cmd, cmd_pass) == '0) begin
-            tile_loaded_o[cmd.tile.buffer] <= 1'b1;
-            prep_q <= PREP_HAND;
-          end else if (load_seq_q == stored_seq) begin
-            prep_q <= PREP_LOAD;
-          end
-        end
-        // A loading tile is reported as its load starts, when its block rows become owed, and
-        // its groups wait block by block. The next command is prepared once the tile's last line
-        // has been walked, so the loads of consecutive tiles overlap.
-        PREP_LOAD: begin
+        // the store of the buffer's previous tile. Its groups wait block by block for the load.
+        PREP_LOADED: begin
           tile_loaded_o[cmd.tile.buffer] <= 1'b1;
-          prep_q <= PREP_DRAIN;
-        end
-        PREP_DRAIN: begin
-          if (load_walked) prep_q <= PREP_HAND;
+          prep_q <= PREP_HAND;
         end
         PREP_HAND: begin
-          if (store_queue_ready) begin
-            if (cmd.tile.last_of_job) load_seq_q <= load_seq_q + 1'b1;
-            prep_q <= PREP_IDLE;
-          end
+          if (store_queue_ready) prep_q <= PREP_IDLE;
         end
-        default:   prep_q <= PREP_IDLE;
+        default: prep_q <= PREP_IDLE;
       endcase
     end
   end
 
-  assign load_start = (prep_q == PREP_LOAD);
   assign store_queue_push = (prep_q == PREP_HAND) && store_queue_ready;
-  assign cmd_pop = store_queue_push;
+  assign prep_pop = store_queue_push;
 
   // Clear values and the attachments that start cleared. The tile buffer keeps a clear value per
   // colour slot, the top three bits of a word address, which are {layer[1:0], layer[2]} in tiles
@@ -283,12 +357,14 @@ module dm_resolve
   dm_resolve_load u_load (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .start_i       (load_start),
-      .slots_i       (load_slots(cmd, cmd_pass)),
-      .tile_i        (cmd.tile),
-      .pass_i        (cmd_pass),
+      .start_i       (walk_start_q),
+      .slots_i       (load_slots(walk_cmd_q, walk_pass)),
+      .tile_i        (walk_cmd_q.tile),
+      .pass_i        (walk_pass),
+      .gen_i         (walk_gen_q),
       .walked_o      (load_walked),
       .idle_o        (load_idle),
+      .owner_gen_i   (owner_gen_q),
       .prepared_i    (prepared),
       .owed_o        (load_owed),
       .cwr_valid_o   (cwr_valid_o),
@@ -427,23 +503,25 @@ module dm_resolve
       .half_busy_i   (half_stream_busy)
   );
 
-  assign busy_o = cmd_valid || (prep_q != PREP_IDLE) || store_busy || !load_idle || !reader_idle
+  assign busy_o = front_valid || prep_valid || walk_start_q || (prep_q != PREP_IDLE) || store_busy
+      || !load_idle || !reader_idle
       || !writes_done || (want_q != '0) || clear_mark_valid_o || (load_owed != '0);
 
   // Checks
   `DM_ASSERT_NEVER(a_clear_and_mark, clear_set_valid_o && clear_mark_valid_o)
-  `DM_ASSERT_IMPL(a_load_size, load_start,
-                  held[cmd.tile.buffer] == '0 || held_size[cmd.tile.buffer] == cmd.tile.tile_size)
   `DM_ASSERT_NEVER(a_clear_over_marks, prep_go && (want_q[cmd.tile.buffer] != '0
                    || (clear_mark_valid_o && clear_mark_buffer_o == cmd.tile.buffer)))
   for (genvar b = 0; b < NUM_TILE_BUFFERS; b++) begin : gen_free_checks
     `DM_ASSERT_IMPL(a_free_marked, buffer_free_o[b], want_q[b] == '0)
   end
-  `DM_ASSERT_NEVER(a_load_while_loading, load_start && load_owed[cmd.tile.buffer] != '0)
+  for (genvar b = 0; b < NUM_TILE_BUFFERS; b++) begin : gen_hand_checks
+    `DM_ASSERT_NEVER(a_free_while_free, buffer_free_o[b] && free_q[b])
+    `DM_ASSERT_IMPL(a_hand_waiting, prep_go && cmd.tile.buffer == 1'(b), waiting_q[b])
+  end
   `DM_ASSERT_KNOWN(a_ctrl_known, {tcmd_valid_i, rd_rsp_valid_i, wr_rsp_valid_i})
   `DM_ASSERT_NEVER(
       a_layers_fit_tile,
-      prep_q == PREP_IDLE && cmd_valid && cmd.kind == TCMD_RENDER && cmd.tile.msaa4 && layers_used(
+      prep_q == PREP_IDLE && prep_valid && cmd.kind == TCMD_RENDER && cmd.tile.msaa4 && layers_used(
       cmd_pass) > ((cmd.tile.tile_size == TILE_32X32) ? 4 : TB_CLEAR_SLOTS))
 
 endmodule

@@ -34,6 +34,7 @@ module dm_resolve_lines
     input  logic  line_ready_i,
     output line_t line_o,
     output logic  emit_o,
+    output line_t emit_line_o,
     output logic  last_step_o,
     output logic  busy_o
 );
@@ -218,6 +219,7 @@ module dm_resolve_lines
 
   assign step = walking && (!in_area_q || skid_ready);
   assign emit_o = walking && in_area_q && skid_ready;
+  assign emit_line_o = line;
   assign last_step_o = step && slot_done && last_slot;
   assign busy_o = (walk_q != WALK_IDLE);
 

@@ -2,10 +2,11 @@
 // are read with tags, land in a line RAM and are scattered into the tile buffer a quad pair per
 // step, colour lines and depth lines by two engines at once through their own write ports. The
 // two rows of a quad are read as a pair of tags, so both are written in the same steps.
-// A load may be issued while the previous tile of its buffer is still read out: a line waits in
-// the line RAM until its block pair is prepared, and a block row is reported loaded once every
-// line walked for it has been scattered. The read port is shared with the streamed resolves,
-// which take the clocks that loads leave.
+// A load is walked while the previous tile of its buffer still renders. Each line slot is taken
+// at issue and freed at scatter, each engine scatters in issue order, and a line waits until its
+// own tile owns the buffer (the generation bit) and its block pair is prepared. A block is
+// loaded once its row has been walked and none of its lines is left. The read port is shared
+// with the streamed resolves, which take the clocks that loads leave.
 
 `include "dm_assert.svh"
 
@@ -21,10 +22,13 @@ module dm_resolve_load
     input  logic        [SLOTS-1:0] slots_i,
     input  tile_t                   tile_i,
     input  pass_state_t             pass_i,
+    input  logic                    gen_i,
     output logic                    walked_o,
     output logic                    idle_o,
 
-    // Blocks read out and cleared for their new tile, and blocks whose load has not landed
+    // Generation of the tile that owns each buffer, blocks read out and cleared for it, and
+    // blocks whose load has not landed
+    input  logic [NUM_TILE_BUFFERS-1:0]                          owner_gen_i,
     input  logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] prepared_i,
     output logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] owed_o,
 
@@ -60,6 +64,7 @@ module dm_resolve_load
   logic  load_line_ready;
   line_t load_line;
   logic  load_emit;
+  line_t load_emit_line;
   logic  load_last_step;
 
   // Block rows are walked one after the other, the next starting in the last step of the one
@@ -72,6 +77,7 @@ module dm_resolve_load
   logic [RowW-1:0] next_row_q;
   logic [RowW-1:0] walk_row_q;
   logic walk_buffer_q;
+  logic walk_gen_q;
   logic [RowW-1:0] start_row;
   logic [RowW-1:0] last_row;
 
@@ -85,6 +91,7 @@ module dm_resolve_load
       next_row_q <= '0;
       walk_row_q <= '0;
       walk_buffer_q <= 1'b0;
+      walk_gen_q <= 1'b0;
     end else begin
       if (start_i) begin
         more_q <= (last_row != '0);
@@ -97,6 +104,7 @@ module dm_resolve_load
         walk_row_q <= start_row;
         walk_buffer_q <= tile_i.buffer;
       end
+      if (start_i) walk_gen_q <= gen_i;
     end
   end
 
@@ -118,6 +126,7 @@ module dm_resolve_load
       .line_ready_i(load_line_ready),
       .line_o      (load_line),
       .emit_o      (load_emit),
+      .emit_line_o (load_emit_line),
       .last_step_o (load_last_step),
       .busy_o      (load_lines_busy)
   );
@@ -125,7 +134,8 @@ module dm_resolve_load
   // Consecutive load lines share a pair of tags, {pair, 0} and {pair, 1}, and a pair is scattered
   // once both its lines are in. The walker sends the row below a quad's top row right after it,
   // so the two rows of a quad meet whatever order memory returns them in. A walk that ends on
-  // the first line of a pair closes that pair alone.
+  // the first line of a pair closes that pair alone. A pair joins its engine's queue when it is
+  // closed, so each engine takes its pairs in issue order.
   localparam int unsigned Pairs = LoadTags / 2;
   localparam int unsigned PairW = LoadTagW - 1;
   localparam int unsigned ScatterSteps = 4;
@@ -134,8 +144,8 @@ module dm_resolve_load
     logic [2:0] steps;
     logic depth;
     logic buffer;
-    logic [RowW-1:0] row;
     logic [RowW:0] pair;
+    logic [1:0] halves;
     logic [LINE_LANES-1:0] owned;
     logic [LINE_LANES-1:0][1:0] step;
     logic [LINE_LANES-1:0][1:0] bank;
@@ -145,11 +155,9 @@ module dm_resolve_load
   } scatter_map_t;
 
   logic [Pairs-1:0] pair_busy_q;
-  logic [Pairs-1:0] pair_closed_q;
   logic [Pairs-1:0] pair_second_q;
   logic [Pairs-1:0][1:0] pair_arrived_q;
   logic [LoadTags-1:0] tag_half_q;
-  logic [Pairs-1:0] pair_class_q;
   logic open_q;
   logic open_class_q;
   logic [PairW-1:0] open_pair_q;
@@ -194,7 +202,7 @@ module dm_resolve_load
   logic unused_response;
   assign unused_response = ^rd_rsp_i.resp;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign rsp_enter = rd_rsp_valid_i && !rd_rsp_i.tag[LoadTagW];
+  assign rsp_enter = rd_rsp_valid_i && (32'(rd_rsp_i.tag) < LoadTags);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) rsp_valid_q <= 1'b0;
@@ -232,38 +240,26 @@ module dm_resolve_load
   assign tag_alloc = load_line_valid && load_line_ready;
   assign alloc_tag = open_q ? {open_pair_q, 1'b1} : {free_pair, 1'b0};
 
-  // The end of a walk, or a line of the other class, closes an open pair in a clock without a
-  // completed line, so that at most one pair completes per clock
-  assign end_close = open_q && !line_in
-      && (class_break || (!more_q && !load_lines_busy && !load_line_valid));
+  // The end of a walk, or a line of the other class, closes an open pair alone. Queue entries
+  // are {generation, pair, second line}.
+  localparam int unsigned EntryW = PairW + 2;
 
-  logic pair_done;
-  logic pair_done_class;
-  logic [PairW:0] pair_done_entry;
+  logic walk_end;
+  logic pair_close;
+  logic [EntryW-1:0] close_entry;
 
-  always_comb begin
-    pair_done = 1'b0;
-    pair_done_class = pair_class_q[rsp_pair];
-    pair_done_entry = {rsp_pair, pair_second_q[rsp_pair]};
-    if (line_in) begin
-      pair_done = pair_closed_q[rsp_pair]
-          && (pair_arrived_q[rsp_pair] == 2'(pair_second_q[rsp_pair]));
-    end else if (end_close) begin
-      pair_done = (pair_arrived_q[open_pair_q] == 2'd1);
-      pair_done_class = open_class_q;
-      pair_done_entry = {open_pair_q, 1'b0};
-    end
-  end
+  assign walk_end = !more_q && !load_lines_busy && !load_line_valid;
+  assign end_close = open_q && (class_break || walk_end);
+  assign pair_close = (tag_alloc && open_q) || end_close;
+  assign close_entry = {walk_gen_q, open_pair_q, !end_close};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_req_valid_o <= 1'b0;
       pair_busy_q <= '0;
-      pair_closed_q <= '0;
       pair_second_q <= '0;
       pair_arrived_q <= '0;
       tag_half_q <= '0;
-      pair_class_q <= '0;
       open_q <= 1'b0;
       open_class_q <= 1'b0;
       open_pair_q <= '0;
@@ -273,22 +269,16 @@ module dm_resolve_load
 
       if (tag_alloc && open_q) begin
         pair_second_q[open_pair_q] <= 1'b1;
-        pair_closed_q[open_pair_q] <= 1'b1;
         open_q <= 1'b0;
       end else if (tag_alloc) begin
         pair_busy_q[free_pair] <= 1'b1;
-        pair_closed_q[free_pair] <= 1'b0;
         pair_second_q[free_pair] <= 1'b0;
         pair_arrived_q[free_pair] <= '0;
-        pair_class_q[free_pair] <= line_class(load_line);
         open_q <= 1'b1;
         open_class_q <= line_class(load_line);
         open_pair_q <= free_pair;
       end
-      if (end_close) begin
-        pair_closed_q[open_pair_q] <= 1'b1;
-        open_q <= 1'b0;
-      end
+      if (end_close) open_q <= 1'b0;
       if (line_in) pair_arrived_q[rsp_pair] <= pair_arrived_q[rsp_pair] + 1'b1;
       for (int unsigned e = 0; e < Engines; e++) begin
         if (pair_release[e]) pair_busy_q[release_pair[e]] <= 1'b0;
@@ -311,11 +301,12 @@ module dm_resolve_load
   // line is complete with its last beat.
   logic [Engines-1:0] engine_read;
   logic scatter_read;
-  logic [PairW:0] read_entry;
+  logic [EntryW-1:0] read_entry;
   logic [Engines-1:0] done_valid;
   logic [Engines-1:0] done_ready;
   logic [Engines-1:0] done_in_ready;
-  logic [Engines-1:0][PairW:0] done_entry;
+  logic [Engines-1:0][EntryW-1:0] done_entry;
+  logic [Engines-1:0] done_landed;
   line_t [1:0] tag_line;
   logic [1:0][LINE_W-1:0] line_ram_data;
 
@@ -352,34 +343,40 @@ module dm_resolve_load
     );
   end
 
-  // Completed pairs wait in one FIFO per engine
+  // Closed pairs wait in one FIFO per engine, in issue order, and the head is read once both its
+  // lines are in. A line of a later tile therefore never stands in front of a line of an earlier
+  // tile.
   for (genvar e = 0; e < Engines; e++) begin : gen_done
     // Fill level of the done FIFO is not needed
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [LoadTagW-1:0] done_count;
+    logic [$clog2(Pairs+1)-1:0] done_count;
     /* verilator lint_on UNUSEDSIGNAL */
+    logic [PairW-1:0] head_pair;
 
     dm_fifo_ram #(
-        .T    (logic [PairW:0]),
+        .T    (logic [EntryW-1:0]),
         .DEPTH(Pairs)
     ) u_done_fifo (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .flush_i    (1'b0),
-        .in_valid_i (pair_done && pair_done_class == 1'(e)),
+        .in_valid_i (pair_close && open_class_q == 1'(e)),
         .in_ready_o (done_in_ready[e]),
-        .in_data_i  (pair_done_entry),
+        .in_data_i  (close_entry),
         .out_valid_o(done_valid[e]),
         .out_ready_i(engine_read[e]),
         .out_data_o (done_entry[e]),
         .count_o    (done_count)
     );
+
+    assign head_pair = done_entry[e][PairW:1];
+    assign done_landed[e] = pair_arrived_q[head_pair] == (done_entry[e][0] ? 2'd2 : 2'd1);
   end
 
   // The engines share the line RAMs' read port. The depth engine reads first, and neither reads
   // again before its waiting register has moved on, so each gets a read every few clocks.
-  assign engine_read[1] = done_valid[1] && done_ready[1];
-  assign engine_read[0] = done_valid[0] && done_ready[0] && !engine_read[1];
+  assign engine_read[1] = done_valid[1] && done_landed[1] && done_ready[1];
+  assign engine_read[0] = done_valid[0] && done_landed[0] && done_ready[0] && !engine_read[1];
   assign scatter_read = engine_read != '0;
   assign read_entry = engine_read[1] ? done_entry[1] : done_entry[0];
 
@@ -402,6 +399,15 @@ module dm_resolve_load
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Blocks of its pair that a line holds pixels of: both for a line of 16 pixels, else the one
+  // that x[3] names
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [1:0] line_halves(line_t line);
+    if (pixel_shift(line.surface, line.half) == 2) return 2'b11;
+    return line.x[3] ? 2'b10 : 2'b01;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   function automatic logic pair_prepared(logic [BLOCKS_PER_TILE_MAX-1:0] prepared,
                                          logic [RowW:0] pair);
     return prepared[{pair, 1'b0}] && prepared[{pair, 1'b1}];
@@ -416,8 +422,8 @@ module dm_resolve_load
     map.steps  = 3'(line_steps(line));
     map.depth  = (line.surface == SURF_DEPTH) || (line.surface == SURF_DEPTH_SAMPLES);
     map.buffer = line.buffer;
-    map.row    = line_row(line);
     map.pair   = line_pair(line);
+    map.halves = line_halves(line);
     for (int unsigned l = 0; l < LINE_LANES; l++) begin
       int unsigned pixel;
       int unsigned sample;
@@ -454,7 +460,8 @@ module dm_resolve_load
   logic [Engines-1:0] line_end;
   logic [Engines-1:0] line_end_merged;
   logic [Engines-1:0] line_end_buffer;
-  logic [Engines-1:0][RowW-1:0] line_end_row;
+  logic [Engines-1:0] line_end_gen;
+  logic [Engines-1:0][BLOCKS_PER_TILE_MAX-1:0] line_end_blocks;
 
   assign engine_gnt[0] = cwr_gnt_i;
   assign engine_gnt[1] = dwr_gnt_i;
@@ -465,9 +472,10 @@ module dm_resolve_load
 
   for (genvar e = 0; e < Engines; e++) begin : gen_engine
     logic read_pending_q;
-    logic [PairW:0] read_entry_q;
+    logic [EntryW-1:0] read_entry_q;
     logic ahead_valid_q;
-    logic [PairW:0] ahead_entry_q;
+    logic [EntryW-1:0] ahead_entry_q;
+    logic ahead_owner;
     line_t [1:0] ahead_line_q;
     logic [1:0][LINE_W-1:0] ahead_data_q;
     logic ahead_prepared;
@@ -478,6 +486,7 @@ module dm_resolve_load
     logic scatter_merge_q;
     logic scatter_second_q;
     logic [PairW-1:0] scatter_pair_q;
+    logic scatter_gen_q;
     scatter_map_t scatter_map_q;
     scatter_map_t scatter_next_map_q;
     logic [LINE_W-1:0] scatter_data_q;
@@ -492,9 +501,10 @@ module dm_resolve_load
     logic scatter_step_done;
     logic [LINE_LANES-1:0] scatter_hit;
 
-    // A waiting pair of lines moves on only once the previous tile's store has read out and the
-    // new tile's clear has marked the blocks of both its lines
-    assign ahead_prepared = pair_prepared(
+    // A waiting pair of lines moves on only once its tile owns the buffer, the previous tile's
+    // store has read out and the new tile's clear has marked the blocks of both its lines
+    assign ahead_owner = owner_gen_i[ahead_line_q[0].buffer] == ahead_entry_q[EntryW-1];
+    assign ahead_prepared = ahead_owner && pair_prepared(
         prepared_i[ahead_line_q[0].buffer], line_pair(ahead_line_q[0])
     ) && (!ahead_entry_q[0] || pair_prepared(
         prepared_i[ahead_line_q[1].buffer], line_pair(ahead_line_q[1])
@@ -595,6 +605,7 @@ module dm_resolve_load
       end
       if (ahead_move) begin
         scatter_pair_q      <= ahead_entry_q[PairW:1];
+        scatter_gen_q       <= ahead_entry_q[EntryW-1];
         scatter_map_q       <= ahead_map[0];
         scatter_data_q      <= ahead_data_q[0];
         scatter_next_map_q  <= ahead_map[1];
@@ -613,69 +624,94 @@ module dm_resolve_load
     assign line_end[e] = scatter_line_end;
     assign line_end_merged[e] = scatter_merge_q;
     assign line_end_buffer[e] = scatter_map_q.buffer;
-    assign line_end_row[e] = scatter_map_q.row;
+    assign line_end_gen[e] = scatter_gen_q;
+    assign line_end_blocks[e] = block_mask(scatter_map_q.pair, scatter_map_q.halves);
 
     `DM_ASSERT_IMPL(a_engine_class, scatter_valid_q, scatter_map_q.depth == 1'(e))
   end
 
   assign load_idle = (pair_busy_q == '0) && !open_q && (engine_idle == '1) && !rd_req_valid_o;
 
-  // Lines of each block row between their walk and the end of their scatter. A row is loaded
-  // once its walk has ended and none of its lines is left. A merged pair ends both of its lines
-  // in one step.
-  localparam int unsigned RowCountW = LoadTagW + 2;
+  // Lines of each block between their walk and the end of their scatter, kept for both
+  // generations of each buffer, the tile that owns it and the one walked ahead of it. A block is
+  // loaded once the walk of its row has ended and none of its lines is left. A merged pair ends
+  // both of its lines in one step.
+  localparam int unsigned Blocks = BLOCKS_PER_TILE_MAX;
+  localparam int unsigned CountW = LoadTagW + 2;
 
-  logic [NUM_TILE_BUFFERS-1:0][Rows-1:0][RowCountW-1:0] row_lines_q;
-  logic [NUM_TILE_BUFFERS-1:0][Rows-1:0] walked_q;
-  logic [NUM_TILE_BUFFERS-1:0][Rows-1:0] owed_q;
-  logic [NUM_TILE_BUFFERS-1:0] wide_q;
-  logic [Rows-1:0] tile_rows;
+  function automatic logic [Blocks-1:0] block_mask(logic [RowW:0] pair, logic [1:0] halves);
+    logic [Blocks-1:0] mask;
+    mask = '0;
+    mask[{pair, 1'b0}] = halves[0];
+    mask[{pair, 1'b1}] = halves[1];
+    return mask;
+  endfunction
 
-  assign tile_rows = (tile_i.tile_size == TILE_32X32) ? '1 : Rows'(2'b11);
+  // Row of block k: four blocks to a row in tiles 32 pixels wide, two in 16x16 tiles
+  function automatic logic [RowW-1:0] block_row(logic wide, int unsigned k);
+    return wide ? RowW'(k / 4) : RowW'(k / 2);
+  endfunction
+
+  logic [Blocks-1:0] emit_blocks;
+  logic [NUM_TILE_BUFFERS-1:0][1:0][Blocks-1:0][CountW-1:0] block_lines_q;
+  logic [NUM_TILE_BUFFERS-1:0][1:0][Rows-1:0] walked_q;
+  logic [NUM_TILE_BUFFERS-1:0][1:0][Blocks-1:0] owed_q;
+  logic [NUM_TILE_BUFFERS-1:0][1:0] wide_q;
+  logic [Blocks-1:0] tile_blocks;
+
+  assign emit_blocks = block_mask(line_pair(load_emit_line), line_halves(load_emit_line));
+
+  always_comb begin
+    unique case (tile_i.tile_size)
+      TILE_32X32: tile_blocks = Blocks'(16'hFFFF);
+      TILE_32X16: tile_blocks = Blocks'(16'h00FF);
+      default:    tile_blocks = Blocks'(16'h000F);
+    endcase
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      row_lines_q <= '0;
+      block_lines_q <= '0;
       walked_q <= '0;
       owed_q <= '0;
       wide_q <= '0;
     end else begin
       for (int unsigned b = 0; b < NUM_TILE_BUFFERS; b++) begin
-        for (int unsigned r = 0; r < Rows; r++) begin
-          logic emitted;
-          logic [RowCountW-1:0] ended;
-          emitted = load_emit && (walk_buffer_q == 1'(b)) && (walk_row_q == RowW'(r));
-          ended   = '0;
-          for (int unsigned e = 0; e < Engines; e++) begin
-            if (line_end[e] && line_end_buffer[e] == 1'(b) && line_end_row[e] == RowW'(r)) begin
-              ended = ended + (line_end_merged[e] ? RowCountW'(2) : RowCountW'(1));
+        for (int unsigned g = 0; g < 2; g++) begin
+          for (int unsigned k = 0; k < Blocks; k++) begin
+            logic emitted;
+            logic [CountW-1:0] ended;
+            emitted = load_emit && emit_blocks[k] && (walk_buffer_q == 1'(b))
+                && (walk_gen_q == 1'(g));
+            ended = '0;
+            for (int unsigned e = 0; e < Engines; e++) begin
+              if (line_end[e] && line_end_blocks[e][k] && line_end_buffer[e] == 1'(b)
+                  && line_end_gen[e] == 1'(g)) begin
+                ended = ended + (line_end_merged[e] ? CountW'(2) : CountW'(1));
+              end
+            end
+            block_lines_q[b][g][k] <= block_lines_q[b][g][k] + CountW'(emitted) - ended;
+            if (owed_q[b][g][k] && walked_q[b][g][block_row(wide_q[b][g], k)]
+                && block_lines_q[b][g][k] == '0) begin
+              owed_q[b][g][k] <= 1'b0;
             end
           end
-          row_lines_q[b][r] <= row_lines_q[b][r] + RowCountW'(emitted) - ended;
-          if (owed_q[b][r] && walked_q[b][r] && row_lines_q[b][r] == '0) owed_q[b][r] <= 1'b0;
         end
       end
-      if (load_last_step) walked_q[walk_buffer_q][walk_row_q] <= 1'b1;
+      if (load_last_step) walked_q[walk_buffer_q][walk_gen_q][walk_row_q] <= 1'b1;
       if (start_i) begin
-        owed_q[tile_i.buffer]   <= tile_rows;
-        walked_q[tile_i.buffer] <= '0;
-        wide_q[tile_i.buffer]   <= (tile_i.tile_size != TILE_16X16);
+        owed_q[tile_i.buffer][gen_i]   <= tile_blocks;
+        walked_q[tile_i.buffer][gen_i] <= '0;
+        wide_q[tile_i.buffer][gen_i]   <= (tile_i.tile_size != TILE_16X16);
       end
     end
   end
 
-  // Blocks of rows still owed: four to a row in tiles 32 pixels wide, two in 16x16 tiles
   for (genvar b = 0; b < NUM_TILE_BUFFERS; b++) begin : gen_owed
-    for (genvar k = 0; k < BLOCKS_PER_TILE_MAX; k++) begin : gen_block
-      if (k < 2 * Rows) begin : gen_narrow
-        assign owed_o[b][k] = wide_q[b] ? owed_q[b][k/4] : owed_q[b][k/2];
-      end else begin : gen_wide
-        assign owed_o[b][k] = wide_q[b] && owed_q[b][k/4];
-      end
-    end
+    assign owed_o[b] = owed_q[b][owner_gen_i[b]];
   end
 
-  assign walked_o = !more_q && !load_lines_busy && !load_line_valid;
+  assign walked_o = walk_end && !open_q;
   assign idle_o = load_idle && walked_o;
   assign stream_free_o = !tag_alloc && (!rd_req_valid_o || rd_req_ready_i);
 
@@ -687,21 +723,33 @@ module dm_resolve_load
   end
   `DM_ASSERT_NEVER(a_release_same_pair, pair_release == '1 && release_pair[0] == release_pair[1])
   `DM_ASSERT_STABLE_HS(a_rd_stable, rd_req_valid_o, rd_req_ready_i, rd_req_o)
-  `DM_ASSERT_NEVER(a_done_overflow, pair_done && !done_in_ready[pair_done_class])
+  `DM_ASSERT_NEVER(a_done_overflow, pair_close && !done_in_ready[open_class_q])
   `DM_ASSERT_IMPL(a_pair_class, tag_alloc && open_q, line_class(load_line) == open_class_q)
   `DM_ASSERT_IMPL(a_rsp_tag_busy, load_rsp,
                   pair_busy_q[rsp_pair] && (!rsp_tag[0] || pair_second_q[rsp_pair]))
   `DM_ASSERT_IMPL(a_rsp_beat_order, line_in, tag_half_q[rsp_tag])
-  `DM_ASSERT_IMPL(a_start_idle, start_i, walked_o && owed_q[tile_i.buffer] == '0)
+  `DM_ASSERT_IMPL(a_start_idle, start_i, walked_o && owed_q[tile_i.buffer][gen_i] == '0
+                  && block_lines_q[tile_i.buffer][gen_i] == '0)
+  `DM_ASSERT_IMPL(a_start_not_owner, start_i, owner_gen_i[tile_i.buffer] != gen_i)
 
-  // A load never writes a block that the previous tile's store has not read out, nor a row that
-  // was reported loaded and may already hold the tile's groups
+  // A load never writes a block that the previous tile's store has not read out, nor a block of
+  // a tile that does not own the buffer, nor a block that was reported loaded and may already
+  // hold the tile's groups
   for (genvar e = 0; e < Engines; e++) begin : gen_scatter_checks
     `DM_ASSERT_IMPL(a_scatter_prepared, engine_writes[e], pair_prepared(
                     prepared_i[line_end_buffer[e]], engine_pair[e]))
-    `DM_ASSERT_IMPL(a_scatter_owed, engine_writes[e], owed_q[line_end_buffer[e]][line_end_row[e]])
-    `DM_ASSERT_NEVER(a_row_lines_wrap,
-                     line_end[e] && row_lines_q[line_end_buffer[e]][line_end_row[e]] == '0)
+    `DM_ASSERT_IMPL(a_scatter_owner, engine_writes[e],
+                    owner_gen_i[line_end_buffer[e]] == line_end_gen[e])
+    `DM_ASSERT_IMPL(a_scatter_owed, engine_writes[e],
+                    (owed_q[line_end_buffer[e]][line_end_gen[e]] & line_end_blocks[e])
+                    == line_end_blocks[e])
+  end
+  for (genvar b = 0; b < NUM_TILE_BUFFERS; b++) begin : gen_count_checks
+    for (genvar g = 0; g < 2; g++) begin : gen_gen
+      for (genvar k = 0; k < Blocks; k++) begin : gen_block
+        `DM_ASSERT_NEVER(a_block_lines_wrap, block_lines_q[b][g][k] == '1)
+      end
+    end
   end
 
 endmodule

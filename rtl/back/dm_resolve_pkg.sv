@@ -154,8 +154,9 @@ package dm_resolve_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Load read tags; tags from LOAD_TAGS up belong to streamed resolves
-  localparam int unsigned LOAD_TAGS = 128;
+  // Load read tags, one per line of the load line RAM; the 16 tags from LOAD_TAGS up belong to
+  // streamed resolves
+  localparam int unsigned LOAD_TAGS = 192;
   localparam int unsigned LOAD_TAG_W = $clog2(LOAD_TAGS);
 
   // Store assembly slots

@@ -362,6 +362,11 @@ module dm_resolve_store
                       && (!store_cmd.tile.last_of_job || (reads_done && writes_done_i)))
       || ((store_q == STORE_DRAIN) && drained_q && !store_cmd.tile.last_of_job);
 
+  // The store counts its lines by pair and needs no copy of the emitted line
+  /* verilator lint_off UNUSEDSIGNAL */
+  line_t store_emit_line;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   dm_resolve_lines u_store_lines (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -378,6 +383,7 @@ module dm_resolve_store
       .line_ready_i(line_ready_i),
       .line_o      (line_o),
       .emit_o      (store_emit),
+      .emit_line_o (store_emit_line),
       .last_step_o (last_step),
       .busy_o      (store_lines_busy)
   );

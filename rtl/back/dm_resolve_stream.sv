@@ -42,7 +42,6 @@ module dm_resolve_stream
 );
 
   localparam int unsigned LoadTags = LOAD_TAGS;
-  localparam int unsigned LoadTagW = LOAD_TAG_W;
 
   logic stream_rsp;
   logic stream_done;
@@ -50,7 +49,7 @@ module dm_resolve_stream
   logic [1:0] stream_head_q;
   line_t stream_line_q[4];
 
-  assign stream_rsp = rd_rsp_valid_i && rd_rsp_i.tag[LoadTagW];
+  assign stream_rsp = rd_rsp_valid_i && (32'(rd_rsp_i.tag) >= LoadTags);
 
   // Only the tag bits of a stream entry and part and the target formats are read, and errors
   // are recorded by the memory switch

@@ -33,7 +33,6 @@ module dm_tile_sched
 
     output job_t [1:0] job_table_o,
 
-    input logic [NUM_TILE_BUFFERS-1:0] buffer_free_i,
     input logic                        job_stored_i,
     input logic                        job_stored_slot_i,
 
@@ -646,8 +645,6 @@ module dm_tile_sched
   logic                                cmd_valid;
   logic                                cmd_ready;
   tile_cmd_t                           cmd_head;
-  logic      [   NUM_TILE_BUFFERS-1:0] buffer_free_q;
-  logic      [   NUM_TILE_BUFFERS-1:0] buffer_ready;
   logic                                cmd_go;
   logic                                started_q;
 
@@ -683,28 +680,17 @@ module dm_tile_sched
       .count_o    (cmd_count)
   );
 
-  // A render leaves only once its buffer is free; the valid holds until taken. The free pulse
-  // lets a waiting render go in the same clock, because every clock here adds to the gap
-  // between tiles when the raster waits for the buffer.
-  assign buffer_ready = buffer_free_q | buffer_free_i;
-  assign tcmd_valid_o = cmd_valid &&
-      ((cmd_head.kind == TCMD_EMPTY) || buffer_ready[cmd_head.tile.buffer]);
+  // Commands leave as soon as the resolve unit takes them, renders too, so that a tile's load
+  // can run while the previous tile of its buffer renders. The resolve unit waits for the buffer.
+  assign tcmd_valid_o = cmd_valid;
   assign cmd_ready = tcmd_valid_o && tcmd_ready_i;
   assign tcmd_o = cmd_head;
   assign cmd_go = cmd_ready && (cmd_head.kind == TCMD_RENDER);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      buffer_free_q <= '1;
-      started_q     <= 1'b0;
+      started_q <= 1'b0;
     end else begin
-      for (int unsigned b = 0; b < NUM_TILE_BUFFERS; b++) begin
-        if (cmd_go && (cmd_head.tile.buffer == 1'(b))) begin
-          buffer_free_q[b] <= 1'b0;
-        end else if (buffer_free_i[b]) begin
-          buffer_free_q[b] <= 1'b1;
-        end
-      end
       started_q <= cmd_go;
     end
   end
@@ -725,8 +711,6 @@ module dm_tile_sched
   `DM_ASSERT_IMPL(a_job_order, job_valid_i, job_i.job_id[0] == next_slot_q)
   `DM_ASSERT(a_hdr_count, hdr_count_q <= HdrCountW'(HdrSlots))
   `DM_ASSERT_NEVER(a_hdr_rsp_unexpected, hdr_rsp_valid_i && (hdr_count_q == '0))
-  `DM_ASSERT_NEVER(a_buffer_double_free, cmd_go && !buffer_ready[cmd_head.tile.buffer])
-  `DM_ASSERT_NEVER(a_buffer_free_twice, |(buffer_free_i & buffer_free_q))
   `DM_ASSERT_NEVER(a_stored_idle, job_stored_i && !slot_valid_q[job_stored_slot_i])
   `DM_ASSERT_IMPL(a_walk_job, a_valid, slot_valid_q[walk_job])
 

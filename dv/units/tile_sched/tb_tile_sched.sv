@@ -71,7 +71,6 @@ module tb_tile_sched;
       .tcmd_ready_i     (tcmd_ready),
       .tcmd_o           (tcmd),
       .job_table_o      (job_table),
-      .buffer_free_i    (buffer_free),
       .job_stored_i     (job_stored),
       .job_stored_slot_i(job_stored_slot),
       .tile_started_o   (tile_started),
@@ -406,7 +405,8 @@ module tb_tile_sched;
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Resolve model: commands in order, loads, stores, buffer frees and job stores
+  // Resolve model: commands in order, renders held until their buffer is free, loads, stores,
+  // buffer frees and job stores
   // ---------------------------------------------------------------------------------------------
 
   int tcmd_ready_pct = 80;
@@ -417,6 +417,8 @@ module tb_tile_sched;
   int render_buffer[$];
   longint free_at[2];
   logic free_pending[2];
+  logic buffer_held[2];
+  int held_renders[$];
   int job_cmds_left[int];
   logic job_last_seen[int];
   int store_queue[$];
@@ -430,7 +432,7 @@ module tb_tile_sched;
       buffer_free <= '0;
       job_stored  <= 1'b0;
     end else begin
-      tcmd_ready  <= ($urandom_range(99) < tcmd_ready_pct);
+      tcmd_ready  <= ($urandom_range(99) < tcmd_ready_pct) && (held_renders.size() < 4);
       buffer_free <= '0;
       job_stored  <= 1'b0;
       if (tcmd_valid && tcmd_ready) begin
@@ -466,7 +468,7 @@ module tb_tile_sched;
         cmd_index++;
         j = tcmd.tile.job_slot;
         if (tcmd.kind == TCMD_RENDER) begin
-          loaded_at.push_back(cycle + load_delay);
+          held_renders.push_back(tcmd.tile.buffer);
           render_buffer.push_back(tcmd.tile.buffer);
           job_cmds_left[j]++;
         end else begin
@@ -486,12 +488,18 @@ module tb_tile_sched;
         void'(empty_done_at.pop_front());
         void'(empty_job.pop_front());
       end
-      // Buffers come back after their store
+      // Buffers come back after their store, and a held render takes its buffer in order
       for (int b = 0; b < 2; b++) begin
         if (free_pending[b] && free_at[b] <= cycle) begin
           buffer_free[b] <= 1'b1;
+          buffer_held[b] = 0;
           free_pending[b] = 0;
         end
+      end
+      if (held_renders.size() != 0 && !buffer_held[held_renders[0]]) begin
+        buffer_held[held_renders[0]] = 1;
+        loaded_at.push_back(cycle + load_delay);
+        void'(held_renders.pop_front());
       end
       // Jobs are stored in order once all their tiles are
       if (store_queue.size() != 0 && job_cmds_left[store_queue[0]] == 0) begin
@@ -683,7 +691,7 @@ module tb_tile_sched;
             "  sched: order %0d slots %b issued %b line %0d hdr %0d cur %0d next %0d b %0d tcmd %0d bufs %b tile %0d jobv %0d",
             u_sched.order_count_q, u_sched.slot_valid_q, u_sched.issued_q, u_sched.iss_line_q,
             u_sched.hdr_count_q, u_sched.cur_valid_q, u_sched.next_valid_q, u_sched.b_valid_q,
-            tcmd_valid, u_sched.buffer_free_q, tile_valid, job_valid);
+            tcmd_valid, {buffer_held[1], buffer_held[0]}, tile_valid, job_valid);
         $display(
             "  raster: valid %0d kind %0d loaded %0d renders %0d free %0d %0d at %0d %0d head buf %0d cmd %0d",
             prim_valid, prim.kind, loaded_at.size(), render_buffer.size(), free_pending[0],
@@ -728,6 +736,9 @@ module tb_tile_sched;
     empty_job.delete();
     free_pending[0] = 0;
     free_pending[1] = 0;
+    buffer_held[0] = 0;
+    buffer_held[1] = 0;
+    held_renders.delete();
     buffer_model = 0;
     jobs_given = 0;
     jobs_stored = 0;
