@@ -419,10 +419,10 @@ module dm_resolve_load
   function automatic scatter_map_t scatter_map(line_t line);
     scatter_map_t map;
     map = '0;
-    map.steps  = 3'(line_steps(line));
-    map.depth  = (line.surface == SURF_DEPTH) || (line.surface == SURF_DEPTH_SAMPLES);
+    map.steps = 3'(line_steps(line));
+    map.depth = (line.surface == SURF_DEPTH) || (line.surface == SURF_DEPTH_SAMPLES);
     map.buffer = line.buffer;
-    map.pair   = line_pair(line);
+    map.pair = line_pair(line);
     map.halves = line_halves(line);
     for (int unsigned l = 0; l < LINE_LANES; l++) begin
       int unsigned pixel;
@@ -680,7 +680,9 @@ module dm_resolve_load
         for (int unsigned g = 0; g < 2; g++) begin
           for (int unsigned k = 0; k < Blocks; k++) begin
             logic emitted;
+            logic row_walked;
             logic [CountW-1:0] ended;
+            row_walked = walked_q[b][g][block_row(wide_q[b][g], k)];
             emitted = load_emit && emit_blocks[k] && (walk_buffer_q == 1'(b))
                 && (walk_gen_q == 1'(g));
             ended = '0;
@@ -691,8 +693,7 @@ module dm_resolve_load
               end
             end
             block_lines_q[b][g][k] <= block_lines_q[b][g][k] + CountW'(emitted) - ended;
-            if (owed_q[b][g][k] && walked_q[b][g][block_row(wide_q[b][g], k)]
-                && block_lines_q[b][g][k] == '0) begin
+            if (owed_q[b][g][k] && row_walked && block_lines_q[b][g][k] == '0) begin
               owed_q[b][g][k] <= 1'b0;
             end
           end
@@ -728,8 +729,9 @@ module dm_resolve_load
   `DM_ASSERT_IMPL(a_rsp_tag_busy, load_rsp,
                   pair_busy_q[rsp_pair] && (!rsp_tag[0] || pair_second_q[rsp_pair]))
   `DM_ASSERT_IMPL(a_rsp_beat_order, line_in, tag_half_q[rsp_tag])
-  `DM_ASSERT_IMPL(a_start_idle, start_i, walked_o && owed_q[tile_i.buffer][gen_i] == '0
-                  && block_lines_q[tile_i.buffer][gen_i] == '0)
+  `DM_ASSERT_IMPL(
+      a_start_idle, start_i,
+      walked_o && owed_q[tile_i.buffer][gen_i] == '0 && block_lines_q[tile_i.buffer][gen_i] == '0)
   `DM_ASSERT_IMPL(a_start_not_owner, start_i, owner_gen_i[tile_i.buffer] != gen_i)
 
   // A load never writes a block that the previous tile's store has not read out, nor a block of
@@ -740,9 +742,9 @@ module dm_resolve_load
                     prepared_i[line_end_buffer[e]], engine_pair[e]))
     `DM_ASSERT_IMPL(a_scatter_owner, engine_writes[e],
                     owner_gen_i[line_end_buffer[e]] == line_end_gen[e])
-    `DM_ASSERT_IMPL(a_scatter_owed, engine_writes[e],
-                    (owed_q[line_end_buffer[e]][line_end_gen[e]] & line_end_blocks[e])
-                    == line_end_blocks[e])
+    `DM_ASSERT_IMPL(
+        a_scatter_owed, engine_writes[e],
+        (owed_q[line_end_buffer[e]][line_end_gen[e]] & line_end_blocks[e]) == line_end_blocks[e])
   end
   for (genvar b = 0; b < NUM_TILE_BUFFERS; b++) begin : gen_count_checks
     for (genvar g = 0; g < 2; g++) begin : gen_gen

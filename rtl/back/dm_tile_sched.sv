@@ -33,8 +33,8 @@ module dm_tile_sched
 
     output job_t [1:0] job_table_o,
 
-    input logic                        job_stored_i,
-    input logic                        job_stored_slot_i,
+    input logic job_stored_i,
+    input logic job_stored_slot_i,
 
     output logic tile_started_o,
     output logic pass_done_o,

@@ -219,6 +219,7 @@ module tb_resolve;
   // Rate measurement per tile of a rate pass: its returned load beats and its store requests
   bit rate_mode;
   bit force_wide;
+  bit early_scene;
   int unsigned span_first[2][4];
   int unsigned span_last[2][4];
   int unsigned span_lines[2][4];
@@ -307,7 +308,8 @@ module tb_resolve;
     wr_rsp_valid = 1'b0;
     wr_rsp = '0;
     rd_req_ready = rate_mode || ($urandom_range(0, 99) < ReadyRate);
-    wr_req_ready = rate_mode || ($urandom_range(0, 99) < ((handoff_scene != 0) ? 8 : ReadyRate));
+    wr_req_ready = rate_mode
+        || ($urandom_range(0, 99) < ((handoff_scene != 0 || early_scene) ? 8 : ReadyRate));
     // One read beat per cycle, any due tag
     for (int i = 0; i < reads.size(); i++) begin
       if (reads[i].due <= int'(cycle) && (rate_mode || $urandom_range(0, 3) != 0)) begin
@@ -363,7 +365,7 @@ module tb_resolve;
   int next_entry;
   int jobs;
   int jobs_stored;
-  bit buffer_busy[NUM_TILE_BUFFERS];
+  int renders_out[NUM_TILE_BUFFERS];
   int next_buffer;
   int render_queue[NUM_TILE_BUFFERS][$];
 
@@ -410,6 +412,12 @@ module tb_resolve;
     if (wide) pass.tile_size = tile_size_e'($urandom_range(1, 2));
     pass.width = 13'($urandom_range(streamed ? 60 : 20, 90));
     pass.height = 13'($urandom_range(streamed ? 40 : 10, 70));
+    // The early scene renders at least four tiles behind a slow write path, so that tiles take
+    // their buffer while the store still reads the previous tile out
+    if (early_scene) begin
+      if (pass.width < 64) pass.width = 13'(64);
+      if (pass.height < 40) pass.height = 13'(40);
+    end
     tile_w = (pass.tile_size == TILE_16X16) ? 16 : 32;
     tile_h = (pass.tile_size == TILE_32X32) ? 32 : 16;
     tiles_x = (int'(pass.width) + tile_w - 1) / tile_w;
@@ -445,6 +453,8 @@ module tb_resolve;
         if (layers_used() > ((pass.tile_size == TILE_32X32) ? 4 : 8)) pass.target[t].enable = 1'b0;
       end
     end
+    // The early scene stores its first target
+    if (early_scene) pass.target[0].store_op = STORE_SAMPLES;
     // A rate pass has one RGBA8 target. Cases 1 and 2 load it and store nothing, at 1x and 4x,
     // and cases 3 and 4 clear it and store its samples (1x) or its resolve (4x), so that each
     // measured direction runs without waiting for the other.
@@ -566,7 +576,8 @@ module tb_resolve;
     bit touched[int];
     int count;
     entries.delete();
-    jobs = streamed ? 2 : ((rate_mode || handoff_scene != 0) ? 1 : $urandom_range(1, 3));
+    jobs = streamed ? 2 : ((rate_mode || handoff_scene != 0 || early_scene) ? 1
+                                                                          : $urandom_range(1, 3));
     if (handoff_scene == 4) jobs = $urandom_range(1, 2);
     for (int j = 0; j < jobs; j++) begin
       bit partial;
@@ -581,7 +592,7 @@ module tb_resolve;
         entry_t e;
         tx = n % tiles_x;
         ty = n / tiles_x;
-        render = (n == last_tile) || rate_mode || (handoff_scene != 0)
+        render = (n == last_tile) || rate_mode || (handoff_scene != 0) || early_scene
             || ($urandom_range(0, streamed ? 1 : 2) != 0);
         tile_touched = touched.exists(n);
         if (!render) begin
@@ -612,7 +623,7 @@ module tb_resolve;
     next_entry  = 0;
     jobs_stored = 0;
     next_buffer = 0;
-    buffer_busy = '{0, 0};
+    renders_out = '{0, 0};
     for (int b = 0; b < NUM_TILE_BUFFERS; b++) render_queue[b].delete();
   endtask
 
@@ -840,15 +851,12 @@ module tb_resolve;
     cmd_taken = tcmd_valid && tcmd_ready;
     memory_edge();
     if (!rst_n) return;
+    // The testbench looks into the prepare stage to see a tile take its buffer while the store
+    // still holds blocks of the previous tile
+    if (dut.prep_go && dut.held[dut.cmd.tile.buffer] != '0) early_tiles++;
     if (cmd_taken) next_entry++;
     for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
       if (tile_loaded[b]) begin
-        for (int k = 0; k < (tile_w / 8) * (tile_h / 8); k++) begin
-          if (!block_ready[b][k]) begin
-            early_tiles++;
-            break;
-          end
-        end
         if (rate_mode) landing[b] = 1;
         if (render_queue[b].size() == 0) fail("tile loaded without a command");
         else start_render(b);
@@ -862,8 +870,8 @@ module tb_resolve;
       if (buffer_free[b]) begin
         if (!all_ready_seen[b]) fail("buffer freed before every block of it was ready");
         all_ready_seen[b] = 0;
-        if (!buffer_busy[b]) fail("buffer freed twice");
-        buffer_busy[b] = 0;
+        if (renders_out[b] == 0) fail("buffer freed twice");
+        else renders_out[b]--;
       end
       if (tile_issued_clear[b]) begin
         if (block_busy[b] != '0) fail("store finished before the blocks drained");
@@ -893,7 +901,10 @@ module tb_resolve;
       e = entries[next_entry];
       // A job's slot is reused only after the job two back was stored
       if (e.job >= 2 && jobs_stored < e.job - 1) return;
-      if (e.cmd.kind == TCMD_RENDER && buffer_busy[next_buffer]) return;
+      // Renders go ahead of their buffer's free, as the scheduler sends them, except in the
+      // hand-off scenes, which time each render to its buffer's free
+      if (e.cmd.kind == TCMD_RENDER && renders_out[next_buffer] != 0 && handoff_scene != 0)
+        return;
       if (handoff_scene != 0 && e.cmd.kind == TCMD_RENDER) begin
         // Hold the command while the other buffer is still read out and send it in the clock
         // that releases its last pair. The new tile's clear then meets the read-out and the
@@ -912,7 +923,7 @@ module tb_resolve;
       job_table[e.job%2].job_id = 32'(e.job);
       if (e.cmd.kind == TCMD_RENDER) begin
         e.cmd.tile.buffer = 1'(next_buffer);
-        buffer_busy[next_buffer] = 1;
+        renders_out[next_buffer]++;
         render_queue[next_buffer].push_back(next_entry);
         next_buffer = 1 - next_buffer;
       end
@@ -1116,10 +1127,12 @@ module tb_resolve;
     end else begin
       scenarios = 12;
       for (int i = 0; i < scenarios; i++) begin
-        force_wide = (i == 1);
+        force_wide  = (i == 1);
+        early_scene = (i == 3);
         run_scenario(i == 2, i >= scenarios - 2, 0);
       end
-      force_wide = 0;
+      force_wide  = 0;
+      early_scene = 0;
       main_busy  = 1;
       for (int i = 0; i < 2; i++) run_scenario(0, 0, 0);
       main_busy = 0;
@@ -1147,7 +1160,7 @@ module tb_resolve;
              half_streams);
     $display("resolve: grants held back in %0d scatter and %0d read cycles", scatter_held,
              reads_held);
-    $display("resolve: %0d tiles loaded before their buffer was read out", early_tiles);
+    $display("resolve: %0d tiles took their buffer before it was read out", early_tiles);
     if (misses == 0) begin
       $display("tb_resolve PASS");
       $finish;
