@@ -3,10 +3,10 @@ Design review
 
 The plan was reviewed before any RTL was written, by reviewers who had only the requirements and
 the plan. A second reading of the plan later found six more cases. The tile buffer hand-off,
-which changed the architecture later, was reviewed the same way from the specification alone. Every finding that held is
-listed here with the fix that went into the plan and the test or run that covers it. The
-known-issues list (``dv/known_issues.txt``) says which of these tests still fail or miss a
-target.
+which changed the architecture later, was reviewed the same way from the specification alone,
+and so was the load run-ahead that followed it. Every finding that held is listed here with the
+fix that went into the plan and the test or run that covers it. The known-issues list
+(``dv/known_issues.txt``) says which of these tests still fail or miss a target.
 
 First review
 ------------
@@ -293,3 +293,98 @@ the early load that fixes H5, worked from the specification without the RTL.
      - Medium (verification)
      - The loading hand-off scene was added.
      - ``resolve_handoff_load``
+
+Load run-ahead review
+---------------------
+
+Tile loads now run ahead of the buffer hand-off. The resolve unit walks a tile's load while the
+previous tile of its buffer is still rendering, issues each read once the 192-line load RAM has
+a credit for it, and reports a block ready as soon as its own lines are written. The change was
+reviewed from the specification and the requirements alone. The cases worked were a load issued
+while the buffer's previous tile renders (also behind an empty tile and a tile that loads
+nothing), the load RAM full behind a slow write path, a job boundary after a partial render,
+tiles of different sizes back to back in one buffer and across both, a reset in mid-load both
+ways with an access in the first cycle after it, and the gap and load rate at a 190-cycle memory
+with 70% ready. No fault was found in the reset cases, in the order of a write response and a
+later read of the same line (a line always hashes to one port, and the read is issued after the
+B), or in tiles of another size, whose loads the job rule keeps behind the previous pass's
+read-out. The credit count holds for 32 B/clk. One block row of colour and depth is 32 lines at
+1x in 32x32 and 32x16 tiles, 16 in 16x16 tiles, 128 at 4x in 32x32 and 32x16 tiles and 64 at 4x
+in 16x16 tiles, so the documented sum gives 132, 116, 228 and 164 lines. The 228 does not fit,
+but a 4x tile is read out at the same 32 B/clk as it is loaded. With 192 credits a read is
+issued about 384 clocks before its data is needed and lands after about 200, so the lane stays
+busy in every case once the credits no longer wait for the tile's own hand-off (H12).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - H12
+     - A tile whose load is larger than the load RAM waits for its own hand-off. In a 4x pass in
+       32x32 tiles with one RGBA8 target and depth, a touched tile loads 512 lines, 128 per
+       block row. Its walk issues 192 reads and stops for credits. The lines land and wait for
+       the tile to be handed its buffer, but the command enters the four-entry hand-off queue
+       only once its walk has ended, so no credit comes back and the unit hangs with the
+       buffer free. A 1x tile with two RGBA16F targets and depth (320 lines) hangs the same
+       way.
+     - High
+     - The command enters the hand-off queue when its walk starts, and the hand-off never waits
+       for the tile's own load. The surfaces section says that a tile can be handed its buffer
+       while its load is still being walked.
+     - ``load_sizes`` with every attachment loaded at 1x and 4x in every tile size, starting
+       right after reset, and ``resolve_handoff_load`` with 4x 32x32 tiles
+   * - H13
+     - The store takes a tile once every block is read out and cleared, which is how the
+       hand-off rule defines ready, and the load is not part of it. The first tile after reset
+       is 1x 32x32, loads colour and depth (128 lines) and has one triangle, in block 0. At a
+       150-cycle memory row 0 has landed about 220 clocks after the walk starts, the group
+       commits about 45 clocks later and the tile drains, while rows 2 and 3 land until about
+       412. The store takes the tile, writes clear values where the late lines belong and frees
+       the buffer. The next tile of the buffer flips the generation bit, so the late lines no
+       longer match the owner. They stay at the head of both scatter engines, the tiles behind
+       them never become loaded and the rasterizer waits forever.
+     - High
+     - The store takes the next tile of a buffer only when ``block_ready_o`` is high for every
+       block, which includes every line of the tile's load. The surfaces section says so, and
+       an assertion checks that no buffer is freed while lines of its tile are owed.
+     - ``load_ahead`` with one-triangle tiles that load, and ``resolve_handoff_load`` with the
+       reads of the last two block rows answered late
+   * - H14
+     - The first tile of every job waits for the last store of the job before it. After a
+       partial render, job J ends with tile A and job J+1 starts with tile B, both 1x 32x32
+       with colour and depth, and B is touched. B's walk starts only after A has been read out
+       and written (256 clocks) and A's last write response has come back (at least 156 clocks
+       at a 150-cycle memory). B's first load line then needs at least 157 clocks and its row
+       0 another 63. B's first group comes about 630 raster cycles after A's last, against the
+       16-cycle target, at every resume of a partial render.
+     - Medium
+     - Within a pass, loads and stores are ordered by tile rather than by job. The resolve unit
+       keeps, in command order, the tiles of earlier jobs whose stores are not all
+       acknowledged (only the commands it holds and the tiles with writes in flight). A tile's
+       load or store waits only while the oldest of them comes at or before that tile in the
+       pass's tile order. A new pass keeps the job rule. The ordering table gets a row for a
+       load and the store of the same tile by an earlier job of the same pass.
+     - ``load_job_boundary``, with the ring exhausted mid-pass and every tile loading, the gap
+       at each resume judged against 16 cycles and memory compared with the model
+   * - H15
+     - The walk runs at most one tile ahead per buffer, which does not cover the round trip
+       for small tiles. Take 16x16 tiles at 1x with one loaded RGBA8 target, no depth and three
+       opaque layers (48 raster clocks per tile), shader latency 40 and the memory at 190.
+       Tile k is walked only once tile k-2 has its buffer, so only after tile k-4 has drained.
+       Counted from the start of tile k-4, its last group leaves at 47, it drains at 88, the
+       buffer is freed at 89 and handed to tile k-2 at 90. Tile k's first read goes out at 91
+       and is on AXI at 95, its first beat returns at 285 and reaches the unit at 288, the
+       eighth line of row 0 is in at 302 and block 0 is ready at 303 at the earliest. That is
+       a mean of 75 clocks per tile, a gap of at least 27 raster cycles (17 at a 150-cycle
+       memory), while the lane and the store each need only 32 clocks per tile.
+     - Medium
+     - Each buffer keeps a two-bit generation. The walk of a tile waits until the tile two
+       before it in the same buffer (tile k-4) has been handed its buffer, and the resolve unit
+       holds two more commands. The same count then spreads 303 clocks over six tiles.
+     - ``load_gap`` with 16x16 tiles that load colour alone at shader latency 40 and a
+       190-cycle memory, judged against 16 cycles
