@@ -333,11 +333,12 @@ busy in every case once the credits no longer wait for the tile's own hand-off (
        buffer free. A 1x tile with two RGBA16F targets and depth (320 lines) hangs the same
        way.
      - High
-     - The command enters the hand-off queue when its walk starts, and the hand-off never waits
-       for the tile's own load. The surfaces section says that a tile can be handed its buffer
-       while its load is still being walked.
-     - ``load_sizes`` with every attachment loaded at 1x and 4x in every tile size, starting
-       right after reset, and ``resolve_handoff_load`` with 4x 32x32 tiles
+     - The case is in the documents only. The RTL already pushes the command into the hand-off
+       queue in the clock its walk starts, and the hand-off never waits for the tile's own
+       load. The surfaces section now says so.
+     - ``resolve_rate`` loads 4x 32x32 RGBA8 tiles of 256 colour lines each, more than the 192
+       lines of the RAM, back to back at 32.0 B/clk (passes). A tile that also loads depth at
+       4x is not run by a directed test
    * - H13
      - The store takes a tile once every block is read out and cleared, which is how the
        hand-off rule defines ready, and the load is not part of it. The first tile after reset
@@ -349,11 +350,12 @@ busy in every case once the credits no longer wait for the tile's own hand-off (
        longer match the owner. They stay at the head of both scatter engines, the tiles behind
        them never become loaded and the rasterizer waits forever.
      - High
-     - The store takes the next tile of a buffer only when ``block_ready_o`` is high for every
-       block, which includes every line of the tile's load. The surfaces section says so, and
-       an assertion checks that no buffer is freed while lines of its tile are owed.
-     - ``load_ahead`` with one-triangle tiles that load, and ``resolve_handoff_load`` with the
-       reads of the last two block rows answered late
+     - The case is in the documents only. The RTL's store takes the next tile of a buffer only
+       when ``block_ready_o`` is high for every block, and a block is not ready while lines of
+       its load are owed. The surfaces section now says so.
+     - ``resolve`` (seeds 1 to 20) and ``top_load_ahead`` load tiles behind slow memory and
+       pass. No directed case answers the last block rows of a one-triangle tile after it
+       drains (a weakness line of the known-issues list)
    * - H14
      - The first tile of every job waits for the last store of the job before it. After a
        partial render, job J ends with tile A and job J+1 starts with tile B, both 1x 32x32
@@ -369,8 +371,9 @@ busy in every case once the credits no longer wait for the tile's own hand-off (
        load or store waits only while the oldest of them comes at or before that tile in the
        pass's tile order. A new pass keeps the job rule. The ordering table gets a row for a
        load and the store of the same tile by an earlier job of the same pass.
-     - ``load_job_boundary``, with the ring exhausted mid-pass and every tile loading, the gap
-       at each resume judged against 16 cycles and memory compared with the model
+     - Not fixed. ``top_load_job_boundary`` checks the order of the loads and stores at a
+       resume and passes. The gap at a resume is not measured, and the miss is a line of the
+       known-issues list
    * - H15
      - The walk runs at most one tile ahead per buffer, which does not cover the round trip
        for small tiles. Take 16x16 tiles at 1x with one loaded RGBA8 target, no depth and three
@@ -386,5 +389,5 @@ busy in every case once the credits no longer wait for the tile's own hand-off (
      - Each buffer keeps a two-bit generation. The walk of a tile waits until the tile two
        before it in the same buffer (tile k-4) has been handed its buffer, and the resolve unit
        holds two more commands. The same count then spreads 303 clocks over six tiles.
-     - ``load_gap`` with 16x16 tiles that load colour alone at shader latency 40 and a
-       190-cycle memory, judged against 16 cycles
+     - Not fixed. ``top_load_gap`` measures 32x32 tiles only, so the figure for 16x16 tiles is
+       the estimate above, and the miss is a line of the known-issues list

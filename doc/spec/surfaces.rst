@@ -54,7 +54,11 @@ Tile loads
 ^^^^^^^^^^
 
 The resolve unit takes tile commands in order into a load stage, which runs ahead of the buffer
-hand-off described below. A load is walked one row of blocks at a time (four rows in a 32x32
+hand-off described below. A TCMD_RENDER joins the hand-off queue when its walk starts, so a tile can be handed its buffer
+while its own load is still being walked, and the hand-off never waits for a line of that load.
+A load that needs more lines than the line RAM holds (256 lines of colour in a 4x 32x32 RGBA8
+tile) therefore finishes, because its early lines are scattered and give their credits back.
+A load is walked one row of blocks at a time (four rows in a 32x32
 tile, two otherwise), every loaded attachment of a row before the next row, so the lines come in
 about the order in which the store reads the buffer's previous tile out. The walk of a
 TCMD_RENDER that loads starts once all of the following hold:
@@ -64,7 +68,11 @@ TCMD_RENDER that loads starts once all of the following hold:
   ports as its ``clear_set_valid_o`` pulse;
 * every store of the earlier jobs has been acknowledged on B.
 
-The load of a tile is therefore normally issued while the previous tile of its buffer is still
+After reset the first TCMD_RENDER of each buffer has no previous tile there, so its walk waits
+only for the walk before it and for the stores of earlier jobs. A TCMD_EMPTY is not a tile that
+loads in this order. Its streamed resolve reads (tags 192 to 207) take no credit of the line RAM
+and may be issued before or after the load reads of other tiles, because they read no common
+line. The load of a tile is therefore normally issued while the previous tile of its buffer is still
 being rendered. Reads are issued in walk order, each as soon as the load's line RAM has room for
 its data. The RAM holds 192 lines and counts them as credits. A line takes a credit in the clock
 in which its read request is issued and gives it back once it has been written into the tile
@@ -83,7 +91,11 @@ block k has been scattered. A line that holds pixels of both blocks of a pair (1
 bytes) counts for both. ``block_ready_o[buffer][k]`` is high when block k of the buffer is
 prepared and loaded for the tile that was last handed the buffer, so the first groups of a
 loading tile go as soon as their own blocks have landed, while later block rows are still being
-loaded. No load writes a block after it has been reported ready.
+loaded. No load writes a block after it has been reported ready. ``block_ready_o`` is decoded from
+registers and rises at the earliest in the clock after the last load line of the block has been
+written, so a group that reads the block sees the loaded words. The store takes the next tile of
+a buffer only when ``block_ready_o`` is high for every block of the buffer, so a tile that loads
+is stored only after every line of its load has been written into the tile buffer.
 
 ``tile_loaded_o[buffer]`` pulses once per TCMD_RENDER, from a register, in the clock after the
 tile's ``clear_set_valid_o`` pulse, whether the tile loads or not. The rasterizer may then start

@@ -87,10 +87,10 @@ random runs one ran past its whole-run cycle budget while still making progress 
 whole design's netlist passes the top-level `triangle` scene and leaves reset with every control
 output known.
 
-The block is not released, because `make pnr` does not pass yet. The depth unit's layout stops
-in global routing on congestion beside one group of RAM macros, the routed rasterizer, blend and
-resolve units have no equivalence verdict, and the whole design misses 3.125 ns before repair on
-one group of paths into the tile buffer's RAM macros. Each of these is a line in
+The block is not released, because the sign-off is not complete. The routed blend and resolve
+units have no equivalence verdict, the rows of the layout table are not all on current RTL, and
+the whole design misses 3.125 ns before repair on one group of paths into the list writer's hit
+table macros. Each of these is a line in
 `dv/known_issues.txt`, as are the figures below that miss their targets.
 
 ### Measured rates
@@ -103,9 +103,9 @@ one group of paths into the tile buffer's RAM macros. Each of these is a line in
 | Small triangles | 0.5 per clock | 0.686 | `make test TESTS=top_perf` |
 | Gap between non-empty tiles, shader latency 40 | at most 16 cycles | at most 1 | `make test TESTS=top_perf` |
 | Gap between non-empty tiles, shader latency 120 | at most 16 cycles | at most 8 | `make test TESTS=top_perf` |
-| Gap between non-empty tiles that load colour and depth, shader latency 40 | at most 16 cycles | at most 220 (mean 66.9) | `make test TESTS=top_load_gap` |
-| Gap between non-empty tiles that load colour and depth, shader latency 120 | at most 16 cycles | at most 173 (mean 48.9) | `make test TESTS=top_load_gap` |
-| Gap between non-empty tiles that load colour, shader latency 40 | at most 16 cycles | at most 146 (mean 54.2) | `make test TESTS=top_load_gap` |
+| Gap between non-empty tiles that load colour and depth, shader latency 40 | at most 16 cycles | at most 1 (mean 1.0) | `make test TESTS=top_load_gap` |
+| Gap between non-empty tiles that load colour and depth, shader latency 120 | at most 16 cycles | at most 7 (mean 1.2) | `make test TESTS=top_load_gap` |
+| Gap between non-empty tiles that load colour, shader latency 40 | at most 16 cycles | at most 1 (mean 1.0) | `make test TESTS=top_load_gap` |
 | Barycentric error against double precision | 2^-14 | 2^-23.6 | `make test TESTS=top_perf` |
 | Setup alone | 0.5 triangles per clock | 1.000 | `make test TESTS=setup` |
 | Binner walk | 4 bins per clock | 3.98 | `make test TESTS=binner` |
@@ -116,19 +116,20 @@ one group of paths into the tile buffer's RAM macros. Each of these is a line in
 | List writer, 10-pixel strip sweeping 1920 pixels | at most 89.6 bytes per triangle (44.8 B per clock at 0.5 triangles per clock) | 72.8 | `make test TESTS=list_writer_perf` |
 | Reads and writes in flight per AXI port | 80 | 80 and 80 | `make test TESTS=mem_switch` |
 | Tile store in steady state, 1x RGBA8 and 4x resolved | 32 bytes per clock | 32.2 and 32.2 | `make test TESTS=resolve_rate` |
-| Tile load in steady state, 1x and 4x RGBA8 | 32 bytes per clock | 27.1 and 32.0 | `make test TESTS=resolve_rate` |
+| Tile load in steady state, 1x and 4x RGBA8 | 32 bytes per clock | 32.0 and 32.0 | `make test TESTS=resolve_rate` |
 
 The resolve unit stores a tile's blocks in the order they drain, at 32 bytes per clock over
 back-to-back tiles. A tile that loads nothing takes its buffer as soon as the previous tile has
 drained, and is cleared block by block as the store reads the old blocks out, so the raster
-waits only at a block that has not been read out yet. A tile of the same size that loads takes
-its buffer at the same point and issues its load at once. Its lines wait in the load line RAM
-until their block pair is read out, and its groups go a block row at a time as the rows land.
-Such tiles still open a gap of up to 220 cycles, because a tile's load starts only when the
-previous tile of its buffer has drained and its round trip is longer than the other buffer's
-tile takes to render. At shader latency 120 the raster rate falls to 10.66 pixels per clock,
-because 128 groups in flight no longer cover the round trip (not a target). 1x loads reach
-27.1 B/clk in steady state against the test memory's 150 to 190-clock answers. Scattered small
+waits only at a block that has not been read out yet. A tile that loads is walked ahead, while the
+previous tile of its buffer still renders. Its reads go out as soon as the 192-line load RAM has
+room, the lines wait there until their block pair is read out and cleared, and each block is
+ready as soon as its own lines are written. The gap between tiles that load colour and depth is
+then at most 7 cycles, and loads run at 32 B/clk at 1x and 4x. Groups still wait inside a
+loading tile (about 338 raster cycles per tile against 261 for cleared tiles), and by the
+design review's count the first tile after a partial render and 16x16 tiles that load still
+miss the gap (both listed, not measured). At shader latency 120 the raster rate falls to 10.66
+pixels per clock, because 128 groups in flight no longer cover the round trip (not a target). Scattered small
 triangles on 1920x1080 bin at 0.193 per clock against 0.5, because their 215 bytes of list
 writes per triangle exceed the two ports' write capacity (`make test TESTS=top_perf`). Each of
 these misses is listed as a known issue.
@@ -198,10 +199,10 @@ macros). Slacks are in ps.
 | dm_tile_fetch | full | 141,042 | 46,594 | +1025.7 | +35.1 | +1864.9 | +18.9 | 0 | equal | 7403523 |
 | dm_tile_buffer | `Banks=1` | 77,765 | 27,381 | +1641.0 | +37.4 | +1748.0 | +35.3 | 0 | equal | 868c98e |
 | dm_list_writer | `TableWords=128` | 146,699 | 36,369 | +1334.6 | +37.3 | +2006.7 | +12.2 | 0 | equal | 868c98e |
-| dm_raster | full | 184,052 | 28,824 | +647.7 | +40.5 | +1914.1 | +12.1 | 0 | no verdict | baefb2b |
+| dm_raster | full | 174,578 | 28,103 | +689.9 | +31.4 | +1931.4 | +11.3 | 0 | equal | fc7d50d |
 | dm_blend | `Lanes=4` | 381,725 | 47,659 | +196.9 | +38.1 | +1461.2 | +11.6 | 0 | no verdict | 46fbd86 |
 | dm_resolve | full | 351,179 | 51,297 | +628.1 | +14.7 | +1560.2 | +4.9 | 0 | no verdict yet | 6a3d3bc |
-| dm_depth | full | 386,316 | 65,952 | +570.5 | +11.9 | +1643.2 | +3.8 | 0 | no verdict | 586ab9a |
+| dm_depth | full | 386,316 | 65,952 | +570.5 | +11.9 | +1643.2 | +3.8 | 0 | equal | 586ab9a |
 
 Every net was routed in each unit of the table. The RAM wrapper tiles arrays from
 fakeregfile_64x64 and fakeregfile_32x46 only, because the router left spacing faults on M4
@@ -211,9 +212,10 @@ count their minimum delay from the unit's earliest register leaf after the clock
 on the same tree; timed from the ideal edge, hold repair ran out of buffers. The rows from the
 regs unit to the interpolator were made before both changes. The resolve unit's detailed routing
 needed more than 8.5 GB of virtual memory, and passed when that step was run again under 13 GB.
-The equivalence checker gave no verdict on the routed rasterizer (its time budget, then memory)
-and blend (no relation found between the two netlists' registers), and its run on the routed
-resolve unit had not finished when these figures were taken.
+The equivalence job names the reset (rst_ni held low for two clocks), because without it the
+checker found no relation between the registers of the two netlists. With it, the routed
+rasterizer and depth unit were proved equal in minutes. Blend and the resolve unit were not laid
+out again in this round, so they have no verdict.
 
 The depth unit's six RAM FIFOs take 146 fakeregfile_32x46 macros, 23 or 25 side by side for each
 entry of 1,044 or 1,123 bits, and every pin of these macros is on its left edge. With the 2 um
@@ -223,10 +225,7 @@ in a row of their own, with a channel of 7.5 to 8.7 um free of cells on the pin 
 macro (`syn/depth_macros.tcl`), and the unit is laid out at 40% utilization instead of 45%. The
 FIFOs keep their 32 entries. The output FIFOs need about 20 to cover credits that come back up
 to 19 cycles after admission, far beyond the 4,096 bits that the wrapper builds from flops, and
-each macro is 32 deep anyway, so a shallower FIFO would save no macro. The equivalence checker
-gave no verdict on the routed depth unit in its one run of 3600 s, because it found no partner
-for 7,262 registers. The first of its searches in that run was ended when the machine
-ran out of memory.
+each macro is 32 deep anyway, so a shallower FIFO would save no macro. The routed depth unit is proved equal to its RTL.
 
 The whole design's netlist leaves reset with every valid, ready, interrupt and AXI and APB
 handshake output known when it starts from unknown state (`make gate-reset`), and it runs the
@@ -264,16 +263,14 @@ the mutant table, the documents, the known-issues text, a new resolve hand-off s
 Each line of `dv/known_issues.txt` is a failing test, a missed target, a missing feature or a
 weakness of the testbench, with its reason. The main ones:
 
-- The depth unit's layout stops in global routing on congestion beside the RAM macros of its
-  output FIFO to blend, and the routed rasterizer, blend and resolve units have no
-  equivalence verdict.
-- The whole design misses 3.125 ns by 323.5 ps before repair, on the tile buffer's RAM address
-  pins behind the resolve reader, where one gate drives 32 macro pins. Synthesis's own layout
-  estimate meets the clock by 8 ps.
-- Tiles that load open a gap of up to 220 cycles between non-empty tiles against 16, and 1x
-  tile loads reach 27.1 B/clk against 32 in steady state.
+- The routed blend and resolve units have no equivalence verdict, and several layout rows
+  predate the current RTL.
+- The whole design misses 3.125 ns by 279.7 ps before repair, on the list writer's hit table
+  address pins, where one gate drives 64 macro pins. Synthesis's own layout estimate meets the
+  clock by 23 ps.
+- By the design review's count, the first tile after a partial render and 16x16 tiles that load
+  miss the 16-cycle tile gap.
 - Scattered small triangles on 1920x1080 bin at 0.193 per clock against 0.5, bound by list
   write bandwidth.
-- The scoreboard's wait bound is checked only in simulation, blended passes to one word run at
-  one per 10 clocks, and some unit testbenches leave a reach check to chance on seeds beyond
-  CI's.
+- The scoreboard's wait bound is checked only in simulation, and blended passes to one word run at
+  one per 10 clocks.
