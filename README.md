@@ -140,17 +140,18 @@ Slack is at the slow corner and 3.125 ns, by ideal clocks with wires estimated f
 before any repair, and a negative figure fails the target. Synthesis also prints an estimate
 after buffering and placement, but the tables keep the stricter figure.
 
-The whole design (`make synth` at commit d9c1a91, 1692 s of CPU time and 10.7 GB) comes to
-3.41 million cells, 648 thousand of them registers, area 712,149 um2, and misses by 279.7 ps
-before repair. Every failing endpoint in the report is a read address pin of the list writer's
-hit table macros. The dump reader forms its table address from the bin position and half the
-grid width by a multiply and add in the same clock, and one gate after the port select drives
-the 64 macros of a table unbuffered. The layout estimate of the same run meets 3.125 ns with 23 ps to spare. The
-tile buffer's colour RAM address pins, which missed by 323.5 ps at b887986, are no longer among
-the failing endpoints. Their address now comes from a register in the resolve reader, formed a
-clock ahead, and each colour RAM is read in four column groups of eight macros with a port select
-of its own. The run before the move to fakeregfile_64x64 (55bc3c9 with the adder and pick fixes
-of 47164ed and 76bfb3a) met 3.125 ns by 7.4 ps before repair.
+The whole design (`make synth` at commit 2afb334, with the loads issued ahead) comes to 3.42
+million cells, 651 thousand of them registers, area 716,824 um2, and misses by 284.0 ps before
+repair (279.7 ps at d9c1a91, before the load change). Every failing endpoint in the report is a
+read address pin of the list writer's hit table macros. The dump reader forms its table address
+from the bin position and half the grid width by a multiply and add in the same clock, and one
+gate after the port select drives the 64 macros of a table unbuffered. The layout estimate of
+the same run meets 3.125 ns with 10 ps to spare. The tile buffer's colour RAM address pins,
+which missed by 323.5 ps at b887986 (and again at fc7d50d), are no longer among the failing
+endpoints. Their address now comes from a register in the resolve reader, formed a clock ahead,
+and each colour RAM is read in four column groups of eight macros with a port select of its
+own. The run before the move to fakeregfile_64x64 (55bc3c9 with the adder and pick fixes of
+47164ed and 76bfb3a) met 3.125 ns by 7.4 ps before repair.
 
 Each unit alone (`make synth SYNTH_TOP=dm_<unit>`), run on the unit's RTL as of the commit
 given:
@@ -265,9 +266,9 @@ weakness of the testbench, with its reason. The main ones:
 
 - The routed blend and resolve units have no equivalence verdict, and several layout rows
   predate the current RTL.
-- The whole design misses 3.125 ns by 279.7 ps before repair, on the list writer's hit table
+- The whole design misses 3.125 ns by 284.0 ps before repair, on the list writer's hit table
   address pins, where one gate drives 64 macro pins. Synthesis's own layout estimate meets the
-  clock by 23 ps.
+  clock by 10 ps.
 - By the design review's count, the first tile after a partial render and 16x16 tiles that load
   miss the 16-cycle tile gap.
 - Scattered small triangles on 1920x1080 bin at 0.193 per clock against 0.5, bound by list
