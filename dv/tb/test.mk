@@ -57,9 +57,11 @@ $(eval $(call top_test,backpressure,1 2))
 $(eval $(call top_test,reorder,1 2))
 
 # Rate, gap and barycentric targets, measured and printed. The back end renders the 1920x1080
-# front-end scenes after they are measured, which takes most of the run.
+# front-end scenes after they are measured, which takes most of the run. The wall-clock limit is
+# only a guard for a stuck build; a hang is caught by the harness's cycle watchdog, and a run with
+# the coverage counters took over 1200 s.
 $(eval $(call top_test,perf,1))
-top_perf_TIMEOUT := 1200
+top_perf_TIMEOUT := 3000
 
 # The tile gap again with the colour target, and with colour and depth, loaded in every tile
 $(eval $(call top_test,load_gap,1))
