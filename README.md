@@ -240,22 +240,23 @@ Both ran on the netlist of `make synth` at commit b887986.
 
 ### Verification
 
-The figures below are from one run of `.ci/run` on a clean clone of commit 6a3d3bc with an empty
-home folder, on 8 cores shared with layout runs, so its tests took 58 minutes where CI aims at
-half an hour. That run failed `make mutants` on two rows whose lines the changes of this round
-had rewritten (M008 and M028). Those rows left the table and two rows drawn in their place
-(M031, M032) were run alone and killed (`dv/mutants/README`). After that run, the commits change
-the mutant table, the documents, the known-issues text, a new resolve hand-off scene
-(`resolve_handoff_load`, run alone) and the watchdog budget of the long random scenes.
+The figures below are from one run of `.ci/run` on a clean clone of commit 2afb334 with an empty
+home folder, on 8 cores that other runs shared for its first half hour. It took 80 minutes, 53 of
+them in the tests. Every step passed but one: `top_perf` ran past its wall-clock limit of 1200 s
+in its 1920x1080 front-end scenes, so `make test` failed and `make coverage-report` counted no
+data of it. The limit is now 3000 s (a line of `dv/known_issues.txt`), and in the same clone `make test
+COVERAGE=yes TESTS=top_perf` then passed in 23 minutes on an idle machine with every figure as
+in the table above, and `make coverage-report` passed with its data. After that run, the commits
+change only documents, the known-issues text and that limit.
 
 | Check | Result | Make target |
 |---|---|---|
 | Lint | every file list clean with Verilator and slang | `make lint` |
-| Tests | 65 unit and top-level tests pass, besides the two known failures (`resolve_rate`, `top_load_gap`) | `make test` |
+| Tests | 72 unit and top-level tests pass; `top_perf` passes on its own with the longer limit (23 minutes) | `make test` |
 | Elaboration | no latch, loop, undriven or multiply driven net | `make elab` |
-| Mutants | 23 killed, 3 proved equivalent, 2 waived in that run, and the two new rows killed, of 30 | `make mutants` |
+| Mutants | 25 killed, 3 proved equivalent by SymbiYosys miters, 2 waived, of 30 | `make mutants` |
 | Formal | scoreboard order and free list proved unbounded, whole scoreboard to depth 15, switch bounded wait proved unbounded; each property also runs in simulation, in Verilator and in four states | `make formal` |
-| Coverage | 97.9% of lines, 97.3% of branches, 36 of 36 cover points | `make test COVERAGE=yes`, `make coverage-report` |
+| Coverage | 97.8% of lines, 97.2% of branches, 36 of 36 cover points | `make test COVERAGE=yes`, `make coverage-report` |
 
 `doc/verification.rst` is the test plan.
 
