@@ -570,18 +570,22 @@ The cover points of the RTL are these.
 Status
 ------
 
-The figures below are from one run of ``.ci/run`` on a clean clone of commit 81b38b3 with an
-empty home folder, on 8 cores shared with other work, which took 27 minutes in all.
+The figures below are from one run of ``.ci/run`` on a clean clone of commit 2afb334 with an
+empty home folder, on 8 cores shared with other work for its first half hour, which took 80
+minutes in all.
 
 ``make formal`` passed every task listed above and the four proof simulations in Verilator and
-in the four-state simulator, in 107 s with the simulation builds.
+in the four-state simulator, in 217 s with the simulation builds.
 
-The tests ran once with the coverage counters on (``make test COVERAGE=yes``, 980 s), over the
-unit tests and the default top-level tests: 65 passed, and ``resolve_rate`` failed as a known
-issue (1x loads at 27.1 B/clk) and was left out of coverage. Over the passing runs the RTL
-reached 97.7% of its lines (7372 of 7547) and 97.2% of its branches (2230 of 2294), and all 36
-cover points. By unit, only ``blend`` is below 90% of branches (92.6% of lines, 86.9% of
-branches), in its FP16 and normalized datapaths (``dm_blend_half.sv``, ``dm_blend_unorm.sv``).
+The tests ran once with the coverage counters on (``make test COVERAGE=yes``, 3167 s), over the
+unit tests and the default top-level tests: 72 passed, and ``top_perf`` ran past its wall-clock
+limit of 1200 s. With the limit at 3000 s it then passed in the same clone in 23 minutes, and
+over all the runs the RTL reached 97.8% of its lines (7491 of 7656) and 97.2% of its branches
+(2267 of 2332), and all 36 cover points. By unit, only ``blend`` is below 90% of branches
+(92.4% of lines, 86.6% of branches), in its FP16 and normalized datapaths
+(``dm_blend_half.sv``, ``dm_blend_unorm.sv``). The test phase took 980 s in an earlier run at
+81b38b3, and the cause of the longer runs was not measured (a line of the known-issues list).
 
-``make mutants`` killed 25 of the 30 rows, proved three equivalent (M007, M020, M021) and ran
-the two waived rows, in 425 s. The reasons are in ``dv/mutants/README``.
+``make mutants`` killed 25 of the 30 rows, proved three equivalent (M007, M020, M021) with their
+SymbiYosys miters and ran the two waived rows, in 1146 s. The reasons are in
+``dv/mutants/README``.
