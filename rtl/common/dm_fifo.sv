@@ -146,10 +146,20 @@ module dm_fifo #(
 
     assign ring_head = ring_span[rd_ptr_q];
 
-    always_ff @(posedge clk_i) begin
-      for (int unsigned i = 0; i < RingDepth; i++) begin
-        if (in_to_ring && (wr_ptr_q == PtrWidth'(i))) begin
-          ring_q[i] <= in_data_i;
+    // A write by compare only where the ring is shorter than the pointer's range, because it
+    // costs the simulator a loop over the ring in every clock
+    if (RingSpan == RingDepth) begin : gen_write_index
+      always_ff @(posedge clk_i) begin
+        if (in_to_ring) begin
+          ring_q[wr_ptr_q] <= in_data_i;
+        end
+      end
+    end else begin : gen_write_compare
+      always_ff @(posedge clk_i) begin
+        for (int unsigned i = 0; i < RingDepth; i++) begin
+          if (in_to_ring && (wr_ptr_q == PtrWidth'(i))) begin
+            ring_q[i] <= in_data_i;
+          end
         end
       end
     end

@@ -88,15 +88,26 @@ module dm_ram_1r1w #(
     end
 `endif
 
-    // Words are written by compare, and the read side is padded to the range of the address, so
-    // no address can index past the array when DEPTH is not a power of two. Plain always, so the
-    // simulation-only initial block may also write the array.
-    always @(posedge clk_i) begin
-      for (int unsigned a = 0; a < DEPTH; a++) begin
-        if (wr_en_i && (wr_addr_i == AddrWidth'(a))) begin
-          for (int unsigned l = 0; l < Lanes; l++) begin
-            if (wr_lane_en_i[l]) begin
-              mem_q[a][l*LANE+:LANE] <= wr_data_i[l*LANE+:LANE];
+    // When DEPTH is not a power of two, words are written by compare and the read side is padded
+    // to the range of the address, so no address can index past the array. A power-of-two array
+    // is written by index, because the compare costs the simulator a loop over every word in
+    // every clock. Plain always, so the simulation-only initial block may also write the array.
+    if (AddrSpan == DEPTH) begin : gen_write_index
+      always @(posedge clk_i) begin
+        for (int unsigned l = 0; l < Lanes; l++) begin
+          if (wr_en_i && wr_lane_en_i[l]) begin
+            mem_q[wr_addr_i][l*LANE+:LANE] <= wr_data_i[l*LANE+:LANE];
+          end
+        end
+      end
+    end else begin : gen_write_compare
+      always @(posedge clk_i) begin
+        for (int unsigned a = 0; a < DEPTH; a++) begin
+          if (wr_en_i && (wr_addr_i == AddrWidth'(a))) begin
+            for (int unsigned l = 0; l < Lanes; l++) begin
+              if (wr_lane_en_i[l]) begin
+                mem_q[a][l*LANE+:LANE] <= wr_data_i[l*LANE+:LANE];
+              end
             end
           end
         end
