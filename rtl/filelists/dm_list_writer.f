@@ -2,6 +2,7 @@
 +incdir+rtl/common
 rtl/front/dm_lw_pkg.sv
 rtl/front/dm_lw_issue.sv
+rtl/front/dm_lw_table.sv
 rtl/front/dm_lw_hits.sv
 rtl/front/dm_lw_combine.sv
 rtl/front/dm_lw_records.sv

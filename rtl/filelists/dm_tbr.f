@@ -28,6 +28,7 @@ rtl/front/dm_binner_prep.sv
 rtl/front/dm_binner.sv
 rtl/front/dm_lw_pkg.sv
 rtl/front/dm_lw_issue.sv
+rtl/front/dm_lw_table.sv
 rtl/front/dm_lw_hits.sv
 rtl/front/dm_lw_combine.sv
 rtl/front/dm_lw_records.sv

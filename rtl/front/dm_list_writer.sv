@@ -250,6 +250,7 @@ module dm_list_writer
   // ---------------------------------------------------------------------------------------------
 
   logic credit_ok_q;
+  lw_issue_t issue_next;
   lw_issue_t issue_out;
   logic buf_empty;
 
@@ -261,20 +262,21 @@ module dm_list_writer
   logic hits_busy;
 
   dm_lw_issue u_issue (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .push_i    (buf_push),
-      .beat_i    (buf_in),
-      .space_o   (buf_space),
-      .empty_o   (buf_empty),
-      .enable_i  ((phase_q == PhRun) && credit_ok_q),
-      .bins_x_i  (bins_x_q),
-      .bins_y_i  (bins_y_q),
-      .half_x_i  (half_x_q),
-      .complete_i(hits_complete),
-      .fail_i    (hits_fail),
-      .keep_i    (hits_keep),
-      .issue_o   (issue_out)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (buf_push),
+      .beat_i      (buf_in),
+      .space_o     (buf_space),
+      .empty_o     (buf_empty),
+      .enable_i    ((phase_q == PhRun) && credit_ok_q),
+      .bins_x_i    (bins_x_q),
+      .bins_y_i    (bins_y_q),
+      .half_x_i    (half_x_q),
+      .complete_i  (hits_complete),
+      .fail_i      (hits_fail),
+      .keep_i      (hits_keep),
+      .issue_next_o(issue_next),
+      .issue_o     (issue_out)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -283,11 +285,11 @@ module dm_list_writer
 
   logic ring_reset;
   logic ring_drop;
-  logic ext_wr;
-  logic [LW_BANKS-1:0] ext_wr_mask;
-  logic [LW_TABLE_ADDR_W-1:0] ext_addr;
-  logic ext_rd;
-  logic [1:0] ext_rd_bank;
+  logic ext_wr_next;
+  logic [LW_BANKS-1:0] ext_wr_mask_next;
+  logic [LW_TABLE_ADDR_W-1:0] ext_addr_next;
+  logic ext_rd_next;
+  logic [1:0] ext_rd_bank_next;
   lw_tail_t ext_rd_data;
   lw_comb_op_t [LW_BANKS-1:0] hits_op;
   logic flush_next;
@@ -298,30 +300,31 @@ module dm_list_writer
   dm_lw_hits #(
       .TableWords(TableWords)
   ) u_hits (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .issue_i          (issue_out),
-      .ring_reset_i     (ring_reset),
-      .ring_drop_i      (ring_drop),
-      .hdr_lines_i      (hdr_lines_q),
-      .end_line_i       (end_line),
-      .ext_wr_i         (ext_wr),
-      .ext_wr_mask_i    (ext_wr_mask),
-      .ext_addr_i       (ext_addr),
-      .ext_rd_i         (ext_rd),
-      .ext_rd_bank_i    (ext_rd_bank),
-      .ext_rd_data_o    (ext_rd_data),
-      .flush_next_i     (flush_next),
-      .flush_slot_next_i(flush_slot_next),
-      .comb_op_o        (hits_op),
-      .rec_info_valid_o (rec_info_valid),
-      .rec_info_o       (rec_info),
-      .complete_o       (hits_complete),
-      .pass_end_o       (hits_pass_end),
-      .fail_o           (hits_fail),
-      .fail_keep_o      (hits_keep),
-      .ring_error_o     (hits_ring_error),
-      .busy_o           (hits_busy)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .issue_i           (issue_out),
+      .issue_next_i      (issue_next),
+      .ring_reset_i      (ring_reset),
+      .ring_drop_i       (ring_drop),
+      .hdr_lines_i       (hdr_lines_q),
+      .end_line_i        (end_line),
+      .ext_wr_next_i     (ext_wr_next),
+      .ext_wr_mask_next_i(ext_wr_mask_next),
+      .ext_addr_next_i   (ext_addr_next),
+      .ext_rd_next_i     (ext_rd_next),
+      .ext_rd_bank_next_i(ext_rd_bank_next),
+      .ext_rd_data_o     (ext_rd_data),
+      .flush_next_i      (flush_next),
+      .flush_slot_next_i (flush_slot_next),
+      .comb_op_o         (hits_op),
+      .rec_info_valid_o  (rec_info_valid),
+      .rec_info_o        (rec_info),
+      .complete_o        (hits_complete),
+      .pass_end_o        (hits_pass_end),
+      .fail_o            (hits_fail),
+      .fail_keep_o       (hits_keep),
+      .ring_error_o      (hits_ring_error),
+      .busy_o            (hits_busy)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -458,30 +461,30 @@ module dm_list_writer
   // ---------------------------------------------------------------------------------------------
 
   logic dump_start;
-  logic dump_rd;
-  logic [1:0] dump_rd_bank;
-  logic [LW_TABLE_ADDR_W-1:0] dump_rd_addr;
+  logic dump_rd_next;
+  logic [1:0] dump_rd_bank_next;
+  logic [LW_TABLE_ADDR_W-1:0] dump_rd_addr_next;
   logic hdr_valid;
   logic hdr_ready;
   lw_hdr_line_t hdr_line;
   logic dump_busy;
 
   dm_lw_dump u_dump (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .start_i    (dump_start),
-      .bins_x_i   (bins_x_q),
-      .bins_y_i   (bins_y_q),
-      .half_x_i   (half_x_q),
-      .order_i    (pass_q.tile_order),
-      .rd_o       (dump_rd),
-      .rd_bank_o  (dump_rd_bank),
-      .rd_addr_o  (dump_rd_addr),
-      .rd_data_i  (ext_rd_data),
-      .out_valid_o(hdr_valid),
-      .out_ready_i(hdr_ready),
-      .out_o      (hdr_line),
-      .busy_o     (dump_busy)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (dump_start),
+      .bins_x_i      (bins_x_q),
+      .bins_y_i      (bins_y_q),
+      .half_x_i      (half_x_q),
+      .order_i       (pass_q.tile_order),
+      .rd_next_o     (dump_rd_next),
+      .rd_bank_next_o(dump_rd_bank_next),
+      .rd_addr_next_o(dump_rd_addr_next),
+      .rd_data_i     (ext_rd_data),
+      .out_valid_o   (hdr_valid),
+      .out_ready_i   (hdr_ready),
+      .out_o         (hdr_line),
+      .busy_o        (dump_busy)
   );
 
   // Table clearing and dump clears
@@ -489,28 +492,32 @@ module dm_list_writer
   // Entries below clean_q hold zero or an entry of the current job, because every dump clears
   // what it reads. After reset we clear upward from zero in every cycle in which neither the
   // hits nor the dump use the table, and a pass that needs more of it waits in PhClear. A pass
-  // never touches entries at or above the mark, so clearing them during a pass is safe.
+  // never touches entries at or above the mark, so clearing them during a pass is safe. The
+  // table takes its addresses a clock ahead, so a sweep write is chosen in the cycle before it
+  // lands, and clean_q moves past it in the cycle it lands.
   logic [SweepWidth:0] clean_q;
-  logic sweep_fire;
+  logic [SweepWidth:0] clean_next;
+  logic sweep_q;
+  logic sweep_next;
   logic table_ready;
 
-  assign sweep_fire  = !clean_q[SweepWidth] && !dump_rd && !issue_out.valid && !hits_busy;
+  assign clean_next = clean_q + (SweepWidth + 1)'(sweep_q);
+  assign sweep_next  = !clean_next[SweepWidth] && !dump_rd_next && !issue_next.valid &&
+                       !issue_out.valid && !hits_busy;
   assign table_ready = clean_q[SweepWidth] || ((2 * LW_GRID_W - 2)'(clean_q) >= grid_entries_q);
 
-  always_comb begin
-    ext_wr      = 1'b0;
-    ext_wr_mask = '0;
-    ext_addr    = dump_rd_addr;
-    ext_rd      = dump_rd;
-    ext_rd_bank = dump_rd_bank;
-    if (sweep_fire) begin
-      ext_wr      = 1'b1;
-      ext_wr_mask = '1;
-      ext_addr    = clean_q[SweepWidth-1:0];
-      ext_rd      = 1'b0;
-    end else if (dump_rd) begin
-      ext_wr      = 1'b1;
-      ext_wr_mask = LW_BANKS'(1) << dump_rd_bank;
+  // A sweep never meets a dump read, so the address is chosen by the dump's register alone
+  assign ext_rd_next = dump_rd_next;
+  assign ext_rd_bank_next = dump_rd_bank_next;
+  assign ext_addr_next = dump_rd_next ? dump_rd_addr_next : clean_next[SweepWidth-1:0];
+  assign ext_wr_next = sweep_next || dump_rd_next;
+  assign ext_wr_mask_next = sweep_next ? '1 : (LW_BANKS'(dump_rd_next) << dump_rd_bank_next);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_q <= 1'b0;
+    end else begin
+      sweep_q <= sweep_next;
     end
   end
 
@@ -636,7 +643,7 @@ module dm_list_writer
       if (state_take) begin
         cur_state_q <= state_head;
       end
-      if (sweep_fire) begin
+      if (sweep_q) begin
         clean_q <= clean_q + 1'b1;
       end
       if (beat_take && beat.kind == FE_PASS_END && in_pass_q) begin
@@ -777,8 +784,9 @@ module dm_list_writer
     `DM_ASSERT_IMPL(a_flush_slot, flush_sel_q[b],
                     hits_op[b].slot == flush_idx_q[LW_SLOT_W-1:0] || flush_idx_q[LW_SLOT_W])
   end
-  `DM_ASSERT_NEVER(a_sweep_dump, sweep_fire && dump_rd)
-  `DM_ASSERT_NEVER(a_dump_clean, dump_rd && ({1'b0, dump_rd_addr} >= clean_q))
+  `DM_ASSERT_NEVER(a_sweep_dump, sweep_next && dump_rd_next)
+  `DM_ASSERT_NEVER(a_dump_clean, dump_rd_next && ({1'b0, dump_rd_addr_next} >= clean_q))
+  `DM_ASSERT_NEVER(a_sweep_range, sweep_q && clean_q[SweepWidth])
   `DM_ASSERT_NEVER(a_issue_clean, issue_dirty)
   `DM_COVER(c_partial_push, job_push && partial_q)
 

@@ -2,7 +2,8 @@
 //
 // Walks the bin grid in the pass's bin order, one bin per clock, reads each bin's tail table
 // entry and clears it in the same cycle, and packs eight headers per line. Bins with no entries
-// get zero headers, and the bytes after the last header are zero.
+// get zero headers, and the bytes after the last header are zero. The table address is kept as
+// a row base plus a column, both stepped by adds, and is handed out a clock before the read.
 
 `include "dm_assert.svh"
 
@@ -19,9 +20,10 @@ module dm_lw_dump
     input logic        [LW_GRID_W-2:0] half_x_i,
     input tile_order_e                 order_i,
 
-    output logic                           rd_o,
-    output logic     [                1:0] rd_bank_o,
-    output logic     [LW_TABLE_ADDR_W-1:0] rd_addr_o,
+    // Read and clear in the next cycle
+    output logic                           rd_next_o,
+    output logic     [                1:0] rd_bank_next_o,
+    output logic     [LW_TABLE_ADDR_W-1:0] rd_addr_next_o,
     // Only the head and the count make a header
     /* verilator lint_off UNUSEDSIGNAL */
     input  lw_tail_t                       rd_data_i,
@@ -43,15 +45,21 @@ module dm_lw_dump
   logic [LW_GRID_W-1:0] x_q;
   logic [LW_GRID_W-1:0] y_q;
   logic [3:0] morton_q;
+  logic [LW_TABLE_ADDR_W-1:0] row_q;
   logic [LW_GRID_W-1:0] cand_x;
   logic [LW_GRID_W-1:0] cand_y;
+  logic [LW_TABLE_ADDR_W-1:0] cand_row;
+  logic [LW_TABLE_ADDR_W-1:0] cand_addr;
   logic walk_last;
   logic advance;
   logic [$clog2(OutDepth+1)-1:0] out_count;
 
   assign advance = walking_q && (out_count <= 3'(OutDepth - 2));
 
+  // row_q is the table address of the first bin of row y_q, (y_q / 2) * half_x_i, so a
+  // Morton candidate one row pair down adds half_x_i once more
   always_comb begin
+    cand_row = row_q;
     unique case (order_i)
       ORDER_SERPENTINE: begin
         cand_x = y_q[0] ? (bins_x_i - 1'b1 - x_q) : x_q;
@@ -60,12 +68,16 @@ module dm_lw_dump
       ORDER_MORTON: begin
         cand_x = x_q + LW_GRID_W'({morton_q[2], morton_q[0]});
         cand_y = y_q + LW_GRID_W'({morton_q[3], morton_q[1]});
+        if (morton_q[3]) begin
+          cand_row = row_q + LW_TABLE_ADDR_W'(half_x_i);
+        end
       end
       default: begin
         cand_x = x_q;
         cand_y = y_q;
       end
     endcase
+    cand_addr = cand_row + LW_TABLE_ADDR_W'(cand_x[LW_GRID_W-1:1]);
   end
 
   always_comb begin
@@ -82,11 +94,13 @@ module dm_lw_dump
       x_q       <= '0;
       y_q       <= '0;
       morton_q  <= '0;
+      row_q     <= '0;
     end else if (start_i) begin
       walking_q <= 1'b1;
       x_q       <= '0;
       y_q       <= '0;
       morton_q  <= '0;
+      row_q     <= '0;
     end else if (advance) begin
       if (walk_last) begin
         walking_q <= 1'b0;
@@ -95,8 +109,9 @@ module dm_lw_dump
         morton_q <= morton_q + 1'b1;
         if (morton_q == 4'hf) begin
           if (x_q + LW_GRID_W'(4) >= bins_x_i) begin
-            x_q <= '0;
-            y_q <= y_q + LW_GRID_W'(4);
+            x_q   <= '0;
+            y_q   <= y_q + LW_GRID_W'(4);
+            row_q <= row_q + LW_TABLE_ADDR_W'({half_x_i, 1'b0});
           end else begin
             x_q <= x_q + LW_GRID_W'(4);
           end
@@ -104,37 +119,42 @@ module dm_lw_dump
       end else if (x_q == bins_x_i - 1'b1) begin
         x_q <= '0;
         y_q <= y_q + 1'b1;
+        if (y_q[0]) begin
+          row_q <= row_q + LW_TABLE_ADDR_W'(half_x_i);
+        end
       end else begin
         x_q <= x_q + 1'b1;
       end
     end
   end
 
-  // Candidate bin, then its table read
+  // Candidate bin with its table address, then the table read, then its data
   logic gen_valid_q;
-  logic [LW_GRID_W-1:0] gen_x_q;
-  logic [LW_GRID_W-1:0] gen_y_q;
+  logic [1:0] gen_bank_q;
+  logic [LW_TABLE_ADDR_W-1:0] gen_addr_q;
+  logic table_rd_q;
   logic read_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gen_valid_q  <= 1'b0;
+      table_rd_q   <= 1'b0;
       read_valid_q <= 1'b0;
     end else begin
       gen_valid_q  <= advance && (cand_x < bins_x_i) && (cand_y < bins_y_i);
-      read_valid_q <= gen_valid_q;
+      table_rd_q   <= gen_valid_q;
+      read_valid_q <= table_rd_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    gen_x_q <= cand_x;
-    gen_y_q <= cand_y;
+    gen_bank_q <= {cand_y[0], cand_x[0]};
+    gen_addr_q <= cand_addr;
   end
 
-  assign rd_o = gen_valid_q;
-  assign rd_bank_o = {gen_y_q[0], gen_x_q[0]};
-  assign rd_addr_o = LW_TABLE_ADDR_W'(gen_y_q[LW_GRID_W-1:1] * half_x_i) +
-                     LW_TABLE_ADDR_W'(gen_x_q[LW_GRID_W-1:1]);
+  assign rd_next_o      = gen_valid_q;
+  assign rd_bank_next_o = gen_bank_q;
+  assign rd_addr_next_o = gen_addr_q;
 
   // Header packing
   logic [IndexWidth-1:0] index_q;
@@ -160,7 +180,7 @@ module dm_lw_dump
 
   assign push_full    = read_valid_q && (index_q[2:0] == 3'(HeadersPerLine - 1));
   assign tail_pending = (index_q[2:0] != '0);
-  assign push_tail    = !walking_q && !gen_valid_q && !read_valid_q && tail_pending;
+  assign push_tail    = !walking_q && !gen_valid_q && !table_rd_q && !read_valid_q && tail_pending;
 
   assign out_in_valid = push_full || push_tail;
   assign out_in.line  = LW_HDR_LINE_W'(index_q >> 3);
@@ -199,10 +219,12 @@ module dm_lw_dump
       .count_o    (out_count)
   );
 
-  assign busy_o = walking_q || gen_valid_q || read_valid_q || tail_pending || out_valid_o;
+  assign busy_o = walking_q || gen_valid_q || table_rd_q || read_valid_q || tail_pending ||
+                  out_valid_o;
 
   // Checks
   `DM_ASSERT_IMPL(a_out_room, out_in_valid, out_in_ready)
+  `DM_ASSERT_IMPL(a_row_base, walking_q, row_q == LW_TABLE_ADDR_W'(y_q[LW_GRID_W-1:1] * half_x_i))
   `DM_ASSERT_NEVER(a_start_busy, start_i && busy_o)
   `DM_COVER(c_tail_line, push_tail)
 

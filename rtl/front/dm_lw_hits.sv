@@ -20,8 +20,12 @@ module dm_lw_hits
     input logic clk_i,
     input logic rst_ni,
 
-    // Issued beat, table read in this cycle
+    // Issued beat, table read in this cycle, and the beat issued for the next cycle. Only the
+    // valid flags and table addresses of the next beat are used.
     input lw_issue_t issue_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lw_issue_t issue_next_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Ring
     input logic                   ring_reset_i,
@@ -29,12 +33,12 @@ module dm_lw_hits
     input logic [RING_LINE_W-1:0] hdr_lines_i,
     input logic [RING_LINE_W-1:0] end_line_i,
 
-    // Table sweep and header dump
-    input  logic                           ext_wr_i,
-    input  logic     [       LW_BANKS-1:0] ext_wr_mask_i,
-    input  logic     [LW_TABLE_ADDR_W-1:0] ext_addr_i,
-    input  logic                           ext_rd_i,
-    input  logic     [                1:0] ext_rd_bank_i,
+    // Table sweep and header dump, for the next cycle
+    input  logic                           ext_wr_next_i,
+    input  logic     [       LW_BANKS-1:0] ext_wr_mask_next_i,
+    input  logic     [LW_TABLE_ADDR_W-1:0] ext_addr_next_i,
+    input  logic                           ext_rd_next_i,
+    input  logic     [                1:0] ext_rd_bank_next_i,
     output lw_tail_t                       ext_rd_data_o,
 
     // Combining slot flush, for the next clock
@@ -79,6 +83,10 @@ module dm_lw_hits
   lw_issue_t s3_q;
   /* verilator lint_on UNUSEDSIGNAL */
   lw_issue_t s4_q;
+  logic s3_valid_q;
+  logic s4_valid_q;
+  lw_issue_t s3_data_q;
+  lw_issue_t s4_data_q;
   decode_t [LW_BANKS-1:0] s4_dec_q;
   logic [LW_PREFIX_W-1:0] s4_total_q;
 
@@ -91,11 +99,30 @@ module dm_lw_hits
   // Table banks
   // ---------------------------------------------------------------------------------------------
 
-  logic [LW_BANKS-1:0] tbl_wr_en;
-  logic [LW_TABLE_ADDR_W-1:0] tbl_wr_addr[LW_BANKS];
-  lw_tail_t tbl_wr_data[LW_BANKS];
-  logic [LW_BANKS-1:0] tbl_rd_en;
-  logic [LW_TABLE_ADDR_W-1:0] tbl_rd_addr[LW_BANKS];
+  logic ext_wr_q;
+  logic [LW_BANKS-1:0] ext_wr_mask_q;
+  logic ext_rd_q;
+  logic [1:0] ext_rd_bank_q;
+  logic [1:0] ext_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ext_wr_q      <= 1'b0;
+      ext_wr_mask_q <= '0;
+      ext_rd_q      <= 1'b0;
+      ext_rd_bank_q <= '0;
+      ext_bank_q    <= '0;
+    end else begin
+      ext_wr_q      <= ext_wr_next_i;
+      ext_wr_mask_q <= ext_wr_mask_next_i;
+      ext_rd_q      <= ext_rd_next_i;
+      ext_rd_bank_q <= ext_rd_bank_next_i;
+      if (ext_rd_q) begin
+        ext_bank_q <= ext_rd_bank_q;
+      end
+    end
+  end
+
   lw_tail_t tbl_rd_data[LW_BANKS];
 
   // Allocation stage writes, filled in below
@@ -103,63 +130,58 @@ module dm_lw_hits
   lw_tail_t s4_wr_data[LW_BANKS];
 
   for (genvar b = 0; b < LW_BANKS; b++) begin : gen_bank
+    logic rd_next;
+    logic [LW_TABLE_ADDR_W-1:0] rd_addr_next;
+    logic [LW_TABLE_ADDR_W-1:0] wr_addr_next;
+    logic wr_en;
+    lw_tail_t wr_data;
     logic [TailWidth-1:0] rd_raw;
 
+    // Port selects a clock ahead
     always_comb begin
-      if (ext_wr_i) begin
-        tbl_wr_en[b]   = ext_wr_mask_i[b];
-        tbl_wr_addr[b] = ext_addr_i;
-        tbl_wr_data[b] = '0;
+      if (ext_rd_next_i) begin
+        rd_next      = (ext_rd_bank_next_i == 2'(b));
+        rd_addr_next = ext_addr_next_i;
       end else begin
-        tbl_wr_en[b]   = s4_wr_en[b];
-        tbl_wr_addr[b] = s4_q.bank[b].addr;
-        tbl_wr_data[b] = s4_wr_data[b];
+        rd_next      = issue_next_i.valid && issue_next_i.bank[b].valid;
+        rd_addr_next = issue_next_i.bank[b].addr;
       end
-      if (ext_rd_i) begin
-        tbl_rd_en[b]   = (ext_rd_bank_i == 2'(b));
-        tbl_rd_addr[b] = ext_addr_i;
+      // Sweep and dump writes never follow a beat in the decode stage
+      wr_addr_next = s3_valid_q ? s3_q.bank[b].addr : ext_addr_next_i;
+    end
+
+    always_comb begin
+      if (ext_wr_q) begin
+        wr_en   = ext_wr_mask_q[b];
+        wr_data = '0;
       end else begin
-        tbl_rd_en[b]   = issue_i.valid && issue_i.bank[b].valid;
-        tbl_rd_addr[b] = issue_i.bank[b].addr;
+        wr_en   = s4_wr_en[b];
+        wr_data = s4_wr_data[b];
       end
     end
 
-    dm_ram_1r1w #(
-        .DEPTH(TableWords),
-        .WIDTH(TailWidth)
+    dm_lw_table #(
+        .TableWords(TableWords),
+        .Width     (TailWidth)
     ) u_table (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .wr_en_i     (tbl_wr_en[b]),
-        .wr_addr_i   (tbl_wr_addr[b][TableAddrW-1:0]),
-        .wr_lane_en_i(1'b1),
-        .wr_data_i   (tbl_wr_data[b]),
-        .rd_en_i     (tbl_rd_en[b]),
-        .rd_addr_i   (tbl_rd_addr[b][TableAddrW-1:0]),
-        .rd_data_o   (rd_raw)
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .rd_next_i     (rd_next),
+        .rd_addr_next_i(rd_addr_next),
+        .rd_data_o     (rd_raw),
+        .wr_addr_next_i(wr_addr_next),
+        .wr_en_i       (wr_en),
+        .wr_data_i     (wr_data)
     );
 
     assign tbl_rd_data[b] = lw_tail_t'(rd_raw);
   end
 
-  logic [1:0] ext_bank_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ext_bank_q <= '0;
-    end else if (ext_rd_i) begin
-      ext_bank_q <= ext_rd_bank_i;
-    end
-  end
   assign ext_rd_data_o = tbl_rd_data[ext_bank_q];
 
   logic fail;
   logic squash;
   assign squash = fail;
-
-  logic s3_valid_q;
-  logic s4_valid_q;
-  lw_issue_t s3_data_q;
-  lw_issue_t s4_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -462,7 +484,7 @@ module dm_lw_hits
       op_valid_q <= '0;
     end else begin
       for (int unsigned b = 0; b < LW_BANKS; b++) begin
-        w1_valid_q[b] <= s4_wr_en[b] && !ext_wr_i && !ring_reset_i;
+        w1_valid_q[b] <= s4_wr_en[b] && !ext_wr_q && !ring_reset_i;
         op_valid_q[b] <= op[b].valid;
       end
     end
@@ -511,10 +533,15 @@ module dm_lw_hits
   assign busy_o                 = s3_valid_q || s4_valid_q || (|w1_valid_q) || (|op_valid_q);
 
   // Checks
-  `DM_STATIC_ASSERT(gen_table_check, TableWords >= 2 && TableWords <= LW_TABLE_DEPTH
-                    && (1 << TableAddrW) == TableWords)
+  `DM_STATIC_ASSERT(
+      gen_table_check,
+      TableWords >= 2 && TableWords <= LW_TABLE_DEPTH && (1 << TableAddrW) == TableWords)
   `DM_ASSERT_NEVER(a_ext_during_issue,
-                   (ext_wr_i || ext_rd_i) && (issue_i.valid || s3_q.valid || s4_q.valid))
+                   (ext_wr_q || ext_rd_q) && (issue_i.valid || s3_q.valid || s4_q.valid))
+  `DM_ASSERT_NEVER(a_ext_read_next_issue, ext_rd_next_i && issue_next_i.valid)
+  `DM_ASSERT_NEVER(a_ext_write_next_decode, ext_wr_next_i && s3_valid_q)
+  `DM_ASSERT_IMPL(a_ext_read_clears, ext_rd_next_i,
+                  ext_wr_next_i && ext_wr_mask_next_i == (LW_BANKS'(1) << ext_rd_bank_next_i))
   `DM_ASSERT_IMPL(a_reset_idle, ring_reset_i, !s4_q.valid)
   `DM_ASSERT_IMPL(a_hits_in_tri, s4_q.valid && any_hit, s4_q.kind == FE_TRI)
   `DM_COVER(c_partial, partial)

@@ -27,6 +27,8 @@ module dm_lw_issue
     input logic       fail_i,
     input logic [3:0] keep_i,
 
+    // The beat that issue_o will carry in the next cycle, unless a fail squashes it
+    output lw_issue_t issue_next_o,
     output lw_issue_t issue_o
 );
 
@@ -101,6 +103,8 @@ module dm_lw_issue
     issue_o       = issue_q;
     issue_o.valid = issue_valid_q;
   end
+
+  assign issue_next_o = issue_d;
 
   // Buffer pointers and contents
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -6,6 +6,7 @@ package dm_lw_pkg;
   localparam int unsigned LW_BANKS = BIN_BANKS;
   localparam int unsigned LW_TABLE_DEPTH = BIN_BANK_ENTRIES;
   localparam int unsigned LW_TABLE_ADDR_W = BIN_BANK_ADDR_W;
+  localparam int unsigned LW_GROUP_WORDS = 256;
   localparam int unsigned LW_DWORD_W = RING_OFFSET_W - 2;
   localparam int unsigned LW_COUNT_W = RING_OFFSET_W - 2;
   localparam int unsigned LW_CHUNK_K_W = 3;
