@@ -175,3 +175,10 @@ wait in the RAM when the store reads the previous tile's row out, so that the lo
 the read-out. That gives 132 lines. Each of the two RAMs (one per line of a tag pair) is built by
 the RAM wrapper from 64-row macros, and we take 96 pairs, 192 lines, which leaves load tags 0 to
 191 and streamed-resolve tags 192 to 207 inside client 3's eight tag bits.
+
+Each bank of the bin tail table is built from eight groups of eight 64x64 macros. Every group
+keeps its own registered copies of the read address, the write address and the port selects,
+which the hit pipeline and the header dump present a clock ahead of the access, so no address
+or select gate drives the pins of more than one group. The write data is not copied and reaches
+every group of its bank. The dump steps its table address along the bin order by
+adds alone, and its reads land one clock after the walk chose the bin.
