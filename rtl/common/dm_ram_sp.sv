@@ -107,7 +107,10 @@ module dm_ram_sp #(
 
   if (DEPTH * WIDTH <= FlopLimit) begin : gen_flops
 
-    logic [WIDTH-1:0] mem_q[DEPTH];
+    localparam int unsigned AddrSpan = 1 << AddrWidth;
+
+    logic [WIDTH-1:0] mem_q   [   DEPTH];
+    logic [WIDTH-1:0] mem_span[AddrSpan];
     logic [WIDTH-1:0] rd_data_q;
 
 `ifndef SYNTHESIS
@@ -123,16 +126,36 @@ module dm_ram_sp #(
     end
 `endif
 
-    // Plain always, so the simulation-only initial block may also write the array
-    always @(posedge clk_i) begin
-      if (en_i && we_i) begin
-        mem_q[addr_i] <= wr_data_i;
+    // When DEPTH is not a power of two, words are written by compare and the read side is padded
+    // to the range of the address, as in the 1R1W wrapper. Plain always, so the simulation-only
+    // initial block may also write the array.
+    if (AddrSpan == DEPTH) begin : gen_write_index
+      always @(posedge clk_i) begin
+        if (en_i && we_i) begin
+          mem_q[addr_i] <= wr_data_i;
+        end
+      end
+    end else begin : gen_write_compare
+      always @(posedge clk_i) begin
+        for (int unsigned a = 0; a < DEPTH; a++) begin
+          if (en_i && we_i && (addr_i == AddrWidth'(a))) begin
+            mem_q[a] <= wr_data_i;
+          end
+        end
+      end
+    end
+
+    for (genvar a = 0; a < AddrSpan; a++) begin : gen_span
+      if (a < DEPTH) begin : gen_word
+        assign mem_span[a] = mem_q[a];
+      end else begin : gen_pad
+        assign mem_span[a] = '0;
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (en_i) begin
-        rd_data_q <= mem_q[addr_i];
+        rd_data_q <= mem_span[addr_i];
       end
     end
 
@@ -146,38 +169,68 @@ module dm_ram_sp #(
     localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
     localparam int unsigned Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
     localparam int unsigned Cols = (WIDTH + MacroWidth - 1) / MacroWidth;
-    localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
     localparam int unsigned PadWidth = Cols * MacroWidth;
 
-    logic [PadWidth-1:0] wr_data_pad;
+    logic [      PadWidth-1:0] wr_data_pad;
     logic [MacroAddrWidth-1:0] macro_addr;
-    logic [RowWidth-1:0] row;
-    logic [RowWidth-1:0] rd_row_q;
+    logic [          Rows-1:0] row_sel;
     // Pad bits of the last column are never read
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [PadWidth-1:0] rd_data_rows[Rows];
+    logic [      PadWidth-1:0] rd_data_rows[Rows];
+    logic [      PadWidth-1:0] rd_data_row;
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign wr_data_pad = PadWidth'(wr_data_i);
 
-    // Address split
+    // Address split and row select
     if (Rows > 1) begin : gen_rows
+
+      localparam int unsigned RowWidth = $clog2(Rows);
+      localparam int unsigned RowSpan = 1 << RowWidth;
+
+      logic [RowWidth-1:0] row;
+      logic [RowWidth-1:0] rd_row_q;
+      // Read-out rows padded to the span of the row number, the rows past the last tied off
+      logic [PadWidth-1:0] rd_data_span[RowSpan];
+
       assign macro_addr = addr_i[MacroAddrWidth-1:0];
       assign row = RowWidth'(addr_i >> MacroAddrWidth);
-    end else begin : gen_one_row
-      assign macro_addr = MacroAddrWidth'(addr_i);
-      assign row = '0;
-    end
 
-    always_ff @(posedge clk_i) begin
-      if (en_i) begin
-        rd_row_q <= row;
+      for (genvar r = 0; r < Rows; r++) begin : gen_sel
+        assign row_sel[r] = (row == RowWidth'(r));
       end
+
+      always_ff @(posedge clk_i) begin
+        if (en_i) begin
+          rd_row_q <= row;
+        end
+      end
+
+      for (genvar r = 0; r < RowSpan; r++) begin : gen_span
+        if (r < Rows) begin : gen_used
+          assign rd_data_span[r] = rd_data_rows[r];
+        end else begin : gen_pad
+          assign rd_data_span[r] = '0;
+        end
+      end
+
+      assign rd_data_row = rd_data_span[rd_row_q];
+
+      if (RowSpan != Rows) begin : gen_row_checks
+        `DM_ASSERT_IMPL(a_row_range, en_i, row <= RowWidth'(Rows - 1))
+      end
+
+    end else begin : gen_one_row
+
+      assign macro_addr = MacroAddrWidth'(addr_i);
+      assign row_sel = 1'b1;
+      assign rd_data_row = rd_data_rows[0];
+
     end
 
     for (genvar r = 0; r < Rows; r++) begin : gen_row
       logic row_ce;
-      assign row_ce = en_i && (row == RowWidth'(r));
+      assign row_ce = en_i && row_sel[r];
 
       for (genvar c = 0; c < Cols; c++) begin : gen_col
         if (Shape == 0) begin : gen_fakeram7_256x256
@@ -319,7 +372,7 @@ module dm_ram_sp #(
       end
     end
 
-    assign rd_data_o = rd_data_rows[rd_row_q][WIDTH-1:0];
+    assign rd_data_o = rd_data_row[WIDTH-1:0];
 
   end
 
