@@ -88,37 +88,62 @@ module dm_tile_fetch_slots
   assign alloc_room_o = (alloc_count_q != CountW'(REC_SLOTS));
   assign alloc_slot_o = alloc_ptr_q;
 
+  // Slots are read by number through spans padded to the range of a slot number, the slots past
+  // the last reading 0
+  localparam int unsigned SlotSpan = 1 << REC_SLOT_W;
+  rec_meta_t                meta_span      [SlotSpan];
+  logic      [SlotSpan-1:0] beat0_span;
+  logic      [SlotSpan-1:0] beat1_span;
+  logic      [SlotSpan-1:0] noread_span;
+  logic      [SlotSpan-1:0] err_span;
+  logic      [SlotSpan-1:0] side_lane_span;
+
+  for (genvar s = 0; s < SlotSpan; s++) begin : gen_slot_span
+    if (s < REC_SLOTS) begin : gen_used
+      assign meta_span[s] = meta_q[s];
+    end else begin : gen_pad
+      assign meta_span[s] = '0;
+    end
+  end
+
+  assign beat0_span     = SlotSpan'(beat0_q);
+  assign beat1_span     = SlotSpan'(beat1_q);
+  assign noread_span    = SlotSpan'(noread_q);
+  assign err_span       = SlotSpan'(err_q);
+  assign side_lane_span = SlotSpan'(side_lane_q);
+
   for (genvar p = 0; p < AXI_PORTS; p++) begin : gen_final
-    assign rsp_final_o[p] = rsp_last_i[p] ? beat0_q[rsp_slot_i[p]] : beat1_q[rsp_slot_i[p]];
+    assign rsp_final_o[p] = rsp_last_i[p] ? beat0_span[rsp_slot_i[p]] : beat1_span[rsp_slot_i[p]];
 
     `DM_ASSERT_NEVER(a_rec_unexpected, rsp_rec_i[p] && noread_q[rsp_slot_i[p]])
+    `DM_ASSERT_IMPL(a_rsp_slot_range, rsp_rec_i[p], rsp_slot_i[p] < slot_t'(REC_SLOTS))
   end
 
   // State stage head: a homogeneous record waits for both of its slots
   slot_t              state_next;
   logic  [CountW-1:0] state_step;
 
-  assign state_meta_o = meta_q[state_ptr_q];
+  assign state_meta_o = meta_span[state_ptr_q];
   assign state_slot_o = state_ptr_q;
-  assign state_side_lane_o = side_lane_q[state_ptr_q];
+  assign state_side_lane_o = side_lane_span[state_ptr_q];
   assign state_next = slot_inc(state_ptr_q);
   assign state_step = (state_meta_o.kind == ITEM_PRIM && state_meta_o.homog) ? CountW'(2) :
       CountW'(1);
 
   always_comb begin
     state_valid_o = 1'b0;
-    state_error_o = err_q[state_ptr_q];
+    state_error_o = err_span[state_ptr_q];
     if (state_count_q != '0) begin
       if (state_meta_o.kind != ITEM_PRIM) begin
         state_valid_o = 1'b1;
       end else if (!state_meta_o.homog) begin
-        state_valid_o =
-            slot_complete(beat0_q[state_ptr_q], beat1_q[state_ptr_q], noread_q[state_ptr_q]);
+        state_valid_o = slot_complete(beat0_span[state_ptr_q], beat1_span[state_ptr_q],
+                                      noread_span[state_ptr_q]);
       end else begin
-        state_valid_o = (state_count_q >= CountW'(2)) &&
-            slot_complete(beat0_q[state_ptr_q], beat1_q[state_ptr_q], noread_q[state_ptr_q]) &&
-            slot_complete(beat0_q[state_next], beat1_q[state_next], noread_q[state_next]);
-        state_error_o = err_q[state_ptr_q] || err_q[state_next];
+        state_valid_o = (state_count_q >= CountW'(2)) && slot_complete(
+            beat0_span[state_ptr_q], beat1_span[state_ptr_q], noread_span[state_ptr_q]) &&
+            slot_complete(beat0_span[state_next], beat1_span[state_next], noread_span[state_next]);
+        state_error_o = err_span[state_ptr_q] || err_span[state_next];
       end
     end
   end
@@ -276,6 +301,9 @@ module dm_tile_fetch_slots
   `DM_ASSERT(a_count_order, (head_count_q <= alloc_count_q) && (state_count_q <= alloc_count_q))
   `DM_ASSERT_IMPL(a_head_current, head_valid_o, head_q == head_current)
   `DM_ASSERT(a_out_hot, $onehot(out_hot_q) && out_hot_q[out_ptr_q])
+  `DM_ASSERT(a_alloc_ptr_range, alloc_ptr_q < slot_t'(REC_SLOTS))
+  `DM_ASSERT(a_state_ptr_range, state_ptr_q < slot_t'(REC_SLOTS))
+  `DM_ASSERT(a_out_ptr_range, out_ptr_q < slot_t'(REC_SLOTS))
   `DM_ASSERT_NEVER(a_alloc_overflow, alloc_i && !alloc_room_o)
   `DM_ASSERT_NEVER(a_state_underflow, state_take_i && !state_valid_o)
   `DM_ASSERT_NEVER(a_head_underflow, head_take_i && !head_valid_o)
