@@ -157,6 +157,10 @@ module dm_resolve_load
   logic [Pairs-1:0] pair_busy_q;
   logic [Pairs-1:0] pair_second_q;
   logic [Pairs-1:0][1:0] pair_arrived_q;
+  // Arrival counts are read through a span padded to the range of a pair number
+  localparam int unsigned PairSpan = 1 << PairW;
+  logic [PairSpan-1:0][1:0] pair_arrived_span;
+  assign pair_arrived_span = (2 * PairSpan)'(pair_arrived_q);
   logic [LoadTags-1:0] tag_half_q;
   logic open_q;
   logic open_class_q;
@@ -279,7 +283,7 @@ module dm_resolve_load
         open_pair_q <= free_pair;
       end
       if (end_close) open_q <= 1'b0;
-      if (line_in) pair_arrived_q[rsp_pair] <= pair_arrived_q[rsp_pair] + 1'b1;
+      if (line_in) pair_arrived_q[rsp_pair] <= pair_arrived_span[rsp_pair] + 1'b1;
       for (int unsigned e = 0; e < Engines; e++) begin
         if (pair_release[e]) pair_busy_q[release_pair[e]] <= 1'b0;
       end
@@ -370,7 +374,9 @@ module dm_resolve_load
     );
 
     assign head_pair = done_entry[e][PairW:1];
-    assign done_landed[e] = pair_arrived_q[head_pair] == (done_entry[e][0] ? 2'd2 : 2'd1);
+    assign done_landed[e] = pair_arrived_span[head_pair] == (done_entry[e][0] ? 2'd2 : 2'd1);
+
+    `DM_ASSERT_IMPL(a_head_pair_range, done_valid[e], head_pair < PairW'(Pairs))
   end
 
   // The engines share the line RAMs' read port. The depth engine reads first, and neither reads
@@ -729,6 +735,7 @@ module dm_resolve_load
   `DM_ASSERT_IMPL(a_rsp_tag_busy, load_rsp,
                   pair_busy_q[rsp_pair] && (!rsp_tag[0] || pair_second_q[rsp_pair]))
   `DM_ASSERT_IMPL(a_rsp_beat_order, line_in, tag_half_q[rsp_tag])
+  `DM_ASSERT_IMPL(a_rsp_pair_range, load_rsp, rsp_pair < PairW'(Pairs))
   `DM_ASSERT_IMPL(
       a_start_idle, start_i,
       walked_o && owed_q[tile_i.buffer][gen_i] == '0 && block_lines_q[tile_i.buffer][gen_i] == '0)

@@ -100,6 +100,22 @@ module dm_resolve_read
   logic [Assembly-1:0][LINE_W-1:0] asm_data_q;
   logic [Assembly-1:0][5:0] asm_pending_q;
 
+  // Slots are read by number through spans padded to the range of a slot number, the slots past
+  // the last reading 0
+  localparam int unsigned AsmSpan = 1 << AsmW;
+  line_t asm_line_span[AsmSpan];
+  logic [AsmSpan-1:0][LINE_W-1:0] asm_data_span;
+
+  for (genvar z = 0; z < AsmSpan; z++) begin : gen_asm_span
+    if (z < Assembly) begin : gen_used
+      assign asm_line_span[z] = asm_line_q[z];
+      assign asm_data_span[z] = asm_data_q[z];
+    end else begin : gen_pad
+      assign asm_line_span[z] = '0;
+      assign asm_data_span[z] = '0;
+    end
+  end
+
   logic [1:0] free_count;
   logic [AsmW-1:0] free_slot;
   logic [AsmW-1:0] twin_slot;
@@ -212,9 +228,9 @@ module dm_resolve_read
     write_in   = '0;
     if (complete_any) begin
       write_push = 1'b1;
-      write_in.line = asm_line_q[complete_slot].line;
-      write_in.data = asm_data_q[complete_slot];
-      write_in.strb = asm_line_q[complete_slot].strobe;
+      write_in.line = asm_line_span[complete_slot].line;
+      write_in.data = asm_data_span[complete_slot];
+      write_in.strb = asm_line_span[complete_slot].strobe;
     end else if (accept_line && clear_line) begin
       write_push = 1'b1;
       write_in.line = line_i.line;
@@ -340,7 +356,7 @@ module dm_resolve_read
   function automatic logic [TB_LANE_W-1:0] capture_lane(logic resolved, logic rgb10,
                                                         logic [TB_WORD_W-1:0] word,
                                                         logic [3:0] lane);
-    if (resolved) return resolve_unorm(word[TB_LANE_W*32'(lane)+:4*TB_LANE_W], rgb10);
+    if (resolved) return resolve_unorm(word[4*TB_LANE_W*32'(lane[3:2])+:4*TB_LANE_W], rgb10);
     return word[TB_LANE_W*lane+:TB_LANE_W];
   endfunction
 
@@ -360,9 +376,11 @@ module dm_resolve_read
       logic [TB_WORD_W-1:0] word;
       ret  = return_q[TB_RD_LATENCY-1][k];
       word = ret.depth ? drd_data_i[k] : crd_data_i[k];
-      if (ret.valid) begin
-        asm_returns[ret.slot] = asm_returns[ret.slot] + 1'b1;
-        if (ret.twin) asm_returns[ret.twin_slot] = asm_returns[ret.twin_slot] + 1'b1;
+      for (int unsigned z = 0; z < Assembly; z++) begin
+        if (ret.valid && ret.slot == AsmW'(z)) asm_returns[z] = asm_returns[z] + 1'b1;
+        if (ret.valid && ret.twin && ret.twin_slot == AsmW'(z)) begin
+          asm_returns[z] = asm_returns[z] + 1'b1;
+        end
       end
       // The row below sits two pixels, eight word lanes, further on
       for (int unsigned l = 0; l < LINE_LANES; l++) begin
@@ -406,18 +424,18 @@ module dm_resolve_read
       line_t line;
     /* verilator lint_on UNUSEDSIGNAL */
       ret  = return_q[TB_RD_LATENCY-1][k];
-      line = asm_line_q[ret.slot];
+      line = asm_line_span[ret.slot];
       for (int unsigned i = 0; i < 2 * HalfLanes; i++) begin
         source_t src;
         src = locate(line, 32'(line.x) + i, 2 * 32'(ret.step[0]), 0);
         if (ret.valid && line.surface == SURF_RESOLVE && line.half && 32'(src.bank) == k
             && step_owns(line, src, 32'(ret.step))) begin
           if (!ret.step[0]) begin
-            half_hold_next[i%HalfLanes] = crd_data_i[k][TB_LANE_W*src.lane+:HalfSampleW];
+            half_hold_next[i%HalfLanes] = crd_data_i[k][4*TB_LANE_W*src.lane[3:2]+:HalfSampleW];
           end else begin
             store_half_valid[i%HalfLanes] = 1'b1;
             store_half_samples[i%HalfLanes] = {
-              crd_data_i[k][TB_LANE_W*src.lane+:HalfSampleW], half_hold_q[i%HalfLanes]
+              crd_data_i[k][4*TB_LANE_W*src.lane[3:2]+:HalfSampleW], half_hold_q[i%HalfLanes]
             };
             store_half_slot = ret.slot;
             store_half_part = 1'(i / HalfLanes);
@@ -689,5 +707,16 @@ module dm_resolve_read
   `DM_ASSERT_NEVER(a_wr_rsp_unexpected, wr_rsp_valid_i && writes_q == '0)
   `DM_ASSERT_NEVER(a_half_lanes_shared, store_half_valid != '0 && stream_half_valid_i != '0)
   `DM_ASSERT(a_half_lanes_in_step, half_result_valid == half_out.valid)
+  `DM_ASSERT_IMPL(a_complete_slot_range, complete_any, complete_slot < AsmW'(Assembly))
+  `DM_ASSERT_IMPL(a_cur_slot_range, cur_valid_q, cur_slot_q < AsmW'(Assembly))
+  `DM_ASSERT_IMPL(a_cur_twin_slot_range, cur_valid_q && cur_twin_q,
+                  cur_twin_slot_q < AsmW'(Assembly))
+  // A lane resolved on the return path takes the four samples of one pixel, so its word lane is
+  // a multiple of four
+  for (genvar l = 0; l < LINE_LANES; l++) begin : gen_lane_checks
+    `DM_ASSERT_IMPL(a_resolve_lane_pixel,
+                    cur_valid_q && cur_line_q.surface == SURF_RESOLVE && !cur_line_q.half,
+                    cur_word_lane_q[l][1:0] == 2'd0)
+  end
 
 endmodule
