@@ -99,7 +99,7 @@ module dm_depth_eval
         magnitude = FixW'(significand) << shift;
       end else if (shift >= -24) begin
         magnitude = FixW'(significand >> (-shift));
-        guard = significand[-shift-1];
+        guard = 1'(significand >> (-shift - 1));
         sticky = |(significand & ((24'(1) << (-shift - 1)) - 1));
         round_up = guard && (sticky || magnitude[0]);
       end
