@@ -47,20 +47,23 @@ module dm_setup_homog
     return {w, y, x};
   endfunction
 
+  // Vertices are read through a span padded to the range of a vertex number
+  pa_vertex_t [3:0] vertex_span;
   logic [1:0] index_next;
   logic [1:0] index_prev;
   logic [2:0][HCOORD_W-1:0] triple_own;
   logic [2:0][HCOORD_W-1:0] triple_next;
   logic [2:0][HCOORD_W-1:0] triple_prev;
 
+  assign vertex_span = {pa_vertex_t'('0), vertices_i};
   assign index_next = (beat_i == 2'd2) ? 2'd0 : beat_i + 2'd1;
   assign index_prev = (beat_i == 2'd0) ? 2'd2 : beat_i - 2'd1;
-  assign triple_own = triple(vertices_i[beat_i].x, vertices_i[beat_i].y, vertices_i[beat_i].w);
+  assign triple_own = triple(vertex_span[beat_i].x, vertex_span[beat_i].y, vertex_span[beat_i].w);
   assign triple_next = triple(
-      vertices_i[index_next].x, vertices_i[index_next].y, vertices_i[index_next].w
+      vertex_span[index_next].x, vertex_span[index_next].y, vertex_span[index_next].w
   );
   assign triple_prev = triple(
-      vertices_i[index_prev].x, vertices_i[index_prev].y, vertices_i[index_prev].w
+      vertex_span[index_prev].x, vertex_span[index_prev].y, vertex_span[index_prev].w
   );
 
   // Plane anchor: the first snapped vertex, else the centre of the render area
@@ -82,8 +85,8 @@ module dm_setup_homog
       has_anchor = 1'b0;
     end
     if (has_anchor) begin
-      x_ref = COORD_W'(vertices_i[anchor].x);
-      y_ref = COORD_W'(vertices_i[anchor].y);
+      x_ref = COORD_W'(vertex_span[anchor].x);
+      y_ref = COORD_W'(vertex_span[anchor].y);
     end else begin
       x_ref = COORD_W'({width_i, 7'd0});
       y_ref = COORD_W'({height_i, 7'd0});
@@ -111,10 +114,10 @@ module dm_setup_homog
       .vertex_i_i (triple_own),
       .vertex_j_i (triple_next),
       .vertex_k_i (triple_prev),
-      .snapped_i  (vertices_i[beat_i].snapped),
-      .scale_exp_i(vertices_i[beat_i].scale_exp),
-      .z_i        (vertices_i[beat_i].clip_z),
-      .w_i        (vertices_i[beat_i].clip_w),
+      .snapped_i  (vertex_span[beat_i].snapped),
+      .scale_exp_i(vertex_span[beat_i].scale_exp),
+      .z_i        (vertex_span[beat_i].clip_z),
+      .w_i        (vertex_span[beat_i].clip_w),
       .x_ref_i    (x_ref),
       .y_ref_i    (y_ref),
       .valid_o    (beat_done),
@@ -195,6 +198,10 @@ module dm_setup_homog
   end
 
   assign beats = {beat_now, beat_prev_q, beat_first_q};
+
+  // Beats are read by vertex number through a span padded to its range
+  beat_t [3:0] beat_span;
+  assign beat_span = {beat_t'('0), beats};
 
   // Sums: (t0 + t1) + t2 for the two slopes and the anchor value
   logic [2:0][FP32_W-1:0] pair_sum;
@@ -297,7 +304,7 @@ module dm_setup_homog
         );
       end
       early_q.has_anchor <= side.has_anchor;
-      early_q.anchor_zeta <= beats[side.anchor].zeta;
+      early_q.anchor_zeta <= beat_span[side.anchor].zeta;
       early_q.x_ref <= side.x_ref;
       early_q.y_ref <= side.y_ref;
     end
@@ -370,5 +377,7 @@ module dm_setup_homog
   `DM_ASSERT(a_beat_unit, !en_i || (beat_done == side_valid_at_done))
   `DM_ASSERT(a_sums_aligned, !en_i || (total_valid == '0) || (total_valid == '1))
   `DM_ASSERT(a_last_beat_done, !en_i || !side.last || beat_done)
+  `DM_ASSERT_IMPL(a_beat_range, en_i && beat_valid_i, beat_i <= 2'd2)
+  `DM_ASSERT_IMPL(a_anchor_range, en_i && side.last && side.has_anchor, side.anchor <= 2'd2)
 
 endmodule
