@@ -188,6 +188,15 @@ module dm_regs
   logic counter_hit;
   logic [3:0] counter_index;
 
+  // Shares and counters are read through spans padded to the range of their index
+  localparam int unsigned ShareSpan = 1 << $bits(share_index);
+  localparam int unsigned CounterSpan = 1 << $bits(counter_index);
+  logic [ShareSpan-1:0][SHARE_W-1:0] share_span;
+  logic [CounterSpan-1:0][CounterW-1:0] counter_span;
+
+  assign share_span = (ShareSpan * SHARE_W)'(share_q);
+  assign counter_span = (CounterSpan * CounterW)'(counter_q);
+
   assign share_hit = (paddr_i >= AddrShareBase)
                    && (paddr_i < AddrShareBase + APB_ADDR_W'(4 * NUM_CLIENTS))
                    && (paddr_i[1:0] == 2'd0);
@@ -202,9 +211,9 @@ module dm_regs
     mapped    = 1'b1;
     read_only = 1'b0;
     if (share_hit) begin
-      rdata_d = APB_DATA_W'(share_q[share_index]);
+      rdata_d = APB_DATA_W'(share_span[share_index]);
     end else if (counter_hit) begin
-      rdata_d   = counter_q[counter_index];
+      rdata_d   = counter_span[counter_index];
       read_only = 1'b1;
     end else begin
       unique case (paddr_i)
@@ -269,7 +278,7 @@ module dm_regs
   logic [  SHARE_W-1:0] share_written;
   logic [ShareSumW-1:0] share_total;
 
-  assign share_written = pstrb_i[0] ? pwdata_i[SHARE_W-1:0] : share_q[share_index];
+  assign share_written = pstrb_i[0] ? pwdata_i[SHARE_W-1:0] : share_span[share_index];
 
   always_comb begin
     share_total = '0;
@@ -502,6 +511,9 @@ module dm_regs
 
   // Checks
   `DM_ASSERT_KNOWN(a_apb_ctrl_known, {psel_i, penable_i})
+  `DM_ASSERT_IMPL(a_share_index_range, psel_i && share_hit, share_index < 3'(NUM_CLIENTS))
+  `DM_ASSERT_IMPL(a_counter_index_range, psel_i && counter_hit,
+                  counter_index < 4'(NUM_COUNTERS))
   `DM_ASSERT_IMPL(a_enable_after_setup, psel_i && penable_i, $past(psel_i))
   `DM_ASSERT_IMPL(a_ready_in_access, psel_i && penable_i, pready_o)
   `DM_ASSERT(
