@@ -1287,8 +1287,10 @@ GroupStats measure_load_gap(Context& c, unsigned shader_latency, bool depth) {
   return g;
 }
 
-// Gap between consecutive non-empty tiles, in raster cycles
+// Gap between consecutive non-empty tiles, in raster cycles, and the raster rate on large opaque
+// triangles in pixels per clock
 constexpr uint64_t kTileGapTarget = 16;
+constexpr double kRasterRateTarget = 0.9 * 16.0;
 
 void test_load_gap(Context& c) {
   struct Setting {
@@ -1302,6 +1304,7 @@ void test_load_gap(Context& c) {
                               {kSlowShaderLatency, false}};
   std::string missed;
   std::string summary;
+  std::string rates;
   for (const Setting& setting : settings) {
     const GroupStats g = measure_load_gap(c, setting.latency, setting.depth);
     const char* what = setting.depth ? "colour and depth" : "colour";
@@ -1314,9 +1317,23 @@ void test_load_gap(Context& c) {
       missed += strprintf("%stile gap loading %s at shader latency %u", missed.empty() ? "" : ", ",
                           what, setting.latency);
     }
+
+    // The rate is judged at the short latency only, as in top_perf
+    if (setting.latency != kRasterShaderLatency) continue;
+    const double rate =
+        g.groups ? double(g.pixels) / double(g.last_cycle - g.first_cycle + 1) : 0.0;
+    const bool rate_met = rate >= kRasterRateTarget;
+    rates += strprintf("\n  %-16s at shader latency %3u: %6.2f pixels per clock, %s", what,
+                       setting.latency, rate, rate_met ? "met" : "missed");
+    if (!rate_met) {
+      missed += strprintf("%sraster rate loading %s at shader latency %u",
+                          missed.empty() ? "" : ", ", what, setting.latency);
+    }
   }
   Errors::note("perf: tile gap on tiles that load, target at most %llu cycles:%s",
                (unsigned long long)kTileGapTarget, summary.c_str());
+  Errors::note("perf: raster rate on tiles that load, target at least %.1f pixels per clock:%s",
+               kRasterRateTarget, rates.c_str());
   if (!missed.empty()) Errors::report("perf: targets missed: %s", missed.c_str());
 }
 
