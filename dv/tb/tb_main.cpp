@@ -1337,6 +1337,357 @@ void test_load_gap(Context& c) {
   if (!missed.empty()) Errors::report("perf: targets missed: %s", missed.c_str());
 }
 
+// Tile gap at the resume of a partial render and on 16x16 tiles that load
+
+// Opaque full-screen layers, each a draw of its own that writes neither alpha nor depth
+TestScene opaque_layers(Context& c, const char* name, const dm::PassState& pass, uint16_t layers,
+                        bool depth) {
+  TestScene t;
+  t.scene.name = name;
+  t.scene.memory = dm::Memory(c.random.next() | 1);
+  dm::SceneBuilder b(t.scene);
+  const uint32_t w = pass.width, h = pass.height;
+  b.pass_begin(pass);
+  for (uint16_t layer = 0; layer < layers; layer++) {
+    dm::DrawState state = plain_state(w, h, uint16_t(layer + 1));
+    keep_loaded(state, depth);
+    b.draw_state(state);
+    const uint32_t base = 4 * layer;
+    const dm::Vertex v0 = vertex_at(base, 0, 0, w, h), v1 = vertex_at(base + 1, w, 0, w, h);
+    const dm::Vertex v2 = vertex_at(base + 2, 0, h, w, h), v3 = vertex_at(base + 3, w, h, w, h);
+    b.draw(dm::TOPO_TRI_LIST, {v0, v1, v2, v2, v1, v3});
+    t.options.meshes.push_back({uint16_t(layer + 1), w, h, 0, 0, w, h, 1});
+  }
+  b.pass_end();
+  return t;
+}
+
+// One pass with the resolve recorder on its ports, from start to its end checks. The caller has
+// run the model (SceneRun::prepare), so it can chain hooks of its own first.
+void run_layers(SceneRun& run, ResolveTraffic& traffic, const dm::PassState& pass,
+                uint16_t layers) {
+  std::vector<uint16_t> draw_ids;
+  for (uint16_t layer = 0; layer < layers; layer++) draw_ids.push_back(uint16_t(layer + 1));
+  traffic.add_pass(0, pass, draw_ids);
+  run.start();
+  traffic.attach();
+  run.run_to_idle();
+  run.check();
+  print_stats(run);
+  expect_traffic(run);
+}
+
+// The resume scene has twelve layers loading colour and depth over 256x256 in 32x32 tiles. A job
+// holds the header array, one 64-byte chunk per bin and a state record and two triangle records
+// per layer, so a ring nine lines above the minimum holds four layers and the pass renders in
+// three jobs.
+constexpr uint16_t kResumeLayers = 12;
+constexpr uint32_t kResumeRingExtra = 9 * 64;
+constexpr unsigned kLinesPer32x32 = 64;  // of one 4-byte surface
+
+// Consecutive groups at the port in one tile and buffer
+struct TileVisit {
+  uint32_t tx = 0;
+  uint32_t ty = 0;
+  unsigned buffer = 0;
+  uint64_t first = 0;
+  uint64_t last = 0;
+};
+
+void test_load_gap_resume(Context& c) {
+  Env env(c.argc, c.argv, gap_config(c, kRasterShaderLatency));
+  env.reset(8, true);
+  const uint32_t w = kLayerSize, h = kLayerSize, tiles_x = w / 32;
+  dm::PassState pass = rgba8_pass(c.random, 0, w, h);
+  load_layers(pass, true);
+  pass.ring_size = min_ring_size(w, h) + kResumeRingExtra;
+  pass.partial_irq_en = true;
+  TestScene t = opaque_layers(c, "load gap resume", pass, kResumeLayers, true);
+
+  // The first ring line, which every job's header walk reads
+  std::vector<uint64_t> header_reads;
+  env.axi.on_address = [&](const AxiEvent& e) {
+    if (!e.write && (e.addr & ~uint64_t(63)) == pass.ring_base) header_reads.push_back(e.cycle);
+  };
+  SceneRun run(env, t.scene, t.options);
+  ResolveTraffic traffic(env);
+  run.prepare();
+  std::vector<TileVisit> visits;
+  auto inner = env.shader.on_group;
+  env.shader.on_group = [&](uint64_t cycle, uint64_t sequence, const GroupPins& group) {
+    inner(cycle, sequence, group);
+    const uint32_t tx = group.block_x / 4, ty = group.block_y / 4;
+    if (visits.empty() || visits.back().tx != tx || visits.back().ty != ty ||
+        visits.back().buffer != group.buffer) {
+      visits.push_back({tx, ty, group.buffer, cycle, cycle});
+    }
+    visits.back().last = cycle;
+  };
+  run_layers(run, traffic, pass, kResumeLayers);
+  env.axi.on_address = nullptr;
+  check_loads_kept(env, t.scene.memory, pass);
+  expect_counter(run, dm::CNT_PARTIAL, 2, "partial renders");
+
+  // First and last tile with entries of each job, and the layers it lists, by the model
+  struct JobTiles {
+    int first = -1;
+    int last = -1;
+    std::set<uint16_t> layers;
+  };
+  std::vector<JobTiles> jobs;
+  if (!run.expected().passes.empty()) {
+    for (const dm::JobLists& job : run.expected().passes[0].jobs) {
+      JobTiles tiles;
+      for (const dm::BinList& bin : job.bins) {
+        if (bin.header.entry_count == 0) continue;
+        const int index = int(bin.by * tiles_x + bin.bx);
+        if (tiles.first < 0) tiles.first = index;
+        tiles.last = index;
+        for (const dm::ListEntry& entry : bin.entries) {
+          if (entry.triangle < 0) continue;
+          tiles.layers.insert(run.expected().triangles[size_t(entry.triangle)].id.draw_id);
+        }
+      }
+      jobs.push_back(tiles);
+    }
+  }
+  std::string layers_per_job;
+  for (const JobTiles& job : jobs) layers_per_job += strprintf(" %zu", job.layers.size());
+  Errors::note("load gap resume: the model renders the pass in %zu jobs, listing%s layers",
+               jobs.size(), layers_per_job.c_str());
+
+  // Within a job the tiles come in row-major order, so a resume is a visit to a tile that does
+  // not follow the one before it
+  auto index_of = [&](const TileVisit& v) { return int(v.ty * tiles_x + v.tx); };
+  std::vector<size_t> resumes;
+  uint64_t inner_max = 0, inner_sum = 0, inner_changes = 0;
+  size_t inner_worst = 0;
+  for (size_t k = 1; k < visits.size(); k++) {
+    const uint64_t gap = visits[k].first - visits[k - 1].last - 1;
+    if (index_of(visits[k]) <= index_of(visits[k - 1])) {
+      resumes.push_back(k);
+      continue;
+    }
+    if (gap > inner_max || inner_worst == 0) inner_worst = k;
+    inner_max = std::max(inner_max, gap);
+    inner_sum += gap;
+    inner_changes++;
+  }
+  if (jobs.size() < 3 || resumes.size() + 1 != jobs.size()) {
+    Errors::report("the scene does not reach its case: the model renders the pass in %zu jobs "
+                   "and the group port resumes %zu times, at least two were planned",
+                   jobs.size(), resumes.size());
+  }
+  const size_t load_lines = jobs.size() * (w / 32) * (h / 32) * 2 * kLinesPer32x32;
+  if (traffic.loads().size() != load_lines) {
+    Errors::report("the scene does not reach its case: %zu load lines, every tile of every job "
+                   "loads colour and depth in %zu",
+                   traffic.loads().size(), load_lines);
+  }
+
+  const uint64_t depth_end = kDepthBase + uint64_t(h) * pass.depth.pitch;
+  uint64_t max_gap = 0, gap_sum = 0;
+  double to_ack = 0, to_load = 0, to_group = 0;
+  for (size_t r = 0; r < resumes.size(); r++) {
+    const size_t k = resumes[r];
+    const TileVisit& a = visits[k - 1];
+    const TileVisit& b = visits[k];
+    const uint64_t gap = b.first - a.last - 1;
+    max_gap = std::max(max_gap, gap);
+    gap_sum += gap;
+    if (r + 1 < jobs.size() && (index_of(a) != jobs[r].last || index_of(b) != jobs[r + 1].first)) {
+      Errors::report("resume %zu: the port goes from tile (%u,%u) to (%u,%u), the model's job %zu "
+                     "ends with tile %d and job %zu starts with tile %d",
+                     r + 1, a.tx, a.ty, b.tx, b.ty, r, jobs[r].last, r + 1, jobs[r + 1].first);
+    }
+
+    // B's loads for this job come after its previous visit. Every store of the jobs before is
+    // issued before B's own stores, which follow its last group.
+    uint64_t b_before = 0;
+    for (size_t n = k - 1; n-- > 0;) {
+      if (visits[n].tx == b.tx && visits[n].ty == b.ty) {
+        b_before = visits[n].last;
+        break;
+      }
+    }
+    const uint64_t key_a = (uint64_t(a.ty) << 16) | a.tx, key_b = (uint64_t(b.ty) << 16) | b.tx;
+    unsigned colour_lines = 0, depth_lines = 0;
+    uint64_t load_first = kNever;
+    for (const ResolveTraffic::Line& line : traffic.loads()) {
+      if (line.tile != key_b || line.requested <= b_before || line.requested > b.last) continue;
+      (line.addr >= kDepthBase && line.addr < depth_end ? depth_lines : colour_lines)++;
+      load_first = std::min(load_first, line.requested);
+    }
+    unsigned a_stores = 0;
+    uint64_t last_ack = 0;
+    for (const ResolveTraffic::Line& line : traffic.stores()) {
+      if (line.issued >= b.last) continue;
+      last_ack = std::max(last_ack, line.done);
+      if (line.tile == key_a && line.issued > a.first) a_stores++;
+    }
+    if (colour_lines != kLinesPer32x32 || depth_lines != kLinesPer32x32 ||
+        a_stores != 2 * kLinesPer32x32 || last_ack == kNever) {
+      Errors::report("resume %zu: the scene does not reach its case: tile (%u,%u) loads %u colour "
+                     "and %u depth lines, tile (%u,%u) stores %u lines, and the stores before "
+                     "are %s acknowledged",
+                     r + 1, b.tx, b.ty, colour_lines, depth_lines, a.tx, a.ty, a_stores,
+                     last_ack == kNever ? "not all" : "all");
+      continue;
+    }
+    const long long ack = (long long)last_ack - (long long)a.last;
+    const long long load = (long long)load_first - (long long)last_ack;
+    const long long group = (long long)b.first - (long long)load_first;
+    to_ack += double(ack);
+    to_load += double(load);
+    to_group += double(group);
+    std::string header = "not timed";
+    if (header_reads.size() == jobs.size()) {
+      header = strprintf("%lld", (long long)header_reads[r + 1] - (long long)a.last);
+    }
+    Errors::note("load gap resume %zu: tile (%u,%u) of job %zu to tile (%u,%u) of job %zu, gap "
+                 "%llu cycles. From the last group of the job before, its last store response "
+                 "comes after %lld cycles, the first load request of the resumed tile %lld later "
+                 "and its first group %lld after that. The resumed job's header read comes %s "
+                 "cycles after that last group",
+                 r + 1, a.tx, a.ty, r, b.tx, b.ty, r + 1, (unsigned long long)gap, ack, load,
+                 group, header.c_str());
+  }
+
+  const GroupStats& g = run.groups();
+  const double cycles = double(g.last_cycle - g.first_cycle + 1);
+  const double mean = resumes.empty() ? 0.0 : double(gap_sum) / double(resumes.size());
+  const bool met = !resumes.empty() && max_gap <= kTileGapTarget;
+  if (!resumes.empty()) {
+    const double n = double(resumes.size());
+    Errors::note("perf: tile gap at the resume of a partial render, loading colour and depth at "
+                 "shader latency %u: means over %zu resumes, the last store response of the job "
+                 "before %.1f cycles after its last group, the resumed tile's first load request "
+                 "%.1f after that and its first group %.1f after the request",
+                 kRasterShaderLatency, resumes.size(), to_ack / n, to_load / n, to_group / n);
+  }
+  if (inner_worst > 0) {
+    const TileVisit& to = visits[inner_worst];
+    const size_t job = size_t(std::upper_bound(resumes.begin(), resumes.end(), inner_worst) -
+                              resumes.begin());
+    Errors::note("perf: tile gap between tiles of one job: at most %llu (to tile (%u,%u) of job "
+                 "%zu), mean %.1f over %llu changes (not judged here); %.2f pixels per clock "
+                 "over the pass",
+                 (unsigned long long)inner_max, to.tx, to.ty, job,
+                 inner_changes ? double(inner_sum) / double(inner_changes) : 0.0,
+                 (unsigned long long)inner_changes, double(g.pixels) / cycles);
+  }
+  Errors::note("perf: tile gap at the resume of a partial render, target at most %llu cycles:"
+               "\n  colour and depth at shader latency %3u: max %4llu, mean %6.1f over %zu "
+               "resumes, %s",
+               (unsigned long long)kTileGapTarget, kRasterShaderLatency,
+               (unsigned long long)max_gap, mean, resumes.size(), met ? "met" : "missed");
+  if (!met) Errors::report("perf: targets missed: tile gap at the resume of a partial render");
+}
+
+// The small-tile scene has three layers over 256x256 in 16x16 tiles, 48 raster clocks a tile,
+// with one RGBA8 target loaded
+constexpr uint16_t kSmallLayers = 3;
+constexpr unsigned kLinesPer16x16 = 16;
+
+GroupStats measure_small_gap(Context& c, unsigned memory_latency) {
+  EnvConfig config = gap_config(c, kRasterShaderLatency);
+  config.axi.latency = memory_latency;
+  Env env(c.argc, c.argv, config);
+  env.reset(8, true);
+  const uint32_t w = kLayerSize, h = kLayerSize;
+  dm::PassState pass = rgba8_pass(c.random, 0, w, h);
+  pass.tile_size = dm::TILE_16X16;
+  load_layers(pass, false);
+  TestScene t = opaque_layers(c, "load gap small", pass, kSmallLayers, false);
+  SceneRun run(env, t.scene, t.options);
+  ResolveTraffic traffic(env);
+  run.prepare();
+  run_layers(run, traffic, pass, kSmallLayers);
+  check_loads_kept(env, t.scene.memory, pass);
+  const GroupStats& g = run.groups();
+
+  const size_t tiles = size_t(w / 16) * (h / 16);
+  size_t loaded = 0;
+  for (const auto& entry : traffic.tiles()) {
+    const ResolveTraffic::Tile& tile = entry.second;
+    if (tile.loads.size() == kLinesPer16x16 && tile.group_first != kNever) loaded++;
+  }
+  if (loaded != tiles || traffic.loads().size() != tiles * kLinesPer16x16 ||
+      g.tile_changes + 1 < tiles) {
+    Errors::report("the scene does not reach its case: %zu of %zu tiles load their %u lines and "
+                   "have groups (%zu load lines in all), %llu tile changes",
+                   loaded, tiles, kLinesPer16x16, traffic.loads().size(),
+                   (unsigned long long)g.tile_changes);
+  }
+
+  // Each tile against the tile two before it in its buffer, whose hand-off lets its walk start
+  const auto order = traffic.tiles_by_first_group();
+  const auto previous = traffic.previous_in_buffer(order);
+  std::map<const ResolveTraffic::Tile*, size_t> position;
+  for (size_t k = 0; k < order.size(); k++) position[order[k]] = k;
+  double after_drain = 0, to_group = 0, after_landed = 0, after_previous = 0, after_store = 0;
+  unsigned timed = 0;
+  for (size_t k = 0; k < order.size(); k++) {
+    if (!previous[k] || order[k]->loads.empty() || previous[k]->stores.empty()) continue;
+    const ResolveTraffic::Tile* before = previous[position[previous[k]]];
+    if (!before) continue;
+    uint64_t load_first = kNever, landed = 0, store_first = kNever;
+    for (const size_t n : order[k]->loads) {
+      load_first = std::min(load_first, traffic.loads()[n].requested);
+      landed = std::max(landed, traffic.loads()[n].done);
+    }
+    for (const size_t n : previous[k]->stores) {
+      store_first = std::min(store_first, traffic.stores()[n].issued);
+    }
+    const double group = double(order[k]->group_first);
+    after_drain += double(load_first) - double(before->group_last);
+    to_group += group - double(load_first);
+    after_landed += group - double(landed);
+    after_previous += group - double(previous[k]->group_last);
+    after_store += group - double(store_first);
+    timed++;
+  }
+  const double cycles = double(g.last_cycle - g.first_cycle + 1);
+  Errors::note("perf: tile gap on 16x16 tiles loading colour, memory at %u cycles: at most %llu "
+               "cycles between non-empty tiles, mean %.1f over %llu changes, %llu above 16; "
+               "%.1f cycles a tile, %.2f pixels per clock",
+               memory_latency, (unsigned long long)g.max_tile_gap,
+               g.tile_changes ? double(g.gap_sum) / double(g.tile_changes) : 0.0,
+               (unsigned long long)g.tile_changes, (unsigned long long)g.gaps_over_16,
+               cycles / double(tiles), double(g.pixels) / cycles);
+  if (timed > 0) {
+    Errors::note("perf: tile gap on 16x16 tiles loading colour, memory at %u cycles: means over "
+                 "%u tiles, the first load request comes %.1f cycles after the last group of the "
+                 "tile two before it in its buffer, and the first group %.1f cycles after that "
+                 "request and %.1f after the last load beat. The first group comes %.1f cycles "
+                 "after the last group of the previous tile of its buffer and %.1f after that "
+                 "tile's first store request",
+                 memory_latency, timed, after_drain / timed, to_group / timed,
+                 after_landed / timed, after_previous / timed, after_store / timed);
+  }
+  return g;
+}
+
+void test_load_gap_small(Context& c) {
+  std::string missed;
+  std::string summary;
+  for (const unsigned latency : {190u, 150u}) {
+    const GroupStats g = measure_small_gap(c, latency);
+    const double mean = g.tile_changes ? double(g.gap_sum) / double(g.tile_changes) : 0.0;
+    const bool met = g.tile_changes > 0 && g.max_tile_gap <= kTileGapTarget;
+    summary += strprintf("\n  colour, memory at %3u cycles: max %4llu, mean %6.1f, %s", latency,
+                         (unsigned long long)g.max_tile_gap, mean, met ? "met" : "missed");
+    if (!met) {
+      missed += strprintf("%stile gap on 16x16 tiles with memory at %u cycles",
+                          missed.empty() ? "" : ", ", latency);
+    }
+  }
+  Errors::note("perf: tile gap on 16x16 tiles that load, shader latency %u, target at most %llu "
+               "cycles:%s",
+               kRasterShaderLatency, (unsigned long long)kTileGapTarget, summary.c_str());
+  if (!missed.empty()) Errors::report("perf: targets missed: %s", missed.c_str());
+}
+
 // Tile loads against the stores and tiles around them
 
 // Lines of the resolve unit's load line RAM
@@ -1898,6 +2249,8 @@ int main(int argc, char** argv) {
        }},
       {"perf", test_perf},
       {"load_gap", test_load_gap},
+      {"load_gap_resume", test_load_gap_resume},
+      {"load_gap_small", test_load_gap_small},
       {"load_ahead", test_load_ahead},
       {"load_slow_write", test_load_slow_write},
       {"load_job_boundary", test_load_job_boundary},

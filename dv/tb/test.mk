@@ -63,9 +63,12 @@ $(eval $(call top_test,reorder,1 2))
 $(eval $(call top_test,perf,1))
 top_perf_TIMEOUT := 3000
 
-# The tile gap again with the colour target, and with colour and depth, loaded in every tile
+# The tile gap and raster rate again with the colour target, and with colour and depth, loaded in
+# every tile, the gap at the resumes of a partial render, and the gap on 16x16 tiles that load
 $(eval $(call top_test,load_gap,1))
 top_load_gap_TIMEOUT := 900
+$(eval $(call top_test,load_gap_resume,1))
+$(eval $(call top_test,load_gap_small,1))
 
 # Tile loads against the stores around them: a load read while the buffer's previous tile is
 # stored, loads behind a stalled write path, loads across job boundaries, tile sizes changing in
