@@ -69,6 +69,8 @@ $(eval $(call top_test,load_gap,1))
 top_load_gap_TIMEOUT := 900
 $(eval $(call top_test,load_gap_resume,1))
 $(eval $(call top_test,load_gap_small,1))
+top_load_gap_resume_TIMEOUT := 600
+top_load_gap_small_TIMEOUT := 600
 
 # Tile loads against the stores around them: a load read while the buffer's previous tile is
 # stored, loads behind a stalled write path, loads across job boundaries, tile sizes changing in
