@@ -66,7 +66,7 @@ the machine, as do the team's synthesis tools.
 | `make lint` | Verilator `-Wall` and slang on every shipped file list |
 | `make test` | Every unit and top-level test on fixed seeds; known failures are listed in `dv/known_issues.txt` |
 | `make test LONG=yes` | The same with the long top-level scenes (4K target, 4x partial renders, long random runs) |
-| `make elab` | Synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
+| `make elab` | Synthesis reads the whole design, and the RAM and FIFO wrappers alone at shapes that cover each way they are built, and refuses latches, loops, undriven and multiply driven nets, and indices that can pass the end of an array |
 | `make mutants` | The 30 rows of the mutant table, each applied to a copy of `rtl/` and run against its test |
 | `make formal` | The scoreboard and switch proofs, and the simulations that run the same properties as assertions, in Verilator and in the four-state simulator |
 | `make coverage` | Every test built again with line, branch and cover-point counters, checked against 90% |
