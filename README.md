@@ -160,20 +160,20 @@ given:
 |---|---|---|---|
 | dm_cmd | +647 ps | 20 k | 4e44dd5 |
 | dm_pa | +270 ps | 247 k | 090b26e |
-| dm_setup | +218 ps | 319 k | 14ed45a |
+| dm_setup | +216 ps | 320 k | 73fb2ca |
 | dm_binner | +591 ps | 46 k | 14ed45a |
-| dm_list_writer | +132 ps | 113 k | 4e44dd5, before the FIFO and arbiter changes |
+| dm_list_writer | +61 ps (-661 ps at b6c1789) | 126 k | 5aef16a |
 | dm_tile_sched | +392 ps | 22 k | 4e44dd5 |
-| dm_tile_fetch | +190 ps | 105 k | d206a20 |
+| dm_tile_fetch | +149 ps (-81 ps at b6c1789) | 105 k | 73fb2ca |
 | dm_raster | +45 ps | 149 k | 08503c6 |
 | dm_depth | +133 ps | 272 k | d3a2bdf |
 | dm_interp | +92 ps | 525 k | 08503c6 |
 | dm_scoreboard | +84 ps | 114 k | 32ea1d7 |
 | dm_tile_buffer | +877 ps | not recorded | 88cb44c |
 | dm_blend | +171 ps | 968 k | 090b26e |
-| dm_resolve | +189 ps | 279 k | c1ac25e |
-| dm_mem_switch | +1090 ps | 85 k | 4e44dd5, before the ready change |
-| dm_regs | +1281 ps | not recorded | 4e44dd5 |
+| dm_resolve | -159 ps (-314 ps at b6c1789) | 288 k | 73fb2ca |
+| dm_mem_switch | +1211 ps | 86 k | 73fb2ca |
+| dm_regs | +1242 ps | 3 k | 73fb2ca |
 
 ### Layout
 
