@@ -393,6 +393,26 @@ void accesses_after_reset(Env& env) {
   }
 }
 
+// The scene after a reset in traffic. rst_ni falls, with the AXI memory, vertex source and
+// shader when models is set, and stays low for hold cycles. The next scene starts on the memory
+// as the reset left it, with an APB read and a vertex beat in the first cycle out of reset, and
+// runs to its checks.
+void run_after_reset(Env& env, bool models, uint64_t hold, TestScene& next,
+                     const std::function<void(SceneRun&)>& after = nullptr) {
+  env.assert_reset(models);
+  env.run(hold);
+  next.scene.memory = env.memory;
+  SceneRun run(env, next.scene, next.options);
+  run.prepare();
+  env.release_reset();
+  accesses_after_reset(env);
+  run.start();
+  run.run_to_idle();
+  run.check();
+  print_stats(run);
+  if (after) after(run);
+}
+
 void test_reset_together(Context& c) {
   Env env(c.argc, c.argv, c.config);
   env.reset(8, true);
@@ -410,20 +430,10 @@ void test_reset_together(Context& c) {
     Errors::note("reset together with the AXI memory, vertex source and shader, %zu AXI "
                  "transactions and %zu groups in flight",
                  env.axi.in_flight(), env.shader.pending());
-    env.assert_reset(true);
     interrupted.reset();
-    env.run(3 + c.random.below(5));
-
+    const uint64_t hold = 3 + c.random.below(5);
     TestScene next = scene_random(c.random, 0);
-    next.scene.memory = env.memory;
-    SceneRun run(env, next.scene, next.options);
-    run.prepare();
-    env.release_reset();
-    accesses_after_reset(env);
-    run.start();
-    run.run_to_idle();
-    run.check();
-    print_stats(run);
+    run_after_reset(env, true, hold, next);
   }
 }
 
@@ -477,18 +487,9 @@ void test_reset_quiesce(Context& c) {
     stopped.reset();
 
     Errors::note("reset of the block alone");
-    env.assert_reset(false);
-    env.run(3 + c.random.below(5));
+    const uint64_t hold = 3 + c.random.below(5);
     TestScene next = scene_random(c.random, 0);
-    next.scene.memory = env.memory;
-    SceneRun run(env, next.scene, next.options);
-    run.prepare();
-    env.release_reset();
-    accesses_after_reset(env);
-    run.start();
-    run.run_to_idle();
-    run.check();
-    print_stats(run);
+    run_after_reset(env, false, hold, next);
   }
 }
 
@@ -791,21 +792,10 @@ void test_reset_random(Context& c) {
                  interrupted->expected().counters[dm::CNT_GROUPS],
                  (unsigned long long)(env.axi.writes[dm::CLIENT_STORE] - stores),
                  env.axi.in_flight(), env.shader.pending());
-    env.assert_reset(true);
     interrupted.reset();
-    env.run(2 + c.random.below(8));
-
+    const uint64_t hold = 2 + c.random.below(8);
     TestScene next = scene_random(c.random, 0);
-    next.scene.memory = env.memory;
-    SceneRun run(env, next.scene, next.options);
-    run.prepare();
-    env.release_reset();
-    accesses_after_reset(env);
-    run.start();
-    run.run_to_idle();
-    run.check();
-    print_stats(run);
-    expect_traffic(run);
+    run_after_reset(env, true, hold, next, expect_traffic);
     if (Errors::count()) break;
   }
 }
@@ -1615,28 +1605,19 @@ void test_reset_load(Context& c) {
       Errors::report("the scene does not reach its case: no load line landed behind the "
                      "stalled store before the reset");
     }
-    env.assert_reset(true);
     traffic.reset();
     interrupted.reset();
     env.axi.config().write_stall_period = 0;
     env.axi.config().write_stall = 0;
-    env.run(3 + c.random.below(5));
-
+    const uint64_t hold = 3 + c.random.below(5);
     dm::PassState next_pass;
     TestScene next = layer_scene(
         c, "frame after reset", &next_pass, [](dm::PassState& p) { load_layers(p, true); },
         [](dm::DrawState& state) { keep_loaded(state, true); });
-    next.scene.memory = env.memory;
-    SceneRun run(env, next.scene, next.options);
-    run.prepare();
-    env.release_reset();
-    accesses_after_reset(env);
-    run.start();
-    run.run_to_idle();
-    run.check();
-    print_stats(run);
-    expect_traffic(run);
-    check_loads_kept(env, next.scene.memory, next_pass);
+    run_after_reset(env, true, hold, next, [&](SceneRun& run) {
+      expect_traffic(run);
+      check_loads_kept(env, next.scene.memory, next_pass);
+    });
     if (Errors::count()) break;
   }
 }
