@@ -817,6 +817,7 @@ struct FrontEndFigure {
   double rate = 0.0;
   double bytes_per_triangle = 0.0;
   double max_bary = 0.0;
+  uint64_t bary_pixels = 0;
 };
 
 // One triangle-list draw into a pass that stores nothing. The job goes to the back end only
@@ -863,6 +864,7 @@ FrontEndFigure measure_front_end(Context& c, const char* name, uint32_t width, u
   figure.rate = double(binned) / cycles;
   figure.bytes_per_triangle = 64.0 * double(env.axi.writes[dm::CLIENT_LIST]) / double(binned);
   figure.max_bary = run.groups().max_bary_error;
+  figure.bary_pixels = run.groups().bary_pixels;
   Errors::note("perf: front end, %s: %.3f triangles per clock with AXI ready %.0f%% (%u binned "
                "triangles from the first vertex to the last list write, %.0f cycles), vertex "
                "port %.3f",
@@ -987,99 +989,126 @@ GroupStats measure_raster(Context& c, unsigned shader_latency, bool rate_judged)
   return g;
 }
 
-void test_perf(Context& c) {
-  std::string missed;
-  auto miss = [&](const char* what) {
-    missed += std::string(missed.empty() ? "" : ", ") + what;
-  };
-  double max_bary = 0.0;
-
-  // Front end on up to four bins per triangle. The target holds with AXI ready 70% of the time;
-  // a run with ready always high is printed too.
-  {
-    const uint32_t w = 256, h = 256;
-    const std::vector<dm::Vertex> list = corner_triangles(c.random, w, h, 2000);
-    const FrontEndFigure judged = measure_front_end(c, "up to four bins", w, h, list, 0.7);
-    const FrontEndFigure open =
-        measure_front_end(c, "up to four bins, ready 100%", w, h, list, 1.0);
-    Errors::note("perf: front end, up to four bins: %.3f triangles per clock, target %.1f",
-                 judged.rate, kFrontEndRate);
-    if (judged.rate < kFrontEndRate) miss("front end on up to four bins");
-    max_bary = std::max({max_bary, judged.max_bary, open.max_bary});
+// Targets missed and the largest barycentric error over the scenes of one rate test
+class PerfTargets {
+ public:
+  void miss(const std::string& what) { missed_ += (missed_.empty() ? "" : ", ") + what; }
+  void bary(double error, uint64_t pixels) {
+    max_bary_ = std::max(max_bary_, error);
+    bary_pixels_ += pixels;
   }
 
-  // Front end on a 1920x1080 target: a coherent mesh, judged, and scattered triangles, whose
-  // list lines are mostly written part full and which are printed only. The mesh keeps to 25
-  // rows, because the back end then takes four times as long as the front end.
-  {
-    const uint32_t w = 1920, h = 1080;
-    const FrontEndFigure mesh =
-        measure_front_end(c, "1920x1080 mesh", w, h, mesh_rows(w, h, 10.0, 25), 0.7);
-    Errors::note("perf: front end, 1920x1080 mesh: %.3f triangles per clock, target %.1f",
-                 mesh.rate, kFrontEndRate);
-    if (mesh.rate < kFrontEndRate) miss("front end on the 1920x1080 mesh");
-    const FrontEndFigure scattered = measure_front_end(
-        c, "1920x1080 scattered", w, h, corner_triangles(c.random, w, h, 3000), 0.7);
-    Errors::note("perf: front end, 1920x1080 scattered: %.3f triangles per clock, not judged",
-                 scattered.rate);
-    max_bary = std::max({max_bary, mesh.max_bary, scattered.max_bary});
-  }
-
-  // Raster rate and tile gap
-  {
-    const GroupStats g = measure_raster(c, kRasterShaderLatency, true);
-    const double rate = double(g.pixels) / double(g.last_cycle - g.first_cycle + 1);
-    if (rate < 0.9 * 16.0) miss("raster rate");
-    if (g.max_tile_gap > 16 || g.tile_changes == 0) miss("tile gap at shader latency 40");
-    max_bary = std::max(max_bary, g.max_bary_error);
-  }
-  {
-    const GroupStats g = measure_raster(c, kSlowShaderLatency, false);
-    if (g.max_tile_gap > 16 || g.tile_changes == 0) miss("tile gap at shader latency 120");
-    max_bary = std::max(max_bary, g.max_bary_error);
-  }
-
-  // Raster: small triangles, one pixel centre each
-  {
-    EnvConfig config = c.config;
-    config.shader.ready = 1.0;
-    config.shader.mean_latency = kRasterShaderLatency;
-    Env env(c.argc, c.argv, config);
-    env.reset(8, true);
-    TestScene t;
-    t.scene.name = "small triangle rate";
-    t.scene.memory = dm::Memory(c.random.next() | 1);
-    dm::SceneBuilder b(t.scene);
-    const uint32_t w = 128, h = 128;
-    b.pass_begin(rgba8_pass(c.random, 0, w, h));
-    b.draw_state(plain_state(w, h, 1));
-    std::vector<dm::Vertex> list;
-    const unsigned count = 2400;
-    for (unsigned k = 0; k < count; k++) {
-      const double x = c.random.below(w - 1), y = c.random.below(h - 1);
-      list.push_back(vertex_at(3 * k, x + 0.1, y + 0.1, w, h));
-      list.push_back(vertex_at(3 * k + 1, x + 1.4, y + 0.2, w, h));
-      list.push_back(vertex_at(3 * k + 2, x + 0.2, y + 1.4, w, h));
+  // The barycentric bound holds over every pixel the test rendered
+  void finish() {
+    const double bound = std::ldexp(1.0, -14);
+    Errors::note("perf: barycentric error at most %.3g (2^%.2f), bound 2^-14", max_bary_,
+                 max_bary_ > 0 ? std::log2(max_bary_) : -INFINITY);
+    if (max_bary_ > bound) miss("barycentric error");
+    if (bary_pixels_ == 0) {
+      Errors::report("perf: no rendered pixel was held to the barycentric bound");
     }
-    b.draw(dm::TOPO_TRI_LIST, list);
-    b.pass_end();
-    SceneRun run(env, t.scene, t.options);
-    run.run();
-    const GroupStats& g = run.groups();
-    const double cycles = double(g.last_cycle - g.first_cycle + 1);
-    const double rate = double(g.triangles) / cycles;
-    Errors::note("perf: raster %.3f small triangles per clock (%llu triangles in %.0f cycles), "
-                 "target 0.5",
-                 rate, (unsigned long long)g.triangles, cycles);
-    if (rate < 0.5) miss("small triangle rate");
-    max_bary = std::max(max_bary, g.max_bary_error);
+    if (!missed_.empty()) Errors::report("perf: targets missed: %s", missed_.c_str());
   }
 
-  const double bound = std::ldexp(1.0, -14);
-  Errors::note("perf: barycentric error at most %.3g (2^%.2f), bound 2^-14", max_bary,
-               max_bary > 0 ? std::log2(max_bary) : -INFINITY);
-  if (max_bary > bound) miss("barycentric error");
-  if (!missed.empty()) Errors::report("perf: targets missed: %s", missed.c_str());
+ private:
+  std::string missed_;
+  double max_bary_ = 0.0;
+  uint64_t bary_pixels_ = 0;
+};
+
+// Front end on up to four bins per triangle. The target holds with AXI ready 70% of the time;
+// a run with ready always high is printed too.
+void test_perf_front_bins(Context& c) {
+  PerfTargets targets;
+  const uint32_t w = 256, h = 256;
+  const std::vector<dm::Vertex> list = corner_triangles(c.random, w, h, 2000);
+  const FrontEndFigure judged = measure_front_end(c, "up to four bins", w, h, list, 0.7);
+  const FrontEndFigure open = measure_front_end(c, "up to four bins, ready 100%", w, h, list, 1.0);
+  Errors::note("perf: front end, up to four bins: %.3f triangles per clock, target %.1f",
+               judged.rate, kFrontEndRate);
+  if (judged.rate < kFrontEndRate) targets.miss("front end on up to four bins");
+  targets.bary(judged.max_bary, judged.bary_pixels);
+  targets.bary(open.max_bary, open.bary_pixels);
+  targets.finish();
+}
+
+// Front end on a coherent 1920x1080 mesh. It keeps to 25 rows, because the back end then takes
+// four times as long as the front end.
+void test_perf_front_mesh(Context& c) {
+  PerfTargets targets;
+  const uint32_t w = 1920, h = 1080;
+  const FrontEndFigure mesh =
+      measure_front_end(c, "1920x1080 mesh", w, h, mesh_rows(w, h, 10.0, 25), 0.7);
+  Errors::note("perf: front end, 1920x1080 mesh: %.3f triangles per clock, target %.1f",
+               mesh.rate, kFrontEndRate);
+  if (mesh.rate < kFrontEndRate) targets.miss("front end on the 1920x1080 mesh");
+  targets.bary(mesh.max_bary, mesh.bary_pixels);
+  targets.finish();
+}
+
+// Front end on scattered 1920x1080 triangles, whose list lines are mostly written part full.
+// The rate is printed only.
+void test_perf_front_scattered(Context& c) {
+  PerfTargets targets;
+  const uint32_t w = 1920, h = 1080;
+  const FrontEndFigure scattered = measure_front_end(
+      c, "1920x1080 scattered", w, h, corner_triangles(c.random, w, h, 3000), 0.7);
+  Errors::note("perf: front end, 1920x1080 scattered: %.3f triangles per clock, not judged",
+               scattered.rate);
+  targets.bary(scattered.max_bary, scattered.bary_pixels);
+  targets.finish();
+}
+
+// Raster rate and tile gap. The rate is judged at the short shader latency only.
+void test_perf_raster(Context& c, unsigned shader_latency) {
+  PerfTargets targets;
+  const bool rate_judged = shader_latency == kRasterShaderLatency;
+  const GroupStats g = measure_raster(c, shader_latency, rate_judged);
+  const double rate = double(g.pixels) / double(g.last_cycle - g.first_cycle + 1);
+  if (rate_judged && rate < 0.9 * 16.0) targets.miss("raster rate");
+  if (g.max_tile_gap > 16 || g.tile_changes == 0) {
+    targets.miss(strprintf("tile gap at shader latency %u", shader_latency));
+  }
+  targets.bary(g.max_bary_error, g.bary_pixels);
+  targets.finish();
+}
+
+// Raster: small triangles, one pixel centre each
+void test_perf_small(Context& c) {
+  PerfTargets targets;
+  EnvConfig config = c.config;
+  config.shader.ready = 1.0;
+  config.shader.mean_latency = kRasterShaderLatency;
+  Env env(c.argc, c.argv, config);
+  env.reset(8, true);
+  TestScene t;
+  t.scene.name = "small triangle rate";
+  t.scene.memory = dm::Memory(c.random.next() | 1);
+  dm::SceneBuilder b(t.scene);
+  const uint32_t w = 128, h = 128;
+  b.pass_begin(rgba8_pass(c.random, 0, w, h));
+  b.draw_state(plain_state(w, h, 1));
+  std::vector<dm::Vertex> list;
+  const unsigned count = 2400;
+  for (unsigned k = 0; k < count; k++) {
+    const double x = c.random.below(w - 1), y = c.random.below(h - 1);
+    list.push_back(vertex_at(3 * k, x + 0.1, y + 0.1, w, h));
+    list.push_back(vertex_at(3 * k + 1, x + 1.4, y + 0.2, w, h));
+    list.push_back(vertex_at(3 * k + 2, x + 0.2, y + 1.4, w, h));
+  }
+  b.draw(dm::TOPO_TRI_LIST, list);
+  b.pass_end();
+  SceneRun run(env, t.scene, t.options);
+  run.run();
+  const GroupStats& g = run.groups();
+  const double cycles = double(g.last_cycle - g.first_cycle + 1);
+  const double rate = double(g.triangles) / cycles;
+  Errors::note("perf: raster %.3f small triangles per clock (%llu triangles in %.0f cycles), "
+               "target 0.5",
+               rate, (unsigned long long)g.triangles, cycles);
+  if (rate < 0.5) targets.miss("small triangle rate");
+  targets.bary(g.max_bary_error, g.bary_pixels);
+  targets.finish();
 }
 
 // Tile gap on tiles that load
@@ -1860,7 +1889,12 @@ int main(int argc, char** argv) {
          c.config.shader.youngest_first = true;
          test_random(c, 0, 3);
        }},
-      {"perf", test_perf},
+      {"perf_front_bins", test_perf_front_bins},
+      {"perf_front_mesh", test_perf_front_mesh},
+      {"perf_front_scattered", test_perf_front_scattered},
+      {"perf_raster_40", [](Context& c) { test_perf_raster(c, kRasterShaderLatency); }},
+      {"perf_raster_120", [](Context& c) { test_perf_raster(c, kSlowShaderLatency); }},
+      {"perf_small", test_perf_small},
       {"load_gap", test_load_gap},
       {"load_ahead", test_load_ahead},
       {"load_slow_write", test_load_slow_write},

@@ -56,12 +56,16 @@ $(eval $(call top_test,rand_init,1 2 3))
 $(eval $(call top_test,backpressure,1 2))
 $(eval $(call top_test,reorder,1 2))
 
-# Rate, gap and barycentric targets, measured and printed. The back end renders the 1920x1080
-# front-end scenes after they are measured, which takes most of the run. The wall-clock limit is
-# only a guard for a stuck build; a hang is caught by the harness's cycle watchdog, and a run with
-# the coverage counters took over 1200 s.
-$(eval $(call top_test,perf,1))
-top_perf_TIMEOUT := 3000
+# Rate, gap and barycentric targets, measured and printed, one scene set a test. The back end
+# renders the 1920x1080 front-end scenes after they are measured, which takes most of their run.
+$(eval $(call top_test,perf_front_bins,1))
+$(eval $(call top_test,perf_front_mesh,1))
+$(eval $(call top_test,perf_front_scattered,1))
+$(eval $(call top_test,perf_raster_40,1))
+$(eval $(call top_test,perf_raster_120,1))
+$(eval $(call top_test,perf_small,1))
+top_perf_front_mesh_TIMEOUT := 1200
+top_perf_front_scattered_TIMEOUT := 1200
 
 # The tile gap again with the colour target, and with colour and depth, loaded in every tile
 $(eval $(call top_test,load_gap,1))
