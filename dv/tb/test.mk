@@ -57,14 +57,15 @@ $(eval $(call top_test,backpressure,1 2))
 $(eval $(call top_test,reorder,1 2))
 
 # Rate, gap and barycentric targets, measured and printed, one scene set a test. The back end
-# renders the 1920x1080 front-end scenes after they are measured, which takes most of their run.
+# renders the 1920x1080 front-end scenes after they are measured, which takes most of their run,
+# so those two have longer wall-clock limits. The others finish well inside the default.
 $(eval $(call top_test,perf_front_bins,1))
 $(eval $(call top_test,perf_front_mesh,1))
 $(eval $(call top_test,perf_front_scattered,1))
 $(eval $(call top_test,perf_raster_40,1))
 $(eval $(call top_test,perf_raster_120,1))
 $(eval $(call top_test,perf_small,1))
-top_perf_front_mesh_TIMEOUT := 1200
+top_perf_front_mesh_TIMEOUT := 900
 top_perf_front_scattered_TIMEOUT := 1200
 
 # The tile gap again with the colour target, and with colour and depth, loaded in every tile
