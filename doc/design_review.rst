@@ -81,8 +81,8 @@ First review
      - High
      - Groups carry their buffer, the next tile starts once the current tile's last group is
        issued, and the store runs block by block as blocks drain.
-     - Top-level top_perf: raster rate and the gap between non-empty tiles on four opaque
-       full-screen layers. The rate target is missed, as the known-issues list says.
+     - Top-level ``top_perf_raster_40`` and ``top_perf_raster_120``: raster rate and the gap
+       between non-empty tiles on four opaque full-screen layers. Both meet their targets.
    * - R8
      - Hierarchical Z rejected blocks whose samples fail depth and so skipped their stencil
        depth-fail operation.
@@ -105,8 +105,8 @@ First review
      - 128 combining lines in a 1R1W RAM indexed by bin, at most 72 bytes per triangle, and the
        target measured with the back end idle.
      - List-writer unit test list_writer_perf: bytes written per triangle on a sweeping strip
-       and on scattered triangles. Top-level top_perf: front-end rate at 70% AXI ready, which
-       meets its target. The bytes per triangle miss by 0.8, as the known-issues list says.
+       and on scattered triangles. Top-level ``top_perf_front_bins`` and ``top_perf_front_mesh``:
+       front-end rate at 70% AXI ready, which meets its target.
    * - R11
      - Two iSLIP iterations in one clock took about 3.0 ns before clock-to-Q and setup.
      - Medium
@@ -233,7 +233,8 @@ the early load that fixes H5, worked from the specification without the RTL.
        ready yet.
      - Medium
      - None in the design. The raster rate is measured over the whole scene beside the gap.
-     - ``top_perf`` prints the raster rate at shader latencies 40 and 120 with the gaps.
+     - ``top_perf_raster_40`` and ``top_perf_raster_120`` print the raster rate with the gaps,
+       and ``top_load_gap`` judges the rate of its two loading scenes at shader latency 40.
    * - H5
      - Tiles that load wait until the previous tile of their buffer is read out and then for
        their own load, so a render that loads every tile (the last render after a partial one)

@@ -237,17 +237,35 @@ surfaces of valid passes, and list writes only their rings.
      - Every tile size at 1x and 4x with loads, clears and two to four targets, and the next
        tile of a buffer drawing, loading or clearing into block 0 while the previous tile's
        block-0 groups are held at the shader
-   * - ``perf``
-     - Rate, gap and barycentric figures, measured and judged: the tile gap at shader
-       latencies 40 and 120, the front end on up to four bins and on a 1920x1080 mesh, list
-       bytes per triangle, and scattered triangles on 1920x1080 (printed)
+   * - ``perf_front_bins``, ``perf_front_mesh``, ``perf_front_scattered``
+     - Front-end rate at AXI 150 cycles and 70% ready, with list bytes per triangle: triangles
+       on up to four bins over 256x256 and a 1920x1080 mesh of 10-pixel cells, each judged
+       against 0.5 triangles per clock, and scattered triangles on 1920x1080 (printed). Each
+       renders its scene to the end and judges the barycentric bound over every pixel
+   * - ``perf_raster_40``, ``perf_raster_120``, ``perf_small``
+     - Raster rate and tile gap on four opaque full-screen layers at shader latency 40 (rate
+       judged against 14.4 pixels per clock) and 120 (rate printed), both gaps judged against
+       16 cycles, and 2400 small triangles judged against 0.5 per clock
    * - ``load_gap``
-     - The tile gap of the ``perf`` scene with every 32x32 tile loading colour and depth, and
-       colour alone, each at shader latencies 40 and 120, and every one of the four judged
-       against 16 cycles. It prints the maximum and mean gap of each, the bytes per tile
+     - The tile gap of the ``perf_raster_40`` scene with every 32x32 tile loading colour and
+       depth, and colour alone, each at shader latencies 40 and 120, and every one of the four
+       judged against 16 cycles. The raster rate of both scenes at shader latency 40 is judged
+       against 14.4 pixels per clock. It prints the maximum and mean gap of each, the bytes per tile
        against what the ports and the resolve unit can move, and each tile's wait, load and
        landing times. The layers write neither alpha nor depth, so the stored surfaces are
        compared with the model and with memory as it was before the pass
+   * - ``load_gap_resume``
+     - Twelve opaque full-screen layers over 256x256 loading colour and depth in 32x32 tiles,
+       with a ring that holds four layers, so the pass renders in three jobs (AXI at 150 cycles
+       and 70% ready, shader latency 40). The gap from each job's last group to the next job's
+       first group is judged against 16 cycles. It fails unless the model renders at least
+       three jobs, the group port resumes once per job boundary at the model's first and last
+       tiles, the resumed tile loads 64 colour and 64 depth lines, the tile before stores 128
+       lines, and every tile of every job loads
+   * - ``load_gap_small``
+     - Three opaque layers over 256x256 in 16x16 tiles loading one RGBA8 target at shader
+       latency 40, with memory at 190 and at 150 cycles, each gap judged against 16 cycles. It
+       fails unless all 256 tiles load their 16 lines and have groups
    * - ``load_ahead``
      - The ``load_gap`` scene loading colour and depth behind a memory at 190 cycles and 70%
        ready. It fails unless some tile reads a load line before the last store request of the

@@ -97,16 +97,20 @@ table macros. Each of these is a line in
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Front end, triangles on up to four bins, AXI at 150 cycles and 70% ready | 0.5 triangles per clock | 0.547 | `make test TESTS=top_perf` |
-| Front end, 1920x1080 mesh of 10-pixel cells, AXI at 150 cycles and 70% ready | 0.5 triangles per clock | 0.596 | `make test TESTS=top_perf` |
-| Raster, four opaque full-screen layers, shader latency 40 | 14.4 pixels per clock | 15.66 | `make test TESTS=top_perf` |
-| Small triangles | 0.5 per clock | 0.686 | `make test TESTS=top_perf` |
-| Gap between non-empty tiles, shader latency 40 | at most 16 cycles | at most 1 | `make test TESTS=top_perf` |
-| Gap between non-empty tiles, shader latency 120 | at most 16 cycles | at most 8 | `make test TESTS=top_perf` |
+| Front end, triangles on up to four bins, AXI at 150 cycles and 70% ready | 0.5 triangles per clock | 0.547 | `make test TESTS=top_perf_front_bins` |
+| Front end, 1920x1080 mesh of 10-pixel cells, AXI at 150 cycles and 70% ready | 0.5 triangles per clock | 0.596 | `make test TESTS=top_perf_front_mesh` |
+| Raster, four opaque full-screen layers, shader latency 40 | 14.4 pixels per clock | 15.66 | `make test TESTS=top_perf_raster_40` |
+| Raster, four opaque full-screen layers loading colour, shader latency 40 | 14.4 pixels per clock | 15.39 | `make test TESTS=top_load_gap` |
+| Raster, four opaque full-screen layers loading colour and depth, shader latency 40 | 14.4 pixels per clock | 12.11 (missed) | `make test TESTS=top_load_gap` |
+| Small triangles | 0.5 per clock | 0.687 | `make test TESTS=top_perf_small` |
+| Gap between non-empty tiles, shader latency 40 | at most 16 cycles | at most 1 | `make test TESTS=top_perf_raster_40` |
+| Gap between non-empty tiles, shader latency 120 | at most 16 cycles | at most 8 | `make test TESTS=top_perf_raster_120` |
 | Gap between non-empty tiles that load colour and depth, shader latency 40 | at most 16 cycles | at most 1 (mean 1.0) | `make test TESTS=top_load_gap` |
 | Gap between non-empty tiles that load colour and depth, shader latency 120 | at most 16 cycles | at most 7 (mean 1.2) | `make test TESTS=top_load_gap` |
 | Gap between non-empty tiles that load colour, shader latency 40 | at most 16 cycles | at most 1 (mean 1.0) | `make test TESTS=top_load_gap` |
-| Barycentric error against double precision | 2^-14 | 2^-23.6 | `make test TESTS=top_perf` |
+| Gap at the resume of a partial render, 32x32 tiles loading colour and depth, shader latency 40 | at most 16 cycles | 842 (missed; mean 833 over 2 resumes) | `make test TESTS=top_load_gap_resume` |
+| Gap between 16x16 tiles loading RGBA8, shader latency 40, memory at 190 and at 150 cycles | at most 16 cycles | 173 (missed; mean 81.8) at both | `make test TESTS=top_load_gap_small` |
+| Barycentric error against double precision | 2^-14 | 2^-23.7 | `make test TESTS=top_perf_front_bins` and the other five `top_perf_*` tests |
 | Setup alone | 0.5 triangles per clock | 1.000 | `make test TESTS=setup` |
 | Binner walk | 4 bins per clock | 3.98 | `make test TESTS=binner` |
 | Rasterizer alone | 14.4 pixels per clock | 15.75 | `make test TESTS=raster` |
@@ -131,7 +135,7 @@ design review's count the first tile after a partial render and 16x16 tiles that
 miss the gap (both listed, not measured). At shader latency 120 the raster rate falls to 10.66
 pixels per clock, because 128 groups in flight no longer cover the round trip (not a target). Scattered small
 triangles on 1920x1080 bin at 0.193 per clock against 0.5, because their 215 bytes of list
-writes per triangle exceed the two ports' write capacity (`make test TESTS=top_perf`). Each of
+writes per triangle exceed the two ports' write capacity (`make test TESTS=top_perf_front_scattered`). Each of
 these misses is listed as a known issue.
 
 ### Synthesis
