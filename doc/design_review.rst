@@ -373,8 +373,8 @@ busy in every case once the credits no longer wait for the tile's own hand-off (
        pass's tile order. A new pass keeps the job rule. The ordering table gets a row for a
        load and the store of the same tile by an earlier job of the same pass.
      - Not fixed. ``top_load_job_boundary`` checks the order of the loads and stores at a
-       resume and passes. The gap at a resume is not measured, and the miss is a line of the
-       known-issues list
+       resume and passes. ``top_load_gap_resume`` measures 824 and 842 raster cycles at the two
+       resumes of a three-job pass and fails, which is a line of the known-issues list
    * - H15
      - The walk runs at most one tile ahead per buffer, which does not cover the round trip
        for small tiles. Take 16x16 tiles at 1x with one loaded RGBA8 target, no depth and three
@@ -390,5 +390,7 @@ busy in every case once the credits no longer wait for the tile's own hand-off (
      - Each buffer keeps a two-bit generation. The walk of a tile waits until the tile two
        before it in the same buffer (tile k-4) has been handed its buffer, and the resolve unit
        holds two more commands. The same count then spreads 303 clocks over six tiles.
-     - Not fixed. ``top_load_gap`` measures 32x32 tiles only, so the figure for 16x16 tiles is
-       the estimate above, and the miss is a line of the known-issues list
+     - Not fixed. ``top_load_gap_small`` measures gaps of up to 173 cycles (mean 81.8) with
+       memory at 190 and the same at 150, and fails (a line of the known-issues list). Groups
+       start 135 to 175 cycles after their tile's last load beat, so the count above does not
+       describe what limits these settings

@@ -130,11 +130,14 @@ previous tile of its buffer still renders. Its reads go out as soon as the 192-l
 room, the lines wait there until their block pair is read out and cleared, and each block is
 ready as soon as its own lines are written. The gap between tiles that load colour and depth is
 then at most 7 cycles, and loads run at 32 B/clk at 1x and 4x. Groups still wait inside a
-loading tile (about 338 raster cycles per tile against 261 for cleared tiles), and by the
-design review's count the first tile after a partial render and 16x16 tiles that load still
-miss the gap (both listed, not measured). At shader latency 120 the raster rate falls to 10.66
+tile that loads colour and depth (about 338 raster cycles per tile against 261 for cleared
+tiles, 12.11 pixels per clock), because the next tile of a buffer renders over the store's
+tail and takes the bank RAM ports that the store and the load scatter need. The first tile
+after a partial render waits about 830 raster cycles, because a job's loads wait for every
+store of the job before it, and 16x16 tiles that load open gaps of up to 173 cycles (mean
+81.8) at both memory latencies. At shader latency 120 the raster rate falls to 10.66
 pixels per clock, because 128 groups in flight no longer cover the round trip (not a target). Scattered small
-triangles on 1920x1080 bin at 0.193 per clock against 0.5, because their 215 bytes of list
+triangles on 1920x1080 bin at 0.193 per clock against 0.5, because their 214 bytes of list
 writes per triangle exceed the two ports' write capacity (`make test TESTS=top_perf_front_scattered`). Each of
 these misses is listed as a known issue.
 
