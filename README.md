@@ -147,18 +147,16 @@ Slack is at the slow corner and 3.125 ns, by ideal clocks with wires estimated f
 before any repair, and a negative figure fails the target. Synthesis also prints an estimate
 after buffering and placement, but the tables keep the stricter figure.
 
-The whole design (`make synth` at commit 2afb334, with the loads issued ahead) comes to 3.42
-million cells, 651 thousand of them registers, area 716,824 um2, and misses by 284.0 ps before
-repair (279.7 ps at d9c1a91, before the load change). Every failing endpoint in the report is a
-read address pin of the list writer's hit table macros. The dump reader forms its table address
-from the bin position and half the grid width by a multiply and add in the same clock, and one
-gate after the port select drives the 64 macros of a table unbuffered. The layout estimate of
-the same run meets 3.125 ns with 10 ps to spare. The tile buffer's colour RAM address pins,
-which missed by 323.5 ps at b887986 (and again at fc7d50d), are no longer among the failing
-endpoints. Their address now comes from a register in the resolve reader, formed a clock ahead,
-and each colour RAM is read in four column groups of eight macros with a port select of its
-own. The run before the move to fakeregfile_64x64 (55bc3c9 with the adder and pick fixes of
-47164ed and 76bfb3a) met 3.125 ns by 7.4 ps before repair.
+The whole design (`make synth` at commit 8f1f5ec) comes to 3.42 million cells, 651 thousand of
+them registers, area 716,428 um2, and misses by 48.7 ps before repair, in 933 s of CPU and 10.7 GB.
+Only three endpoints fail: two bits of the binner's corner register at its fifth prepare stage
+(-48.7 and -8.8 ps, behind a chain of about 50 adder cells from a register with a fan-out of 40)
+and one bit of the tile fetcher's slot count (-11.1 ps). Both units meet the clock alone (+591 ps
+and +149 ps). Synthesis's own layout estimate of the same run meets 3.125 ns with 19 ps to
+spare. The list writer's tail table, whose address pins missed by 284.0 ps at 2afb334, is now
+read and written in groups of eight macros, each with its own registered address copies formed a
+clock ahead, and the dump reader steps its table address by adds instead of a multiply. Its
+macro pins now have at least 285 ps of slack in the unit synthesis.
 
 Each unit alone (`make synth SYNTH_TOP=dm_<unit>`), run on the unit's RTL as of the commit
 given:
