@@ -10,17 +10,18 @@ module M020_miter
     input logic rst_ni,
 
     input lw_issue_t issue_i,
+    input lw_issue_t issue_next_i,
 
     input logic                   ring_reset_i,
     input logic                   ring_drop_i,
     input logic [RING_LINE_W-1:0] hdr_lines_i,
     input logic [RING_LINE_W-1:0] end_line_i,
 
-    input logic                       ext_wr_i,
-    input logic [       LW_BANKS-1:0] ext_wr_mask_i,
-    input logic [LW_TABLE_ADDR_W-1:0] ext_addr_i,
-    input logic                       ext_rd_i,
-    input logic [                1:0] ext_rd_bank_i,
+    input logic                       ext_wr_next_i,
+    input logic [       LW_BANKS-1:0] ext_wr_mask_next_i,
+    input logic [LW_TABLE_ADDR_W-1:0] ext_addr_next_i,
+    input logic                       ext_rd_next_i,
+    input logic [                1:0] ext_rd_bank_next_i,
 
     input logic                 flush_next_i,
     input logic [LW_SLOT_W-1:0] flush_slot_next_i
@@ -72,15 +73,16 @@ module M020_miter
       .clk_i,
       .rst_ni           (rst_n),
       .issue_i,
+      .issue_next_i,
       .ring_reset_i,
       .ring_drop_i,
       .hdr_lines_i,
       .end_line_i,
-      .ext_wr_i,
-      .ext_wr_mask_i,
-      .ext_addr_i,
-      .ext_rd_i,
-      .ext_rd_bank_i,
+      .ext_wr_next_i,
+      .ext_wr_mask_next_i,
+      .ext_addr_next_i,
+      .ext_rd_next_i,
+      .ext_rd_bank_next_i,
       .ext_rd_data_o    (clean.ext_rd_data),
       .flush_next_i,
       .flush_slot_next_i,
@@ -101,15 +103,16 @@ module M020_miter
       .clk_i,
       .rst_ni           (rst_n),
       .issue_i,
+      .issue_next_i,
       .ring_reset_i,
       .ring_drop_i,
       .hdr_lines_i,
       .end_line_i,
-      .ext_wr_i,
-      .ext_wr_mask_i,
-      .ext_addr_i,
-      .ext_rd_i,
-      .ext_rd_bank_i,
+      .ext_wr_next_i,
+      .ext_wr_mask_next_i,
+      .ext_addr_next_i,
+      .ext_rd_next_i,
+      .ext_rd_bank_next_i,
       .ext_rd_data_o    (mutant.ext_rd_data),
       .flush_next_i,
       .flush_slot_next_i,
@@ -133,10 +136,22 @@ module M020_miter
     assign bank_same[b] =
         (u_clean.w1_addr_q[b] == u_mutant.w1_addr_q[b]) &&
         (u_clean.w1_data_q[b] == u_mutant.w1_data_q[b]) &&
-        (u_clean.gen_bank[b].u_table.gen_flops.mem_q ==
-         u_mutant.gen_bank[b].u_table.gen_flops.mem_q) &&
-        (u_clean.gen_bank[b].u_table.gen_flops.rd_data_q ==
-         u_mutant.gen_bank[b].u_table.gen_flops.rd_data_q);
+        ({u_clean.gen_bank[b].u_table.rd_any_q, u_clean.gen_bank[b].u_table.rd_group_q,
+          u_clean.gen_bank[b].u_table.data_group_q,
+          u_clean.gen_bank[b].u_table.gen_group[0].rd_en_q,
+          u_clean.gen_bank[b].u_table.gen_group[0].rd_addr_q,
+          u_clean.gen_bank[b].u_table.gen_group[0].wr_sel_q,
+          u_clean.gen_bank[b].u_table.gen_group[0].wr_addr_q} ==
+         {u_mutant.gen_bank[b].u_table.rd_any_q, u_mutant.gen_bank[b].u_table.rd_group_q,
+          u_mutant.gen_bank[b].u_table.data_group_q,
+          u_mutant.gen_bank[b].u_table.gen_group[0].rd_en_q,
+          u_mutant.gen_bank[b].u_table.gen_group[0].rd_addr_q,
+          u_mutant.gen_bank[b].u_table.gen_group[0].wr_sel_q,
+          u_mutant.gen_bank[b].u_table.gen_group[0].wr_addr_q}) &&
+        (u_clean.gen_bank[b].u_table.gen_group[0].u_ram.gen_flops.mem_q ==
+         u_mutant.gen_bank[b].u_table.gen_group[0].u_ram.gen_flops.mem_q) &&
+        (u_clean.gen_bank[b].u_table.gen_group[0].u_ram.gen_flops.rd_data_q ==
+         u_mutant.gen_bank[b].u_table.gen_group[0].u_ram.gen_flops.rd_data_q);
   end
 
   assign state_same = (&bank_same) &&
@@ -144,12 +159,14 @@ module M020_miter
         u_clean.tri_rec_q, u_clean.rec_line_q, u_clean.rec_kind_q, u_clean.other_prim_q,
         u_clean.drop_q, u_clean.s3_valid_q, u_clean.s4_valid_q, u_clean.s3_data_q,
         u_clean.s4_data_q, u_clean.s4_dec_q, u_clean.s4_total_q, u_clean.w1_valid_q,
+        u_clean.ext_wr_q, u_clean.ext_wr_mask_q, u_clean.ext_rd_q, u_clean.ext_rd_bank_q,
         u_clean.ext_bank_q, u_clean.op_valid_q, u_clean.op_q} ==
        {u_mutant.alloc_q, u_mutant.room_q, u_mutant.state_valid_q, u_mutant.state_line_q,
         u_mutant.tri_rec_q, u_mutant.rec_line_q, u_mutant.rec_kind_q,
         u_mutant.other_prim_q, u_mutant.drop_q, u_mutant.s3_valid_q, u_mutant.s4_valid_q,
         u_mutant.s3_data_q, u_mutant.s4_data_q, u_mutant.s4_dec_q, u_mutant.s4_total_q,
-        u_mutant.w1_valid_q, u_mutant.ext_bank_q, u_mutant.op_valid_q, u_mutant.op_q});
+        u_mutant.w1_valid_q, u_mutant.ext_wr_q, u_mutant.ext_wr_mask_q, u_mutant.ext_rd_q,
+        u_mutant.ext_rd_bank_q, u_mutant.ext_bank_q, u_mutant.op_valid_q, u_mutant.op_q});
 
   // The faulty flag is read only beside a beat in the allocation stage
   always_comb begin
