@@ -316,6 +316,13 @@ on the make command line). No run showed data corruption or a hang. The failures
 harness fault (the group matcher's window, now fixed) and reach checks of unit testbenches that
 leave their case to chance, which are listed in ``dv/known_issues.txt``.
 
+On the RAM wrappers that write by index (commit b6c1789), ``top_long_random`` seed 11 ran its
+twelve scenes to the end in 4.79 million cycles (at most 843,787 in one scene, within the
+allowance of 1,000,000 per scene) and matched the model. A further 89 runs all passed: seeds
+100 to 104 of the random and corner scenes, seeds 1 to 6 of ``uhd`` and
+``ring_exhausted_msaa``, and seeds 31 and 32 of ``long_reorder``. Seeds 12 and 13 of
+``long_random`` and the ``long_backpressure`` seeds were not run on it.
+
 The ``cmd``, ``depth`` and ``mem_switch`` testbenches steer part of every run at the case that
 their reach check asks for, and seeds 1 to 20 of each pass (``make test`` with ``NAME_SEEDS``
 set). In ``cmd`` the second half of the random rounds forces a pass for every configuration

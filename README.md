@@ -82,9 +82,9 @@ the machine, as do the team's synthesis tools.
 
 Every unit is built at its planned microarchitecture and runs in the top-level tests, which
 compare the memory image, the group stream, every write strobe and the counters with the C++
-reference model. About 790 runs on extra seeds found no data corruption or hang, and of the long
-random runs one ran past its whole-run cycle budget while still making progress (listed). The
-whole design's netlist passes the top-level `triangle` scene and leaves reset with every control
+reference model. About 880 runs on extra seeds found no data corruption or hang, and the long
+random run that once ran past its cycle budget (seed 11) now runs its twelve scenes to the end
+and matches the model. The whole design's netlist passes the top-level `triangle` scene and leaves reset with every control
 output known.
 
 The block is not released, because the sign-off is not complete. The routed blend and resolve
