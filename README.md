@@ -235,13 +235,14 @@ each macro is 32 deep anyway, so a shallower FIFO would save no macro. The route
 
 The whole design's netlist leaves reset with every valid, ready, interrupt and AXI and APB
 handshake output known when it starts from unknown state (`make gate-reset`), and it runs the
-top-level `triangle` scene like the RTL (`make gate-triangle`, 144 groups in 3160 cycles).
+top-level `triangle` scene like the RTL (`make gate-triangle`, 144 groups in 3288 cycles).
 One build of the 3.4 million-cell netlist does not fit in memory here, so the gate-level run
 cuts the netlist by unit into four parts, builds each on plain cell models written from the
 Liberty functions, and joins them in a generated C++ model behind the block's ports.
 `make gate-cells` checks every plain cell model against the kit's model, and `make
 gate-split-check` checks the join against one build of the whole binner netlist.
-Both ran on the netlist of `make synth` at commit b887986.
+`make gate-reset` and `make gate-triangle` passed on the netlist of `make synth` at commit
+8f1f5ec, and `make gate-cells` and `make gate-split-check` last ran on that of b887986.
 
 ### Verification
 
