@@ -89,5 +89,5 @@ pnr-eq:
 else
 pnr-eq:
 	@EQCHECK=$(EQCHECK) $(PYTHON) tools/pnr_eq.py --unit-dir $(PNR_DIR) --top $(PNR_TOP) \
-	  --parameters "$(PNR_PARAMS)" --budget $(PNR_EQ_BUDGET) $(SYNTH_LIBS)
+	  --parameters "$(PNR_PARAMS)" --budget $(PNR_EQ_BUDGET) --threads $(PNR_CORES) $(SYNTH_LIBS)
 endif

@@ -26,6 +26,7 @@ def main():
     parser.add_argument("--top", required=True)
     parser.add_argument("--parameters", default="")
     parser.add_argument("--budget", type=int, default=3600)
+    parser.add_argument("--threads", type=int, default=4)
     parser.add_argument("libraries", nargs="+")
     args = parser.parse_args()
 
@@ -86,6 +87,7 @@ def main():
         "reset_cycles: 2",
         "hints: ['in/stages']",
         f"budget_wall_s: {args.budget}",
+        f"threads: {args.threads}",
         "report_json: 'report.json'",
         "log_file: 'eq.log'",
     ]
