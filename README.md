@@ -193,21 +193,21 @@ macros). Slacks are in ps.
 
 | Unit | Size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Equivalence | Commit |
 |---|---|---|---|---|---|---|---|---|---|---|
-| dm_regs | full | 4,130 | 561 | +1472.5 | +24.8 | +1689.8 | +27.9 | 0 | equal | b845205 |
-| dm_cmd | full | 27,925 | 4,327 | +850.4 | +57.3 | +1560.0 | +25.8 | 0 | equal | b845205 |
-| dm_binner | full | 62,280 | 8,991 | +496.9 | +60.8 | +1656.5 | +24.5 | 0 | equal | 1953e58 |
-| dm_pa | full | 248,837 | 35,572 | +972.4 | +56.8 | +1806.0 | +22.1 | 0 | equal | 61ae893 |
-| dm_setup | full | 320,565 | 47,558 | +920.8 | +55.1 | +1909.9 | +20.3 | 0 | equal | 90a8816 |
-| dm_interp | `Pixels=4` | 194,531 | 30,327 | +35.3 | +26.3 | +1373.8 | +20.5 | 0 | equal | 790fa5f |
-| dm_tile_sched | full | 30,009 | 6,876 | +1376.8 | +38.4 | +1767.5 | +25.8 | 0 | equal | 347572f |
-| dm_mem_switch | full | 110,463 | 26,167 | +1430.7 | +28.3 | +1659.1 | +31.4 | 0 | equal | 347572f |
-| dm_scoreboard | full | 145,360 | 34,823 | +1289.8 | +42.1 | +1878.3 | +15.3 | 0 | equal | 347572f |
+| dm_regs | full | 3,837 | 539 | +1501.8 | +35.6 | +1708.3 | +36.6 | 0 | equal | b6c1789 |
+| dm_cmd | full | 24,664 | 4,039 | +1116.9 | +55.5 | +1660.5 | +24.9 | 0 | equal | b6c1789 |
+| dm_binner | full | 52,758 | 8,111 | +879.9 | +38.7 | +1793.5 | +21.9 | 0 | equal | b6c1789 |
+| dm_pa | full | 271,794 | 38,215 | +1140.9 | +39.2 | +2019.1 | +18.2 | 0 | equal | b6c1789 |
+| dm_setup | full | 352,510 | 51,214 | +1006.3 | +46.3 | +1961.3 | +21.8 | 0 | SETUP_EQ | b6c1789 |
+| dm_interp | `Pixels=4` | 170,225 | 27,978 | +846.6 | +27.3 | +1785.0 | +17.7 | 0 | equal | b6c1789 |
+| dm_tile_sched | full | 30,538 | 6,900 | +1295.5 | +32.3 | +1947.3 | +18.9 | 0 | equal | b6c1789 |
+| dm_mem_switch | full | 109,452 | 26,165 | +1400.9 | +26.7 | +1644.1 | +19.6 | 0 | equal | b6c1789 |
+| dm_scoreboard | full | 142,183 | 34,730 | +1372.9 | +48.5 | +1824.2 | +10.2 | 0 | equal | b6c1789 |
 | dm_tile_fetch | full | 141,042 | 46,594 | +1025.7 | +35.1 | +1864.9 | +18.9 | 0 | equal | 7403523 |
-| dm_tile_buffer | `Banks=1` | 77,765 | 27,381 | +1641.0 | +37.4 | +1748.0 | +35.3 | 0 | equal | 868c98e |
+| dm_tile_buffer | `Banks=1` | 75,212 | 27,322 | +1610.1 | +29.6 | +1729.5 | +30.6 | 0 | equal | b6c1789 |
 | dm_list_writer | `TableWords=128` | 146,699 | 36,369 | +1334.6 | +37.3 | +2006.7 | +12.2 | 0 | equal | 868c98e |
 | dm_raster | full | 174,578 | 28,103 | +689.9 | +31.4 | +1931.4 | +11.3 | 0 | equal | fc7d50d |
-| dm_blend | `Lanes=4` | 381,725 | 47,659 | +196.9 | +38.1 | +1461.2 | +11.6 | 0 | no verdict | 46fbd86 |
-| dm_resolve | full | 351,179 | 51,297 | +628.1 | +14.7 | +1560.2 | +4.9 | 0 | no verdict yet | 6a3d3bc |
+| dm_blend | `Lanes=4` | 349,176 | 44,678 | +752.3 | +43.5 | +1692.0 | +19.7 | 0 | equal | b6c1789 |
+| dm_resolve | full | 351,179 | 51,297 | +628.1 | +14.7 | +1560.2 | +4.9 | 0 | no verdict | 6a3d3bc |
 | dm_depth | full | 386,316 | 65,952 | +570.5 | +11.9 | +1643.2 | +3.8 | 0 | equal | 586ab9a |
 
 Every net was routed in each unit of the table. The RAM wrapper tiles arrays from
@@ -215,13 +215,17 @@ fakeregfile_64x64 and fakeregfile_32x46 only, because the router left spacing fa
 beside every fakeregfile_128x64, whose power straps end 0.024 um from its pin ends. Input ports
 count their minimum delay from the unit's earliest register leaf after the clock tree is built
 (`syn/input_hold.tcl`), because in the chip they are driven by registers of neighbouring units
-on the same tree; timed from the ideal edge, hold repair ran out of buffers. The rows from the
-regs unit to the interpolator were made before both changes. The resolve unit's detailed routing
+on the same tree; timed from the ideal edge, hold repair ran out of buffers. The rows at b6c1789
+were laid out after the RAM and FIFO wrapper changes, and each routed netlist but the setup
+unit's was proved equal to its RTL. Blend at `Lanes=4` was proved equal in 14 minutes with 10 GB.
+The list writer, tile fetcher, rasterizer, depth and resolve rows predate the wrapper changes,
+and the RTL of the list writer, tile fetcher, resolve unit, switch, registers, setup and depth
+evaluation has changed again since b6c1789, so their rows are not on the final RTL. The resolve unit's detailed routing
 needed more than 8.5 GB of virtual memory, and passed when that step was run again under 13 GB.
 The equivalence job names the reset (rst_ni held low for two clocks), because without it the
 checker found no relation between the registers of the two netlists. With it, the routed
-rasterizer and depth unit were proved equal in minutes. Blend and the resolve unit were not laid
-out again in this round, so they have no verdict.
+rasterizer and depth unit were proved equal in minutes, and with the stages kept and registers
+of the same polarity so was blend. The resolve unit was not laid out again, so it has no verdict.
 
 The depth unit's six RAM FIFOs take 146 fakeregfile_32x46 macros, 23 or 25 side by side for each
 entry of 1,044 or 1,123 bits, and every pin of these macros is on its left edge. With the 2 um
