@@ -120,8 +120,14 @@ module dm_tile_fetch_slots
   end
 
   // State stage head: a homogeneous record waits for both of its slots
+  //
+  // The take comes late out of the state stage's lookup, so it is not added into the count at
+  // once. The slots taken are held for a clock and subtracted from the count register the clock
+  // after, where the count is formed from registers alone.
   slot_t              state_next;
   logic  [CountW-1:0] state_step;
+  logic  [CountW-1:0] state_taken_q;
+  logic  [CountW-1:0] state_count;
 
   assign state_meta_o = meta_span[state_ptr_q];
   assign state_slot_o = state_ptr_q;
@@ -129,18 +135,19 @@ module dm_tile_fetch_slots
   assign state_next = slot_inc(state_ptr_q);
   assign state_step = (state_meta_o.kind == ITEM_PRIM && state_meta_o.homog) ? CountW'(2) :
       CountW'(1);
+  assign state_count = state_count_q - state_taken_q;
 
   always_comb begin
     state_valid_o = 1'b0;
     state_error_o = err_span[state_ptr_q];
-    if (state_count_q != '0) begin
+    if (state_count != '0) begin
       if (state_meta_o.kind != ITEM_PRIM) begin
         state_valid_o = 1'b1;
       end else if (!state_meta_o.homog) begin
         state_valid_o = slot_complete(beat0_span[state_ptr_q], beat1_span[state_ptr_q],
                                       noread_span[state_ptr_q]);
       end else begin
-        state_valid_o = (state_count_q >= CountW'(2)) && slot_complete(
+        state_valid_o = (state_count >= CountW'(2)) && slot_complete(
             beat0_span[state_ptr_q], beat1_span[state_ptr_q], noread_span[state_ptr_q]) &&
             slot_complete(beat0_span[state_next], beat1_span[state_next], noread_span[state_next]);
         state_error_o = err_span[state_ptr_q] || err_span[state_next];
@@ -237,6 +244,7 @@ module dm_tile_fetch_slots
       state_ptr_q   <= '0;
       alloc_count_q <= '0;
       state_count_q <= '0;
+      state_taken_q <= '0;
       beat0_q       <= '0;
       beat1_q       <= '0;
       noread_q      <= '0;
@@ -283,7 +291,12 @@ module dm_tile_fetch_slots
       end
 
       alloc_count_q <= alloc_count_q + CountW'(alloc_i) - CountW'(head_take_i);
-      state_count_q <= state_count_q + CountW'(alloc_i) - (state_take_i ? state_step : '0);
+      state_count_q <= state_count + CountW'(alloc_i);
+      state_taken_q <= {
+        {(CountW - 2) {1'b0}},
+        state_take_i && (state_step == CountW'(2)),
+        state_take_i && (state_step == CountW'(1))
+      };
     end
   end
 
@@ -298,7 +311,8 @@ module dm_tile_fetch_slots
 
   assign busy_o = (alloc_count_q != '0);
 
-  `DM_ASSERT(a_count_order, (head_count_q <= alloc_count_q) && (state_count_q <= alloc_count_q))
+  `DM_ASSERT(a_count_order, (head_count_q <= alloc_count_q) && (state_count <= alloc_count_q))
+  `DM_ASSERT(a_taken_counted, state_taken_q <= state_count_q)
   `DM_ASSERT_IMPL(a_head_current, head_valid_o, head_q == head_current)
   `DM_ASSERT(a_out_hot, $onehot(out_hot_q) && out_hot_q[out_ptr_q])
   `DM_ASSERT(a_alloc_ptr_range, alloc_ptr_q < slot_t'(REC_SLOTS))
