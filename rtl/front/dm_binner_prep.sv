@@ -3,8 +3,8 @@
 //
 // Bin corners are 8192 apart, so E at any corner is 8192 * H + L with L fixed per edge. The walk
 // then only tracks H, which fits in 46 bits even for the reduced edges of the homogeneous path,
-// and a bin is excluded by an edge when H < 0 after one is taken off for an exact zero (L = 0)
-// on an edge without the tie bit.
+// and a bin is excluded by an edge when H < 0. An edge without the tie bit has one taken off R
+// up front, so that an exact zero (L = 0) already comes out below zero.
 
 `include "dm_assert.svh"
 
@@ -220,7 +220,7 @@ module dm_binner_prep
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Stage 3: low half of R = c - s * (|a| + |b|)
+  // Stage 3: R = c - s * (|a| + |b|) - !tie, low half and both high halves
   // ---------------------------------------------------------------------------------------------
 
   logic valid3_q;
@@ -236,13 +236,13 @@ module dm_binner_prep
   logic signed [AbW-1:0] b3_q[3];
   logic signed [AbW-1:0] ab3_q[3];
   logic [HalfW:0] r_low3_q[3];
-  logic [RW-HalfW-1:0] c_high3_q[3];
-  logic [RW-HalfW-1:0] offset_high3_q[3];
+  logic [RW-HalfW-1:0] r_high3_q[3];
+  logic [RW-HalfW-1:0] r_high_borrow3_q[3];
   logic [HW-1:0] h_sum3_q[3];
   logic [HW-1:0] h_carry3_q[3];
-  logic [2:0] tie3_q;
 
-  // s = 128 - m: 128 at one sample, 32 at four
+  // s = 128 - m: 128 at one sample, 32 at four. The low half takes the tie bit as its carry in,
+  // which is c - offset - !tie, and the high half is ready for either borrow out of it.
   logic [RW-1:0] offset[3];
   logic [RW-1:0] c_extended[3];
 
@@ -273,19 +273,23 @@ module dm_binner_prep
         a3_q[i] <= a2_q[i];
         b3_q[i] <= b2_q[i];
         ab3_q[i] <= ab2_q[i];
-        r_low3_q[i] <= {1'b0, c2_q[i][HalfW-1:0]} - {1'b0, offset[i][HalfW-1:0]};
-        c_high3_q[i] <= c_extended[i][RW-1:HalfW];
-        offset_high3_q[i] <= offset[i][RW-1:HalfW];
+        r_low3_q[i] <= {1'b0, c2_q[i][HalfW-1:0]} + ~{1'b0, offset[i][HalfW-1:0]} +
+            (HalfW + 1)'(tie2_q[i]);
+        r_high3_q[i] <= c_extended[i][RW-1:HalfW] - offset[i][RW-1:HalfW];
+        r_high_borrow3_q[i] <= c_extended[i][RW-1:HalfW] - offset[i][RW-1:HalfW] - 1'b1;
         h_sum3_q[i] <= h_sum2_q[i];
         h_carry3_q[i] <= h_carry2_q[i];
-        tie3_q[i] <= tie2_q[i];
       end
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Stage 4: high half of R, exact-zero flag, H sum
+  // Stage 4: carry-save row of H and R, low half of the first corner
   // ---------------------------------------------------------------------------------------------
+
+  // H in carry-save form and the R step meet in one carry-save row. We split the carry-propagate
+  // add at bit Split between this stage and the next, so that each holds half a carry chain.
+  localparam int unsigned Split = HW / 2;
 
   logic valid4_q;
   token_t token4_q;
@@ -299,9 +303,29 @@ module dm_binner_prep
   logic signed [AbW-1:0] a4_q[3];
   logic signed [AbW-1:0] b4_q[3];
   logic signed [AbW-1:0] ab4_q[3];
-  logic signed [RW-1:0] r4_q[3];
-  logic signed [HW-1:0] h_sum4_q[3];
-  logic [2:0] zero_excluded4_q;
+  logic [Split-1:0] corner_low4_q[3];
+  logic corner_low_carry4_q[3];
+  logic [HW-Split-1:0] sum_high4_q[3];
+  logic [HW-Split-1:0] carry_high4_q[3];
+
+  logic [1:0][HW-1:0] corner_rows[3];
+
+  for (genvar i = 0; i < 3; i++) begin : gen_corner_rows
+    logic signed [RW-1:0] r;
+    logic [HW-1:0] fraction_step;
+
+    assign r = {r_low3_q[i][HalfW] ? r_high_borrow3_q[i] : r_high3_q[i], r_low3_q[i][HalfW-1:0]};
+    assign fraction_step = HW'(r >>> StepShift);
+
+    dm_row_add #(
+        .WIDTH  (HW),
+        .ROWS   (3),
+        .RESULTS(2)
+    ) u_corner_rows (
+        .rows_i({fraction_step, h_carry3_q[i], h_sum3_q[i]}),
+        .sum_o (corner_rows[i])
+    );
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -325,18 +349,16 @@ module dm_binner_prep
         a4_q[i] <= a3_q[i];
         b4_q[i] <= b3_q[i];
         ab4_q[i] <= ab3_q[i];
-        r4_q[i] <= {
-          c_high3_q[i] - offset_high3_q[i] - (RW - HalfW)'(r_low3_q[i][HalfW]),
-          r_low3_q[i][HalfW-1:0]
-        };
-        h_sum4_q[i] <= h_sum3_q[i] + h_carry3_q[i];
-        zero_excluded4_q[i] <= (r_low3_q[i][StepShift-1:0] == '0) && !tie3_q[i];
+        {corner_low_carry4_q[i], corner_low4_q[i]} <= (Split + 1)'(corner_rows[i][0][Split-1:0]) +
+            (Split + 1)'(corner_rows[i][1][Split-1:0]);
+        sum_high4_q[i] <= corner_rows[i][0][HW-1:Split];
+        carry_high4_q[i] <= corner_rows[i][1][HW-1:Split];
       end
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Stage 5: H at the first bin
+  // Stage 5: high half of the first corner
   // ---------------------------------------------------------------------------------------------
 
   logic valid5_q;
@@ -352,26 +374,6 @@ module dm_binner_prep
   logic [2:0][AbW-1:0] b5_q;
   logic [2:0][AbW-1:0] ab5_q;
   logic [2:0][HW-1:0] corner5_q;
-
-  // The first corner sums three terms in one clock, so they go through a carry-save row and a
-  // Sklansky prefix add in place of two chained ripples
-  logic [HW-1:0] corner[3];
-
-  for (genvar i = 0; i < 3; i++) begin : gen_corner
-    logic [HW-1:0] fraction_step;
-    logic [HW-1:0] exclusion;
-
-    assign fraction_step = HW'(r4_q[i] >>> StepShift);
-    assign exclusion = {HW{zero_excluded4_q[i]}};
-
-    dm_row_add #(
-        .WIDTH(HW),
-        .ROWS (3)
-    ) u_corner_add (
-        .rows_i({exclusion, fraction_step, h_sum4_q[i]}),
-        .sum_o (corner[i])
-    );
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -395,7 +397,10 @@ module dm_binner_prep
         a5_q[i] <= a4_q[i];
         b5_q[i] <= b4_q[i];
         ab5_q[i] <= ab4_q[i];
-        corner5_q[i] <= corner[i];
+        corner5_q[i] <= {
+          sum_high4_q[i] + carry_high4_q[i] + (HW - Split)'(corner_low_carry4_q[i]),
+          corner_low4_q[i]
+        };
       end
     end
   end
