@@ -197,7 +197,7 @@ macros). Slacks are in ps.
 | dm_cmd | full | 24,664 | 4,039 | +1116.9 | +55.5 | +1660.5 | +24.9 | 0 | equal | b6c1789 |
 | dm_binner | full | 52,758 | 8,111 | +879.9 | +38.7 | +1793.5 | +21.9 | 0 | equal | b6c1789 |
 | dm_pa | full | 271,794 | 38,215 | +1140.9 | +39.2 | +2019.1 | +18.2 | 0 | equal | b6c1789 |
-| dm_setup | full | 352,510 | 51,214 | +1006.3 | +46.3 | +1961.3 | +21.8 | 0 | SETUP_EQ | b6c1789 |
+| dm_setup | full | 352,510 | 51,214 | +1006.3 | +46.3 | +1961.3 | +21.8 | 0 | equal | b6c1789 |
 | dm_interp | `Pixels=4` | 170,225 | 27,978 | +846.6 | +27.3 | +1785.0 | +17.7 | 0 | equal | b6c1789 |
 | dm_tile_sched | full | 30,538 | 6,900 | +1295.5 | +32.3 | +1947.3 | +18.9 | 0 | equal | b6c1789 |
 | dm_mem_switch | full | 109,452 | 26,165 | +1400.9 | +26.7 | +1644.1 | +19.6 | 0 | equal | b6c1789 |
@@ -216,8 +216,8 @@ beside every fakeregfile_128x64, whose power straps end 0.024 um from its pin en
 count their minimum delay from the unit's earliest register leaf after the clock tree is built
 (`syn/input_hold.tcl`), because in the chip they are driven by registers of neighbouring units
 on the same tree; timed from the ideal edge, hold repair ran out of buffers. The rows at b6c1789
-were laid out after the RAM and FIFO wrapper changes, and each routed netlist but the setup
-unit's was proved equal to its RTL. Blend at `Lanes=4` was proved equal in 14 minutes with 10 GB.
+were laid out after the RAM and FIFO wrapper changes, and each routed netlist was proved equal
+to its RTL. Blend at `Lanes=4` was proved equal in 14 minutes with 10 GB.
 The list writer, tile fetcher, rasterizer, depth and resolve rows predate the wrapper changes,
 and the RTL of the list writer, tile fetcher, resolve unit, switch, registers, setup and depth
 evaluation has changed again since b6c1789, so their rows are not on the final RTL. The resolve unit's detailed routing
