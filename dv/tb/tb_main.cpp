@@ -1116,12 +1116,9 @@ void test_perf_small(Context& c) {
 // Load and store rate of the resolve unit, bytes per clock each way
 constexpr double kResolveRate = 32.0;
 
-// The gap scene of top_perf again, with the colour target and, when asked, depth loaded in
-// every tile and the memory at its usual latency and ready. The layers write neither alpha nor
-// depth, so the stored surfaces hold every loaded alpha byte and depth word and the image check
-// catches a load that lands wrong.
-// Colour, and depth when asked, loaded in every tile of the layer scene. The layers write
-// neither alpha nor depth.
+// Colour, and depth when asked, loaded in every tile of the layer scene. The layers write neither
+// alpha nor depth, so the stored surfaces hold every loaded alpha byte and depth word and the
+// image check catches a load that lands wrong.
 void load_layers(dm::PassState& pass, bool depth) {
   pass.target[0].load_op = dm::LOAD_LOAD;
   if (!depth) return;
