@@ -150,13 +150,20 @@ after buffering and placement, but the tables keep the stricter figure.
 The whole design (`make synth` at commit 8f1f5ec) comes to 3.42 million cells, 651 thousand of
 them registers, area 716,428 um2, and misses by 48.7 ps before repair, in 933 s of CPU and 10.7 GB.
 Only three endpoints fail: two bits of the binner's corner register at its fifth prepare stage
-(-48.7 and -8.8 ps, behind a chain of about 50 adder cells from a register with a fan-out of 40)
-and one bit of the tile fetcher's slot count (-11.1 ps). Both units meet the clock alone (+591 ps
-and +149 ps). Synthesis's own layout estimate of the same run meets 3.125 ns with 19 ps to
-spare. The list writer's tail table, whose address pins missed by 284.0 ps at 2afb334, is now
-read and written in groups of eight macros, each with its own registered address copies formed a
-clock ahead, and the dump reader steps its table address by adds instead of a multiply. Its
-macro pins now have at least 285 ps of slack in the unit synthesis.
+(-48.7 and -8.8 ps) and one bit of the tile fetcher's slot count (-11.1 ps). Both units meet the
+clock alone. The list writer's tail table, whose address pins missed by 284.0 ps at 2afb334, is
+now read and written in groups of eight macros, each with its own registered address copies
+formed a clock ahead, and the dump reader steps its table address by adds instead of a multiply.
+
+Those three paths were then shortened in the RTL (the binner's first-corner add split over its
+last two prepare stages, the fetcher's slot take subtracted a clock later), and `make synth` at
+3e8adb5 no longer reports them, but misses by 85.0 ps on other endpoints (3.43 million cells,
+area 716,407 um2): the rasterizer's column sums at its fifth cover stage (-85.0 ps), the resolve
+load engine's read entry (-29.9 ps) and the binner walk's row step (-25.7 ps). Each of these met
+in the run at 8f1f5ec or in its unit alone, so a small change elsewhere moves the worst paths
+by tens of picoseconds from one run to the next. Synthesis's own layout estimate meets 3.125 ns
+in both runs (19 ps and 3 ps to spare). The best figure, -48.7 ps at 8f1f5ec, is a line of the
+known-issues list.
 
 Each unit alone (`make synth SYNTH_TOP=dm_<unit>`), run on the unit's RTL as of the commit
 given:
