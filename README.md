@@ -87,11 +87,13 @@ random run that once ran past its cycle budget (seed 11) now runs its twelve sce
 and matches the model. The whole design's netlist passes the top-level `triangle` scene and leaves reset with every control
 output known.
 
-The block is not released, because the sign-off is not complete. The routed blend and resolve
-units have no equivalence verdict, the rows of the layout table are not all on current RTL, and
-the whole design misses 3.125 ns before repair on one group of paths into the list writer's hit
-table macros. Each of these is a line in
-`dv/known_issues.txt`, as are the figures below that miss their targets.
+The block is not released, because the sign-off is not complete and three targets are missed.
+The whole design misses 3.125 ns before repair (at best by 48.7 ps), the routed resolve unit has
+no equivalence verdict, and the layout rows of the list writer, tile fetcher, rasterizer, depth
+unit and resolve unit are not on current RTL. The raster rate on tiles that load colour and depth
+(12.11 against 14.4 pixels per clock), the tile gap at the resume of a partial render and the
+tile gap between 16x16 tiles that load miss their targets. Each of these is a line in
+`dv/known_issues.txt`, as are the other figures below that miss their targets.
 
 ### Measured rates
 
@@ -282,13 +284,14 @@ change only documents, the known-issues text and that limit.
 Each line of `dv/known_issues.txt` is a failing test, a missed target, a missing feature or a
 weakness of the testbench, with its reason. The main ones:
 
-- The routed blend and resolve units have no equivalence verdict, and several layout rows
-  predate the current RTL.
-- The whole design misses 3.125 ns by 284.0 ps before repair, on the list writer's hit table
-  address pins, where one gate drives 64 macro pins. Synthesis's own layout estimate meets the
-  clock by 10 ps.
-- By the design review's count, the first tile after a partial render and 16x16 tiles that load
-  miss the 16-cycle tile gap.
+- The whole design misses 3.125 ns before repair, at best by 48.7 ps, on a few paths that move
+  from run to run. Synthesis's own layout estimate meets the clock.
+- The routed resolve unit has no equivalence verdict, and five layout rows predate the current
+  RTL.
+- Tiles that load colour and depth rasterize at 12.11 pixels per clock against 14.4, because
+  the next tile of a buffer takes the bank RAM ports that the store still needs.
+- The first tile after a partial render waits about 830 raster cycles, and 16x16 tiles that
+  load open gaps of up to 173 cycles, against 16.
 - Scattered small triangles on 1920x1080 bin at 0.193 per clock against 0.5, bound by list
   write bandwidth.
 - The scoreboard's wait bound is checked only in simulation, and blended passes to one word run at
