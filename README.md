@@ -254,8 +254,8 @@ cuts the netlist by unit into four parts, builds each on plain cell models writt
 Liberty functions, and joins them in a generated C++ model behind the block's ports.
 `make gate-cells` checks every plain cell model against the kit's model, and `make
 gate-split-check` checks the join against one build of the whole binner netlist.
-`make gate-reset` and `make gate-triangle` passed on the netlist of `make synth` at commit
-8f1f5ec, and `make gate-cells` and `make gate-split-check` last ran on that of b887986.
+`make gate-reset` and `make gate-triangle` passed on the netlists of `make synth` at commits
+8f1f5ec and 3e8adb5 (this round's final RTL), and `make gate-cells` and `make gate-split-check` last ran on that of b887986.
 
 ### Verification
 
