@@ -573,6 +573,8 @@ The cover points of the RTL are these.
      - The second record line of a homogeneous triangle
    * - ``dm_lw_records.c_state``
      - A state record line
+   * - ``dm_lw_table.c_read_group_change``
+     - Tail table reads in two different macro groups in consecutive clocks
    * - ``dm_raster.c_prim_fifo_deep``
      - More than eight primitives queued in the rasterizer
    * - ``dm_depth.c_group_with_beat``
