@@ -597,22 +597,47 @@ The cover points of the RTL are these.
 Status
 ------
 
-The figures below are from one run of ``.ci/run`` on a clean clone of commit 2afb334 with an
-empty home folder, on 8 cores shared with other work for its first half hour, which took 80
-minutes in all.
+The figures below are from one run of ``.ci/run`` on a clean clone of commit 3e8adb5 with an
+empty home folder, on 8 cores shared with a whole-design synthesis and gate-level runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20
+
+   * - Phase
+     - Time
+   * - ``make lint``
+     - 167 s
+   * - ``make test COVERAGE=yes``
+     - 1676 s
+   * - ``make elab``
+     - 5 s
+   * - ``make mutants``
+     - 531 s
+   * - ``make formal``
+     - 92 s
+   * - ``make coverage-report``
+     - 4 s
 
 ``make formal`` passed every task listed above and the four proof simulations in Verilator and
-in the four-state simulator, in 217 s with the simulation builds.
+in the four-state simulator.
 
-The tests ran once with the coverage counters on (``make test COVERAGE=yes``, 3167 s), over the
-unit tests and the default top-level tests: 72 passed, and ``top_perf`` ran past its wall-clock
-limit of 1200 s. With the limit at 3000 s it then passed in the same clone in 23 minutes, and
-over all the runs the RTL reached 97.8% of its lines (7491 of 7656) and 97.2% of its branches
-(2267 of 2332), and all 36 cover points. By unit, only ``blend`` is below 90% of branches
-(92.4% of lines, 86.6% of branches), in its FP16 and normalized datapaths
-(``dm_blend_half.sv``, ``dm_blend_unorm.sv``). The test phase took 980 s in an earlier run at
-81b38b3, and the cause of the longer runs was not measured (a line of the known-issues list).
+The tests ran once with the coverage counters on, over the unit tests and the default top-level
+tests: 77 passed, and ``top_load_gap``, ``top_load_gap_resume`` and ``top_load_gap_small`` failed
+on their targets as the known-issues list says, so their coverage is not counted. The longest
+tests were ``top_perf_front_scattered`` (227 s) and ``top_perf_front_mesh`` (140 s). The test
+phase took 3167 s at 2afb334, when one ``top_perf`` test ran every rate scene, and 980 s at
+81b38b3. The top-level build at b6c1789 costs 2.1 times the CPU time per clock of 81b38b3,
+because the design's per-clock simulation code grew from 5.6 MB to 8.7 MB, most of it in
+``dm_setup`` and ``dm_pa`` around the cross-product determinants on the shared row adder.
+
+The coverage report first failed, because the cover point ``dm_lw_table.c_read_group_change``
+was not yet in the list above. With it added (f46f8c5), the report passed on the same data. Over
+all the runs the RTL reached 97.9% of its lines (7543 of 7706) and 97.3% of its branches (2292
+of 2356), and all 37 cover points. By unit, only ``blend`` is below 90% of branches (92.4% of
+lines, 86.6% of branches), in its FP16 and normalized datapaths (``dm_blend_half.sv``,
+``dm_blend_unorm.sv``).
 
 ``make mutants`` killed 25 of the 30 rows, proved three equivalent (M007, M020, M021) with their
-SymbiYosys miters and ran the two waived rows, in 1146 s. The reasons are in
+SymbiYosys miters and ran the two waived rows, in 531 s. The reasons are in
 ``dv/mutants/README``.

@@ -259,23 +259,21 @@ gate-split-check` checks the join against one build of the whole binner netlist.
 
 ### Verification
 
-The figures below are from one run of `.ci/run` on a clean clone of commit 2afb334 with an empty
-home folder, on 8 cores that other runs shared for its first half hour. It took 80 minutes, 53 of
-them in the tests. Every step passed but one: `top_perf` ran past its wall-clock limit of 1200 s
-in its 1920x1080 front-end scenes, so `make test` failed and `make coverage-report` counted no
-data of it. The limit is now 3000 s (a line of `dv/known_issues.txt`), and in the same clone `make test
-COVERAGE=yes TESTS=top_perf` then passed in 23 minutes on an idle machine with every figure as
-in the table above, and `make coverage-report` passed with its data. After that run, the commits
-change only documents, the known-issues text and that limit.
+The figures below are from one run of `.ci/run` on a clean clone of commit 3e8adb5 with an empty
+home folder, on 8 cores that a whole-design synthesis and gate-level runs shared. Its steps took
+41 minutes in all, 28 of them in the tests. Every step passed but the coverage report, which
+failed because the tail table's new cover point was missing from the test plan. With the point
+added to the plan (f46f8c5), `make coverage-report` passed on the same run's data. The commits
+after it change only documents.
 
 | Check | Result | Make target |
 |---|---|---|
-| Lint | every file list clean with Verilator and slang | `make lint` |
-| Tests | 72 unit and top-level tests pass; `top_perf` passes on its own with the longer limit (23 minutes) | `make test` |
-| Elaboration | no latch, loop, undriven or multiply driven net | `make elab` |
-| Mutants | 25 killed, 3 proved equivalent by SymbiYosys miters, 2 waived, of 30 | `make mutants` |
-| Formal | scoreboard order and free list proved unbounded, whole scoreboard to depth 15, switch bounded wait proved unbounded; each property also runs in simulation, in Verilator and in four states | `make formal` |
-| Coverage | 97.8% of lines, 97.2% of branches, 36 of 36 cover points | `make test COVERAGE=yes`, `make coverage-report` |
+| Lint | every file list clean with Verilator and slang (167 s) | `make lint` |
+| Tests | 77 unit and top-level tests pass and the three listed ones fail as listed (1676 s, longest test `top_perf_front_scattered` at 227 s) | `make test` |
+| Elaboration | no latch, loop, undriven or multiply driven net, and no index past an array's end | `make elab` |
+| Mutants | 25 killed, 3 proved equivalent by SymbiYosys miters, 2 waived, of 30 (531 s) | `make mutants` |
+| Formal | scoreboard order and free list proved unbounded, whole scoreboard to depth 15, switch bounded wait proved unbounded; each property also runs in simulation, in Verilator and in four states (92 s) | `make formal` |
+| Coverage | 97.9% of lines, 97.3% of branches, 37 of 37 cover points | `make test COVERAGE=yes`, `make coverage-report` |
 
 `doc/verification.rst` is the test plan.
 
