@@ -926,6 +926,21 @@ EnvConfig gap_config(const Context& c, unsigned shader_latency) {
   return config;
 }
 
+// Full-screen layers, each a draw of its own with its own state
+void draw_layers(dm::SceneBuilder& b, TestScene& t, uint32_t w, uint32_t h, uint16_t layers,
+                 const std::function<void(dm::DrawState&)>& edit_state) {
+  for (uint16_t layer = 0; layer < layers; layer++) {
+    dm::DrawState state = plain_state(w, h, uint16_t(layer + 1));
+    if (edit_state) edit_state(state);
+    b.draw_state(state);
+    const uint32_t base = 4 * layer;
+    const dm::Vertex v0 = vertex_at(base, 0, 0, w, h), v1 = vertex_at(base + 1, w, 0, w, h);
+    const dm::Vertex v2 = vertex_at(base + 2, 0, h, w, h), v3 = vertex_at(base + 3, w, h, w, h);
+    b.draw(dm::TOPO_TRI_LIST, {v0, v1, v2, v2, v1, v3});
+    t.options.meshes.push_back({uint16_t(layer + 1), w, h, 0, 0, w, h, 1});
+  }
+}
+
 TestScene layer_scene(Context& c, const char* name, dm::PassState* pass,
                       const std::function<void(dm::PassState&)>& edit_pass = nullptr,
                       const std::function<void(dm::DrawState&)>& edit_state = nullptr) {
@@ -937,16 +952,7 @@ TestScene layer_scene(Context& c, const char* name, dm::PassState* pass,
   *pass = rgba8_pass(c.random, 0, w, h);
   if (edit_pass) edit_pass(*pass);
   b.pass_begin(*pass);
-  for (uint16_t layer = 0; layer < kLayers; layer++) {
-    dm::DrawState state = plain_state(w, h, uint16_t(layer + 1));
-    if (edit_state) edit_state(state);
-    b.draw_state(state);
-    const uint32_t base = 4 * layer;
-    const dm::Vertex v0 = vertex_at(base, 0, 0, w, h), v1 = vertex_at(base + 1, w, 0, w, h);
-    const dm::Vertex v2 = vertex_at(base + 2, 0, h, w, h), v3 = vertex_at(base + 3, w, h, w, h);
-    b.draw(dm::TOPO_TRI_LIST, {v0, v1, v2, v2, v1, v3});
-    t.options.meshes.push_back({uint16_t(layer + 1), w, h, 0, 0, w, h, 1});
-  }
+  draw_layers(b, t, w, h, kLayers, edit_state);
   b.pass_end();
   return t;
 }
@@ -1364,16 +1370,7 @@ TestScene opaque_layers(Context& c, const char* name, const dm::PassState& pass,
   dm::SceneBuilder b(t.scene);
   const uint32_t w = pass.width, h = pass.height;
   b.pass_begin(pass);
-  for (uint16_t layer = 0; layer < layers; layer++) {
-    dm::DrawState state = plain_state(w, h, uint16_t(layer + 1));
-    keep_loaded(state, depth);
-    b.draw_state(state);
-    const uint32_t base = 4 * layer;
-    const dm::Vertex v0 = vertex_at(base, 0, 0, w, h), v1 = vertex_at(base + 1, w, 0, w, h);
-    const dm::Vertex v2 = vertex_at(base + 2, 0, h, w, h), v3 = vertex_at(base + 3, w, h, w, h);
-    b.draw(dm::TOPO_TRI_LIST, {v0, v1, v2, v2, v1, v3});
-    t.options.meshes.push_back({uint16_t(layer + 1), w, h, 0, 0, w, h, 1});
-  }
+  draw_layers(b, t, w, h, layers, [depth](dm::DrawState& state) { keep_loaded(state, depth); });
   b.pass_end();
   return t;
 }
