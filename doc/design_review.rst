@@ -373,7 +373,7 @@ busy in every case once the credits no longer wait for the tile's own hand-off (
        pass's tile order. A new pass keeps the job rule. The ordering table gets a row for a
        load and the store of the same tile by an earlier job of the same pass.
      - Not fixed. ``top_load_job_boundary`` checks the order of the loads and stores at a
-       resume and passes. ``top_load_gap_resume`` measures 824 and 842 raster cycles at the two
+       resume and passes. ``top_load_gap_resume`` measures 839 and 820 raster cycles at the two
        resumes of a three-job pass and fails, which is a line of the known-issues list
    * - H15
      - The walk runs at most one tile ahead per buffer, which does not cover the round trip

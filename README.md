@@ -110,7 +110,7 @@ tile gap between 16x16 tiles that load miss their targets. Each of these is a li
 | Gap between non-empty tiles that load colour and depth, shader latency 40 | at most 16 cycles | at most 1 (mean 1.0) | `make test TESTS=top_load_gap` |
 | Gap between non-empty tiles that load colour and depth, shader latency 120 | at most 16 cycles | at most 7 (mean 1.2) | `make test TESTS=top_load_gap` |
 | Gap between non-empty tiles that load colour, shader latency 40 | at most 16 cycles | at most 1 (mean 1.0) | `make test TESTS=top_load_gap` |
-| Gap at the resume of a partial render, 32x32 tiles loading colour and depth, shader latency 40 | at most 16 cycles | 842 (missed; mean 833 over 2 resumes) | `make test TESTS=top_load_gap_resume` |
+| Gap at the resume of a partial render, 32x32 tiles loading colour and depth, shader latency 40 | at most 16 cycles | 839 (missed; mean 829.5 over 2 resumes) | `make test TESTS=top_load_gap_resume` |
 | Gap between 16x16 tiles loading RGBA8, shader latency 40, memory at 190 and at 150 cycles | at most 16 cycles | 173 (missed; mean 81.8) at both | `make test TESTS=top_load_gap_small` |
 | Barycentric error against double precision | 2^-14 | 2^-23.7 | `make test TESTS=top_perf_front_bins` and the other five `top_perf_*` tests |
 | Setup alone | 0.5 triangles per clock | 1.000 | `make test TESTS=setup` |
