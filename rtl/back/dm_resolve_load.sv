@@ -197,6 +197,9 @@ module dm_resolve_load
   logic rsp_valid_q;
   logic [LoadTagW-1:0] rsp_tag_q;
   logic rsp_last_q;
+  // The line RAMs' write port gets its own copy of the tag, so that the pair bookkeeping does not
+  // see the load of their address pins. Synthesis must not join the copies.
+  (* dont_touch = "true" *) logic [LoadTagW-1:0] rsp_write_tag_q;
   logic [AXI_DATA_W-1:0] rsp_data_q;
   logic rsp_enter;
 
@@ -215,7 +218,8 @@ module dm_resolve_load
 
   always_ff @(posedge clk_i) begin
     if (rsp_enter) begin
-      rsp_tag_q  <= LoadTagW'(rd_rsp_i.tag);
+      rsp_tag_q <= LoadTagW'(rd_rsp_i.tag);
+      rsp_write_tag_q <= LoadTagW'(rd_rsp_i.tag);
       rsp_last_q <= rd_rsp_i.last;
       rsp_data_q <= rd_rsp_i.data;
     end
@@ -305,7 +309,7 @@ module dm_resolve_load
   // line is complete with its last beat.
   logic [Engines-1:0] engine_read;
   logic scatter_read;
-  logic [EntryW-1:0] read_entry;
+  logic [PairW-1:0] read_pair;
   logic [Engines-1:0] done_valid;
   logic [Engines-1:0] done_ready;
   logic [Engines-1:0] done_in_ready;
@@ -326,7 +330,7 @@ module dm_resolve_load
         .wr_lane_en_i(1'b1),
         .wr_data_i   (load_line),
         .rd_en_i     (scatter_read),
-        .rd_addr_i   (read_entry[PairW:1]),
+        .rd_addr_i   (read_pair),
         .rd_data_o   (tag_line[h])
     );
 
@@ -337,12 +341,12 @@ module dm_resolve_load
     ) u_line_ram (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .wr_en_i     (load_rsp && rsp_tag[0] == 1'(h)),
-        .wr_addr_i   (rsp_pair),
+        .wr_en_i     (load_rsp && rsp_write_tag_q[0] == 1'(h)),
+        .wr_addr_i   (rsp_write_tag_q[LoadTagW-1:1]),
         .wr_lane_en_i({rsp_last_q, !rsp_last_q}),
         .wr_data_i   ({rsp_data_q, rsp_data_q}),
         .rd_en_i     (scatter_read),
-        .rd_addr_i   (read_entry[PairW:1]),
+        .rd_addr_i   (read_pair),
         .rd_data_o   (line_ram_data[h])
     );
   end
@@ -384,7 +388,7 @@ module dm_resolve_load
   assign engine_read[1] = done_valid[1] && done_landed[1] && done_ready[1];
   assign engine_read[0] = done_valid[0] && done_landed[0] && done_ready[0] && !engine_read[1];
   assign scatter_read = engine_read != '0;
-  assign read_entry = engine_read[1] ? done_entry[1] : done_entry[0];
+  assign read_pair = engine_read[1] ? done_entry[1][PairW:1] : done_entry[0][PairW:1];
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic pair_below(line_t top, line_t below);
@@ -603,7 +607,7 @@ module dm_resolve_load
     end
 
     always_ff @(posedge clk_i) begin
-      if (engine_read[e]) read_entry_q <= read_entry;
+      if (engine_read[e]) read_entry_q <= done_entry[e];
       if (read_pending_q) begin
         ahead_entry_q <= read_entry_q;
         ahead_data_q  <= line_ram_data;
