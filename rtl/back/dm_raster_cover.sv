@@ -3,8 +3,9 @@
 // Each edge is evaluated exactly at every sample of the block as its value at the block's first
 // pixel centre plus a column term and a row term. The tie rule is folded into the start value
 // (E - 1 >= 0 stands for E > 0), and a start value far from zero is saturated, because the terms
-// of one block are below 2^43 and cannot change its sign. The pipeline never stalls: the walker
-// sends a block only when the block FIFO has room for it.
+// of one block are below 2^43 and cannot change its sign. The start plus column sums are split
+// at bit Split over stages 4 and 5. The pipeline never stalls: the walker sends a block only when
+// the block FIFO has room for it.
 
 `include "dm_assert.svh"
 
@@ -29,6 +30,7 @@ module dm_raster_cover
   localparam int unsigned TermW = 44;
   localparam int unsigned TestW = 46;
   localparam int unsigned LowW = RAS_E_W / 2;
+  localparam int unsigned Split = TestW / 2;
   localparam int unsigned Cols = BLOCK_PX;
   localparam int unsigned Slots = SAMPLES_PER_PIXEL;
   localparam longint SatMax = (64'sd1 <<< (TestW - 3)) - 1;
@@ -118,18 +120,22 @@ module dm_raster_cover
   end
 
   // ---------------------------------------------------------------------------------------
-  // Stage 2: edge at the block as a carry-save pair with its low half resolved, sample terms
+  // Stage 2: edge at the block as a carry-save pair with its low half resolved, once as it is
+  // and once with the tie bias, sample terms
   // ---------------------------------------------------------------------------------------
 
   logic [LowW-1:0] s2_low_q[3];
   logic s2_carry_q[3];
   logic [RAS_E_W-LowW-1:0] s2_sum_q[3];
   logic [RAS_E_W-LowW-1:0] s2_cry_q[3];
+  logic [LowW-1:0] s2_biased_low_q[3];
+  logic s2_biased_carry_q[3];
+  logic [RAS_E_W-LowW-1:0] s2_biased_sum_q[3];
+  logic [RAS_E_W-LowW-1:0] s2_biased_cry_q[3];
   term_t s2_colbase_q[3][Cols];
   term_t s2_rowbase_q[3][Cols];
   term_t s2_sx_q[3][Slots];
   term_t s2_sy_q[3][Slots];
-  logic [2:0] s2_tie_q;
 
   function automatic term_t sample_term(term_t one, term_t three, int m, logic msaa);
     term_t t;
@@ -143,13 +149,16 @@ module dm_raster_cover
   endfunction
 
   always_ff @(posedge clk_i) begin
-    s2_tie_q <= s1_tie_q;
     for (int e = 0; e < 3; e++) begin
       edge_t column;
       edge_t row;
       edge_t sum;
       edge_t cry;
+      edge_t bias;
+      edge_t biased_sum;
+      edge_t biased_cry;
       logic [LowW:0] low;
+      logic [LowW:0] biased_low;
       column = edge_t'(s1_au_q[e]) <<< 11;
       row = edge_t'(s1_bv_q[e]) <<< 11;
       sum = s1_edge_q[e] ^ column ^ row;
@@ -159,6 +168,16 @@ module dm_raster_cover
       s2_carry_q[e] <= low[LowW];
       s2_sum_q[e]   <= sum[RAS_E_W-1:LowW];
       s2_cry_q[e]   <= cry[RAS_E_W-1:LowW];
+
+      // Minus one without the tie bit, as a third carry-save row of all ones
+      bias = s1_tie_q[e] ? edge_t'(0) : edge_t'(-1);
+      biased_sum = sum ^ cry ^ bias;
+      biased_cry = ((sum & cry) | (sum & bias) | (cry & bias)) <<< 1;
+      biased_low = (LowW + 1)'(biased_sum[LowW-1:0]) + (LowW + 1)'(biased_cry[LowW-1:0]);
+      s2_biased_low_q[e]   <= biased_low[LowW-1:0];
+      s2_biased_carry_q[e] <= biased_low[LowW];
+      s2_biased_sum_q[e]   <= biased_sum[RAS_E_W-1:LowW];
+      s2_biased_cry_q[e]   <= biased_cry[RAS_E_W-1:LowW];
       for (int c = 0; c < Cols; c++) begin
         s2_colbase_q[e][c] <= s1_am_q[e][c] <<< 8;
         s2_rowbase_q[e][c] <= s1_bm_q[e][c] <<< 8;
@@ -175,14 +194,17 @@ module dm_raster_cover
   // ---------------------------------------------------------------------------------------
 
   edge_t s3_edge_q[3];
+  edge_t s3_biased_q[3];
   term_t s3_col_q[3][Cols][Slots];
   term_t s3_row_q[3][Cols][Slots];
-  logic [2:0] s3_tie_q;
 
   always_ff @(posedge clk_i) begin
-    s3_tie_q <= s2_tie_q;
     for (int e = 0; e < 3; e++) begin
       s3_edge_q[e] <= {s2_sum_q[e] + s2_cry_q[e] + (RAS_E_W - LowW)'(s2_carry_q[e]), s2_low_q[e]};
+      s3_biased_q[e] <= {
+        s2_biased_sum_q[e] + s2_biased_cry_q[e] + (RAS_E_W - LowW)'(s2_biased_carry_q[e]),
+        s2_biased_low_q[e]
+      };
       for (int c = 0; c < Cols; c++) begin
         for (int s = 0; s < Slots; s++) begin
           s3_col_q[e][c][s] <= s2_colbase_q[e][c] + s2_sx_q[e][s];
@@ -193,64 +215,70 @@ module dm_raster_cover
   end
 
   // ---------------------------------------------------------------------------------------
-  // Stage 4: tie folded in, saturation
+  // Stage 4: saturation, low half of the edge at each column sample
   // ---------------------------------------------------------------------------------------
 
   edge_t s4_edge_q[3];
-  test_t s4_start_q[3];
-  term_t s4_col_q[3][Cols][Slots];
+  logic [TestW-Split-1:0] s4_start_high_q[3];
+  logic [Split-1:0] s4_col_low_q[3][Cols][Slots];
+  logic s4_col_carry_q[3][Cols][Slots];
+  logic [TermW-Split-1:0] s4_col_high_q[3][Cols][Slots];
   term_t s4_row_q[3][Cols][Slots];
 
-  edge_t biased[3];
-  for (genvar e = 0; e < 3; e++) begin : gen_bias
-    assign biased[e] = s3_edge_q[e] - (s3_tie_q[e] ? edge_t'(0) : edge_t'(1));
+  test_t start[3];
+  for (genvar e = 0; e < 3; e++) begin : gen_start
+    always_comb begin
+      if (s3_biased_q[e] > edge_t'(SatMax)) begin
+        start[e] = test_t'(SatMax);
+      end else if (s3_biased_q[e] < edge_t'(SatMin)) begin
+        start[e] = test_t'(SatMin);
+      end else begin
+        start[e] = test_t'(s3_biased_q[e]);
+      end
+    end
   end
 
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < 3; e++) begin
       s4_edge_q[e] <= s3_edge_q[e];
-      if (biased[e] > edge_t'(SatMax)) begin
-        s4_start_q[e] <= test_t'(SatMax);
-      end else if (biased[e] < edge_t'(SatMin)) begin
-        s4_start_q[e] <= test_t'(SatMin);
-      end else begin
-        s4_start_q[e] <= test_t'(biased[e]);
+      s4_start_high_q[e] <= start[e][TestW-1:Split];
+      for (int c = 0; c < Cols; c++) begin
+        for (int s = 0; s < Slots; s++) begin
+          logic [Split:0] low;
+          low = (Split + 1)'(start[e][Split-1:0]) + (Split + 1)'(s3_col_q[e][c][s][Split-1:0]);
+          s4_col_low_q[e][c][s]   <= low[Split-1:0];
+          s4_col_carry_q[e][c][s] <= low[Split];
+          s4_col_high_q[e][c][s]  <= s3_col_q[e][c][s][TermW-1:Split];
+        end
       end
-      s4_col_q[e] <= s3_col_q[e];
       s4_row_q[e] <= s3_row_q[e];
     end
   end
 
   // ---------------------------------------------------------------------------------------
-  // Stage 5: edge at each column sample
+  // Stage 5: high half of the edge at each column sample
   // ---------------------------------------------------------------------------------------
 
   edge_t s5_edge_q[3];
   test_t s5_col_q [3] [Cols][Slots];
   term_t s5_row_q [3] [Cols][Slots];
-  test_t s5_col   [3] [Cols][Slots];
-
-  // Prefix adds, because synthesis of the whole design built these sums as ripple chains
-  for (genvar e = 0; e < 3; e++) begin : gen_col_edge
-    for (genvar c = 0; c < Cols; c++) begin : gen_col
-      for (genvar s = 0; s < Slots; s++) begin : gen_slot
-        dm_row_add #(
-            .WIDTH  (TestW),
-            .ROWS   (2),
-            .RESULTS(1)
-        ) u_add (
-            .rows_i({s4_start_q[e], test_t'(s4_col_q[e][c][s])}),
-            .sum_o (s5_col[e][c][s])
-        );
-      end
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < 3; e++) begin
       s5_edge_q[e] <= s4_edge_q[e];
       s5_row_q[e]  <= s4_row_q[e];
-      s5_col_q[e]  <= s5_col[e];
+      for (int c = 0; c < Cols; c++) begin
+        for (int s = 0; s < Slots; s++) begin
+          logic [TestW-Split-1:0] col_high;
+          col_high = {
+            {(TestW - TermW) {s4_col_high_q[e][c][s][TermW-Split-1]}}, s4_col_high_q[e][c][s]
+          };
+          s5_col_q[e][c][s] <= {
+            s4_start_high_q[e] + col_high + (TestW - Split)'(s4_col_carry_q[e][c][s]),
+            s4_col_low_q[e][c][s]
+          };
+        end
+      end
     end
   end
 
