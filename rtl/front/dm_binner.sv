@@ -31,6 +31,7 @@ module dm_binner
   localparam int unsigned AbW = 33;
   localparam int unsigned HW = 46;
   localparam int unsigned StepW = BIN_COORD_W - 1;
+  localparam int unsigned RowSplit = HW / 2;
 
   typedef struct packed {
     fe_kind_e kind;
@@ -116,6 +117,11 @@ module dm_binner
   logic odd_height_q;
   logic signed [HW-1:0] h_step_q[3];
   logic signed [HW-1:0] h_row_q[3];
+  logic [RowSplit-1:0] row_low_q[3];
+  logic row_carry_q[3];
+  logic [HW-RowSplit-1:0] row_high_q[3];
+  logic signed [HW-1:0] step_q[3];
+  logic single_column_q;
   logic signed [AbW-1:0] a_q[3];
   logic signed [AbW-1:0] b_q[3];
   logic signed [AbW-1:0] ab_q[3];
@@ -127,22 +133,21 @@ module dm_binner
   logic signed [HW-1:0] h_column_next[3];
   logic signed [HW-1:0] h_row_next[3];
 
-  // Edge values are added with a Sklansky prefix carry, because the walker updates them every
-  // clock and a 46-bit ripple with the step mux behind it left little margin in the whole design
+  // The column step is added with a Sklansky prefix carry, because the walker updates it every
+  // clock and a 46-bit ripple with the step mux behind it left little margin in the whole design.
+  // The next row's value is added a clock ahead in two halves, and the row step only carries
+  // into the upper half. That is in time because a box at least two steps wide takes a column
+  // step after every row step. A box one step wide steps down every clock, so its row step goes
+  // through the column add instead.
   for (genvar i = 0; i < 3; i++) begin : gen_edge_steps
     dm_row_add #(
         .WIDTH(HW)
     ) u_column_add (
-        .rows_i({HW'(a_q[i]) <<< 1, h_step_q[i]}),
+        .rows_i({step_q[i], h_step_q[i]}),
         .sum_o (h_column_next[i])
     );
 
-    dm_row_add #(
-        .WIDTH(HW)
-    ) u_row_add (
-        .rows_i({HW'(b_q[i]) <<< 1, h_row_q[i]}),
-        .sum_o (h_row_next[i])
-    );
+    assign h_row_next[i] = {row_high_q[i] + (HW - RowSplit)'(row_carry_q[i]), row_low_q[i]};
   end
 
   assign final_step  = !walk_q || (columns_left_q == '0 && rows_left_q == '0);
@@ -174,9 +179,12 @@ module dm_binner
       rows_left_q <= prep_rows;
       odd_width_q <= prep_odd_width;
       odd_height_q <= prep_odd_height;
+      single_column_q <= (prep_columns == '0);
       for (int i = 0; i < 3; i++) begin
         h_step_q[i] <= prep_corner[i];
         h_row_q[i] <= prep_corner[i];
+        step_q[i] <= (prep_columns == '0) ? HW'(signed'(prep_b[i])) <<< 1 :
+            HW'(signed'(prep_a[i])) <<< 1;
         a_q[i] <= prep_a[i];
         b_q[i] <= prep_b[i];
         ab_q[i] <= prep_ab[i];
@@ -194,10 +202,22 @@ module dm_binner
         bx_q <= bx_first_q;
         by_q <= by_q + BIN_COORD_W'(2);
         for (int i = 0; i < 3; i++) begin
-          h_step_q[i] <= h_row_next[i];
+          h_step_q[i] <= single_column_q ? h_column_next[i] : h_row_next[i];
           h_row_q[i]  <= h_row_next[i];
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < 3; i++) begin
+      logic [HW-1:0] row_step;
+      logic [RowSplit:0] low;
+      row_step = HW'(b_q[i]) <<< 1;
+      low = (RowSplit + 1)'(h_row_q[i][RowSplit-1:0]) + (RowSplit + 1)'(row_step[RowSplit-1:0]);
+      row_low_q[i]   <= low[RowSplit-1:0];
+      row_carry_q[i] <= low[RowSplit];
+      row_high_q[i]  <= h_row_q[i][HW-1:RowSplit] + row_step[HW-1:RowSplit];
     end
   end
 
@@ -370,6 +390,11 @@ module dm_binner
   `DM_ASSERT_NEVER(a_hits_outside_walk, test_valid_q && step_hits && test_token_q.kind != FE_TRI)
   `DM_ASSERT_IMPL(a_empty_beat_alone, push && push_beat.hit == '0,
                   push_beat.first && push_beat.last)
+  for (genvar i = 0; i < 3; i++) begin : gen_row_checks
+    `DM_ASSERT_IMPL(a_row_ahead,
+                    back_en && walk_valid_q && !walker_load && !next_column && !single_column_q,
+                    h_row_next[i] == h_row_q[i] + (HW'(b_q[i]) <<< 1))
+  end
   `DM_COVER(c_skipped_step, test_valid_q && !step_hits && !test_final_q && hold_open)
   `DM_COVER(c_close_on_empty_step, test_valid_q && !step_hits && test_final_q && hold_open)
 
