@@ -31,7 +31,7 @@ module dm_binner
   localparam int unsigned AbW = 33;
   localparam int unsigned HW = 46;
   localparam int unsigned StepW = BIN_COORD_W - 1;
-  localparam int unsigned RowSplit = HW / 2;
+  localparam int unsigned Split = HW / 2;
 
   typedef struct packed {
     fe_kind_e kind;
@@ -115,11 +115,17 @@ module dm_binner
   logic [StepW-1:0] rows_left_q;
   logic odd_width_q;
   logic odd_height_q;
-  logic signed [HW-1:0] h_step_q[3];
-  logic signed [HW-1:0] h_row_q[3];
-  logic [RowSplit-1:0] row_low_q[3];
-  logic row_carry_q[3];
-  logic [HW-RowSplit-1:0] row_high_q[3];
+
+  // Edge value as two halves and the carry still owed to the upper one
+  typedef struct packed {
+    logic [HW-Split-1:0] high;
+    logic carry;
+    logic [Split-1:0] low;
+  } split_t;
+
+  split_t h_step_q[3];
+  split_t h_row_q[3];
+  split_t h_row_next_q[3];
   logic signed [HW-1:0] step_q[3];
   logic single_column_q;
   logic signed [AbW-1:0] a_q[3];
@@ -130,24 +136,37 @@ module dm_binner
   logic next_column;
   logic [3:0] in_range;
 
-  logic signed [HW-1:0] h_column_next[3];
-  logic signed [HW-1:0] h_row_next[3];
+  logic signed [HW-1:0] h_step[3];
+  logic [HW-1:0] h_halves[3];
+  logic [HW-1:0] h_owed[3];
 
-  // The column step is added with a Sklansky prefix carry, because the walker updates it every
-  // clock and a 46-bit ripple with the step mux behind it left little margin in the whole design.
-  // The next row's value is added a clock ahead in two halves, and the row step only carries
-  // into the upper half. That is in time because a box at least two steps wide takes a column
-  // step after every row step. A box one step wide steps down every clock, so its row step goes
-  // through the column add instead.
-  for (genvar i = 0; i < 3; i++) begin : gen_edge_steps
-    dm_row_add #(
-        .WIDTH(HW)
-    ) u_column_add (
-        .rows_i({step_q[i], h_step_q[i]}),
-        .sum_o (h_column_next[i])
-    );
+  function automatic split_t split(logic [HW-1:0] value);
+    return '{high: value[HW-1:Split], carry: 1'b0, low: value[Split-1:0]};
+  endfunction
 
-    assign h_row_next[i] = {row_high_q[i] + (HW - RowSplit)'(row_carry_q[i]), row_low_q[i]};
+  function automatic logic [HW-1:0] joined(split_t value);
+    return {value.high + (HW - Split)'(value.carry), value.low};
+  endfunction
+
+  function automatic split_t split_add(split_t value, logic [HW-1:0] step);
+    split_t sum;
+    logic [Split:0] low;
+    low = (Split + 1)'(value.low) + (Split + 1)'(step[Split-1:0]);
+    sum.high = value.high + step[HW-1:Split] + (HW - Split)'(value.carry);
+    sum.carry = low[Split];
+    sum.low = low[Split-1:0];
+    return sum;
+  endfunction
+
+  // The walker adds its steps in two halves and leaves the carry between them in a register,
+  // because synthesis of the whole design built full 46-bit adds as ripple chains, which with the
+  // step mux behind them missed the clock. The next row's value is added a clock ahead, which is
+  // in time because a box at least two steps wide takes a column step after every row step. A box
+  // one step wide steps down every clock, so its row step is taken as its column step.
+  for (genvar i = 0; i < 3; i++) begin : gen_edge_values
+    assign h_step[i]   = joined(h_step_q[i]);
+    assign h_halves[i] = {h_step_q[i].high, h_step_q[i].low};
+    assign h_owed[i]   = HW'(h_step_q[i].carry) << Split;
   end
 
   assign final_step  = !walk_q || (columns_left_q == '0 && rows_left_q == '0);
@@ -181,8 +200,8 @@ module dm_binner
       odd_height_q <= prep_odd_height;
       single_column_q <= (prep_columns == '0);
       for (int i = 0; i < 3; i++) begin
-        h_step_q[i] <= prep_corner[i];
-        h_row_q[i] <= prep_corner[i];
+        h_step_q[i] <= split(prep_corner[i]);
+        h_row_q[i] <= split(prep_corner[i]);
         step_q[i] <= (prep_columns == '0) ? HW'(signed'(prep_b[i])) <<< 1 :
             HW'(signed'(prep_a[i])) <<< 1;
         a_q[i] <= prep_a[i];
@@ -194,7 +213,7 @@ module dm_binner
         columns_left_q <= columns_left_q - 1'b1;
         bx_q <= bx_q + BIN_COORD_W'(2);
         for (int i = 0; i < 3; i++) begin
-          h_step_q[i] <= h_column_next[i];
+          h_step_q[i] <= split_add(h_step_q[i], step_q[i]);
         end
       end else begin
         columns_left_q <= columns_q;
@@ -202,8 +221,8 @@ module dm_binner
         bx_q <= bx_first_q;
         by_q <= by_q + BIN_COORD_W'(2);
         for (int i = 0; i < 3; i++) begin
-          h_step_q[i] <= single_column_q ? h_column_next[i] : h_row_next[i];
-          h_row_q[i]  <= h_row_next[i];
+          h_step_q[i] <= single_column_q ? split_add(h_step_q[i], step_q[i]) : h_row_next_q[i];
+          h_row_q[i]  <= h_row_next_q[i];
         end
       end
     end
@@ -211,13 +230,7 @@ module dm_binner
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < 3; i++) begin
-      logic [HW-1:0] row_step;
-      logic [RowSplit:0] low;
-      row_step = HW'(b_q[i]) <<< 1;
-      low = (RowSplit + 1)'(h_row_q[i][RowSplit-1:0]) + (RowSplit + 1)'(row_step[RowSplit-1:0]);
-      row_low_q[i]   <= low[RowSplit-1:0];
-      row_carry_q[i] <= low[RowSplit];
-      row_high_q[i]  <= h_row_q[i][HW-1:RowSplit] + row_step[HW-1:RowSplit];
+      h_row_next_q[i] <= split_add(h_row_q[i], HW'(b_q[i]) <<< 1);
     end
   end
 
@@ -232,23 +245,26 @@ module dm_binner
 
   for (genvar i = 0; i < 3; i++) begin : gen_corner_values
     dm_row_add #(
-        .WIDTH(HW)
+        .WIDTH(HW),
+        .ROWS (3)
     ) u_right_add (
-        .rows_i({HW'(a_q[i]), h_step_q[i]}),
+        .rows_i({HW'(a_q[i]), h_halves[i], h_owed[i]}),
         .sum_o (h_right[i])
     );
 
     dm_row_add #(
-        .WIDTH(HW)
+        .WIDTH(HW),
+        .ROWS (3)
     ) u_below_add (
-        .rows_i({HW'(b_q[i]), h_step_q[i]}),
+        .rows_i({HW'(b_q[i]), h_halves[i], h_owed[i]}),
         .sum_o (h_below[i])
     );
 
     dm_row_add #(
-        .WIDTH(HW)
+        .WIDTH(HW),
+        .ROWS (3)
     ) u_diagonal_add (
-        .rows_i({HW'(ab_q[i]), h_step_q[i]}),
+        .rows_i({HW'(ab_q[i]), h_halves[i], h_owed[i]}),
         .sum_o (h_diagonal[i])
     );
   end
@@ -256,7 +272,7 @@ module dm_binner
   always_comb begin
     listed = in_range;
     for (int i = 0; i < 3; i++) begin
-      if (h_step_q[i] < 0) listed[0] = 1'b0;
+      if (h_step[i] < 0) listed[0] = 1'b0;
       if (h_right[i] < 0) listed[1] = 1'b0;
       if (h_below[i] < 0) listed[2] = 1'b0;
       if (h_diagonal[i] < 0) listed[3] = 1'b0;
@@ -393,7 +409,7 @@ module dm_binner
   for (genvar i = 0; i < 3; i++) begin : gen_row_checks
     `DM_ASSERT_IMPL(a_row_ahead,
                     back_en && walk_valid_q && !walker_load && !next_column && !single_column_q,
-                    h_row_next[i] == h_row_q[i] + (HW'(b_q[i]) <<< 1))
+                    joined(h_row_next_q[i]) == joined(h_row_q[i]) + (HW'(b_q[i]) <<< 1))
   end
   `DM_COVER(c_skipped_step, test_valid_q && !step_hits && !test_final_q && hold_open)
   `DM_COVER(c_close_on_empty_step, test_valid_q && !step_hits && test_final_q && hold_open)
