@@ -3,9 +3,9 @@
 // Each edge is evaluated exactly at every sample of the block as its value at the block's first
 // pixel centre plus a column term and a row term. The tie rule is folded into the start value
 // (E - 1 >= 0 stands for E > 0), and a start value far from zero is saturated, because the terms
-// of one block are below 2^43 and cannot change its sign. The start plus column sums are split
-// at bit Split over stages 4 and 5. The pipeline never stalls: the walker sends a block only when
-// the block FIFO has room for it.
+// of one block are below 2^43 and cannot change its sign. The 46-bit sums of stages 4 to 6 are
+// split in half, and each low half is added a stage ahead of its high half. The pipeline never
+// stalls: the walker sends a block only when the block FIFO has room for it.
 
 `include "dm_assert.svh"
 
@@ -256,27 +256,36 @@ module dm_raster_cover
   end
 
   // ---------------------------------------------------------------------------------------
-  // Stage 5: high half of the edge at each column sample
+  // Stage 5: high half of the edge at each column sample, carry out of the low half of every
+  // sample
   // ---------------------------------------------------------------------------------------
 
   edge_t s5_edge_q[3];
-  test_t s5_col_q [3] [Cols][Slots];
-  term_t s5_row_q [3] [Cols][Slots];
+  logic [TestW-Split-1:0] s5_col_high_q[3][Cols][Slots];
+  logic [TermW-Split-1:0] s5_row_high_q[3][Cols][Slots];
+  logic [Cols-1:0][Cols-1:0][Slots-1:0] s5_carry_q[3];
 
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < 3; e++) begin
       s5_edge_q[e] <= s4_edge_q[e];
-      s5_row_q[e]  <= s4_row_q[e];
       for (int c = 0; c < Cols; c++) begin
         for (int s = 0; s < Slots; s++) begin
           logic [TestW-Split-1:0] col_high;
           col_high = {
             {(TestW - TermW) {s4_col_high_q[e][c][s][TermW-Split-1]}}, s4_col_high_q[e][c][s]
           };
-          s5_col_q[e][c][s] <= {
-            s4_start_high_q[e] + col_high + (TestW - Split)'(s4_col_carry_q[e][c][s]),
-            s4_col_low_q[e][c][s]
-          };
+          s5_col_high_q[e][c][s] <=
+              s4_start_high_q[e] + col_high + (TestW - Split)'(s4_col_carry_q[e][c][s]);
+          s5_row_high_q[e][c][s] <= s4_row_q[e][c][s][TermW-1:Split];
+        end
+      end
+      for (int r = 0; r < Cols; r++) begin
+        for (int c = 0; c < Cols; c++) begin
+          for (int s = 0; s < Slots; s++) begin
+            logic [Split:0] low;
+            low = (Split + 1)'(s4_col_low_q[e][c][s]) + (Split + 1)'(s4_row_q[e][r][s][Split-1:0]);
+            s5_carry_q[e][r][c][s] <= low[Split];
+          end
         end
       end
     end
@@ -299,9 +308,13 @@ module dm_raster_cover
           logic in_all;
           in_all = 1'b1;
           for (int e = 0; e < 3; e++) begin
-            test_t sum;
-            sum = s5_col_q[e][c][s] + test_t'(s5_row_q[e][r][s]);
-            in_all = in_all && !sum[TestW-1];
+            logic [TestW-Split-1:0] row_high;
+            logic [TestW-Split-1:0] sum;
+            row_high = {
+              {(TestW - TermW) {s5_row_high_q[e][r][s][TermW-Split-1]}}, s5_row_high_q[e][r][s]
+            };
+            sum = s5_col_high_q[e][c][s] + row_high + (TestW - Split)'(s5_carry_q[e][r][c][s]);
+            in_all = in_all && !sum[TestW-Split-1];
           end
           sample_in[r][c][s] = in_all && last_side.col_mask[c] && last_side.row_mask[r] &&
               (last_side.tile.msaa4 || (s == 0));
