@@ -31,6 +31,7 @@ module dm_binner
   localparam int unsigned AbW = 33;
   localparam int unsigned HW = 46;
   localparam int unsigned StepW = BIN_COORD_W - 1;
+  localparam int unsigned Split = HW / 2;
 
   typedef struct packed {
     fe_kind_e kind;
@@ -114,8 +115,19 @@ module dm_binner
   logic [StepW-1:0] rows_left_q;
   logic odd_width_q;
   logic odd_height_q;
-  logic signed [HW-1:0] h_step_q[3];
-  logic signed [HW-1:0] h_row_q[3];
+
+  // Edge value as two halves and the carry still owed to the upper one
+  typedef struct packed {
+    logic [HW-Split-1:0] high;
+    logic carry;
+    logic [Split-1:0] low;
+  } split_t;
+
+  split_t h_step_q[3];
+  split_t h_row_q[3];
+  split_t h_row_next_q[3];
+  logic signed [HW-1:0] step_q[3];
+  logic single_column_q;
   logic signed [AbW-1:0] a_q[3];
   logic signed [AbW-1:0] b_q[3];
   logic signed [AbW-1:0] ab_q[3];
@@ -124,25 +136,37 @@ module dm_binner
   logic next_column;
   logic [3:0] in_range;
 
-  logic signed [HW-1:0] h_column_next[3];
-  logic signed [HW-1:0] h_row_next[3];
+  logic signed [HW-1:0] h_step[3];
+  logic [HW-1:0] h_halves[3];
+  logic [HW-1:0] h_owed[3];
 
-  // Edge values are added with a Sklansky prefix carry, because the walker updates them every
-  // clock and a 46-bit ripple with the step mux behind it left little margin in the whole design
-  for (genvar i = 0; i < 3; i++) begin : gen_edge_steps
-    dm_row_add #(
-        .WIDTH(HW)
-    ) u_column_add (
-        .rows_i({HW'(a_q[i]) <<< 1, h_step_q[i]}),
-        .sum_o (h_column_next[i])
-    );
+  function automatic split_t split(logic [HW-1:0] value);
+    return '{high: value[HW-1:Split], carry: 1'b0, low: value[Split-1:0]};
+  endfunction
 
-    dm_row_add #(
-        .WIDTH(HW)
-    ) u_row_add (
-        .rows_i({HW'(b_q[i]) <<< 1, h_row_q[i]}),
-        .sum_o (h_row_next[i])
-    );
+  function automatic logic [HW-1:0] joined(split_t value);
+    return {value.high + (HW - Split)'(value.carry), value.low};
+  endfunction
+
+  function automatic split_t split_add(split_t value, logic [HW-1:0] step);
+    split_t sum;
+    logic [Split:0] low;
+    low = (Split + 1)'(value.low) + (Split + 1)'(step[Split-1:0]);
+    sum.high = value.high + step[HW-1:Split] + (HW - Split)'(value.carry);
+    sum.carry = low[Split];
+    sum.low = low[Split-1:0];
+    return sum;
+  endfunction
+
+  // The walker adds its steps in two halves and leaves the carry between them in a register,
+  // because synthesis of the whole design built full 46-bit adds as ripple chains, which with the
+  // step mux behind them missed the clock. The next row's value is added a clock ahead, which is
+  // in time because a box at least two steps wide takes a column step after every row step. A box
+  // one step wide steps down every clock, so its row step is taken as its column step.
+  for (genvar i = 0; i < 3; i++) begin : gen_edge_values
+    assign h_step[i]   = joined(h_step_q[i]);
+    assign h_halves[i] = {h_step_q[i].high, h_step_q[i].low};
+    assign h_owed[i]   = HW'(h_step_q[i].carry) << Split;
   end
 
   assign final_step  = !walk_q || (columns_left_q == '0 && rows_left_q == '0);
@@ -174,9 +198,12 @@ module dm_binner
       rows_left_q <= prep_rows;
       odd_width_q <= prep_odd_width;
       odd_height_q <= prep_odd_height;
+      single_column_q <= (prep_columns == '0);
       for (int i = 0; i < 3; i++) begin
-        h_step_q[i] <= prep_corner[i];
-        h_row_q[i] <= prep_corner[i];
+        h_step_q[i] <= split(prep_corner[i]);
+        h_row_q[i] <= split(prep_corner[i]);
+        step_q[i] <= (prep_columns == '0) ? HW'(signed'(prep_b[i])) <<< 1 :
+            HW'(signed'(prep_a[i])) <<< 1;
         a_q[i] <= prep_a[i];
         b_q[i] <= prep_b[i];
         ab_q[i] <= prep_ab[i];
@@ -186,7 +213,7 @@ module dm_binner
         columns_left_q <= columns_left_q - 1'b1;
         bx_q <= bx_q + BIN_COORD_W'(2);
         for (int i = 0; i < 3; i++) begin
-          h_step_q[i] <= h_column_next[i];
+          h_step_q[i] <= split_add(h_step_q[i], step_q[i]);
         end
       end else begin
         columns_left_q <= columns_q;
@@ -194,10 +221,16 @@ module dm_binner
         bx_q <= bx_first_q;
         by_q <= by_q + BIN_COORD_W'(2);
         for (int i = 0; i < 3; i++) begin
-          h_step_q[i] <= h_row_next[i];
-          h_row_q[i]  <= h_row_next[i];
+          h_step_q[i] <= single_column_q ? split_add(h_step_q[i], step_q[i]) : h_row_next_q[i];
+          h_row_q[i]  <= h_row_next_q[i];
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < 3; i++) begin
+      h_row_next_q[i] <= split_add(h_row_q[i], HW'(b_q[i]) <<< 1);
     end
   end
 
@@ -212,23 +245,26 @@ module dm_binner
 
   for (genvar i = 0; i < 3; i++) begin : gen_corner_values
     dm_row_add #(
-        .WIDTH(HW)
+        .WIDTH(HW),
+        .ROWS (3)
     ) u_right_add (
-        .rows_i({HW'(a_q[i]), h_step_q[i]}),
+        .rows_i({HW'(a_q[i]), h_halves[i], h_owed[i]}),
         .sum_o (h_right[i])
     );
 
     dm_row_add #(
-        .WIDTH(HW)
+        .WIDTH(HW),
+        .ROWS (3)
     ) u_below_add (
-        .rows_i({HW'(b_q[i]), h_step_q[i]}),
+        .rows_i({HW'(b_q[i]), h_halves[i], h_owed[i]}),
         .sum_o (h_below[i])
     );
 
     dm_row_add #(
-        .WIDTH(HW)
+        .WIDTH(HW),
+        .ROWS (3)
     ) u_diagonal_add (
-        .rows_i({HW'(ab_q[i]), h_step_q[i]}),
+        .rows_i({HW'(ab_q[i]), h_halves[i], h_owed[i]}),
         .sum_o (h_diagonal[i])
     );
   end
@@ -236,7 +272,7 @@ module dm_binner
   always_comb begin
     listed = in_range;
     for (int i = 0; i < 3; i++) begin
-      if (h_step_q[i] < 0) listed[0] = 1'b0;
+      if (h_step[i] < 0) listed[0] = 1'b0;
       if (h_right[i] < 0) listed[1] = 1'b0;
       if (h_below[i] < 0) listed[2] = 1'b0;
       if (h_diagonal[i] < 0) listed[3] = 1'b0;
@@ -370,6 +406,11 @@ module dm_binner
   `DM_ASSERT_NEVER(a_hits_outside_walk, test_valid_q && step_hits && test_token_q.kind != FE_TRI)
   `DM_ASSERT_IMPL(a_empty_beat_alone, push && push_beat.hit == '0,
                   push_beat.first && push_beat.last)
+  for (genvar i = 0; i < 3; i++) begin : gen_row_checks
+    `DM_ASSERT_IMPL(a_row_ahead,
+                    back_en && walk_valid_q && !walker_load && !next_column && !single_column_q,
+                    joined(h_row_next_q[i]) == joined(h_row_q[i]) + (HW'(b_q[i]) <<< 1))
+  end
   `DM_COVER(c_skipped_step, test_valid_q && !step_hits && !test_final_q && hold_open)
   `DM_COVER(c_close_on_empty_step, test_valid_q && !step_hits && test_final_q && hold_open)
 
