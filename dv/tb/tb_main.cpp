@@ -2013,6 +2013,406 @@ void test_reset_load(Context& c) {
   }
 }
 
+// Loads and stores at job and pass boundaries, line by line
+
+// One load or store of a line, in the order in which the jobs make them by the decision tables
+// of the specification. A load is a tile load or a streamed resolve read.
+struct LineStep {
+  unsigned job = 0;  // counted over the passes of the scene
+  bool load = false;
+  bool streamed = false;
+};
+
+struct SurfaceLayout {
+  uint64_t base = 0;
+  uint64_t row = 0;  // bytes from one pixel row to the next
+  uint32_t pixel = 0;
+};
+
+// Steps of one kind that follow a store of an earlier job, and how many of them belong to a job
+// whose first header line had landed before that store's B response
+struct OrderCase {
+  unsigned steps = 0;
+  unsigned in_flight = 0;
+};
+
+struct PassCases {
+  OrderCase resumed_loads;   // after a store of an earlier job of the pass
+  OrderCase streamed_reads;  // the same, by a streamed resolve
+  OrderCase pass_loads;      // after a store of an earlier pass
+  OrderCase pass_stores;     // after a store of an earlier pass, with no load between
+  unsigned fresh_stores = 0;  // first stores of a line by a job that resumes a pass
+};
+
+class LineOrder {
+ public:
+  explicit LineOrder(const dm::RunResult& expected);
+  ~LineOrder();
+  // Times the first header line of every job; call after ResolveTraffic::attach
+  void attach(Env& env);
+  // Every line's loads and stores against its steps
+  void check(const ResolveTraffic& traffic);
+  const PassCases& cases(unsigned pass) const { return cases_[pass]; }
+
+ private:
+  struct Job {
+    unsigned pass = 0;
+    unsigned number = 0;  // within the pass
+  };
+
+  void add(unsigned job, const SurfaceLayout& surface, const dm::PassState& pass, uint32_t tx,
+           uint32_t ty, bool load, bool streamed);
+
+  Env* env_ = nullptr;
+  std::vector<Job> jobs_;
+  std::vector<PassCases> cases_;
+  std::map<uint64_t, std::vector<LineStep>> steps_;
+  std::map<uint64_t, unsigned> pass_of_ring_;
+  std::map<uint32_t, unsigned> header_read_;  // pass by port << 11 | AXI ID
+  std::vector<std::vector<uint64_t>> header_landed_;
+};
+
+LineOrder::LineOrder(const dm::RunResult& expected) {
+  cases_.resize(expected.passes.size());
+  header_landed_.resize(expected.passes.size());
+  for (unsigned p = 0; p < expected.passes.size(); p++) {
+    const dm::PassResult& result = expected.passes[p];
+    if (!result.valid) {
+      Errors::report("line order: pass %u is refused by the model, so its steps are unknown", p);
+      continue;
+    }
+    const dm::PassState& pass = result.state;
+    pass_of_ring_[pass.ring_base] = p;
+    uint32_t tile_w = 32, tile_h = 32;
+    tile_extent(pass.tile_size, &tile_w, &tile_h);
+    const uint32_t per_bin_x = 32 / tile_w, per_bin_y = 32 / tile_h;
+    const uint32_t tiles_x = (pass.width + tile_w - 1) / tile_w;
+    const uint32_t tiles_y = (pass.height + tile_h - 1) / tile_h;
+    std::set<uint32_t> touched;
+    for (unsigned k = 0; k < result.jobs.size(); k++) {
+      const dm::JobLists& job = result.jobs[k];
+      const unsigned g = unsigned(jobs_.size());
+      jobs_.push_back({p, k});
+      std::set<uint32_t> listed;
+      for (const dm::BinList& bin : job.bins) {
+        if (bin.header.entry_count == 0) continue;
+        for (uint32_t j = 0; j < per_bin_y; j++) {
+          for (uint32_t i = 0; i < per_bin_x; i++) {
+            const uint32_t tx = bin.bx * per_bin_x + i, ty = bin.by * per_bin_y + j;
+            if (tx < tiles_x && ty < tiles_y) listed.insert((ty << 16) | tx);
+          }
+        }
+      }
+
+      for (uint32_t ty = 0; ty < tiles_y; ty++) {
+        for (uint32_t tx = 0; tx < tiles_x; tx++) {
+          const uint32_t key = (ty << 16) | tx;
+          const bool rendered = listed.count(key) != 0, was_touched = touched.count(key) != 0;
+          const bool last = !job.partial;
+
+          // Colour targets
+          for (const dm::TargetConfig& target : pass.target) {
+            if (!target.enable) continue;
+            const uint32_t bytes = dm::format_bytes(target.format);
+            const SurfaceLayout single{target.base, target.pitch, bytes};
+            const SurfaceLayout samples{target.ms_base, 4ull * target.pitch, 4 * bytes};
+            const SurfaceLayout& kept = pass.msaa4 ? samples : single;
+            const bool resolves = pass.msaa4 && (target.store_op == dm::STORE_RESOLVE ||
+                                                 target.store_op == dm::STORE_BOTH);
+            auto store_op = [&](bool streamed) {
+              if (target.store_op == dm::STORE_RESOLVE || target.store_op == dm::STORE_BOTH) {
+                add(g, single, pass, tx, ty, false, streamed);
+              }
+              if (target.store_op == dm::STORE_SAMPLES ||
+                  (target.store_op == dm::STORE_BOTH && pass.msaa4)) {
+                add(g, kept, pass, tx, ty, false, streamed);
+              }
+            };
+            if (rendered) {
+              if (was_touched || target.load_op == dm::LOAD_LOAD) {
+                add(g, kept, pass, tx, ty, true, false);
+              }
+              if (!last) {
+                add(g, kept, pass, tx, ty, false, false);
+              } else {
+                store_op(false);
+              }
+            } else if (last && (was_touched || target.load_op == dm::LOAD_LOAD)) {
+              if (resolves) {
+                add(g, samples, pass, tx, ty, true, true);
+                add(g, single, pass, tx, ty, false, true);
+              }
+            } else if (last && target.load_op == dm::LOAD_CLEAR) {
+              store_op(true);
+            }
+          }
+
+          // Depth and stencil
+          const dm::DepthConfig& depth = pass.depth;
+          if (!depth.enable) continue;
+          const SurfaceLayout surface = pass.msaa4
+                                            ? SurfaceLayout{depth.ms_base, 4ull * depth.pitch, 16}
+                                            : SurfaceLayout{depth.base, depth.pitch, 4};
+          const bool stored = !last || depth.store_op == dm::DEPTH_STORE_STORE;
+          if (rendered) {
+            if (was_touched || depth.load_op == dm::LOAD_LOAD) {
+              add(g, surface, pass, tx, ty, true, false);
+            }
+            if (stored) add(g, surface, pass, tx, ty, false, false);
+          } else if (last && !was_touched && depth.load_op == dm::LOAD_CLEAR && stored) {
+            add(g, surface, pass, tx, ty, false, true);
+          }
+        }
+      }
+      touched.insert(listed.begin(), listed.end());
+    }
+  }
+}
+
+LineOrder::~LineOrder() {
+  if (env_) env_->axi.on_address = nullptr;
+}
+
+void LineOrder::add(unsigned job, const SurfaceLayout& surface, const dm::PassState& pass,
+                    uint32_t tx, uint32_t ty, bool load, bool streamed) {
+  uint32_t tile_w = 32, tile_h = 32;
+  tile_extent(pass.tile_size, &tile_w, &tile_h);
+  const uint32_t x0 = tx * tile_w, x1 = std::min(x0 + tile_w, pass.width);
+  const uint32_t y0 = ty * tile_h, y1 = std::min(y0 + tile_h, pass.height);
+  for (uint32_t y = y0; y < y1; y++) {
+    const uint64_t row = surface.base + y * surface.row;
+    const uint64_t first = (row + uint64_t(x0) * surface.pixel) / 64;
+    const uint64_t last = (row + uint64_t(x1) * surface.pixel - 1) / 64;
+    for (uint64_t line = first; line <= last; line++) {
+      steps_[line * 64].push_back({job, load, streamed});
+    }
+  }
+}
+
+void LineOrder::attach(Env& env) {
+  env_ = &env;
+  env.axi.on_address = [this](const AxiEvent& e) {
+    if (e.write || e.client != dm::CLIENT_FETCH) return;
+    const auto found = pass_of_ring_.find(e.addr);
+    if (found == pass_of_ring_.end()) return;
+    header_read_[(e.port << 11) | (uint32_t(e.client) << 8) | e.tag] = found->second;
+  };
+  auto inner = env.on_cycle;
+  env.on_cycle = [this, inner] {
+    if (inner) inner();
+    for (unsigned p = 0; p < kAxiPorts; p++) {
+      const AxiSubordinatePins& in = env_->axi_in[p];
+      if (!in.rvalid || !env_->axi_out[p].rready || !in.rlast) continue;
+      const auto found = header_read_.find((p << 11) | in.rid);
+      if (found == header_read_.end()) continue;
+      header_landed_[found->second].push_back(env_->cycle());
+      header_read_.erase(found);
+    }
+  };
+}
+
+void LineOrder::check(const ResolveTraffic& traffic) {
+  using Line = ResolveTraffic::Line;
+  std::map<uint64_t, std::vector<const Line*>> loads, stores;
+  for (const Line& line : traffic.loads()) loads[line.addr].push_back(&line);
+  for (const Line& line : traffic.stores()) stores[line.addr].push_back(&line);
+  auto by_request = [](const Line* a, const Line* b) { return a->requested < b->requested; };
+  for (auto& entry : loads) std::sort(entry.second.begin(), entry.second.end(), by_request);
+  for (auto& entry : stores) std::sort(entry.second.begin(), entry.second.end(), by_request);
+
+  // A job's commands reach the resolve unit only after its headers have landed
+  std::vector<uint64_t> landed(jobs_.size(), kNever);
+  for (unsigned g = 0; g < jobs_.size(); g++) {
+    const std::vector<uint64_t>& times = header_landed_[jobs_[g].pass];
+    if (jobs_[g].number < times.size()) landed[g] = times[jobs_[g].number];
+  }
+  for (unsigned p = 0; p < header_landed_.size(); p++) {
+    unsigned jobs = 0;
+    for (const Job& job : jobs_) jobs += job.pass == p ? 1 : 0;
+    if (header_landed_[p].size() != jobs) {
+      Errors::report("line order: %zu reads of the first header line of pass %u landed, the "
+                     "model renders the pass in %u jobs",
+                     header_landed_[p].size(), p, jobs);
+    }
+  }
+
+  unsigned errors = 0;
+  auto fail = [&errors](const std::string& message) {
+    if (++errors <= 8) Errors::report("line order: %s", message.c_str());
+  };
+  auto cycle = [](uint64_t value) { return value == kNever ? -1ll : (long long)value; };
+  for (const auto& entry : loads) {
+    if (!steps_.count(entry.first)) {
+      fail(strprintf("line 0x%010llx is read %zu times, and no job loads it",
+                     (unsigned long long)entry.first, entry.second.size()));
+    }
+  }
+  for (const auto& entry : stores) {
+    if (!steps_.count(entry.first)) {
+      fail(strprintf("line 0x%010llx is written %zu times, and no job stores it",
+                     (unsigned long long)entry.first, entry.second.size()));
+    }
+  }
+
+  unsigned lines = 0;
+  for (const auto& entry : steps_) {
+    const uint64_t addr = entry.first;
+    const std::vector<LineStep>& steps = entry.second;
+    const size_t want_loads = size_t(std::count_if(steps.begin(), steps.end(),
+                                                   [](const LineStep& s) { return s.load; }));
+    const std::vector<const Line*>& seen_loads = loads[addr];
+    const std::vector<const Line*>& seen_stores = stores[addr];
+    if (seen_loads.size() != want_loads || seen_stores.size() != steps.size() - want_loads) {
+      fail(strprintf("line 0x%010llx is read %zu and written %zu times, the jobs load it %zu and "
+                     "store it %zu times",
+                     (unsigned long long)addr, seen_loads.size(), seen_stores.size(), want_loads,
+                     steps.size() - want_loads));
+      continue;
+    }
+    lines++;
+
+    size_t next_load = 0, next_store = 0;
+    const Line* last_store = nullptr;
+    const Line* last_load = nullptr;
+    unsigned store_job = 0, load_job = 0;
+    for (const LineStep& step : steps) {
+      const Job& job = jobs_[step.job];
+      const Line& line = step.load ? *seen_loads[next_load++] : *seen_stores[next_store++];
+      const char* what = step.load ? "read" : "write";
+      if (last_store && (last_store->done == kNever || last_store->done >= line.requested)) {
+        fail(strprintf("line 0x%010llx: the %s of pass %u job %u is requested at cycle %llu, "
+                       "and the store of job %u before it has its B response at %lld (AW at %lld)",
+                       (unsigned long long)addr, what, job.pass, job.number,
+                       (unsigned long long)line.requested, jobs_[store_job].number,
+                       cycle(last_store->done), cycle(last_store->issued)));
+      }
+      if (!step.load && last_load && load_job == step.job &&
+          (last_load->done == kNever || last_load->done >= line.requested)) {
+        fail(strprintf("line 0x%010llx: the store of pass %u job %u is requested at cycle %llu, "
+                       "before its own load has landed (%lld)",
+                       (unsigned long long)addr, job.pass, job.number,
+                       (unsigned long long)line.requested, cycle(last_load->done)));
+      }
+
+      PassCases& cases = cases_[job.pass];
+      const bool after_store = last_store && store_job != step.job;
+      const bool same_pass = after_store && jobs_[store_job].pass == job.pass;
+      OrderCase* counted = nullptr;
+      if (step.load && after_store) {
+        counted = !same_pass ? &cases.pass_loads
+                             : (step.streamed ? &cases.streamed_reads : &cases.resumed_loads);
+      } else if (!step.load && after_store && !same_pass && !(last_load && load_job == step.job)) {
+        counted = &cases.pass_stores;
+      } else if (!step.load && !last_store && !last_load && job.number > 0) {
+        cases.fresh_stores++;
+      }
+      if (counted) {
+        counted->steps++;
+        if (landed[step.job] < last_store->done) counted->in_flight++;
+      }
+      if (step.load) {
+        last_load = &line;
+        load_job = step.job;
+      } else {
+        last_store = &line;
+        store_job = step.job;
+      }
+    }
+  }
+  if (errors > 8) Errors::report("line order: %u more failures", errors - 8);
+
+  Errors::note("line order: %u lines checked against %zu jobs", lines, jobs_.size());
+  for (unsigned p = 0; p < cases_.size(); p++) {
+    const PassCases& c = cases_[p];
+    Errors::note("line order, pass %u: loads after a store of the pass %u (%u with their job's "
+                 "headers landed before that store's B), streamed resolve reads %u (%u), loads "
+                 "after a store of an earlier pass %u (%u), stores after one without a load %u "
+                 "(%u), first stores in a resumed job %u",
+                 p, c.resumed_loads.steps, c.resumed_loads.in_flight, c.streamed_reads.steps,
+                 c.streamed_reads.in_flight, c.pass_loads.steps, c.pass_loads.in_flight,
+                 c.pass_stores.steps, c.pass_stores.in_flight, c.fresh_stores);
+  }
+}
+
+// The memory of these scenes answers at the latest latency that the load line RAM is sized for
+constexpr unsigned kOrderMemoryLatency = 190;
+
+void run_ordered(Context& c, const TestScene& t,
+                 const std::function<void(const SceneRun&, const LineOrder&)>& judge) {
+  c.config.axi.latency = kOrderMemoryLatency;
+  Env env(c.argc, c.argv, c.config);
+  env.reset(8, true);
+  SceneRun run(env, t.scene, t.options);
+  ResolveTraffic traffic(env);
+  run.prepare();
+  std::map<unsigned, std::vector<uint16_t>> draws;
+  for (const dm::TriangleResult& triangle : run.expected().triangles) {
+    draws[triangle.id.pass].push_back(triangle.id.draw_id);
+  }
+  for (size_t n = 0; n < run.expected().passes.size(); n++) {
+    traffic.add_pass(unsigned(n), run.expected().passes[n].state, draws[unsigned(n)]);
+  }
+  LineOrder order(run.expected());
+  run.start();
+  traffic.attach();
+  order.attach(env);
+  run.run_to_idle();
+  run.check();
+  print_stats(run);
+  expect_traffic(run);
+  order.check(traffic);
+  judge(run, order);
+}
+
+void expect_case(const OrderCase& seen, unsigned pass, const char* what) {
+  if (seen.in_flight == 0) {
+    Errors::report("the scene does not reach its case: pass %u has %u %s, none of them by a job "
+                   "whose headers landed before the store it follows was acknowledged",
+                   pass, seen.steps, what);
+  }
+}
+
+void test_order_resume_small(Context& c) {
+  run_ordered(c, scene_resume_small(c.random), [](const SceneRun& run, const LineOrder& order) {
+    expect_counter(run, dm::CNT_PARTIAL, 4, "partial renders");
+    for (unsigned pass = 0; pass < 2; pass++) {
+      expect_case(order.cases(pass).resumed_loads, pass, "loads after a store of the pass");
+    }
+  });
+}
+
+void test_order_untouched(Context& c) {
+  run_ordered(c, scene_resume_untouched(c.random), [](const SceneRun& run, const LineOrder& order) {
+    expect_counter(run, dm::CNT_PARTIAL, 2, "partial renders");
+    if (order.cases(0).fresh_stores == 0 || order.cases(0).resumed_loads.steps == 0) {
+      Errors::report("the scene does not reach its case: the resumed jobs store %u lines that no "
+                     "job of the pass stored before and load %u that one did",
+                     order.cases(0).fresh_stores, order.cases(0).resumed_loads.steps);
+    }
+    expect_case(order.cases(1).pass_stores, 1, "stores after a store of the pass before");
+  });
+}
+
+void test_order_pass_sizes(Context& c) {
+  run_ordered(c, scene_pass_sizes(c.random), [](const SceneRun&, const LineOrder& order) {
+    expect_case(order.cases(1).pass_loads, 1, "loads after a store of the pass before");
+  });
+}
+
+// The slow write path keeps the 512 sample lines of each stored tile in flight for longer
+void test_order_resume_msaa(Context& c) {
+  c.config.axi.write_stall_period = 3000;
+  c.config.axi.write_stall = 400 + c.random.below(800);
+  run_ordered(c, scene_resume_msaa(c.random), [](const SceneRun& run, const LineOrder& order) {
+    expect_counter(run, dm::CNT_PARTIAL, 1, "partial renders");
+    expect_case(order.cases(0).streamed_reads, 0, "streamed resolve reads after a store");
+    if (order.cases(0).resumed_loads.steps == 0) {
+      Errors::report("the scene does not reach its case: no tile of the second job loads");
+    }
+    expect_case(order.cases(1).pass_loads, 1, "loads after a store of the pass before");
+  });
+}
+
 // Random runs
 
 void test_random(Context& c, unsigned size, unsigned scenes) {
@@ -2265,6 +2665,10 @@ int main(int argc, char** argv) {
       {"load_job_boundary", test_load_job_boundary},
       {"load_sizes", test_load_sizes},
       {"reset_load", test_reset_load},
+      {"order_resume_small", test_order_resume_small},
+      {"order_untouched", test_order_untouched},
+      {"order_pass_sizes", test_order_pass_sizes},
+      {"order_resume_msaa", test_order_resume_msaa},
       {"tile_targets", test_tile_targets},
       {"handoff", test_handoff},
       {"long_random", [](Context& c) { test_random(c, 2, 12); }},

@@ -3,6 +3,7 @@
 
 #include <algorithm>
 #include <cmath>
+#include <functional>
 #include <limits>
 
 #include "dm_fp32.h"
@@ -1049,6 +1050,232 @@ TestScene scene_load_sizes(Random& random) {
     b.pass_end();
   }
   return t;
+}
+
+// Loads and stores at job and pass boundaries
+
+// A ring left at the size the scene gives it
+static constexpr uint32_t kOpenRing = ~0u;
+static constexpr uint32_t kRingSearchLines = 64;
+
+using RingScene = std::function<TestScene(Random&, const std::vector<uint32_t>& extra_lines)>;
+using JobPlan = std::function<bool(const dm::PassResult&)>;
+
+// Builds the scene again with the ring of each planned pass one line larger, from the smallest
+// legal ring, until the model renders that pass in its planned jobs
+static TestScene fit_rings(Random& random, const RingScene& build,
+                           const std::vector<JobPlan>& plans) {
+  const Random start = random;
+  std::vector<uint32_t> extra(plans.size(), kOpenRing);
+  for (size_t n = 0; n < plans.size(); n++) {
+    if (!plans[n]) continue;
+    bool planned = false;
+    for (uint32_t lines = 0; lines < kRingSearchLines && !planned; lines++) {
+      extra[n] = lines;
+      Random trial = start;
+      const TestScene t = build(trial, extra);
+      dm::Memory memory;
+      dm::Model model(memory);
+      model.keep_coverage = false;
+      const dm::RunResult result = model.run(t.scene);
+      planned = n < result.passes.size() && result.passes[n].valid && plans[n](result.passes[n]);
+    }
+    if (!planned) {
+      Errors::report("the scene does not reach its case: no ring up to %u lines above the minimum "
+                     "breaks pass %zu into its planned jobs",
+                     kRingSearchLines, n);
+      extra[n] = kOpenRing;
+    }
+  }
+  random = start;
+  return build(random, extra);
+}
+
+static void size_ring(dm::PassState& pass, uint32_t extra_lines) {
+  if (extra_lines != kOpenRing) {
+    pass.ring_size = min_ring_size(pass.width, pass.height) + 64 * extra_lines;
+  }
+}
+
+static std::vector<bool> listed_bins(const dm::JobLists& job) {
+  std::vector<bool> listed;
+  for (const dm::BinList& bin : job.bins) listed.push_back(bin.header.entry_count != 0);
+  return listed;
+}
+
+static bool lists_every_bin(const dm::JobLists& job) {
+  for (const bool listed : listed_bins(job)) {
+    if (!listed) return false;
+  }
+  return true;
+}
+
+// Blended and depth-tested rectangle of two triangles, sloped in depth, a quarter pixel inside
+// its bounds so that it lists no bin beyond them
+static void blended_rect(Random& random, dm::SceneBuilder& b, const dm::PassState& pass,
+                         uint16_t draw_id, uint32_t x0, uint32_t y0, uint32_t x1, uint32_t y1) {
+  const uint32_t w = pass.width, h = pass.height;
+  dm::DrawState state = plain_state(w, h, draw_id);
+  for (unsigned k = 0; k < dm::kMaxTargets; k++) {
+    if (pass.target[k].enable) random_blend(random, state, pass.depth.enable, k);
+  }
+  b.draw_state(state);
+  const uint32_t index = 4u * draw_id;
+  auto corner = [&](uint32_t n, double x, double y) {
+    return vertex_at(index + n, x, y, w, h, float(0.1 + 0.8 * random.uniform()));
+  };
+  const double left = x0 + 0.25, top = y0 + 0.25, right = x1 - 0.25, bottom = y1 - 0.25;
+  const dm::Vertex v0 = corner(0, left, top), v1 = corner(1, right, top);
+  const dm::Vertex v2 = corner(2, left, bottom), v3 = corner(3, right, bottom);
+  b.draw(dm::TOPO_TRI_LIST, {v0, v1, v2, v2, v1, v3});
+}
+
+static constexpr unsigned kResumeSmallDraws = 9;
+
+TestScene scene_resume_small(Random& random) {
+  auto build = [](Random& r, const std::vector<uint32_t>& extra) {
+    TestScene t;
+    t.scene.name = "resume_small";
+    t.scene.memory = dm::Memory(r.next() | 1);
+    dm::SceneBuilder b(t.scene);
+    for (unsigned n = 0; n < 2; n++) {
+      const uint32_t w = 32 * (n + 1), h = 32;
+      dm::PassState pass = rgba8_pass(r, n, w, h);
+      add_depth(pass, n);
+      pass.partial_irq_en = true;
+      size_ring(pass, extra[n]);
+      b.pass_begin(pass);
+      for (unsigned d = 0; d < kResumeSmallDraws; d++) {
+        blended_rect(r, b, pass, uint16_t(16 * n + d + 1), 0, 0, w, h);
+      }
+      b.pass_end();
+    }
+    return t;
+  };
+  auto three_whole_jobs = [](const dm::PassResult& pass) {
+    if (pass.jobs.size() != 3) return false;
+    for (const dm::JobLists& job : pass.jobs) {
+      if (!lists_every_bin(job)) return false;
+    }
+    return true;
+  };
+  return fit_rings(random, build, {three_whole_jobs, three_whole_jobs});
+}
+
+TestScene scene_resume_untouched(Random& random) {
+  auto build = [](Random& r, const std::vector<uint32_t>& extra) {
+    TestScene t;
+    t.scene.name = "resume_untouched";
+    t.scene.memory = dm::Memory(r.next() | 1);
+    dm::SceneBuilder b(t.scene);
+    const uint32_t w = 128, h = 64;
+    dm::PassState first = rgba8_pass(r, 0, w, h);
+    first.tile_order = dm::ORDER_SERPENTINE;
+    add_depth(first, 0);
+    first.partial_irq_en = true;
+    size_ring(first, extra[0]);
+    b.pass_begin(first);
+
+    // Left two bin columns, then the right three, then everything
+    uint16_t id = 1;
+    for (unsigned d = 0; d < 4; d++) blended_rect(r, b, first, id++, 0, 0, 64, h);
+    for (unsigned d = 0; d < 3; d++) blended_rect(r, b, first, id++, 32, 0, w, h);
+    for (unsigned d = 0; d < 2; d++) blended_rect(r, b, first, id++, 0, 0, w, h);
+    b.pass_end();
+
+    // The Morton order reaches bin (0,1), which the serpentine order stores last, third
+    dm::PassState second = rgba8_pass(r, 0, w, h);
+    second.ring_base = kRingBase + kRingStride;
+    second.tile_size = dm::TILE_32X16;
+    second.tile_order = dm::ORDER_MORTON;
+    add_depth(second, 0);
+    b.pass_begin(second);
+    blended_rect(r, b, second, 17, 96, 0, 128, 32);
+    b.pass_end();
+    return t;
+  };
+  auto untouched_in_second_job = [](const dm::PassResult& pass) {
+    if (pass.jobs.size() != 3 || !lists_every_bin(pass.jobs[2])) return false;
+    const std::vector<bool> before = listed_bins(pass.jobs[0]);
+    const std::vector<bool> after = listed_bins(pass.jobs[1]);
+    bool touched = false, untouched = false;
+    for (size_t n = 0; n < after.size(); n++) {
+      if (after[n] && before[n]) touched = true;
+      if (after[n] && !before[n]) untouched = true;
+    }
+    return touched && untouched;
+  };
+  return fit_rings(random, build, {untouched_in_second_job, nullptr});
+}
+
+TestScene scene_pass_sizes(Random& random) {
+  TestScene t;
+  t.scene.name = "pass_sizes";
+  t.scene.memory = dm::Memory(random.next() | 1);
+  dm::SceneBuilder b(t.scene);
+  const uint32_t w = 128, h = 64;
+  dm::PassState first = rgba8_pass(random, 0, w, h);
+  first.tile_order = dm::ORDER_SERPENTINE;
+  add_depth(first, 0);
+  b.pass_begin(first);
+  uint16_t id = 1;
+  for (unsigned d = 0; d < 2; d++) blended_rect(random, b, first, id++, 0, 0, w, h);
+  // Bins (1,1) and (0,1) come last in the serpentine order
+  for (unsigned d = 0; d < 6; d++) blended_rect(random, b, first, id++, 0, 32, 64, h);
+  b.pass_end();
+
+  dm::PassState second = rgba8_pass(random, 0, w, h);
+  second.ring_base = kRingBase + kRingStride;
+  second.tile_size = dm::TILE_16X16;
+  second.target[0].load_op = dm::LOAD_LOAD;
+  add_depth(second, 0);
+  second.depth.load_op = dm::LOAD_LOAD;
+  b.pass_begin(second);
+  for (unsigned d = 0; d < 2; d++) blended_rect(random, b, second, id++, 0, 32, 48, h);
+  b.pass_end();
+  return t;
+}
+
+TestScene scene_resume_msaa(Random& random) {
+  auto build = [](Random& r, const std::vector<uint32_t>& extra) {
+    TestScene t;
+    t.scene.name = "resume_msaa";
+    t.scene.memory = dm::Memory(r.next() | 1);
+    dm::SceneBuilder b(t.scene);
+    const uint32_t w = 128, h = 64;
+    dm::PassState pass = rgba8_pass(r, 0, w, h);
+    pass.msaa4 = true;
+    pass.target[0].ms_base = pass.target[0].base + 0x01000000ull;
+    add_depth(pass, 0);
+    pass.depth.store_op = dm::DEPTH_STORE_DISCARD;
+    pass.partial_irq_en = true;
+    size_ring(pass, extra[0]);
+    b.pass_begin(pass);
+    uint16_t id = 1;
+    for (unsigned d = 0; d < 3; d++) blended_rect(r, b, pass, id++, 0, 0, w, h);
+    for (unsigned d = 0; d < 2; d++) blended_rect(r, b, pass, id++, 0, 0, 32, h);
+    b.pass_end();
+
+    // Single-sample 16x16 tiles loading the resolved target that the streamed tiles wrote last
+    dm::PassState next = rgba8_pass(r, 1, w, h);
+    next.tile_size = dm::TILE_16X16;
+    next.target[0].base = pass.target[0].base;
+    next.target[0].load_op = dm::LOAD_LOAD;
+    add_depth(next, 1);
+    b.pass_begin(next);
+    blended_rect(r, b, next, id++, 32, 0, w, h);
+    b.pass_end();
+    return t;
+  };
+  // The second job draws into the first bin column alone
+  auto second_job_in_first_column = [](const dm::PassResult& pass) {
+    if (pass.jobs.size() != 2 || !lists_every_bin(pass.jobs[0])) return false;
+    for (const dm::BinList& bin : pass.jobs[1].bins) {
+      if ((bin.header.entry_count != 0) != (bin.bx == 0)) return false;
+    }
+    return true;
+  };
+  return fit_rings(random, build, {second_job_in_first_column, nullptr});
 }
 
 }  // namespace tb

@@ -87,4 +87,22 @@ TestScene scene_load_job_boundary(Random& random);
 // order), then 32x32 again, each on surfaces of its own
 TestScene scene_load_sizes(Random& random);
 
+// Loads and stores at job and pass boundaries. Each scene's rings are sized with the model so
+// that its passes break into the jobs given here.
+//
+// A one-tile and a two-tile pass, each in three jobs that all draw blended layers over the whole
+// pass, so that every resumed tile loads colour and depth that the job before stored
+TestScene scene_resume_small(Random& random);
+// A 128x64 pass in three jobs whose second job draws into tiles the first did not, so that they
+// are stored without a load, then a pass of 32x16 tiles in another order that clears and stores
+// the same surfaces without loading them
+TestScene scene_resume_untouched(Random& random);
+// A 32x32 pass in serpentine order drawing most into its last bins, then a pass of 16x16 tiles in
+// row-major order that loads what the first stored there
+TestScene scene_pass_sizes(Random& random);
+// A 4x pass in two jobs, the second drawing into one tile column only, so that the other touched
+// tiles are resolved by streaming the samples that the first job stored, then a single-sample
+// pass of 16x16 tiles that loads the resolved target
+TestScene scene_resume_msaa(Random& random);
+
 }  // namespace tb
