@@ -2337,8 +2337,10 @@ void LineOrder::check(const ResolveTraffic& traffic) {
 // The memory of these scenes answers at the latest latency that the load line RAM is sized for
 constexpr unsigned kOrderMemoryLatency = 190;
 
-void run_ordered(Context& c, const TestScene& t,
-                 const std::function<void(const SceneRun&, const LineOrder&)>& judge) {
+using OrderJudge =
+    std::function<void(const SceneRun&, const LineOrder&, const ResolveTraffic&)>;
+
+void run_ordered(Context& c, const TestScene& t, const OrderJudge& judge) {
   c.config.axi.latency = kOrderMemoryLatency;
   Env env(c.argc, c.argv, c.config);
   env.reset(8, true);
@@ -2361,7 +2363,7 @@ void run_ordered(Context& c, const TestScene& t,
   print_stats(run);
   expect_traffic(run);
   order.check(traffic);
-  judge(run, order);
+  judge(run, order, traffic);
 }
 
 void expect_case(const OrderCase& seen, unsigned pass, const char* what) {
@@ -2373,16 +2375,17 @@ void expect_case(const OrderCase& seen, unsigned pass, const char* what) {
 }
 
 void test_order_resume_small(Context& c) {
-  run_ordered(c, scene_resume_small(c.random), [](const SceneRun& run, const LineOrder& order) {
+  const OrderJudge judge = [](const SceneRun& run, const LineOrder& order, const ResolveTraffic&) {
     expect_counter(run, dm::CNT_PARTIAL, 4, "partial renders");
     for (unsigned pass = 0; pass < 2; pass++) {
       expect_case(order.cases(pass).resumed_loads, pass, "loads after a store of the pass");
     }
-  });
+  };
+  run_ordered(c, scene_resume_small(c.random), judge);
 }
 
 void test_order_untouched(Context& c) {
-  run_ordered(c, scene_resume_untouched(c.random), [](const SceneRun& run, const LineOrder& order) {
+  const OrderJudge judge = [](const SceneRun& run, const LineOrder& order, const ResolveTraffic&) {
     expect_counter(run, dm::CNT_PARTIAL, 2, "partial renders");
     if (order.cases(0).fresh_stores == 0 || order.cases(0).resumed_loads.steps == 0) {
       Errors::report("the scene does not reach its case: the resumed jobs store %u lines that no "
@@ -2390,27 +2393,77 @@ void test_order_untouched(Context& c) {
                      order.cases(0).fresh_stores, order.cases(0).resumed_loads.steps);
     }
     expect_case(order.cases(1).pass_stores, 1, "stores after a store of the pass before");
-  });
+  };
+  run_ordered(c, scene_resume_untouched(c.random), judge);
 }
 
 void test_order_pass_sizes(Context& c) {
-  run_ordered(c, scene_pass_sizes(c.random), [](const SceneRun&, const LineOrder& order) {
+  const OrderJudge judge = [](const SceneRun&, const LineOrder& order, const ResolveTraffic&) {
     expect_case(order.cases(1).pass_loads, 1, "loads after a store of the pass before");
-  });
+  };
+  run_ordered(c, scene_pass_sizes(c.random), judge);
 }
 
 // The slow write path keeps the 512 sample lines of each stored tile in flight for longer
 void test_order_resume_msaa(Context& c) {
   c.config.axi.write_stall_period = 3000;
   c.config.axi.write_stall = 400 + c.random.below(800);
-  run_ordered(c, scene_resume_msaa(c.random), [](const SceneRun& run, const LineOrder& order) {
+  const OrderJudge judge = [](const SceneRun& run, const LineOrder& order, const ResolveTraffic&) {
     expect_counter(run, dm::CNT_PARTIAL, 1, "partial renders");
     expect_case(order.cases(0).streamed_reads, 0, "streamed resolve reads after a store");
     if (order.cases(0).resumed_loads.steps == 0) {
       Errors::report("the scene does not reach its case: no tile of the second job loads");
     }
     expect_case(order.cases(1).pass_loads, 1, "loads after a store of the pass before");
-  });
+  };
+  run_ordered(c, scene_resume_msaa(c.random), judge);
+}
+
+// Most tiles whose stores had writes without a B response at one time
+unsigned peak_storing_tiles(const ResolveTraffic& traffic) {
+  std::vector<std::tuple<uint64_t, int, uint64_t>> events;
+  for (const ResolveTraffic::Line& line : traffic.stores()) {
+    if (line.tile == kNever || line.done == kNever) continue;
+    events.emplace_back(line.issued, 1, line.tile);
+    events.emplace_back(line.done, -1, line.tile);
+  }
+  std::sort(events.begin(), events.end());
+  std::map<uint64_t, int> writes;
+  unsigned storing = 0, peak = 0;
+  for (const auto& event : events) {
+    int& count = writes[std::get<2>(event)];
+    if (count == 0) storing++;
+    count += std::get<1>(event);
+    if (count == 0) storing--;
+    peak = std::max(peak, storing);
+  }
+  return peak;
+}
+
+// More tiles with store writes in flight than the resolve unit holds commands, so that what keeps
+// the earlier jobs' stores is filled by stores alone. The slow write path keeps the one-line
+// stores of the 512x1 pass waiting for their responses.
+constexpr unsigned kHeldCommands = 8;
+
+void test_order_small_tiles(Context& c) {
+  c.config.axi.write_stall_period = 4000;
+  c.config.axi.write_stall = 1500 + c.random.below(1000);
+  const AxiConfig& axi = c.config.axi;
+  const OrderJudge judge = [&axi](const SceneRun& run, const LineOrder& order,
+                                  const ResolveTraffic& traffic) {
+    expect_counter(run, dm::CNT_PARTIAL, 2, "partial renders");
+    expect_case(order.cases(0).resumed_loads, 0, "loads after a store of the pass");
+    const unsigned peak = peak_storing_tiles(traffic);
+    Errors::note("order small tiles: W and B stall for %u of every %u cycles; at most %u tiles "
+                 "had store writes without a response at one time",
+                 axi.write_stall, axi.write_stall_period, peak);
+    if (peak <= kHeldCommands) {
+      Errors::report("the scene does not reach its case: at most %u tiles had writes in flight "
+                     "at one time, more than %u were planned",
+                     peak, kHeldCommands);
+    }
+  };
+  run_ordered(c, scene_resume_small_tiles(c.random), judge);
 }
 
 // Random runs
@@ -2669,6 +2722,7 @@ int main(int argc, char** argv) {
       {"order_untouched", test_order_untouched},
       {"order_pass_sizes", test_order_pass_sizes},
       {"order_resume_msaa", test_order_resume_msaa},
+      {"order_small_tiles", test_order_small_tiles},
       {"tile_targets", test_tile_targets},
       {"handoff", test_handoff},
       {"long_random", [](Context& c) { test_random(c, 2, 12); }},

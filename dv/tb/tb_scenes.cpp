@@ -1278,4 +1278,31 @@ TestScene scene_resume_msaa(Random& random) {
   return fit_rings(random, build, {second_job_in_first_column, nullptr});
 }
 
+TestScene scene_resume_small_tiles(Random& random) {
+  auto build = [](Random& r, const std::vector<uint32_t>& extra) {
+    TestScene t;
+    t.scene.name = "resume_small_tiles";
+    t.scene.memory = dm::Memory(r.next() | 1);
+    dm::SceneBuilder b(t.scene);
+    // One pixel row, so that every tile stores a single line
+    const uint32_t w = 512, h = 1;
+    dm::PassState pass = rgba8_pass(r, 0, w, h);
+    pass.tile_size = dm::TILE_16X16;
+    pass.partial_irq_en = true;
+    size_ring(pass, extra[0]);
+    b.pass_begin(pass);
+    for (uint16_t d = 0; d < 6; d++) blended_rect(r, b, pass, uint16_t(d + 1), 0, 0, w, h);
+    b.pass_end();
+    return t;
+  };
+  auto three_whole_jobs = [](const dm::PassResult& pass) {
+    if (pass.jobs.size() != 3) return false;
+    for (const dm::JobLists& job : pass.jobs) {
+      if (!lists_every_bin(job)) return false;
+    }
+    return true;
+  };
+  return fit_rings(random, build, {three_whole_jobs});
+}
+
 }  // namespace tb

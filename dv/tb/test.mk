@@ -88,11 +88,13 @@ $(eval $(call top_test,reset_load,1 2))
 
 # Loads and stores of every line at job and pass boundaries, in job order: resumed one-tile and
 # two-tile passes, resumed tiles stored without a load, a pass reading what a pass of another
-# tile size stored, and resumed 4x tiles resolved by streaming
+# tile size stored, resumed 4x tiles resolved by streaming, and resumed 16x16 tiles of one line
+# each with many stores in flight behind a slow write path
 $(eval $(call top_test,order_resume_small,1 2))
 $(eval $(call top_test,order_untouched,1 2))
 $(eval $(call top_test,order_pass_sizes,1 2))
 $(eval $(call top_test,order_resume_msaa,1 2))
+$(eval $(call top_test,order_small_tiles,1 2))
 
 # Long runs, declared only with LONG=yes because make test runs every declared test: a 3840x2160
 # pass, partial renders at 4x and the long random scenes, one set with back-pressure and the
