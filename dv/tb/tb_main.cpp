@@ -2404,7 +2404,8 @@ void test_order_pass_sizes(Context& c) {
   run_ordered(c, scene_pass_sizes(c.random), judge);
 }
 
-// The slow write path keeps the 512 sample lines of each stored tile in flight for longer
+// The slow write path keeps the 512 sample lines of each stored tile in flight for longer. The
+// scene runs with an RGBA8 and then an RGBA16F target, whose resolved lines take longer.
 void test_order_resume_msaa(Context& c) {
   c.config.axi.write_stall_period = 3000;
   c.config.axi.write_stall = 400 + c.random.below(800);
@@ -2416,7 +2417,10 @@ void test_order_resume_msaa(Context& c) {
     }
     expect_case(order.cases(1).pass_loads, 1, "loads after a store of the pass before");
   };
-  run_ordered(c, scene_resume_msaa(c.random), judge);
+  for (const uint8_t format : {dm::FMT_RGBA8, dm::FMT_RGBA16F}) {
+    run_ordered(c, scene_resume_msaa(c.random, format), judge);
+    if (Errors::count()) break;
+  }
 }
 
 // Most tiles whose stores had writes without a B response at one time

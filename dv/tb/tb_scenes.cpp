@@ -1236,8 +1236,8 @@ TestScene scene_pass_sizes(Random& random) {
   return t;
 }
 
-TestScene scene_resume_msaa(Random& random) {
-  auto build = [](Random& r, const std::vector<uint32_t>& extra) {
+TestScene scene_resume_msaa(Random& random, uint8_t format) {
+  auto build = [format](Random& r, const std::vector<uint32_t>& extra) {
     TestScene t;
     t.scene.name = "resume_msaa";
     t.scene.memory = dm::Memory(r.next() | 1);
@@ -1245,7 +1245,13 @@ TestScene scene_resume_msaa(Random& random) {
     const uint32_t w = 128, h = 64;
     dm::PassState pass = rgba8_pass(r, 0, w, h);
     pass.msaa4 = true;
-    pass.target[0].ms_base = pass.target[0].base + 0x01000000ull;
+    dm::TargetConfig& target = pass.target[0];
+    target.ms_base = target.base + 0x01000000ull;
+    if (format == dm::FMT_RGBA16F) {
+      target.format = format;
+      target.pitch = align64(uint64_t(w) * dm::format_bytes(format));
+      target.clear_color = r.next();
+    }
     add_depth(pass, 0);
     pass.depth.store_op = dm::DEPTH_STORE_DISCARD;
     pass.partial_irq_en = true;
@@ -1259,7 +1265,9 @@ TestScene scene_resume_msaa(Random& random) {
     // Single-sample 16x16 tiles loading the resolved target that the streamed tiles wrote last
     dm::PassState next = rgba8_pass(r, 1, w, h);
     next.tile_size = dm::TILE_16X16;
-    next.target[0].base = pass.target[0].base;
+    next.target[0].format = target.format;
+    next.target[0].base = target.base;
+    next.target[0].pitch = target.pitch;
     next.target[0].load_op = dm::LOAD_LOAD;
     add_depth(next, 1);
     b.pass_begin(next);

@@ -102,8 +102,8 @@ TestScene scene_resume_untouched(Random& random);
 TestScene scene_pass_sizes(Random& random);
 // A 4x pass in two jobs, the second drawing into one tile column only, so that the other touched
 // tiles are resolved by streaming the samples that the first job stored, then a single-sample
-// pass of 16x16 tiles that loads the resolved target
-TestScene scene_resume_msaa(Random& random);
+// pass of 16x16 tiles that loads the resolved target, in RGBA8 or RGBA16F
+TestScene scene_resume_msaa(Random& random, uint8_t format);
 // A 512x1 pass of 16x16 tiles with one RGBA8 target in three jobs, each drawing blended layers
 // over the whole pass, so that many one-line stores are in flight at each resume
 TestScene scene_resume_small_tiles(Random& random);
