@@ -2405,7 +2405,7 @@ void test_order_pass_sizes(Context& c) {
 }
 
 // The slow write path keeps the 512 sample lines of each stored tile in flight for longer. The
-// scene runs with an RGBA8 and then an RGBA16F target, whose resolved lines take longer.
+// scene runs with an RGBA8 and then an RGBA16F target.
 void test_order_resume_msaa(Context& c) {
   c.config.axi.write_stall_period = 3000;
   c.config.axi.write_stall = 400 + c.random.below(800);

@@ -1183,7 +1183,7 @@ TestScene scene_resume_untouched(Random& random) {
     for (unsigned d = 0; d < 2; d++) blended_rect(r, b, first, id++, 0, 0, w, h);
     b.pass_end();
 
-    // The Morton order reaches bin (0,1), which the serpentine order stores last, third
+    // Bin (0,1), stored last in the serpentine order, comes third in the Morton order
     dm::PassState second = rgba8_pass(r, 0, w, h);
     second.ring_base = kRingBase + kRingStride;
     second.tile_size = dm::TILE_32X16;
