@@ -39,6 +39,12 @@ cycles of its address, its last data beat and its response. The group port gives
 buffer and its first and last group. Their reach checks are built from these records alone,
 so they look at nothing inside the block.
 
+The order scenes work out, from the model's lists of each job and the decision tables of the
+specification, which jobs load and store every line of every surface, in job order. The reads
+and writes seen at the ports must match those counts line by line. Each must be requested after
+the B response of the line's store by an earlier job, and a store after its own job's load of
+the line has landed.
+
 Reference model
 ---------------
 
@@ -293,6 +299,29 @@ surfaces of valid passes, and list writes only their rings.
      - Reset together in the loaded ``load_gap`` scene, once with load reads in flight and once
        with load lines landed behind a stalled store, each followed by a whole loaded frame
        checked against the model and against memory before it
+   * - ``order_resume_small``
+     - A one-tile and a two-tile pass, each rendered in three jobs of blended, depth-tested
+       layers, with memory at 190 cycles and 70% ready. It fails unless each pass has a resumed
+       load that follows a store of its line whose B response came after the resumed job's
+       first header line had landed
+   * - ``order_untouched``
+     - A 128x64 serpentine pass in three jobs whose second job also draws into tiles the first
+       did not, so those tiles are stored without a load, followed by a 32x16 Morton pass that
+       clears and stores the same surfaces without loading them. It fails unless the resumed
+       jobs store lines no earlier job stored and the second pass stores lines while the first
+       pass's store of them is in flight
+   * - ``order_pass_sizes``
+     - A 32x32 serpentine pass drawing mostly into its last bins, then a 16x16 row-major pass
+       that loads those bins. It fails unless the second pass loads a line while the first
+       pass's store of it is in flight
+   * - ``order_resume_msaa``
+     - A 4x pass in two jobs, the second drawing in one tile column, so the other touched tiles
+       are resolved by streaming, followed by a 1x 16x16 pass loading the resolved target behind
+       a slow write path, with an RGBA8 and then an RGBA16F target. It fails unless streamed
+       reads and next-pass loads meet stores in flight
+   * - ``order_small_tiles``
+     - A 512x1 pass of 16x16 tiles of one line each, in three jobs behind a slow write path. It
+       fails unless more than eight tiles have writes in flight at one time
    * - ``long_random``, ``long_backpressure``, ``long_reorder``
      - Long random runs, declared only with ``LONG=yes``
 
@@ -374,6 +403,9 @@ Corner cases
    * - A job loading lines that the job before it stored
      - ``top_load_job_boundary`` (fails unless a line is loaded after its store, and on any load
        requested before the B response of a store issued before the line's own)
+   * - A job or pass loading or rewriting lines whose store is in flight
+     - every ``top_order_*`` test (fails on any line read or written out of job order, and
+       unless its case is reached)
    * - Tile sizes changing in one buffer with loads
      - ``top_load_sizes`` (fails unless a loaded tile follows a larger and another a smaller
        tile in its buffer)

@@ -175,17 +175,17 @@ given:
 | dm_cmd | +647 ps | 20 k | 4e44dd5 |
 | dm_pa | +270 ps | 247 k | 090b26e |
 | dm_setup | +216 ps | 320 k | 73fb2ca |
-| dm_binner | +591 ps | 46 k | 14ed45a |
+| dm_binner | +863 ps | 46 k | 05edbc5 |
 | dm_list_writer | +61 ps (-661 ps at b6c1789) | 126 k | 5aef16a |
 | dm_tile_sched | +392 ps | 22 k | 4e44dd5 |
 | dm_tile_fetch | +149 ps (-81 ps at b6c1789) | 105 k | 73fb2ca |
-| dm_raster | +45 ps | 149 k | 08503c6 |
+| dm_raster | +572 ps | 142 k | 5dd0f46 |
 | dm_depth | +133 ps | 272 k | d3a2bdf |
 | dm_interp | +92 ps | 525 k | 08503c6 |
 | dm_scoreboard | +84 ps | 114 k | 32ea1d7 |
 | dm_tile_buffer | +877 ps | not recorded | 88cb44c |
 | dm_blend | +171 ps | 968 k | 090b26e |
-| dm_resolve | -159 ps (-314 ps at b6c1789) | 288 k | 73fb2ca |
+| dm_resolve | +163 ps (-159 ps at 73fb2ca) | 287 k | 0c1cdf2 |
 | dm_mem_switch | +1211 ps | 86 k | 73fb2ca |
 | dm_regs | +1242 ps | 3 k | 73fb2ca |
 
