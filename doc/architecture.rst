@@ -111,8 +111,8 @@ the same buffer is still being rendered. The command then waits in a four-entry 
 prepare stage hands it the buffer, as before, once the buffer has been freed.
 
 The load stage starts a tile's walk once the walk before it has ended, the previous tile of its
-buffer has been handed the buffer and every store of the earlier jobs has been acknowledged.
-The second condition keeps at most two tiles per buffer with lines in the unit, the one that
+buffer has been handed the buffer and no store of an earlier job that the tile must follow is
+waiting for a write response (see the order table below). The second condition keeps at most two tiles per buffer with lines in the unit, the one that
 owns the buffer and the next one. Every line carries a generation bit of its buffer, which is
 flipped for each tile handed the buffer, so a line is scattered only once its own tile owns the
 buffer. Each buffer keeps a count of outstanding lines per block and generation, and a block is
@@ -130,7 +130,44 @@ Three hazards need care. A load must not write a block that the previous tile of
 buffer still renders or that the store has not read out, which the generation bit and the
 prepared check rule out. A block must not be reported ready while a line for it is in flight,
 which the per-block counts rule out, since the count is raised when the line is walked. The
-tiles of a resumed partial render read what the job before stored, which the job rule covers.
+tiles of a resumed partial render must read what the job before stored, which the order table
+covers.
+
+Loads and stores of different jobs are ordered by tile within a pass. A job that continues a
+pass (``first_of_pass`` clear) has the surfaces and the tile grid of the job before it, and
+tiles share no line, so a load or store of tile T only has to wait while a store of T by an
+earlier job still has a write without its response. The first job of a new pass keeps the job
+rule and waits until every store of the earlier jobs has been acknowledged. After a partial
+render the resumed job starts again at the first tile of the pass, while the writes still in
+flight belong to the last tiles, so its first load goes out at once rather than about 500
+clocks later.
+
+The resolve unit keeps these stores in an order table of 16 flop entries, one per command from
+the clock the command is taken until every write of its store has been acknowledged. An entry
+holds the tile coordinates, a two-bit job number and, once the store has pushed the tile's last
+line into the reader's write queue, the number of writes pushed by then. The queue issues writes
+in push order with consecutive tags, so we keep one bit per tag for its response and a pointer
+that steps over the acknowledged tags in issue order. The oldest entry retires once the pointer
+has reached its count, and the entry of a job's last command raises ``job_stored_o`` as it
+retires. A load is checked against the table when its walk would start, and a store, an empty
+tile's clear lines and its streamed resolve when the store stage takes the command. The command
+waits while an entry of the job before its own has the same tile, or, in the first job of a
+pass, while that job has any entry left. Only the previous job needs comparing, because a job
+is taken only after the job two before it has been stored.
+
+The table is sized for the commands the unit holds and the tiles whose writes are in flight.
+The unit holds eight commands (two in the input queue, four waiting for their buffer and two in
+the store queue). A write is answered about 200 clocks after it is issued, and the smallest
+common store, a 16x16 RGBA8 tile at 1x, takes 32 clocks at 32 B/clk, so about seven tiles have
+writes in flight. When the table is full the unit takes no further command until the oldest
+entry retires, so no entry is lost and only later walks wait.
+
+A tile's lines are known to be in the write queue when the reader has completed as many stored
+lines as were walked up to the tile's last pair, the count that also releases the pair's blocks.
+This holds because the reader writes the stored lines of a partial render in the order they were
+walked, and a continuing job only ever waits for a partial render. Clear lines enter the queue
+as they are taken, and an empty tile is done only once the reader is idle, so their writes are
+counted as well.
 
 The store and the next tile of its buffer share that buffer's bank RAMs. While the next tile
 renders over the store's tail, its depth tests and blends win the ports, so the store reader and

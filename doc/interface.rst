@@ -265,8 +265,13 @@ List writes and back-end reads of one job        The back end reads a job only a
                                                  of that job has been acknowledged on B
 Ring reuse after a partial render                The ring is rewritten only after every read of
                                                  the partial job has returned its data
-Tile load and a store of an earlier job          The load is issued only after every store of
-                                                 the earlier jobs has been acknowledged
+A load or store of the first job of a pass and  The load or store is issued only after every
+a store of an earlier job                        store of the earlier jobs has been
+                                                 acknowledged
+A load or store and the store of the same tile   The load or store is issued only after every
+by an earlier job of the same pass               write of the earlier store has been
+                                                 acknowledged. Loads and stores of other tiles
+                                                 do not wait for it
 Tile load and stores of earlier tiles of the     No order. The load may be issued before them,
 same job                                         because tiles share no line
 Two stores to one line                           The later store is issued only after the earlier
