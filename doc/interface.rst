@@ -265,7 +265,7 @@ List writes and back-end reads of one job        The back end reads a job only a
                                                  of that job has been acknowledged on B
 Ring reuse after a partial render                The ring is rewritten only after every read of
                                                  the partial job has returned its data
-A load or store of the first job of a pass and  The load or store is issued only after every
+A load or store of the first job of a pass and   The load or store is issued only after every
 a store of an earlier job                        store of the earlier jobs has been
                                                  acknowledged
 A load or store and the store of the same tile   The load or store is issued only after every
