@@ -7,9 +7,10 @@
 // group and stores each pair of blocks once both have drained. A tile of the stored tile's size
 // takes its buffer while the previous tile's store still reads it: its clear marks each block
 // once the store has read the block out, its load lands there after that, and the rasterizer
-// holds the groups of blocks that are not ready. A job's loads and stores start only after every
-// store of the earlier jobs has been acknowledged, and a job is reported stored once its last
-// command is done and its writes are acknowledged.
+// holds the groups of blocks that are not ready. Loads and stores of a job that continues a pass
+// wait only for the earlier job's stores of their own tile, and those of a job that starts a pass
+// for every store of the earlier jobs. The order table keeps each command until its writes are
+// acknowledged and reports a job stored as the job's last command leaves it.
 
 `include "dm_assert.svh"
 
@@ -81,6 +82,8 @@ module dm_resolve
   logic front_valid;
   logic front_pop;
   tile_cmd_t front;
+  logic cmd_room;
+  logic order_room;
 
   // Fill level is not needed
   /* verilator lint_off UNUSEDSIGNAL */
@@ -94,8 +97,8 @@ module dm_resolve
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (tcmd_valid_i),
-      .in_ready_o (tcmd_ready_o),
+      .in_valid_i (tcmd_valid_i && order_room),
+      .in_ready_o (cmd_room),
       .in_data_i  (tcmd_i),
       .out_valid_o(front_valid),
       .out_ready_i(front_pop),
@@ -103,12 +106,14 @@ module dm_resolve
       .count_o    (cmd_count)
   );
 
+  assign tcmd_ready_o = cmd_room && order_room;
+
   // Load stage. A tile's walk starts once the walk before it has ended, the previous tile of its
-  // buffer has been handed the buffer and the earlier jobs' stores are acknowledged. Every render
+  // buffer has been handed the buffer and the order table holds no store it must follow. Every render
   // takes the next generation bit of its buffer, so that the lines of the tile walked ahead are
   // told apart from those of the tile that owns the buffer.
-  logic [SeqW-1:0] stored_seq;
   logic [SeqW-1:0] front_seq_q;
+  logic front_wait;
   pass_state_t front_pass;
   logic front_render;
   logic front_loads;
@@ -132,7 +137,7 @@ module dm_resolve
   assign front_loads = front_render && (load_slots(front, front_pass) != '0);
   assign front_go = front_valid && prep_room
       && (!front_render || !waiting_q[front.tile.buffer])
-      && (!front_loads || (load_walked && !walk_start_q && front_seq_q == stored_seq));
+      && (!front_loads || (load_walked && !walk_start_q && !front_wait));
   assign front_pop = front_go;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -394,6 +399,11 @@ module dm_resolve
   logic reader_idle;
   logic line_done;
   logic writes_done;
+  tile_key_t store_head_key;
+  logic store_head_slot;
+  logic [SeqW-1:0] store_head_seq;
+  logic store_wait;
+  logic store_done;
 
   dm_resolve_store #(
       .SEQ_W(SeqW)
@@ -409,9 +419,11 @@ module dm_resolve
       .block_ready_i      (block_ready_o),
       .tile_issued_clear_o(tile_issued_clear_o),
       .buffer_free_o      (buffer_free_o),
-      .job_stored_o       (job_stored_o),
-      .job_stored_slot_o  (job_stored_slot_o),
-      .stored_seq_o       (stored_seq),
+      .head_key_o         (store_head_key),
+      .head_slot_o        (store_head_slot),
+      .head_seq_o         (store_head_seq),
+      .head_wait_i        (store_wait),
+      .done_o             (store_done),
       .line_valid_o       (store_line_valid),
       .line_ready_i       (store_line_ready),
       .line_o             (store_line),
@@ -419,7 +431,6 @@ module dm_resolve
       .pass_o             (store_pass),
       .reader_idle_i      (reader_idle),
       .line_done_i        (line_done),
-      .writes_done_i      (writes_done),
       .held_o             (held),
       .held_size_o        (held_size),
       .busy_o             (store_busy)
@@ -503,9 +514,57 @@ module dm_resolve
       .half_busy_i   (half_stream_busy)
   );
 
+  // Order of loads and stores across jobs. A write enters the reader's queue as a completed
+  // stored line, as a clear line in the clock it is taken, or as a streamed resolve.
+  logic write_push;
+  logic order_busy;
+  tile_key_t [1:0] query_key;
+  logic [1:0][SeqW-1:0] query_seq;
+  logic [1:0] query_first;
+  logic [1:0] query_wait;
+
+  assign write_push = line_done
+      || (store_line_valid && store_line_ready && store_line.kind == LINE_CLEAR)
+      || (stream_write_valid && stream_write_ready);
+
+  assign query_key[0] = '{tx: front.tile.tx, ty: front.tile.ty};
+  assign query_seq[0] = front_seq_q;
+  assign query_first[0] = job_table_i[front.tile.job_slot].first_of_pass;
+  assign query_key[1] = store_head_key;
+  assign query_seq[1] = store_head_seq;
+  assign query_first[1] = job_table_i[store_head_slot].first_of_pass;
+  assign front_wait = query_wait[0];
+  assign store_wait = query_wait[1];
+
+  dm_resolve_order #(
+      .SEQ_W  (SeqW),
+      .QUERIES(2)
+  ) u_order (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .alloc_i          (tcmd_valid_i && tcmd_ready_o),
+      .alloc_key_i      ('{tx: tcmd_i.tile.tx, ty: tcmd_i.tile.ty}),
+      .alloc_slot_i     (tcmd_i.tile.job_slot),
+      .alloc_last_i     (tcmd_i.tile.last_of_job),
+      .room_o           (order_room),
+      .query_key_i      (query_key),
+      .query_seq_i      (query_seq),
+      .query_first_i    (query_first),
+      .query_wait_o     (query_wait),
+      .done_i           (store_done),
+      .push_i           (write_push),
+      .issue_i          (wr_req_valid_o && wr_req_ready_i),
+      .issue_tag_i      (wr_req_o.tag),
+      .ack_i            (wr_rsp_valid_i),
+      .ack_tag_i        (wr_rsp_i.tag),
+      .job_stored_o     (job_stored_o),
+      .job_stored_slot_o(job_stored_slot_o),
+      .busy_o           (order_busy)
+  );
+
   assign busy_o = front_valid || prep_valid || walk_start_q || (prep_q != PREP_IDLE) || store_busy
       || !load_idle || !reader_idle
-      || !writes_done || (want_q != '0) || clear_mark_valid_o || (load_owed != '0);
+      || !writes_done || (want_q != '0) || clear_mark_valid_o || (load_owed != '0) || order_busy;
 
   // Checks
   `DM_ASSERT_NEVER(a_clear_and_mark, clear_set_valid_o && clear_mark_valid_o)
@@ -519,6 +578,9 @@ module dm_resolve
     `DM_ASSERT_IMPL(a_hand_waiting, prep_go && cmd.tile.buffer == 1'(b), waiting_q[b])
   end
   `DM_ASSERT_KNOWN(a_ctrl_known, {tcmd_valid_i, rd_rsp_valid_i, wr_rsp_valid_i})
+  `DM_ASSERT_NEVER(a_one_push, line_done
+                   && ((store_line_valid && store_line_ready && store_line.kind == LINE_CLEAR)
+                       || (stream_write_valid && stream_write_ready)))
   `DM_ASSERT_NEVER(
       a_layers_fit_tile,
       prep_q == PREP_IDLE && prep_valid && cmd.kind == TCMD_RENDER && cmd.tile.msaa4 && layers_used(

@@ -311,4 +311,14 @@ package dm_resolve_pkg;
 
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Order table: commands whose stores are not all acknowledged, and the write counts it keeps
+  localparam int unsigned ORDER_ENTRIES = 16;
+  localparam int unsigned ORDER_W = $clog2(ORDER_ENTRIES);
+  localparam int unsigned WRITE_COUNT_W = MEM_TAG_W + 2;
+
+  typedef struct packed {
+    logic [TILE_COORD_W-1:0] tx;
+    logic [TILE_COORD_W-1:0] ty;
+  } tile_key_t;
+
 endpackage

@@ -2,8 +2,8 @@
 // and walks its block pairs in the order they drain, or walks the clear and streamed resolve
 // lines of an empty tile. The buffer is handed on as soon as every block has drained, and each
 // pair is reported read out once the reader has completed every line walked for it, so the next
-// tile of the buffer can use the pair's blocks. A job is reported stored when its last command is
-// done and every write of it is acknowledged.
+// tile of the buffer can use the pair's blocks. A command is reported done once every line of it
+// is in the reader's write queue, and the order table takes it from there.
 
 `include "dm_assert.svh"
 
@@ -28,9 +28,13 @@ module dm_resolve_store
     input  logic      [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_ready_i,
     output logic      [NUM_TILE_BUFFERS-1:0]                          tile_issued_clear_o,
     output logic      [NUM_TILE_BUFFERS-1:0]                          buffer_free_o,
-    output logic                                                      job_stored_o,
-    output logic                                                      job_stored_slot_o,
-    output logic      [           SEQ_W-1:0]                          stored_seq_o,
+
+    // Order of the command at the head: its job number, whether it must wait, and done commands
+    output tile_key_t             head_key_o,
+    output logic                  head_slot_o,
+    output logic      [SEQ_W-1:0] head_seq_o,
+    input  logic                  head_wait_i,
+    output logic                  done_o,
 
     // Lines to the reader
     output logic        line_valid_o,
@@ -40,7 +44,6 @@ module dm_resolve_store
     output pass_state_t pass_o,
     input  logic        reader_idle_i,
     input  logic        line_done_i,
-    input  logic        writes_done_i,
 
     // Blocks that still hold a stored tile's data, and that tile's size
     output logic       [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] held_o,
@@ -52,7 +55,7 @@ module dm_resolve_store
   logic store_valid;
   logic store_pop;
   tile_cmd_t store_cmd;
-  logic [SEQ_W-1:0] stored_seq_q;
+  logic [SEQ_W-1:0] head_seq_q;
 
   // Fill level is not needed
   /* verilator lint_off UNUSEDSIGNAL */
@@ -82,7 +85,7 @@ module dm_resolve_store
     STORE_DRAIN,
     STORE_EMPTY,
     STORE_STREAM,
-    STORE_JOB
+    STORE_DONE
   } store_e;
 
   localparam int unsigned Pairs = BLOCKS_PER_TILE_MAX / 2;
@@ -186,6 +189,7 @@ module dm_resolve_store
     logic buffer;
     logic [PairW-1:0] pair;
     logic [CountW-1:0] lines;
+    logic last;
   } release_t;
 
   logic walkless;
@@ -197,9 +201,10 @@ module dm_resolve_store
   release_t release_in;
   release_t release_head;
   logic store_walk_q;
+  logic walk_last_q;
+  logic final_pair;
   logic [PairW-1:0] walk_pair_q;
   logic walk_buffer_q;
-  logic reads_done;
   logic [CountW-1:0] emitted_q;
   logic [CountW-1:0] emitted_next;
   logic [CountW-1:0] completed_q;
@@ -213,9 +218,13 @@ module dm_resolve_store
     assign tile_blocks[k] = tile_pairs[k/2];
   end
 
+  // A pair without lines waits for the walker to stop, so that its release never meets the last
+  // release of the previous tile's walk
   assign walk_ready = !store_lines_busy || last_step;
   assign walkless = (store_slots == '0);
-  assign pair_go = (store_q == STORE_PAIRS) && pair_any && (walkless || walk_ready);
+  assign pair_go = (store_q == STORE_PAIRS) && pair_any
+      && (walkless ? !store_lines_busy : walk_ready);
+  assign final_pair = (pending_q == (Pairs'(1) << pair));
   assign drained_now = (block_busy_i[store_cmd.tile.buffer] & tile_blocks) == '0;
 
   logic empty_cleared;
@@ -223,7 +232,7 @@ module dm_resolve_store
   // An empty tile's clear walk waits for the walker like a pair does
   logic empty_go;
   assign empty_go = (store_q == STORE_IDLE) && store_valid && (store_cmd.kind != TCMD_RENDER)
-      && walk_ready;
+      && walk_ready && !head_wait_i;
   assign store_start = (pair_go && !walkless) || empty_go || (empty_cleared && store_slots != '0);
 
   // Lines walked for pairs and lines the reader has completed. Lines complete in walk order as
@@ -234,6 +243,7 @@ module dm_resolve_store
   assign release_in.buffer = (pair_go && walkless) ? store_cmd.tile.buffer : walk_buffer_q;
   assign release_in.pair = (pair_go && walkless) ? pair : walk_pair_q;
   assign release_in.lines = emitted_next;
+  assign release_in.last = (pair_go && walkless) ? final_pair : walk_last_q;
   assign completed_lag = completed_q - release_head.lines;
   assign release_pop = release_valid && !completed_lag[CountW-1];
 
@@ -260,6 +270,7 @@ module dm_resolve_store
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       store_walk_q <= 1'b0;
+      walk_last_q <= 1'b0;
       walk_pair_q <= '0;
       walk_buffer_q <= 1'b0;
       emitted_q <= '0;
@@ -269,6 +280,7 @@ module dm_resolve_store
       completed_q <= completed_q + CountW'(line_done_i);
       if (store_start) begin
         store_walk_q <= (store_q == STORE_PAIRS);
+        walk_last_q <= final_pair;
         walk_pair_q <= pair;
         walk_buffer_q <= store_cmd.tile.buffer;
       end
@@ -282,15 +294,13 @@ module dm_resolve_store
       drained_q <= 1'b0;
       held_q <= '0;
       held_size_q <= '{default: TILE_32X32};
-      stored_seq_q <= '0;
+      head_seq_q <= '0;
       tile_issued_clear_o <= '0;
       buffer_free_o <= '0;
-      job_stored_o <= 1'b0;
-      job_stored_slot_o <= 1'b0;
     end else begin
       tile_issued_clear_o <= '0;
       buffer_free_o <= '0;
-      job_stored_o <= 1'b0;
+      if (store_pop && store_cmd.tile.last_of_job) head_seq_q <= head_seq_q + 1'b1;
 
       // The buffer goes to its next tile once every block has drained
       if ((store_q == STORE_PAIRS || store_q == STORE_DRAIN) && !drained_q && drained_now) begin
@@ -309,13 +319,14 @@ module dm_resolve_store
         // previous tile is read out and this tile's clear has marked every block it owed. A mark
         // waits a clock when a clear or the other buffer's mark takes its slot, and a store taken
         // meanwhile would set the held bits again and hold the mark back behind its own read-out.
+        // A command also waits while the order table holds a store that it must follow.
         STORE_IDLE, STORE_ISSUED: begin
           if (empty_go) begin
             store_q <= STORE_EMPTY;
           end else if (store_valid && store_cmd.kind != TCMD_RENDER) begin
             store_q <= STORE_IDLE;
           end else if (store_valid && tile_issued_i[store_cmd.tile.buffer]
-                       && block_ready_i[store_cmd.tile.buffer] == '1) begin
+                       && block_ready_i[store_cmd.tile.buffer] == '1 && !head_wait_i) begin
             pending_q <= tile_pairs;
             drained_q <= 1'b0;
             held_q[store_cmd.tile.buffer] <= tile_blocks;
@@ -328,39 +339,34 @@ module dm_resolve_store
         STORE_PAIRS: begin
           if (pair_go) begin
             pending_q[pair] <= 1'b0;
-            if (pending_q == (Pairs'(1) << pair)) store_q <= STORE_DRAIN;
+            if (final_pair) store_q <= STORE_DRAIN;
           end
         end
-        // The next tile may start its walks while the reader still holds lines of this one,
-        // but a job is reported stored only once every line has been read and written
+        // The next tile may start its walks while the reader still holds lines of this one
         STORE_DRAIN: begin
-          if (drained_q) store_q <= store_cmd.tile.last_of_job ? STORE_JOB : STORE_IDLE;
+          if (drained_q) store_q <= STORE_IDLE;
         end
         STORE_EMPTY: begin
-          if (empty_cleared) store_q <= (store_slots != '0) ? STORE_STREAM : STORE_JOB;
+          if (empty_cleared) store_q <= (store_slots != '0) ? STORE_STREAM : STORE_DONE;
         end
         STORE_STREAM: begin
-          if (!store_lines_busy && reader_idle_i) store_q <= STORE_JOB;
+          if (!store_lines_busy && reader_idle_i) store_q <= STORE_DONE;
         end
-        STORE_JOB: begin
-          if (!store_cmd.tile.last_of_job) begin
-            store_q <= STORE_IDLE;
-          end else if (reads_done && writes_done_i) begin
-            job_stored_o <= 1'b1;
-            job_stored_slot_o <= store_cmd.tile.job_slot;
-            stored_seq_q <= stored_seq_q + 1'b1;
-            store_q <= STORE_IDLE;
-          end
+        STORE_DONE: begin
+          if (!release_valid) store_q <= STORE_IDLE;
         end
         default: store_q <= STORE_IDLE;
       endcase
     end
   end
 
-  assign reads_done = !release_valid && !store_lines_busy;
-  assign store_pop = ((store_q == STORE_JOB)
-                      && (!store_cmd.tile.last_of_job || (reads_done && writes_done_i)))
-      || ((store_q == STORE_DRAIN) && drained_q && !store_cmd.tile.last_of_job);
+  // A rendered tile is done when the release of its last pair finds every line of the tile
+  // completed, which in a partial render's store order means written into the queue. An empty
+  // tile is done once the reader is idle and the releases before it have gone, so that commands
+  // are done in order.
+  assign store_pop = ((store_q == STORE_DONE) && !release_valid)
+      || ((store_q == STORE_DRAIN) && drained_q);
+  assign done_o = (release_pop && release_head.last) || ((store_q == STORE_DONE) && !release_valid);
 
   // The store counts its lines by pair and needs no copy of the emitted line
   /* verilator lint_off UNUSEDSIGNAL */
@@ -388,7 +394,9 @@ module dm_resolve_store
       .busy_o      (store_lines_busy)
   );
 
-  assign stored_seq_o = stored_seq_q;
+  assign head_key_o = '{tx: store_cmd.tile.tx, ty: store_cmd.tile.ty};
+  assign head_slot_o = store_cmd.tile.job_slot;
+  assign head_seq_o = head_seq_q;
   assign lines_busy_o = store_lines_busy;
   assign pass_o = store_pass;
   assign held_o = held_q;
@@ -402,5 +410,6 @@ module dm_resolve_store
   `DM_ASSERT_IMPL(a_pair_held, pair_go, held_q[store_cmd.tile.buffer][2*pair])
   `DM_ASSERT_NEVER(a_completed_ahead, line_done_i && completed_q == emitted_q)
   `DM_ASSERT_NEVER(a_pairs_outside_tile, (pending_q & ~tile_pairs) != '0)
+  `DM_ASSERT_NEVER(a_release_twice, (last_step && store_walk_q) && (pair_go && walkless))
 
 endmodule

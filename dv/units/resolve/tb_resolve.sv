@@ -920,6 +920,7 @@ module tb_resolve;
       end
       job_table[e.job%2].pass = pass;
       job_table[e.job%2].partial = (e.job != jobs - 1);
+      job_table[e.job%2].first_of_pass = (e.job == 0);
       job_table[e.job%2].job_id = 32'(e.job);
       if (e.cmd.kind == TCMD_RENDER) begin
         e.cmd.tile.buffer = 1'(next_buffer);
