@@ -218,12 +218,12 @@ module dm_resolve_store
     assign tile_blocks[k] = tile_pairs[k/2];
   end
 
-  // A pair without lines waits for the walker to stop, so that its release never meets the last
-  // release of the previous tile's walk
+  // A pair without lines waits for the walker to stop and for room among the releases, because
+  // a tile that stores nothing can follow a stored tile whose releases still wait for the reader
   assign walk_ready = !store_lines_busy || last_step;
   assign walkless = (store_slots == '0);
   assign pair_go = (store_q == STORE_PAIRS) && pair_any
-      && (walkless ? !store_lines_busy : walk_ready);
+      && (walkless ? (!store_lines_busy && release_room) : walk_ready);
   assign final_pair = (pending_q == (Pairs'(1) << pair));
   assign drained_now = (block_busy_i[store_cmd.tile.buffer] & tile_blocks) == '0;
 
