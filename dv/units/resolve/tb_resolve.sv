@@ -237,6 +237,19 @@ module tb_resolve;
   // one 1x RGBA8 target in 16x16 tiles, so a tile has few lines to store.
   int handoff_scene;
   bit fast_reads;
+
+  // Order scenes: passes of one to nine tiles rendered in two or three jobs behind a slow write
+  // path. A resumed job loads what the job before stored, so each load of a tile must wait for
+  // that tile's store, and a load of another tile must go while the stores are in flight. Scene
+  // 3 renders an untouched tile of the last job over the partial job's store of it.
+  int order_scene;
+  int unsigned order_passes;
+  int unsigned order_resumes;
+  int unsigned loads_after_store;
+  int unsigned resumes_early;
+  bit first_read_seen;
+  int writes_to[int];
+  int unsigned last_answer[int];
   int handoff_passes;
   int timed_clears;
 
@@ -264,6 +277,38 @@ module tb_resolve;
     if (kind == 0) load_tile = tile;
   endtask
 
+  // Surface and tile of a line, as the surface layouts place them, or -1 outside every surface
+  function automatic int surface_tile(longint addr);
+    longint base[10];
+    longint row[10];
+    int bytes[10];
+    for (int t = 0; t < MAX_TARGETS; t++) begin
+      base[2*t] = longint'(pass.target[t].base);
+      row[2*t] = longint'(pass.target[t].pitch);
+      bytes[2*t] = size_of(pass.target[t].format);
+      base[2*t+1] = longint'(pass.target[t].ms_base);
+      row[2*t+1] = 4 * longint'(pass.target[t].pitch);
+      bytes[2*t+1] = 4 * size_of(pass.target[t].format);
+    end
+    base[8] = longint'(pass.depth.base);
+    row[8] = longint'(pass.depth.pitch);
+    bytes[8] = 4;
+    base[9] = longint'(pass.depth.ms_base);
+    row[9] = 4 * longint'(pass.depth.pitch);
+    bytes[9] = 16;
+    for (int k = 0; k < 10; k++) begin
+      longint offset;
+      int x;
+      int y;
+      offset = addr - base[k];
+      if (row[k] == 0 || offset < 0 || offset >= row[k] * (longint'(pass.height) + 2)) continue;
+      y = int'(offset / row[k]);
+      x = int'((offset % row[k]) / bytes[k]);
+      return (k * 256 + y / tile_h) * 256 + x / tile_w;
+    end
+    return -1;
+  endfunction
+
   read_t reads[$];
   write_t writes[$];
   int unsigned lines_read;
@@ -286,6 +331,18 @@ module tb_resolve;
       r.second = 0;
       for (int b = 0; b < LINE_BYTES; b++) r.data[8*b+:8] = memory_byte(base + b);
       foreach (reads[i]) if (reads[i].tag == r.tag) fail("read tag reused while in flight");
+      begin
+        int where;
+        where = surface_tile(base);
+        if (writes_to.exists(where) && writes_to[where] != 0) begin
+          fail($sformatf("line %h read while a store of its tile is not acknowledged", base));
+        end
+        if (last_answer.exists(where) && cycle - last_answer[where] < 64) loads_after_store++;
+        if (order_scene == 2 && !first_read_seen) begin
+          first_read_seen = 1;
+          if (writes.size() != 0) resumes_early++;
+        end
+      end
       rate_note(0, base);
       r.tile = load_tile;
       reads.push_back(r);
@@ -296,6 +353,16 @@ module tb_resolve;
       w.due = cycle + Latency + $urandom_range(0, 40);
       if (handoff_scene != 0) w.due += 400;
       w.req = wr_req;
+      if (order_scene != 0) w.due += 400;
+      foreach (writes[i]) begin
+        if (writes[i].req.line == wr_req.line) fail("line written again before its write was acknowledged");
+      end
+      begin
+        int where;
+        where = surface_tile(longint'(wr_req.line) << LINE_SHIFT);
+        if (!writes_to.exists(where)) writes_to[where] = 0;
+        writes_to[where]++;
+      end
       writes.push_back(w);
       lines_written++;
       rate_note(1, longint'(wr_req.line) << LINE_SHIFT);
@@ -340,6 +407,12 @@ module tb_resolve;
         wr_rsp_valid = 1'b1;
         wr_rsp.tag   = writes[i].req.tag;
         wr_rsp.resp  = AXI_OKAY;
+        begin
+          int where;
+          where = surface_tile(base);
+          writes_to[where]--;
+          if (writes_to[where] == 0) last_answer[where] = cycle;
+        end
         writes.delete(i);
         break;
       end
@@ -504,6 +577,28 @@ module tb_resolve;
       end
       handoff_passes++;
     end
+    // Order scenes: one tile in three jobs, nine tiles in two, and two tiles in two or three,
+    // scene 3 with every attachment cleared so that its untouched tile stores clear values
+    if (order_scene != 0) begin
+      int columns;
+      int rows;
+      columns = (order_scene == 2) ? 3 : ((order_scene == 1) ? 1 : 2);
+      rows = (order_scene == 2) ? 3 : 1;
+      pass.width = 13'(tile_w * (columns - 1) + $urandom_range(1, tile_w));
+      pass.height = 13'(tile_h * (rows - 1) + $urandom_range(1, tile_h));
+      tiles_x = columns;
+      tiles_y = rows;
+      for (int t = 0; t < MAX_TARGETS; t++) begin
+        if (order_scene == 2 || order_scene == 3) pass.target[t].load_op = LOAD_CLEAR;
+        pass.target[t].pitch = 20'(((int'(pass.width) * size_of(pass.target[t].format) + 63) / 64)
+                                   * 64 + 64 * $urandom_range(0, 1));
+      end
+      if (order_scene == 3) pass.target[0].store_op = STORE_SAMPLES;
+      order_passes++;
+    end
+    writes_to.delete();
+    last_answer.delete();
+    first_read_seen = 0;
     if (wide && layers_used() > 4) wide_passes++;
     if (streamed) streamed_passes++;
     for (int t = 0; t < MAX_TARGETS; t++) begin
@@ -526,6 +621,7 @@ module tb_resolve;
     pass.depth.base = 40'h80_0000;
     pass.depth.ms_base = 40'h800_0000;
     pass.depth.pitch = 20'(((int'(pass.width) * 4 + 63) / 64) * 64);
+    if (order_scene == 2 || order_scene == 3) pass.depth.load_op = LOAD_CLEAR;
     cfg[0] = int'(pass.msaa4);
     cfg[1] = tile_w;
     cfg[2] = tile_h;
@@ -579,6 +675,7 @@ module tb_resolve;
     jobs = streamed ? 2 : ((rate_mode || handoff_scene != 0 || early_scene) ? 1
                                                                           : $urandom_range(1, 3));
     if (handoff_scene == 4) jobs = $urandom_range(1, 2);
+    if (order_scene != 0) jobs = (order_scene == 1) ? 3 : ((order_scene == 4) ? $urandom_range(2, 3) : 2);
     for (int j = 0; j < jobs; j++) begin
       bit partial;
       int last_tile;
@@ -594,7 +691,9 @@ module tb_resolve;
         ty = n / tiles_x;
         render = (n == last_tile) || rate_mode || (handoff_scene != 0) || early_scene
             || ($urandom_range(0, streamed ? 1 : 2) != 0);
+        if (order_scene == 2 && j == 0) render = 1;
         tile_touched = touched.exists(n);
+        if (order_scene == 3 && !partial && n == 0) tile_touched = 0;
         if (!render) begin
           if (partial || !empty_needs_command(tile_touched)) continue;
           if (pass.msaa4 && pass.target[0].enable && (pass.target[0].store_op == STORE_RESOLVE
@@ -956,6 +1055,8 @@ module tb_resolve;
         rst_n = 1'b0;
         reads.delete();
         writes.delete();
+        writes_to.delete();
+        last_answer.delete();
         rd_rsp_valid = 1'b0;
         wr_rsp_valid = 1'b0;
         tcmd_valid   = 1'b0;
@@ -966,9 +1067,11 @@ module tb_resolve;
         render_state = '{R_IDLE, R_IDLE};
         repeat (3) @(negedge clk);
         rst_n = 1'b1;
+        if (order_scene == 2) order_resumes += first_read_seen;
         return;
       end
     end
+    if (order_scene == 2) order_resumes += first_read_seen;
     if (int'(cycle) >= limit) fail("scenario did not finish");
     repeat (20) @(negedge clk);
     resolve_model_run();
@@ -1119,6 +1222,12 @@ module tb_resolve;
       end
       handoff_scene = 0;
       fast_reads = 0;
+    end else if ($test$plusargs("order")) begin
+      for (int i = 0; i < 16; i++) begin
+        order_scene = (i % 4) + 1;
+        run_scenario(i == 9, 0, 0);
+      end
+      order_scene = 0;
     end else if ($test$plusargs("handoff")) begin
       for (int i = 0; i < 12; i++) begin
         handoff_scene = (i % 3) + 1;
@@ -1141,7 +1250,19 @@ module tb_resolve;
     if ((lines_read == 0 && handoff_passes == 0) || lines_written == 0) begin
       fail("no load or no store seen");
     end
-    if (handoff_passes != 0) begin
+    if (order_passes != 0) begin
+      if (order_passes != 16) fail("order scenes not run");
+      if (loads_after_store == 0) fail("no load waited for the store of its tile");
+      if (order_resumes == 0) fail("no resumed job loaded in the nine-tile scenes");
+      if (resumes_early != order_resumes) begin
+        fail($sformatf("%0d of %0d resumed jobs loaded only once every store was acknowledged",
+                       order_resumes - resumes_early, order_resumes));
+      end
+      $display("resolve: %0d loads went within 64 clocks of their tile's last store response",
+               loads_after_store);
+      $display("resolve: %0d of %0d resumed jobs loaded while the job before still stored",
+               resumes_early, order_resumes);
+    end else if (handoff_passes != 0) begin
       if (handoff_passes != 12) fail("hand-off scenes not run");
       if (timed_clears == 0) fail("no clear sent in the clock of a buffer's last release");
       $display("resolve: %0d clears sent in the clock of a buffer's last release", timed_clears);

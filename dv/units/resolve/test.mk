@@ -50,3 +50,14 @@ resolve_handoff_load_SEEDS := 1 2 3 4
 resolve_handoff_load_VFLAGS := $(resolve_VFLAGS)
 resolve_handoff_load_TIMEOUT := 300
 resolve_handoff_load_SHARE := resolve
+
+# Order scenes: passes of one, two and nine tiles in two or three jobs behind a slow write path
+UNIT_TESTS += resolve_order
+resolve_order_TOP := $(resolve_TOP)
+resolve_order_FILES := $(resolve_FILES)
+resolve_order_CPP := $(resolve_CPP)
+resolve_order_ARGS := +order
+resolve_order_SEEDS := 1 2 3 4
+resolve_order_VFLAGS := $(resolve_VFLAGS)
+resolve_order_TIMEOUT := 300
+resolve_order_SHARE := resolve
