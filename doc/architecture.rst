@@ -112,12 +112,12 @@ prepare stage hands it the buffer, as before, once the buffer has been freed.
 
 The load stage starts a tile's walk once the walk before it has ended, the previous tile of its
 buffer has been handed the buffer and no store of an earlier job that the tile must follow is
-waiting for a write response (see the order table below). The second condition keeps at most two tiles per buffer with lines in the unit, the one that
-owns the buffer and the next one. Every line carries a generation bit of its buffer, which is
-flipped for each tile handed the buffer, so a line is scattered only once its own tile owns the
-buffer. Each buffer keeps a count of outstanding lines per block and generation, and a block is
-loaded when its row has been walked and its count is zero. A line of 16 pixels at 4 bytes counts
-in both blocks of its pair.
+waiting for a write response (see the order table below). The second condition keeps at most two
+tiles per buffer with lines in the unit, the one that owns the buffer and the next one. Every line
+carries a generation bit of its buffer, which is flipped for each tile handed the buffer, so a line
+is scattered only once its own tile owns the buffer. Each buffer keeps a count of outstanding lines
+per block and generation, and a block is loaded when its row has been walked and its count is zero.
+A line of 16 pixels at 4 bytes counts in both blocks of its pair.
 
 Issue is held only by the line RAM. A read takes a line slot (a pair of load tags) in the clock
 it is issued, and the slot is freed when the line has been scattered. Each scatter engine takes
