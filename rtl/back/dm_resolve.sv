@@ -109,9 +109,9 @@ module dm_resolve
   assign tcmd_ready_o = cmd_room && order_room;
 
   // Load stage. A tile's walk starts once the walk before it has ended, the previous tile of its
-  // buffer has been handed the buffer and the order table holds no store it must follow. Every render
-  // takes the next generation bit of its buffer, so that the lines of the tile walked ahead are
-  // told apart from those of the tile that owns the buffer.
+  // buffer has been handed the buffer and the order table holds no store it must follow. Every
+  // render takes the next generation bit of its buffer, so that the lines of the tile walked
+  // ahead are told apart from those of the tile that owns the buffer.
   logic [SeqW-1:0] front_seq_q;
   logic front_wait;
   pass_state_t front_pass;
