@@ -241,7 +241,8 @@ module tb_resolve;
   // Order scenes: passes of one to nine tiles rendered in two or three jobs behind a slow write
   // path. A resumed job loads what the job before stored, so each load of a tile must wait for
   // that tile's store, and a load of another tile must go while the stores are in flight. Scene
-  // 3 renders an untouched tile of the last job over the partial job's store of it.
+  // 3 renders an untouched tile of the last job over the partial job's store of it, and scene 5
+  // stores one line per tile, so that more tiles have writes in flight than the order table holds.
   int order_scene;
   int unsigned order_passes;
   int unsigned order_resumes;
@@ -353,9 +354,11 @@ module tb_resolve;
       w.due = cycle + Latency + $urandom_range(0, 40);
       if (handoff_scene != 0) w.due += 400;
       w.req = wr_req;
-      if (order_scene != 0) w.due += 400;
+      if (order_scene != 0) w.due += (order_scene == 5) ? 1400 : 400;
       foreach (writes[i]) begin
-        if (writes[i].req.line == wr_req.line) fail("line written again before its write was acknowledged");
+        if (writes[i].req.line == wr_req.line) begin
+          fail("line written again before its write was acknowledged");
+        end
       end
       begin
         int where;
@@ -579,13 +582,23 @@ module tb_resolve;
     end
     // Order scenes: one tile in three jobs, nine tiles in two, and two tiles in two or three,
     // scene 3 with every attachment cleared so that its untouched tile stores clear values
+    if (order_scene == 5) begin
+      pass.msaa4 = 1'b0;
+      pass.tile_size = TILE_16X16;
+      tile_w = 16;
+      tile_h = 16;
+      for (int t = 0; t < MAX_TARGETS; t++) pass.target[t].enable = (t == 0);
+      pass.target[0].format = FMT_RGBA8;
+      if (pass.target[0].store_op == STORE_NONE) pass.target[0].store_op = STORE_SAMPLES;
+    end
     if (order_scene != 0) begin
       int columns;
       int rows;
-      columns = (order_scene == 2) ? 3 : ((order_scene == 1) ? 1 : 2);
+      columns = (order_scene == 2) ? 3 : ((order_scene == 1) ? 1 : ((order_scene == 5) ? 24 : 2));
       rows = (order_scene == 2) ? 3 : 1;
       pass.width = 13'(tile_w * (columns - 1) + $urandom_range(1, tile_w));
       pass.height = 13'(tile_h * (rows - 1) + $urandom_range(1, tile_h));
+      if (order_scene == 5) pass.height = 13'(1);
       tiles_x = columns;
       tiles_y = rows;
       for (int t = 0; t < MAX_TARGETS; t++) begin
@@ -609,7 +622,8 @@ module tb_resolve;
         if (streamed && t == 0) half_streams++;
       end
     end
-    pass.depth.enable = (rate_case == 0) && (handoff_scene != 3) && 1'($urandom);
+    pass.depth.enable = (rate_case == 0) && (handoff_scene != 3) && (order_scene != 5)
+        && 1'($urandom);
     pass.depth.load_op = main_busy ? LOAD_LOAD : load_op_e'($urandom_range(0, 2));
     pass.depth.store_op = depth_store_e'($urandom_range(0, 1));
     if (handoff_scene != 0) begin
@@ -675,7 +689,9 @@ module tb_resolve;
     jobs = streamed ? 2 : ((rate_mode || handoff_scene != 0 || early_scene) ? 1
                                                                           : $urandom_range(1, 3));
     if (handoff_scene == 4) jobs = $urandom_range(1, 2);
-    if (order_scene != 0) jobs = (order_scene == 1) ? 3 : ((order_scene == 4) ? $urandom_range(2, 3) : 2);
+    if (order_scene == 1) jobs = 3;
+    else if (order_scene == 4) jobs = $urandom_range(2, 3);
+    else if (order_scene != 0) jobs = 2;
     for (int j = 0; j < jobs; j++) begin
       bit partial;
       int last_tile;
@@ -801,6 +817,7 @@ module tb_resolve;
     render_ty[b] = int'(e.cmd.tile.ty);
     render_samples[b].delete();
     count = rate_mode ? 0 : $urandom_range(0, 200);
+    if (order_scene == 5) count = $urandom_range(0, 3);
     if (handoff_scene != 0) begin
       count = (e.cmd.tile.tx == 0 && e.cmd.tile.ty == 0) ? 200
             : $urandom_range(0, (handoff_scene == 3) ? 24 : ((handoff_scene == 4) ? 60 : 3));
@@ -942,6 +959,7 @@ module tb_resolve;
 
   bit cmd_taken;
   int unsigned early_tiles;
+  int unsigned order_full;
   bit all_ready_seen[NUM_TILE_BUFFERS];
   bit landing[NUM_TILE_BUFFERS];
 
@@ -953,6 +971,7 @@ module tb_resolve;
     // The testbench looks into the prepare stage to see a tile take its buffer while the store
     // still holds blocks of the previous tile
     if (dut.prep_go && dut.held[dut.cmd.tile.buffer] != '0) early_tiles++;
+    if (!dut.u_order.room_o) order_full++;
     if (cmd_taken) next_entry++;
     for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
       if (tile_loaded[b]) begin
@@ -1182,6 +1201,7 @@ module tb_resolve;
     half_resolves = 0;
     half_streams = 0;
     early_tiles = 0;
+    order_full = 0;
     fast_reads = 0;
     rst_n = 1'b0;
     tcmd_valid = 1'b0;
@@ -1223,9 +1243,9 @@ module tb_resolve;
       handoff_scene = 0;
       fast_reads = 0;
     end else if ($test$plusargs("order")) begin
-      for (int i = 0; i < 16; i++) begin
-        order_scene = (i % 4) + 1;
-        run_scenario(i == 9, 0, 0);
+      for (int i = 0; i < 20; i++) begin
+        order_scene = (i % 5) + 1;
+        run_scenario(i == 11, 0, 0);
       end
       order_scene = 0;
     end else if ($test$plusargs("handoff")) begin
@@ -1251,7 +1271,8 @@ module tb_resolve;
       fail("no load or no store seen");
     end
     if (order_passes != 0) begin
-      if (order_passes != 16) fail("order scenes not run");
+      if (order_passes != 20) fail("order scenes not run");
+      if (order_full == 0) fail("the order table was never full");
       if (loads_after_store == 0) fail("no load waited for the store of its tile");
       if (order_resumes == 0) fail("no resumed job loaded in the nine-tile scenes");
       if (resumes_early != order_resumes) begin
@@ -1283,6 +1304,7 @@ module tb_resolve;
     $display("resolve: grants held back in %0d scatter and %0d read cycles", scatter_held,
              reads_held);
     $display("resolve: %0d tiles took their buffer before it was read out", early_tiles);
+    $display("resolve: order table full in %0d cycles", order_full);
     if (misses == 0) begin
       $display("tb_resolve PASS");
       $finish;
