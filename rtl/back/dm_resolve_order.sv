@@ -1,11 +1,9 @@
-// Order table: every command the resolve unit has taken, in command order, until each write of its
-// store has been acknowledged. A load or store of a job that continues a pass waits only while the
-// job before it still has an entry for the same tile, and a job that starts a pass waits while the
-// job before it has any entry left.
-//
-// Writes leave the store reader's queue in the order they entered it, with consecutive tags. An
-// entry is finished with the number of writes pushed into that queue once its last line is there,
-// and it retires from the head as soon as every tag below that number has been acknowledged.
+// Order table: each command the resolve unit has taken, in command order, until every write of its
+// store has been acknowledged. A load or store of a job that continues a pass waits while the job
+// before still has an entry for the same tile, and one of a job that starts a pass while that job
+// has any entry. An entry is finished with the count of writes in the reader's queue once its last
+// line is there, and since the queue issues in order with consecutive tags, it retires from the
+// head once every tag below that count has been acknowledged.
 
 `include "dm_assert.svh"
 
@@ -13,7 +11,7 @@ module dm_resolve_order
   import dm_tbr_pkg::*;
   import dm_resolve_pkg::*;
 #(
-    parameter int unsigned SEQ_W = 2,
+    parameter int unsigned SEQ_W   = 2,
     parameter int unsigned QUERIES = 2
 ) (
     input logic clk_i,
@@ -27,10 +25,10 @@ module dm_resolve_order
     output logic      room_o,
 
     // Commands about to touch memory
-    input  tile_key_t [QUERIES-1:0]           query_key_i,
+    input  tile_key_t [QUERIES-1:0]            query_key_i,
     input  logic      [QUERIES-1:0][SEQ_W-1:0] query_seq_i,
-    input  logic      [QUERIES-1:0]           query_first_i,
-    output logic      [QUERIES-1:0]           query_wait_o,
+    input  logic      [QUERIES-1:0]            query_first_i,
+    output logic      [QUERIES-1:0]            query_wait_o,
 
     // Store progress and the write path
     input logic                 done_i,
@@ -163,8 +161,7 @@ module dm_resolve_order
   `DM_ASSERT_IMPL(a_done_open, done_i, valid_q[open_q] && !finished_q[open_q])
   `DM_ASSERT_IMPL(a_issue_in_order, issue_i, issue_tag_i == issued_q[MEM_TAG_W-1:0])
   `DM_ASSERT_NEVER(a_issue_before_push, issue_i && issued_q == pushed_q)
-  `DM_ASSERT_IMPL(a_ack_in_flight, ack_i,
-                  CountW'(ack_offset) < in_flight && !answered_q[ack_tag_i])
+  `DM_ASSERT_IMPL(a_ack_in_flight, ack_i, CountW'(ack_offset) < in_flight && !answered_q[ack_tag_i])
   `DM_ASSERT(a_tags_in_window, in_flight <= CountW'(Tags) && pushed_q - issued_q <= CountW'(Tags))
   `DM_ASSERT_IMPL(a_two_jobs, alloc_i, valid_q == '0 || seq_q[head_q] != alloc_seq_q - SEQ_W'(2))
   for (genvar i = 0; i < ORDER_ENTRIES; i++) begin : gen_entry_checks
