@@ -167,10 +167,8 @@ module dm_resolve_order
   for (genvar i = 0; i < ORDER_ENTRIES; i++) begin : gen_entry_checks
     `DM_ASSERT_IMPL(a_finished_valid, finished_q[i], valid_q[i])
   end
-  for (genvar q = 0; q < QUERIES; q++) begin : gen_query_covers
-    `DM_COVER(c_tile_wait, query_wait_o[q] && !query_first_i[q])
-    `DM_COVER(c_pass_wait, query_wait_o[q] && query_first_i[q])
-  end
+  `DM_COVER(c_tile_wait, (query_wait_o & ~query_first_i) != '0)
+  `DM_COVER(c_pass_wait, (query_wait_o & query_first_i) != '0)
   `DM_COVER(c_full, !room_o)
 
 endmodule
