@@ -156,27 +156,22 @@ pass, while that job has any entry left. Only the previous job needs comparing, 
 is taken only after the job two before it has been stored.
 
 The table is sized for the commands the unit holds and the tiles whose writes are in flight.
-The unit holds eight commands (two in the input queue, four waiting for their buffer and two in
-the store queue). A write is answered about 200 clocks after it is issued, and the smallest
-common store, a 16x16 RGBA8 tile at 1x, takes 32 clocks at 32 B/clk, so about seven tiles have
-writes in flight. When the table is full the unit takes no further command until the oldest
-entry retires, so no entry is lost and only later walks wait.
+The unit holds up to eight commands, six in the input and hand-off queues and two in the store
+queue. A write is answered about 200 clocks after it is issued, and the smallest common store, a
+16x16 RGBA8 tile at 1x, takes 32 clocks at 32 B/clk, so about seven tiles have writes in flight.
+When the table is full the unit takes no further command until the oldest entry retires, so no
+entry is lost and only later walks wait.
 
 A tile's lines are known to be in the write queue when the reader has completed as many stored
 lines as were walked up to the tile's last pair, the count that also releases the pair's blocks.
-This holds because the reader writes the stored lines of a partial render in the order they were
-walked, and a continuing job only ever waits for a partial render. Clear lines enter the queue
-as they are taken, and an empty tile is done only once the reader is idle, so their writes are
-counted as well.
-
-The store and the next tile of its buffer share that buffer's bank RAMs. While the next tile
-renders over the store's tail, its depth tests and blends win the ports, so the store reader and
-the load scatter get only the clocks they leave. A tile that stores colour and depth reads 8 KB at
-32 B/clk, which takes 256 clocks, as long as the tile's groups, so this overlap sets the raster
-rate on tiles that load colour and depth. In the four-layer scene of ``top_load_gap`` every
-second tile's read-out took 380 to 425 clocks and its last block row waited about 150 clocks for
-its load. Reading a colour line and a depth line in the same clock, from their separate RAMs,
-would halve the read-out and leave memory as the bound.
+The reader completes the stored lines of a partial render in the order they were walked, so the
+count finishes every tile of a partial render exactly, and only those tiles are compared with a
+continuing job. In a last render an RGBA16F resolve line completes after the lines behind it, so
+a tile's entry may finish a few lines early. No later job of the pass reads that tile, and the
+entry of the job's last command is still exact, because the next job starts a new pass and lets
+no stored line into the reader until every entry of the job has retired. Clear lines enter the
+queue in the clock they are taken, and an empty tile, with its streamed resolve writes, is done
+only once the reader is idle.
 
 Memory clients
 --------------
