@@ -133,6 +133,15 @@ which the per-block counts rule out, since the count is raised when the line is 
 tiles of a resumed partial render must read what the job before stored, which the order table
 covers.
 
+The store and the next tile of its buffer share that buffer's bank RAMs. While the next tile
+renders over the store's tail, its depth tests and blends win the ports, so the store reader and
+the load scatter get only the clocks they leave. A tile that stores colour and depth reads 8 KB at
+32 B/clk, which takes 256 clocks, as long as the tile's groups, so this overlap sets the raster
+rate on tiles that load colour and depth. In the four-layer scene of ``top_load_gap`` every
+second tile's read-out took 380 to 425 clocks and its last block row waited about 150 clocks for
+its load. Reading a colour line and a depth line in the same clock, from their separate RAMs,
+would halve the read-out and leave memory as the bound.
+
 Loads and stores of different jobs are ordered by tile within a pass. A job that continues a
 pass (``first_of_pass`` clear) has the surfaces and the tile grid of the job before it, and
 tiles share no line, so a load or store of tile T only has to wait while a store of T by an
