@@ -66,18 +66,20 @@ TCMD_RENDER that loads starts once all of the following hold:
 * the walk of the previous tile that loads has ended, so reads are issued in tile order;
 * the previous TCMD_RENDER of the same buffer has been handed its buffer, which is seen at the
   ports as its ``clear_set_valid_o`` pulse;
-* every store of the earlier jobs has been acknowledged on B.
+* in a job that continues a pass (``first_of_pass`` clear), every store of the same tile by the
+  earlier jobs has been acknowledged on B, and in the first job of a pass, every store of the
+  earlier jobs.
 
-After reset the first TCMD_RENDER of each buffer has no previous tile there, so its walk waits
-only for the walk before it and for the stores of earlier jobs. A TCMD_EMPTY is not a tile that
-loads in this order. Its streamed resolve reads (tags 192 to 207) take no credit of the line RAM
-and may be issued before or after the load reads of other tiles, because they read no common
-line. The load of a tile is therefore normally issued while the previous tile of its buffer is still
-being rendered. Reads are issued in walk order, each as soon as the load's line RAM has room for
-its data. The RAM holds 192 lines and counts them as credits. A line takes a credit in the clock
-in which its read request is issued and gives it back once it has been written into the tile
-buffer, so at most 192 load lines are between request and write at any time. Nothing else holds
-a read back, and no line is dropped or read twice.
+After reset the first TCMD_RENDER of each buffer has no previous tile there, so its walk waits only
+for the walk before it and for the earlier stores that it must follow. A TCMD_EMPTY is not a tile
+that loads in this order. Its streamed resolve reads (tags 192 to 207) take no credit of the line
+RAM and may be issued before or after the load reads of other tiles, because they read no common
+line. The load of a tile is therefore normally issued while the previous tile of its buffer is
+still being rendered. Reads are issued in walk order, each as soon as the load's line RAM has room
+for its data. The RAM holds 192 lines and counts them as credits. A line takes a credit in the
+clock in which its read request is issued and gives it back once it has been written into the tile
+buffer, so at most 192 load lines are between request and write at any time. Nothing else holds a
+read back, and no line is dropped or read twice.
 
 A loaded line waits in the line RAM and is written into the tile buffer (scattered) once its tile
 has been handed the buffer and both blocks of the line's block pair are prepared for that tile
@@ -189,12 +191,12 @@ is granted the port in clocks that they leave it free. Hierarchical Z uses no cl
 ranges of a buffer are dropped at the first group of its next tile, which reaches the depth unit
 only in a ready block, and are rebuilt from that tile's own writes.
 
-After reset every block is read out and ready, no buffer holds a stored tile and no mark is
-owed. A reset during a store drops the store, and the first tile after reset in either buffer
-is prepared as a whole. A reset during a load drops the walk, every credit and every line in
-the line RAM, and the commands that the resolve unit holds. The line RAM's contents are never
-read before a response after the reset has written them, and responses to reads issued before
-the reset must not arrive afterwards, as stated for the block.
+After reset every block is read out and ready, no buffer holds a stored tile and no mark is owed. A
+reset during a store drops the store, and the first tile after reset in either buffer is prepared
+as a whole. A reset during a load drops the walk, every credit and every line in the line RAM, and
+the commands that the resolve unit holds, with their entries in its order table. The line RAM's
+contents are never read before a response after the reset has written them, and responses to reads
+issued before the reset must not arrive afterwards, as stated for the block.
 
 The tile buffer keeps two sets of clear values per buffer, colour and depth-stencil alike, and
 every fast-cleared word names its set. A clear writes the set that the buffer's previous clear
@@ -232,14 +234,17 @@ value itself except that an ``FMT_RGBA16F`` NaN becomes 0x7E00.
 Ordering and completion
 ^^^^^^^^^^^^^^^^^^^^^^^
 
-The resolve unit takes tile commands in order. It issues no load and no store of a job until
-every store of the earlier jobs has been acknowledged on B, so a tile's load never overtakes an
-earlier job's store of the same lines, and two stores to one line from different jobs reach
-memory in job order. A resumed partial render therefore loads what the job before it stored.
-Within one job the surfaces of a pass must not overlap, and tiles never share a line, so the
-order of a job's own loads and stores is free. The loads of a tile are issued before the stores
-of earlier tiles of the same job, as a rule before those of the previous tile of its buffer and
-of the tile in the other buffer.
+The resolve unit takes tile commands in order. A job that continues a pass (``first_of_pass``
+clear) has the surfaces and the tile grid of the job before it, so the unit issues no load and
+no store of a tile of such a job until every store of the same tile by the earlier jobs has
+been acknowledged on B. Its loads and stores of other tiles do not wait for those stores. A job
+that starts a pass issues no load and no store until every store of the earlier jobs has been
+acknowledged. A tile's load therefore never overtakes an earlier job's store of the same lines,
+two stores to one line from different jobs reach memory in job order, and a resumed partial
+render loads what the job before it stored. Within one job the surfaces of a pass must not
+overlap, and tiles never share a line, so the order of a job's own loads and stores is free.
+The loads of a tile are issued before the stores of earlier tiles of the same job, as a rule
+before those of the previous tile of its buffer and of the tile in the other buffer.
 
 ``job_stored_o`` pulses, with the job's slot in ``job_stored_slot_o``, once the command whose
 tile has ``last_of_job`` set has been carried out and every store of the job has been

@@ -107,18 +107,18 @@ formats         ``format`` of each target slot, whether enabled or not
 Tile buffers
 ~~~~~~~~~~~~
 
-Non-empty tiles take the two tile buffers in turn, starting with buffer 0 after reset, across
-jobs and passes. Commands leave in tile order as soon as the resolve unit takes them, whether or
-not their buffer is free, so that the resolve unit can issue a tile's load while the previous
-tile of its buffer is still being rendered. The resolve unit holds up to six commands. It hands
-a buffer to its next TCMD_RENDER once the buffer has been freed since its previous tile, which
-happens once the blocks of that tile have drained, while the store may still be reading them,
-but never before the buffer's tile before that has been read out. It prepares the next tile
-block by block as described for surfaces under buffer hand-off and tile loads. The fetcher gets
-each non-empty tile's descriptor as soon as the tile is found. Up to sixteen commands wait in
-order in the scheduler, so the walk goes on meanwhile, and the fetcher follows the list chains
-of eight tiles at once and holds sixteen tiles in all. ``tile_started_o`` pulses one clock after
-each TCMD_RENDER is sent.
+Non-empty tiles take the two tile buffers in turn, starting with buffer 0 after reset, across jobs
+and passes. Commands leave in tile order as soon as the resolve unit takes them, whether or not
+their buffer is free, so that the resolve unit can issue a tile's load while the previous tile of
+its buffer is still being rendered. The resolve unit holds up to eight commands, and it takes none
+while sixteen commands it has taken still have stores that are not acknowledged. It hands a buffer
+to its next TCMD_RENDER once the buffer has been freed since its previous tile, which happens once
+the blocks of that tile have drained, while the store may still be reading them, but never before
+the buffer's tile before that has been read out. It prepares the next tile block by block as
+described for surfaces under buffer hand-off and tile loads. The fetcher gets each non-empty tile's
+descriptor as soon as the tile is found. Up to sixteen commands wait in order in the scheduler, so
+the walk goes on meanwhile, and the fetcher follows the list chains of eight tiles at once and
+holds sixteen tiles in all. ``tile_started_o`` pulses one clock after each TCMD_RENDER is sent.
 
 Jobs
 ~~~~
