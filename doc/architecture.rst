@@ -151,18 +151,22 @@ render the resumed job starts again at the first tile of the pass, while the wri
 flight belong to the last tiles, so its first load goes out at once rather than about 500
 clocks later.
 
-The resolve unit keeps these stores in an order table of 16 flop entries, one per command from
-the clock the command is taken until every write of its store has been acknowledged. An entry
-holds the tile coordinates, a two-bit job number and, once the store has pushed the tile's last
-line into the reader's write queue, the number of writes pushed by then. The queue issues writes
-in push order with consecutive tags, so we keep one bit per tag for its response and a pointer
-that steps over the acknowledged tags in issue order. The oldest entry retires once the pointer
-has reached its count, and the entry of a job's last command raises ``job_stored_o`` as it
-retires. A load is checked against the table when its walk would start, and a store, an empty
-tile's clear lines and its streamed resolve when the store stage takes the command. The command
-waits while an entry of the job before its own has the same tile, or, in the first job of a
-pass, while that job has any entry left. Only the previous job needs comparing, because a job
-is taken only after the job two before it has been stored.
+The resolve unit keeps these stores in an order table of 16 flop entries, one per command from the
+clock the command is taken until every write of its store has been acknowledged. An entry holds the
+tile coordinates, a two-bit job number and, once the store has pushed the tile's last line into the
+reader's write queue, the number of writes pushed by then. The queue issues writes in push order
+with consecutive tags, so we keep one bit per tag for its response and a pointer that steps over
+the acknowledged tags in issue order. The oldest entry retires once the pointer has reached its
+count, and the entry of a job's last command raises ``job_stored_o`` as it retires. The counts and
+the pointer are 10 bits wide, two more than a tag, and are compared by the sign of their
+difference. A 4x tile stores up to 768 lines, more than the 256 store tags, but the reader keeps at
+most 128 writes in flight and the pointer steps once a clock, so a tag is issued again only after
+the pointer has passed its previous use, which an assertion checks. A load is checked against the
+table when its walk would start, and a store, an empty tile's clear lines and its streamed resolve
+when the store stage takes the command. The command waits while an entry of the job before its own
+has the same tile, or, in the first job of a pass, while that job has any entry left. Only the
+previous job needs comparing, because a job is taken only after the job two before it has been
+stored.
 
 The table is sized for the commands the unit holds and the tiles whose writes are in flight.
 The unit holds up to eight commands, six in the input and hand-off queues and two in the store
