@@ -160,6 +160,7 @@ module dm_resolve_order
   `DM_ASSERT_NEVER(a_alloc_full, alloc_i && !room_o)
   `DM_ASSERT_IMPL(a_done_open, done_i, valid_q[open_q] && !finished_q[open_q])
   `DM_ASSERT_IMPL(a_issue_in_order, issue_i, issue_tag_i == issued_q[MEM_TAG_W-1:0])
+  `DM_ASSERT_IMPL(a_tag_passed, issue_i, in_flight < CountW'(Tags) && !answered_q[issue_tag_i])
   `DM_ASSERT_NEVER(a_issue_before_push, issue_i && issued_q == pushed_q)
   `DM_ASSERT_IMPL(a_ack_in_flight, ack_i, CountW'(ack_offset) < in_flight && !answered_q[ack_tag_i])
   `DM_ASSERT(a_tags_in_window, in_flight <= CountW'(Tags) && pushed_q - issued_q <= CountW'(Tags))
