@@ -111,13 +111,13 @@ the same buffer is still being rendered. The command then waits in a four-entry 
 prepare stage hands it the buffer, as before, once the buffer has been freed.
 
 The load stage starts a tile's walk once the walk before it has ended, the previous tile of its
-buffer has been handed the buffer and every store of the earlier jobs has been acknowledged.
-The second condition keeps at most two tiles per buffer with lines in the unit, the one that
-owns the buffer and the next one. Every line carries a generation bit of its buffer, which is
-flipped for each tile handed the buffer, so a line is scattered only once its own tile owns the
-buffer. Each buffer keeps a count of outstanding lines per block and generation, and a block is
-loaded when its row has been walked and its count is zero. A line of 16 pixels at 4 bytes counts
-in both blocks of its pair.
+buffer has been handed the buffer and no store of an earlier job that the tile must follow is
+waiting for a write response (see the order table below). The second condition keeps at most two
+tiles per buffer with lines in the unit, the one that owns the buffer and the next one. Every line
+carries a generation bit of its buffer, which is flipped for each tile handed the buffer, so a line
+is scattered only once its own tile owns the buffer. Each buffer keeps a count of outstanding lines
+per block and generation, and a block is loaded when its row has been walked and its count is zero.
+A line of 16 pixels at 4 bytes counts in both blocks of its pair.
 
 Issue is held only by the line RAM. A read takes a line slot (a pair of load tags) in the clock
 it is issued, and the slot is freed when the line has been scattered. Each scatter engine takes
@@ -130,7 +130,8 @@ Three hazards need care. A load must not write a block that the previous tile of
 buffer still renders or that the store has not read out, which the generation bit and the
 prepared check rule out. A block must not be reported ready while a line for it is in flight,
 which the per-block counts rule out, since the count is raised when the line is walked. The
-tiles of a resumed partial render read what the job before stored, which the job rule covers.
+tiles of a resumed partial render must read what the job before stored, which the order table
+covers.
 
 The store and the next tile of its buffer share that buffer's bank RAMs. While the next tile
 renders over the store's tail, its depth tests and blends win the ports, so the store reader and
@@ -140,6 +141,50 @@ rate on tiles that load colour and depth. In the four-layer scene of ``top_load_
 second tile's read-out took 380 to 425 clocks and its last block row waited about 150 clocks for
 its load. Reading a colour line and a depth line in the same clock, from their separate RAMs,
 would halve the read-out and leave memory as the bound.
+
+Loads and stores of different jobs are ordered by tile within a pass. A job that continues a
+pass (``first_of_pass`` clear) has the surfaces and the tile grid of the job before it, and
+tiles share no line, so a load or store of tile T only has to wait while a store of T by an
+earlier job still has a write without its response. The first job of a new pass keeps the job
+rule and waits until every store of the earlier jobs has been acknowledged. After a partial
+render the resumed job starts again at the first tile of the pass, while the writes still in
+flight belong to the last tiles, so its first load goes out at once rather than about 500
+clocks later.
+
+The resolve unit keeps these stores in an order table of 16 flop entries, one per command from the
+clock the command is taken until every write of its store has been acknowledged. An entry holds the
+tile coordinates, a two-bit job number and, once the store has pushed the tile's last line into the
+reader's write queue, the number of writes pushed by then. The queue issues writes in push order
+with consecutive tags, so we keep one bit per tag for its response and a pointer that steps over
+the acknowledged tags in issue order. The oldest entry retires once the pointer has reached its
+count, and the entry of a job's last command raises ``job_stored_o`` as it retires. The counts and
+the pointer are 10 bits wide, two more than a tag, and are compared by the sign of their
+difference. A 4x tile stores up to 768 lines, more than the 256 store tags, but the reader keeps at
+most 128 writes in flight and the pointer steps once a clock, so a tag is issued again only after
+the pointer has passed its previous use, which an assertion checks. A load is checked against the
+table when its walk would start, and a store, an empty tile's clear lines and its streamed resolve
+when the store stage takes the command. The command waits while an entry of the job before its own
+has the same tile, or, in the first job of a pass, while that job has any entry left. Only the
+previous job needs comparing, because a job is taken only after the job two before it has been
+stored.
+
+The table is sized for the commands the unit holds and the tiles whose writes are in flight.
+The unit holds up to eight commands, six in the input and hand-off queues and two in the store
+queue. A write is answered about 200 clocks after it is issued, and the smallest common store, a
+16x16 RGBA8 tile at 1x, takes 32 clocks at 32 B/clk, so about seven tiles have writes in flight.
+When the table is full the unit takes no further command until the oldest entry retires, so no
+entry is lost and only later walks wait.
+
+A tile's lines are known to be in the write queue when the reader has completed as many stored
+lines as were walked up to the tile's last pair, the count that also releases the pair's blocks.
+The reader completes the stored lines of a partial render in the order they were walked, so the
+count finishes every tile of a partial render exactly, and only those tiles are compared with a
+continuing job. In a last render an RGBA16F resolve line completes after the lines behind it, so
+a tile's entry may finish a few lines early. No later job of the pass reads that tile, and the
+entry of the job's last command is still exact, because the next job starts a new pass and lets
+no stored line into the reader until every entry of the job has retired. Clear lines enter the
+queue in the clock they are taken, and an empty tile, with its streamed resolve writes, is done
+only once the reader is idle.
 
 Memory clients
 --------------
