@@ -33,7 +33,7 @@ dm_pa            Lists, strips and fans with restart, rejection, guard band,    
 dm_setup         Edge equations, tie bits, bounding box, depth plane, barycentric 1 triangle/clk
                  scales, parameter record
 dm_binner        Exact edge-against-bin test over the bounding box                4 bins/clk
-dm_list_writer   Records, chunked lists, tail table, write combining, header     4 hits/clk
+dm_list_writer   Records, chunked lists, tail table, write combining, header      4 hits/clk
                  dump, partial renders, job queue (client 1)
 dm_tile_sched    Tile order, buffer allocation, touched bits, load and store      1 tile/clk
                  decisions
@@ -47,7 +47,7 @@ dm_scoreboard    Tags, holding buffer, per-location order, retire               
 dm_tile_buffer   Two colour and depth-stencil buffers, fast clear                 64 samples/clk
 dm_blend         Blend for RGBA8, RGB10A2 and RGBA16F                             64 samples/clk,
                                                                                   16 for RGBA16F
-dm_resolve       Tile load and store, MSAA resolve (clients 3 and 4)             32 B/clk each way
+dm_resolve       Tile load and store, MSAA resolve (clients 3 and 4)              32 B/clk each way
 dm_mem_switch    VOQs, weighted iSLIP, AXI ID routing                             1 AR + 1 AW per port
 dm_regs          APB register file, interrupts, counters                          n/a
 ================ ================================================================ =====================
@@ -214,7 +214,7 @@ Colour tile buffers            2 x 64 KB                         1R1W banks
 Depth-stencil tile buffers     2 x 16 KB                         1R1W banks
 Bin tail table                 8192 entries in 4 banks           1R1W
 Scoreboard holding buffer      128 beats of 128 bytes            1R1W
-Fetch reorder and record buffer about 20 KB                      1R1W
+Fetch reorder and records      about 20 KB                       1R1W
 Write-combining lines          128 x 64 bytes                    1R1W
 Resolve load lines             192 x 64 bytes                    1R1W
 Touched bits                   32768 bits, one per tile          1R1W

@@ -372,9 +372,16 @@ busy in every case once the credits no longer wait for the tile's own hand-off (
        load or store waits only while the oldest of them comes at or before that tile in the
        pass's tile order. A new pass keeps the job rule. The ordering table gets a row for a
        load and the store of the same tile by an earlier job of the same pass.
-     - Not fixed. ``top_load_job_boundary`` checks the order of the loads and stores at a
-       resume and passes. ``top_load_gap_resume`` measures 839 and 820 raster cycles at the two
-       resumes of a three-job pass and fails, which is a line of the known-issues list
+     - Fixed as proposed, except that a command waits on the same tile rather than on the tile
+       order. The resolve unit keeps an order table of 16 flop entries (``dm_resolve_order``),
+       one a command from the clock it is taken until every write of its store is
+       acknowledged. A load when its walk would start, and a store, an empty tile's clear lines
+       or its streamed resolve when the store stage takes the command, wait while the job
+       before has an entry for the same tile, and in the first job of a pass while that job
+       has any entry. ``top_load_gap_resume`` measures 1 and 1 raster cycles at the two resumes
+       of a three-job pass. ``resolve_order`` runs passes of one to twenty-four tiles in two or
+       three jobs behind a slow write path and fails on any line read or written while an
+       earlier write of its tile is unanswered
    * - H15
      - The walk runs at most one tile ahead per buffer, which does not cover the round trip
        for small tiles. Take 16x16 tiles at 1x with one loaded RGBA8 target, no depth and three
@@ -391,6 +398,85 @@ busy in every case once the credits no longer wait for the tile's own hand-off (
        before it in the same buffer (tile k-4) has been handed its buffer, and the resolve unit
        holds two more commands. The same count then spreads 303 clocks over six tiles.
      - Not fixed. ``top_load_gap_small`` measures gaps of up to 173 cycles (mean 81.8) with
-       memory at 190 and the same at 150, and fails (a line of the known-issues list). Groups
-       start 135 to 175 cycles after their tile's last load beat, so the count above does not
-       describe what limits these settings
+       memory at 190 and the same at 150, and fails (a line of the known-issues list). Traced
+       tile by tile, the count above does not describe the bound, because a buffer is freed
+       only when its tile's last group has committed, 146 to 225 clocks (mean 178) after the
+       tile's marker: early depth 18, interpolation 40, the shader up to 63, retire 6, 20 to 75
+       waiting at blend's input behind reads of the same word (the layers keep alpha, so every
+       write reads its word) and blend 16. The next tile's first group then waits 42.5 clocks
+       for the read-out of block pair 0 and the scatter of its first load row. A buffer serves
+       a tile every 278 clocks, so two buffers give one every 139 and a mean gap of
+       (178 + 42.5 - 57) / 2 = 82. Meeting 16 needs about five tiles in flight. The change
+       this calls for places a 16x16 tile in one quadrant of a 32x32 buffer, so that a buffer
+       holds four small tiles with their own free flags, generations and block counts. It
+       spans the scheduler, rasterizer, scoreboard, resolve unit and tile buffer and was not
+       attempted
+
+The order table was reviewed in turn, from the specification and the requirements alone, by
+working the cases of the load review above through the new rule, together with passes of one
+and two tiles, a resumed tile that was not touched, 4x tiles with streamed resolves and the
+table full of one-line tiles. No fault was found in the rule as built. The faults were in the
+documents, and each was fixed there. The review gave the five ``top_order_*`` scenes, which
+passed on the job rule before the change and on the tile rule after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - H16
+     - The interface's ordering table orders a continuing job's load or store only after the
+       store of the same tile by the job before, but the surfaces section still gave the job
+       rule in the load walk's conditions, after reset and under ordering and completion. A
+       testbench built from the specification would check the stricter rule.
+     - Medium
+     - The three places now give the tile rule within a pass and the job rule for the first
+       job of a pass, and still say that a resumed partial render loads what the job before it
+       stored.
+     - A document fault, so no test fails on it. ``top_order_resume_small`` and
+       ``top_order_untouched`` pass under both rules
+   * - H17
+     - The tiles section said the resolve unit holds up to six commands, and the architecture
+       now counts eight (two in the input queue, four waiting for their buffer and two in the
+       store queue), which sizes the order table.
+     - Low
+     - One figure, eight, in both places.
+     - None needed
+   * - H18
+     - The first text of the order table argued that the write counts are exact only for
+       partial renders, but the job rule of a new pass and ``job_stored_o`` also wait on the
+       entries of a last render (4x and RGBA16F resolves complete lines out of walk order). An
+       entry that retires early would let the next pass's loads overtake a store.
+     - Medium
+     - The architecture now says why the job's last entry is exact: the next pass admits no
+       stored line until every entry has retired.
+     - ``top_order_resume_msaa`` (384 and 768 next-pass loads, RGBA8 and RGBA16F) and
+       ``top_order_pass_sizes`` pass
+   * - H19
+     - A 4x tile stores 512 or 768 lines, more than the 256 store tags, so an entry's write
+       count and the acknowledge pointer must be wider than a tag, and a tag may be issued
+       again only once the pointer has passed its previous use. The text said neither.
+     - Low
+     - The architecture gives both widths and the reuse rule, and an assertion in
+       ``dm_resolve_order`` fails if a tag is issued while its response bit is still set.
+     - ``top_order_resume_msaa`` and ``resolve_order`` pass with the assertion live
+   * - H20
+     - The 16-cycle resume gap cannot be met when the resumed tile's own store is still in
+       flight, as in a pass of one or two tiles or a job whose first tiles were the last of the
+       job before. By hand the first group comes about 720 clocks after the tile drains at a
+       190-cycle memory, under either rule, because the load must read what the store writes.
+     - Low
+     - None in the RTL, since this is a data dependency. The gap target is measured on a pass
+       of 64 tiles (``top_load_gap_resume``), where the resumed tiles are not the ones storing.
+     - ``top_order_resume_small`` runs the case for its order but does not measure the gap
+   * - H21
+     - The reset of the order table was not stated. Entries left from before a reset would
+       match the first job after it and hang that job.
+     - Low
+     - The surfaces section's sentence on a reset during a load now says that the reset also
+       clears the order table.
+     - ``top_reset_load`` and the reset scene of ``resolve_order`` pass

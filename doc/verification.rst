@@ -174,6 +174,16 @@ Unit tests
        target in 16x16 tiles. The loading scene loads every attachment, answers reads in 1 to 5
        clocks on odd passes, returns one load beat in 32 with SLVERR and resets passes with
        load lines waiting
+   * - ``resolve_order``
+     - 1 2 3 4
+     - Passes of one, two, nine and twenty-four tiles in two or three jobs behind a write path
+       400 cycles slower (1400 for one-line 16x16 tiles), with an untouched tile of the last job
+       stored over the partial job's store of it, 4x and RGBA16F passes and a reset in a
+       nine-tile pass. Every scene of the resolve testbench fails if a line is read while a
+       write of the same tile of its surface is unanswered, or written while an earlier write of
+       it is. The order scenes fail unless some load goes within 64 clocks of its tile's last
+       store response, every resumed nine-tile job reads while the job before still has writes
+       in flight, and the order table is full at some point
    * - ``resolve_half``, ``resolve_rate``
      - 1 2 3, 1
      - RGBA16F pixel resolve against host arithmetic, and load and store rates in steady
@@ -281,15 +291,16 @@ surfaces of valid passes, and list writes only their rings.
        cycles). A load line is counted as waiting from its last R beat until the last W beat of
        its block pair's store in the buffer's previous tile. This counts high by the lines
        the store has read out but not yet written, so it only approximates the load line RAM's
-       contents. The test fails unless 128 lines, the RAM's size, wait at one time
+       contents. The test fails unless 192 lines, the RAM's size, wait at one time
    * - ``load_job_boundary``
      - Two loaded passes on one set of surfaces behind a slow write path, with partial renders
        in the first, so every job loads what the job before it stored. The second pass has a
        ring of the usual size, so its job can be queued while the first pass still stores.
        Every load of a line that was
        stored before must be requested after the B response of that store and of every store
-       issued before it, as the resolve unit's job order requires. It fails unless some line
-       is loaded after a store. Note that a store of the earlier job issued after the line's
+       issued before it. This is stricter than the ordering table of the interface, which asks
+       only for the line's own store, and the resolve unit meets it because its order table
+       retires stores oldest first. It fails unless some line is loaded after a store. Note that a store of the earlier job issued after the line's
        own store is not checked, because the ports do not tell which job it belongs to
    * - ``load_sizes``
      - Four loaded passes of 128x64 in 32x32, 32x16 and 16x16 tiles (the two smaller ones in
@@ -398,7 +409,7 @@ Corner cases
      - ``top_load_ahead`` (fails unless a tile reads a load line before that tile's last store
        request)
    * - The load line RAM full behind a stalled store
-     - ``top_load_slow_write`` (fails unless 128 landed lines wait on the store's writes at one
+     - ``top_load_slow_write`` (fails unless 192 landed lines wait on the store's writes at one
        time)
    * - A job loading lines that the job before it stored
      - ``top_load_job_boundary`` (fails unless a line is loaded after its store, and on any load
@@ -607,6 +618,12 @@ The cover points of the RTL are these.
      - A state record line
    * - ``dm_lw_table.c_read_group_change``
      - Tail table reads in two different macro groups in consecutive clocks
+   * - ``dm_resolve_order.c_tile_wait``
+     - A load or store of a continuing job held back by the previous job's entry for its tile
+   * - ``dm_resolve_order.c_pass_wait``
+     - A load or store of a pass's first job held back by an entry of the job before
+   * - ``dm_resolve_order.c_full``
+     - The order table full, so no command is taken
    * - ``dm_raster.c_prim_fifo_deep``
      - More than eight primitives queued in the rasterizer
    * - ``dm_depth.c_group_with_beat``

@@ -1,5 +1,5 @@
 Tile scheduling and list fetch
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The tile scheduler takes the jobs that the list writer queues, reads each job's header array
 and walks the pass's tiles. It sends the resolve unit one command per tile that needs work and
@@ -98,8 +98,9 @@ load            One when the tile reads memory before rendering: touched, or an 
                 attachment with load operation load. For TCMD_EMPTY: touched, or the pass
                 resolves loaded samples.
 last_of_job     As above
-msaa4, tile_size, width, height
-                From the pass
+msaa4           From the pass
+tile_size       From the pass
+width, height   From the pass
 targets         Number of enabled colour targets
 formats         ``format`` of each target slot, whether enabled or not
 =============== ==========================================================================

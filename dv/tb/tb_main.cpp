@@ -1704,7 +1704,7 @@ void test_load_gap_small(Context& c) {
 // Tile loads against the stores and tiles around them
 
 // Lines of the resolve unit's load line RAM
-constexpr uint64_t kLoadLines = 128;
+constexpr uint64_t kLoadLines = 192;
 
 uint64_t first_issued(const ResolveTraffic& traffic, const std::vector<size_t>& lines,
                       bool load) {

@@ -110,7 +110,7 @@ tile gap between 16x16 tiles that load miss their targets. Each of these is a li
 | Gap between non-empty tiles that load colour and depth, shader latency 40 | at most 16 cycles | at most 1 (mean 1.0) | `make test TESTS=top_load_gap` |
 | Gap between non-empty tiles that load colour and depth, shader latency 120 | at most 16 cycles | at most 7 (mean 1.2) | `make test TESTS=top_load_gap` |
 | Gap between non-empty tiles that load colour, shader latency 40 | at most 16 cycles | at most 1 (mean 1.0) | `make test TESTS=top_load_gap` |
-| Gap at the resume of a partial render, 32x32 tiles loading colour and depth, shader latency 40 | at most 16 cycles | 839 (missed; mean 829.5 over 2 resumes) | `make test TESTS=top_load_gap_resume` |
+| Gap at the resume of a partial render, 32x32 tiles loading colour and depth, shader latency 40 | at most 16 cycles | 1 (mean 1.0 over 2 resumes) | `make test TESTS=top_load_gap_resume` |
 | Gap between 16x16 tiles loading RGBA8, shader latency 40, memory at 190 and at 150 cycles | at most 16 cycles | 173 (missed; mean 81.8) at both | `make test TESTS=top_load_gap_small` |
 | Barycentric error against double precision | 2^-14 | 2^-23.7 | `make test TESTS=top_perf_front_bins` and the other five `top_perf_*` tests |
 | Setup alone | 0.5 triangles per clock | 1.000 | `make test TESTS=setup` |
@@ -134,10 +134,11 @@ ready as soon as its own lines are written. The gap between tiles that load colo
 then at most 7 cycles, and loads run at 32 B/clk at 1x and 4x. Groups still wait inside a
 tile that loads colour and depth (about 338 raster cycles per tile against 261 for cleared
 tiles, 12.11 pixels per clock), because the next tile of a buffer renders over the store's
-tail and takes the bank RAM ports that the store and the load scatter need. The first tile
-after a partial render waits about 830 raster cycles, because a job's loads wait for every
-store of the job before it, and 16x16 tiles that load open gaps of up to 173 cycles (mean
-81.8) at both memory latencies. At shader latency 120 the raster rate falls to 10.66
+tail and takes the bank RAM ports that the store and the load scatter need. Within a pass,
+loads and stores are ordered by tile, so the first tile after a partial render starts 1 raster
+cycle after the last group of the job before, where it waited about 830 cycles while a job's
+loads waited for every store of the job before it. 16x16 tiles that load open gaps of up to
+173 cycles (mean 81.8) at both memory latencies. At shader latency 120 the raster rate falls to 10.66
 pixels per clock, because 128 groups in flight no longer cover the round trip (not a target). Scattered small
 triangles on 1920x1080 bin at 0.193 per clock against 0.5, because their 214 bytes of list
 writes per triangle exceed the two ports' write capacity (`make test TESTS=top_perf_front_scattered`). Each of
@@ -288,8 +289,7 @@ weakness of the testbench, with its reason. The main ones:
   RTL.
 - Tiles that load colour and depth rasterize at 12.11 pixels per clock against 14.4, because
   the next tile of a buffer takes the bank RAM ports that the store still needs.
-- The first tile after a partial render waits about 830 raster cycles, and 16x16 tiles that
-  load open gaps of up to 173 cycles, against 16.
+- 16x16 tiles that load open gaps of up to 173 cycles, against 16.
 - Scattered small triangles on 1920x1080 bin at 0.193 per clock against 0.5, bound by list
   write bandwidth.
 - The scoreboard's wait bound is checked only in simulation, and blended passes to one word run at
