@@ -150,23 +150,17 @@ Slack is at the slow corner and 3.125 ns, by ideal clocks with wires estimated f
 before any repair, and a negative figure fails the target. Synthesis also prints an estimate
 after buffering and placement, but the tables keep the stricter figure.
 
-The whole design (`make synth` at commit 8f1f5ec) comes to 3.42 million cells, 651 thousand of
-them registers, area 716,428 um2, and misses by 48.7 ps before repair, in 933 s of CPU and 10.7 GB.
-Only three endpoints fail: two bits of the binner's corner register at its fifth prepare stage
-(-48.7 and -8.8 ps) and one bit of the tile fetcher's slot count (-11.1 ps). Both units meet the
-clock alone. The list writer's tail table, whose address pins missed by 284.0 ps at 2afb334, is
-now read and written in groups of eight macros, each with its own registered address copies
-formed a clock ahead, and the dump reader steps its table address by adds instead of a multiply.
-
-Those three paths were then shortened in the RTL (the binner's first-corner add split over its
-last two prepare stages, the fetcher's slot take subtracted a clock later), and `make synth` at
-3e8adb5 no longer reports them, but misses by 85.0 ps on other endpoints (3.43 million cells,
-area 716,407 um2): the rasterizer's column sums at its fifth cover stage (-85.0 ps), the resolve
-load engine's read entry (-29.9 ps) and the binner walk's row step (-25.7 ps). Each of these met
-in the run at 8f1f5ec or in its unit alone, so a small change elsewhere moves the worst paths
-by tens of picoseconds from one run to the next. Synthesis's own layout estimate meets 3.125 ns
-in both runs (19 ps and 3 ps to spare). The best figure, -48.7 ps at 8f1f5ec, is a line of the
-known-issues list.
+The whole design (`make synth` at commit 82198d9) comes to 3.42 million cells, 651 thousand of
+them registers, area 715,887 um2, and meets 3.125 ns before repair with 41.9 ps to spare, in 929 s
+of CPU and 10.7 GB. The worst endpoints are the tile fetcher's list base registers. Earlier runs
+missed by 284.0 ps (2afb334, the list writer's tail table address pins), 48.7 ps (8f1f5ec, the
+binner's corner register and the fetcher's slot count) and 85.0 ps (3e8adb5, the rasterizer's
+column sums, the resolve load engine's read entry and the binner walk's row step). Each of those
+paths was shortened in the RTL: the tail table is read and written in groups of eight macros
+with their own registered address copies, the rasterizer's stage 4 to 6 sums, the binner walk's
+edge values and the binner's first corner are split at a register so that no add on these paths
+carries more than 23 bits in one clock, and the resolve loader's read and write tags each drive
+the line RAMs through a copy of their own.
 
 Each unit alone (`make synth SYNTH_TOP=dm_<unit>`), run on the unit's RTL as of the commit
 given:
