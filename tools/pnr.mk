@@ -38,6 +38,8 @@ else
 pnr: pnr-unit
 endif
 
+# A row names the last commit that changed the RTL or the layout settings, so a commit to the
+# tools alone leaves it as it was
 pnr-unit:
 	@test -n "$(PNR_TOP)" || { echo "pnr: PNR_TOP is not set"; false; }
 	@test -f $(FILELISTS)/$(PNR_TOP).f || { echo "pnr: $(FILELISTS)/$(PNR_TOP).f is missing"; false; }
@@ -45,7 +47,7 @@ pnr-unit:
 	@test -d "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME does not name the OpenROAD flow"; false; }
 	@rm -rf $(PNR_DIR)
 	@mkdir -p $(PNR_DIR)/synth
-	@git rev-parse --short HEAD > $(PNR_DIR)/commit
+	@git log -1 --format=%h HEAD -- rtl syn > $(PNR_DIR)/commit
 	@git diff --quiet HEAD -- rtl syn || echo "$$(cat $(PNR_DIR)/commit)+changes" > $(PNR_DIR)/commit
 	@echo "$(or $(PNR_PARAMS),full size)" > $(PNR_DIR)/size
 	@$(MAKE) pnr-synth BUILD=$(BUILD) PNR_TOP=$(PNR_TOP)
