@@ -68,8 +68,30 @@ def main():
     if "stop" in kinds:
         print(f"pnr-eq: the reference of {args.top} stopped (see {inputs}/ref.findings)")
         return 1
-    golden_x = "dont_care" if kinds & OPEN_VALUE_FINDINGS else "free"
+    open_values = [line for line in read_lines(os.path.join(inputs, "ref.findings"))
+                   if line.split()[0] in OPEN_VALUE_FINDINGS]
 
+    # Strict run first. Only when it does not prove the two equal and the reference has an open
+    # value do we run again with x as don't-care, and the result then names the findings behind it.
+    status, verdict = run_job(eq_dir, args, "free")
+    golden_x = "free"
+    if status != 0 and open_values:
+        os.rename(os.path.join(eq_dir, "run.log"), os.path.join(eq_dir, "run_free.log"))
+        status, verdict = run_job(eq_dir, args, "dont_care")
+        golden_x = "dont_care"
+
+    outcome = "equivalent" if status == 0 else f"exit {status}"
+    with open(result_path, "w", encoding="utf-8") as handle:
+        handle.write(f"{outcome} (golden_x {golden_x})\n")
+        if golden_x == "dont_care":
+            handle.write("".join(f"open value: {line}\n" for line in open_values))
+    print(f"pnr-eq: {args.top} {outcome}, golden_x {golden_x}: {verdict}")
+    if golden_x == "dont_care":
+        print(f"pnr-eq: x as don't-care because of {'; '.join(open_values)}")
+    return 0 if status == 0 else 1
+
+
+def run_job(eq_dir, args, golden_x):
     job = [
         "input_paths:",
         "  - ['in/ref.v', 'in/ref.v.boxes']",
@@ -100,11 +122,7 @@ def main():
     verdicts = [line for line in open(os.path.join(eq_dir, "run.log"), encoding="utf-8")
                 if "Verdict:" in line]
     verdict = verdicts[-1].split("Verdict:", 1)[1].strip() if verdicts else "no verdict line"
-    outcome = "equivalent" if status == 0 else f"exit {status}"
-    with open(result_path, "w", encoding="utf-8") as handle:
-        handle.write(f"{outcome} (golden_x {golden_x})\n")
-    print(f"pnr-eq: {args.top} {outcome}, golden_x {golden_x}: {verdict}")
-    return 0 if status == 0 else 1
+    return status, verdict
 
 
 if __name__ == "__main__":
