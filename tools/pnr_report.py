@@ -77,7 +77,11 @@ def unit_figures(folder):
         "unrouted": counts["unrouted"],
     }
     eq_result = os.path.join(folder, "eq", "result")
-    figures["equivalence"] = read_text(eq_result).split()[0] if os.path.isfile(eq_result) else "not run"
+    figures["equivalence"] = "not run"
+    if os.path.isfile(eq_result):
+        result = read_text(eq_result)
+        # A proof with x as don't-care is marked; the result file names its findings
+        figures["equivalence"] = result.split()[0] + ("*" if "golden_x dont_care" in result else "")
     figures["pass"] = (figures["drc"] == 0 and figures["unrouted"] == 0
                        and min(slacks.values()) >= 0)
     return figures
@@ -89,6 +93,7 @@ def main():
         print("pnr: no unit folder given")
         return 1
     failed = []
+    any_dont_care = False
     print(f"{'unit':<16} {'cells':>9} {'macros':>6} {'area um2':>10} "
           f"{'WC setup':>9} {'WC hold':>8} {'BC setup':>9} {'BC hold':>8} {'DRC':>5} {'unrouted':>8}  {'equivalence':<11}  result")
     for folder in folders:
@@ -105,8 +110,11 @@ def main():
               f"{slack['WC', 'setup']:>9.1f} {slack['WC', 'hold']:>8.1f} "
               f"{slack['BC', 'setup']:>9.1f} {slack['BC', 'hold']:>8.1f} "
               f"{row['drc']:>5} {row['unrouted']:>8}  {row['equivalence']:<11}  {result} ({row['size']}, {row['commit']})")
+        any_dont_care = any_dont_care or row["equivalence"].endswith("*")
         if not row["pass"]:
             failed.append(unit)
+    if any_dont_care:
+        print("* proved with x of the reference as don't-care (see the unit's eq/result)")
     if failed:
         print(f"pnr: {len(failed)} of {len(folders)} units fail: {' '.join(failed)}")
         return 1
