@@ -198,19 +198,19 @@ macros). Slacks are in ps.
 | Unit | Size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Equivalence | Commit |
 |---|---|---|---|---|---|---|---|---|---|---|
 | dm_regs | full | 3,846 | 537 | +1468.5 | +55.1 | +1699.7 | +36.9 | 0 | equal | f0437f3 |
-| dm_cmd | full | 24,664 | 4,039 | +1116.9 | +55.5 | +1660.5 | +24.9 | 0 | equal | b6c1789 |
+| dm_cmd | full | 24,664 | 4,039 | +1116.9 | +55.5 | +1660.5 | +24.9 | 0 | equal | 82198d9 |
 | dm_binner | full | 52,862 | 8,131 | +1269.6 | +42.7 | +1801.0 | +23.3 | 0 | equal | 5dd0f46 |
-| dm_pa | full | 271,794 | 38,215 | +1140.9 | +39.2 | +2019.1 | +18.2 | 0 | equal | b6c1789 |
+| dm_pa | full | 271,794 | 38,215 | +1140.9 | +39.2 | +2019.1 | +18.2 | 0 | equal | 82198d9 |
 | dm_setup | full | 353,676 | 51,239 | +1057.1 | +46.4 | +1966.7 | +19.3 | 0 | equal | f0437f3 |
-| dm_interp | `Pixels=4` | 170,225 | 27,978 | +846.6 | +27.3 | +1785.0 | +17.7 | 0 | equal | b6c1789 |
-| dm_tile_sched | full | 30,538 | 6,900 | +1295.5 | +32.3 | +1947.3 | +18.9 | 0 | equal | b6c1789 |
+| dm_interp | `Pixels=4` | 170,225 | 27,978 | +846.6 | +27.3 | +1785.0 | +17.7 | 0 | equal | 82198d9 |
+| dm_tile_sched | full | 30,538 | 6,900 | +1295.5 | +32.3 | +1947.3 | +18.9 | 0 | equal | 82198d9 |
 | dm_mem_switch | full | 109,659 | 26,152 | +1455.6 | +41.3 | +1669.9 | +23.2 | 0 | equal | f0437f3 |
-| dm_scoreboard | full | 142,183 | 34,730 | +1372.9 | +48.5 | +1824.2 | +10.2 | 0 | equal | b6c1789 |
+| dm_scoreboard | full | 142,183 | 34,730 | +1372.9 | +48.5 | +1824.2 | +10.2 | 0 | equal | 82198d9 |
 | dm_tile_fetch | full | 136,784 | 44,665 | +1030.9 | +35.2 | +1847.2 | +14.4 | 0 | equal | f0437f3 |
-| dm_tile_buffer | `Banks=1` | 75,212 | 27,322 | +1610.1 | +29.6 | +1729.5 | +30.6 | 0 | equal | b6c1789 |
+| dm_tile_buffer | `Banks=1` | 75,212 | 27,322 | +1610.1 | +29.6 | +1729.5 | +30.6 | 0 | equal | 82198d9 |
 | dm_list_writer | `TableWords=128` | 149,600 | 36,538 | +1367.1 | +47.5 | +2010.3 | +9.1 | 0 | equal | f0437f3 |
 | dm_raster | full | 164,447 | 26,815 | +992.8 | +38.8 | +1985.4 | +3.3 | 0 | equal | 5dd0f46 |
-| dm_blend | `Lanes=4` | 349,176 | 44,678 | +752.3 | +43.5 | +1692.0 | +19.7 | 0 | equal | b6c1789 |
+| dm_blend | `Lanes=4` | 349,176 | 44,678 | +752.3 | +43.5 | +1692.0 | +19.7 | 0 | equal | 82198d9 |
 | dm_resolve | full | 365,981 | 58,097 | +365.7 | +31.1 | +1171.7 | +15.2 | 0 | equal | 82198d9 |
 | dm_depth | full | 387,069 | 66,083 | +598.7 | +5.0 | +1497.5 | +1.0 | 0 | equal | f0437f3 |
 
@@ -221,24 +221,19 @@ count their minimum delay from the unit's earliest register leaf after the clock
 (`syn/input_hold.tcl`), because in the chip they are driven by registers of neighbouring units
 on the same tree; timed from the ideal edge, hold repair ran out of buffers.
 
-Every row is on the final RTL. The rows at b6c1789 stay valid, because the only later change in
-their file lists is to the single-port RAM wrapper, which no unit instantiates. The other rows
-were laid out again in this round (the binner and rasterizer at 5dd0f46, the resolve unit at
-82198d9, the rest at f0437f3, whose RTL and layout settings are those of the final RTL), and the
-list writer's row is the first layout of its tail table groups. The equivalence job names the
-reset (rst_ni held low for two clocks), because without it the checker found no relation between
-the registers of the two netlists. It runs first with x of the reference free and takes x as
-don't-care only when that run gives no proof. Every row of this round was proved equal in the
-first run. The rows at b6c1789 were proved by the same job, which then took x as don't-care
-whenever the checker reported an open value in the reference, and that round did not record
-which of them did; every unit with a FIFO's head register has one. The references still hold x, but only as the default input of the parallel mux that
-synthesis builds for a register held in some branches (the FIFO head register, for example),
-and a hold mux keeps the register whenever no branch assigns. The resolve unit's detailed routing
-took 5.6 GB and its equivalence 10 minutes with 7.1 GB. Its worst setup slack after the clock
-tree was -6615 ps, at the write mask pins of the 16 load line RAM macros, which one register
-drives through a net of 1,032 pins; repair brought it to +365.7 ps, and a copy of that register
-per macro row would remove the net (not done). Blend at `Lanes=4` was proved equal in 14 minutes
-with 10 GB.
+Every row is on the final RTL. The rows at 82198d9 were laid out from the final RTL itself, and
+those at 5dd0f46 and f0437f3 from commits whose RTL and layout settings for that unit are the final
+ones. The list writer's row is the first layout of its tail table groups. The equivalence job names
+the reset (rst_ni held low for two clocks), because without it the checker found no relation
+between the registers of the two netlists. It runs first with x of the reference free and takes x
+as don't-care only when that run gives no proof. Every row was proved equal in the first run. The
+references still hold x, but only as the default input of the parallel mux that synthesis builds
+for a register held in some branches (the FIFO head register, for example), and a hold mux keeps
+the register whenever no branch assigns. The resolve unit's detailed routing took 5.6 GB and its
+equivalence 10 minutes with 7.1 GB. Its worst setup slack after the clock tree was -6615 ps, at the
+write mask pins of the 16 load line RAM macros, which one register drives through a net of 1,032
+pins; repair brought it to +365.7 ps, and a copy of that register per macro row would remove the
+net (not done). Blend at `Lanes=4` was proved equal in 2 minutes 45 with 6.8 GB.
 
 The depth unit's six RAM FIFOs take 146 fakeregfile_32x46 macros, 23 or 25 side by side for each
 entry of 1,044 or 1,123 bits, and every pin of these macros is on its left edge. With the 2 um
