@@ -646,8 +646,8 @@ The cover points of the RTL are these.
 Status
 ------
 
-The figures below are from one run of ``.ci/run`` on a clean clone of commit 3e8adb5 with an
-empty home folder, on 8 cores shared with a whole-design synthesis and gate-level runs.
+The figures below are from one run of ``.ci/run`` on a clean clone of commit 4a8eeb5 with an
+empty home folder, on 8 cores shared with layout runs and three long random simulations.
 
 .. list-table::
    :header-rows: 1
@@ -656,15 +656,15 @@ empty home folder, on 8 cores shared with a whole-design synthesis and gate-leve
    * - Phase
      - Time
    * - ``make lint``
-     - 167 s
+     - 158 s
    * - ``make test COVERAGE=yes``
-     - 1676 s
+     - 3273 s
    * - ``make elab``
-     - 5 s
+     - 4 s
    * - ``make mutants``
-     - 531 s
+     - 410 s
    * - ``make formal``
-     - 92 s
+     - 71 s
    * - ``make coverage-report``
      - 4 s
 
@@ -672,21 +672,19 @@ empty home folder, on 8 cores shared with a whole-design synthesis and gate-leve
 in the four-state simulator.
 
 The tests ran once with the coverage counters on, over the unit tests and the default top-level
-tests: 77 passed, and ``top_load_gap``, ``top_load_gap_resume`` and ``top_load_gap_small`` failed
-on their targets as the known-issues list says, so their coverage is not counted. The longest
-tests were ``top_perf_front_scattered`` (227 s) and ``top_perf_front_mesh`` (140 s). The test
-phase took 3167 s at 2afb334, when one ``top_perf`` test ran every rate scene, and 980 s at
-81b38b3. The top-level build at b6c1789 costs 2.1 times the CPU time per clock of 81b38b3,
+tests: 84 passed, and ``top_load_gap`` and ``top_load_gap_small`` failed on their targets as the
+known-issues list says, so their coverage is not counted. The longest tests were
+``top_perf_front_scattered`` (174 s) and ``top_perf_front_mesh`` (117 s), and most of the phase
+was spent building on the shared machine. The test phase took 1676 s at 3e8adb5 on a less loaded
+machine. The top-level build at b6c1789 costs 2.1 times the CPU time per clock of 81b38b3,
 because the design's per-clock simulation code grew from 5.6 MB to 8.7 MB, most of it in
 ``dm_setup`` and ``dm_pa`` around the cross-product determinants on the shared row adder.
 
-The coverage report first failed, because the cover point ``dm_lw_table.c_read_group_change``
-was not yet in the list above. With it added (f46f8c5), the report passed on the same data. Over
-all the runs the RTL reached 97.9% of its lines (7543 of 7706) and 97.3% of its branches (2292
-of 2356), and all 37 cover points. By unit, only ``blend`` is below 90% of branches (92.4% of
-lines, 86.6% of branches), in its FP16 and normalized datapaths (``dm_blend_half.sv``,
+Over all the runs the RTL reached 97.9% of its lines (7641 of 7804) and 97.3% of its branches
+(2319 of 2384), and all 40 cover points. By unit, only ``blend`` is below 90% of branches (92.4%
+of lines, 86.6% of branches), in its FP16 and normalized datapaths (``dm_blend_half.sv``,
 ``dm_blend_unorm.sv``).
 
 ``make mutants`` killed 25 of the 30 rows, proved three equivalent (M007, M020, M021) with their
-SymbiYosys miters and ran the two waived rows, in 531 s. The reasons are in
+SymbiYosys miters and ran the two waived rows, in 410 s. The reasons are in
 ``dv/mutants/README``.

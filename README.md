@@ -80,20 +80,24 @@ the machine, as do the team's synthesis tools.
 
 ## Status
 
-Every unit is built at its planned microarchitecture and runs in the top-level tests, which
-compare the memory image, the group stream, every write strobe and the counters with the C++
-reference model. About 880 runs on extra seeds found no data corruption or hang, and the long
-random run that once ran past its cycle budget (seed 11) now runs its twelve scenes to the end
-and matches the model. The whole design's netlist passes the top-level `triangle` scene and leaves reset with every control
-output known.
+Release 1.0 is the RTL of commit 82198d9. Every unit is built at its planned microarchitecture
+and runs in the top-level tests, which compare the memory image, the group stream, every write
+strobe and the counters with the C++ reference model. The sign-off of the release:
 
-The block is not released, because the sign-off is not complete and three targets are missed.
-The whole design misses 3.125 ns before repair (at best by 48.7 ps), the routed resolve unit has
-no equivalence verdict, and the layout rows of the list writer, tile fetcher, rasterizer, depth
-unit and resolve unit are not on current RTL. The raster rate on tiles that load colour and depth
-(12.11 against 14.4 pixels per clock), the tile gap at the resume of a partial render and the
-tile gap between 16x16 tiles that load miss their targets. Each of these is a line in
-`dv/known_issues.txt`, as are the other figures below that miss their targets.
+| Check | Result | Make target |
+|---|---|---|
+| Whole-design synthesis | meets 3.125 ns before repair with 41.9 ps to spare at 82198d9 | `make synth` |
+| Layout | all 16 units routed with no DRC violation and no negative slack at WC and BC, every routed netlist proved equal to its RTL, on the final RTL | `make pnr`, `make pnr-eq` |
+| Gate level | the netlist of 82198d9 leaves reset with every control output known and runs the `triangle` scene like the RTL | `make gate-reset`, `make gate-triangle` |
+| Long random runs | on 82198d9, `top_long_random` seeds 11, 12 and 13 (up to 4.79 million cycles), `top_long_backpressure` 21 and `top_long_reorder` 31 and 32 match the model, and `top_long_backpressure` 22 matched five of its six scenes when it was stopped for time; 160 runs of extra seeds of the random, back-pressure, reorder and order scenes pass | `make test LONG=yes` |
+| CI | lint, tests, elaboration, mutants, formal and coverage pass (see Verification) | `.ci/run` |
+
+The release has every feature of the requirements and no known data corruption or hang. Three
+measured figures miss their targets, and each is a line in `dv/known_issues.txt` with what bounds
+it: the raster rate on tiles that load colour and depth (12.11 against 14.4 pixels per clock),
+the tile gap between 16x16 tiles that load (173 against 16 cycles) and the front end on
+scattered small triangles (0.193 against 0.5 per clock, bound by list write bandwidth). The
+switch's read ports are busy 0.85 to 0.92 of the cycles on random lines, which is listed too.
 
 ### Measured rates
 
@@ -260,21 +264,21 @@ netlist of b887986.
 
 ### Verification
 
-The figures below are from one run of `.ci/run` on a clean clone of commit 3e8adb5 with an empty
-home folder, on 8 cores that a whole-design synthesis and gate-level runs shared. Its steps took
-41 minutes in all, 28 of them in the tests. Every step passed but the coverage report, which
-failed because the tail table's new cover point was missing from the test plan. With the point
-added to the plan (f46f8c5), `make coverage-report` passed on the same run's data. The commits
-after it change only documents.
+The figures below are from one run of `.ci/run` on a clean clone of commit 4a8eeb5 (the release
+RTL of 82198d9 with its documents) with an empty home folder. Every step passed. The run took
+65 minutes, 55 of them in the tests, because the 8 cores were shared with layout runs and three
+long random simulations. Most of the test phase is building, and no test ran longer than 175 s.
+The commits after it change only documents and the known-issues list (two target lines removed
+and one tag changed).
 
 | Check | Result | Make target |
 |---|---|---|
-| Lint | every file list clean with Verilator and slang (167 s) | `make lint` |
-| Tests | 77 unit and top-level tests pass and the three listed ones fail as listed (1676 s, longest test `top_perf_front_scattered` at 227 s) | `make test` |
+| Lint | every file list clean with Verilator and slang (158 s) | `make lint` |
+| Tests | 84 unit and top-level tests pass, and `top_load_gap` and `top_load_gap_small` fail as listed (3273 s, longest test `top_perf_front_scattered` at 174 s) | `make test` |
 | Elaboration | no latch, loop, undriven or multiply driven net, and no index past an array's end | `make elab` |
-| Mutants | 25 killed, 3 proved equivalent by SymbiYosys miters, 2 waived, of 30 (531 s) | `make mutants` |
-| Formal | scoreboard order and free list proved unbounded, whole scoreboard to depth 15, switch bounded wait proved unbounded; each property also runs in simulation, in Verilator and in four states (92 s) | `make formal` |
-| Coverage | 97.9% of lines, 97.3% of branches, 37 of 37 cover points | `make test COVERAGE=yes`, `make coverage-report` |
+| Mutants | 25 killed, 3 proved equivalent by SymbiYosys miters, 2 waived, of 30 (410 s) | `make mutants` |
+| Formal | scoreboard order and free list proved unbounded, whole scoreboard to depth 15, switch bounded wait proved unbounded; each property also runs in simulation, in Verilator and in four states (71 s) | `make formal` |
+| Coverage | 97.9% of lines, 97.3% of branches, 40 of 40 cover points | `make test COVERAGE=yes`, `make coverage-report` |
 
 `doc/verification.rst` is the test plan.
 
@@ -283,14 +287,13 @@ after it change only documents.
 Each line of `dv/known_issues.txt` is a failing test, a missed target, a missing feature or a
 weakness of the testbench, with its reason. The main ones:
 
-- The whole design misses 3.125 ns before repair, at best by 48.7 ps, on a few paths that move
-  from run to run. Synthesis's own layout estimate meets the clock.
-- The routed resolve unit has no equivalence verdict, and five layout rows predate the current
-  RTL.
 - Tiles that load colour and depth rasterize at 12.11 pixels per clock against 14.4, because
   the next tile of a buffer takes the bank RAM ports that the store still needs.
-- 16x16 tiles that load open gaps of up to 173 cycles, against 16.
+- 16x16 tiles that load open gaps of up to 173 cycles, against 16, because two buffers do not
+  cover a small tile's drain through the shader and blend.
 - Scattered small triangles on 1920x1080 bin at 0.193 per clock against 0.5, bound by list
   write bandwidth.
 - The scoreboard's wait bound is checked only in simulation, and blended passes to one word run at
   one per 10 clocks.
+- No mutant breaks the resolve unit's order table, so its top-level checks have not been seen to
+  fail.
