@@ -259,8 +259,9 @@ Liberty functions, and joins them in a generated C++ model behind the block's po
 gate-split-check` checks the join against one build of the whole binner netlist.
 `make gate-reset` and `make gate-triangle` passed on the netlist of `make synth` at commit
 82198d9, the final RTL (reset checked after 220 cycles, 144 groups in 3288 cycles), as they did on
-those of 8f1f5ec and 3e8adb5. `make gate-cells` and `make gate-split-check` last ran on the
-netlist of b887986.
+those of 8f1f5ec and 3e8adb5. `make gate-cells` (134,952 outputs compared, no error) and `make
+gate-split-check` (2000 cycles against one build of the whole binner netlist, no error) passed on
+the same commit.
 
 ### Verification
 
