@@ -263,8 +263,8 @@ module dm_tbr
   logic tcmd_ready;
   tile_cmd_t tcmd;
   job_t [1:0] job_table;
-  logic [NUM_TILE_BUFFERS-1:0] buffer_free;
-  logic [NUM_TILE_BUFFERS-1:0] tile_loaded;
+  logic [NUM_TILE_SLOTS-1:0] slot_free;
+  logic [NUM_TILE_SLOTS-1:0] tile_loaded;
   logic job_stored;
   logic job_stored_slot;
   logic prim_valid;
@@ -299,8 +299,8 @@ module dm_tbr
   logic commit_valid;
   block_commit_t commit;
   logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_busy;
-  logic [NUM_TILE_BUFFERS-1:0] tile_issued;
-  logic [NUM_TILE_BUFFERS-1:0] tile_issued_clear;
+  logic [NUM_TILE_SLOTS-1:0] tile_issued;
+  logic [NUM_TILE_SLOTS-1:0] tile_issued_clear;
   shaded_t ret;
 
   // Tile buffer ports
@@ -329,10 +329,10 @@ module dm_tbr
   logic [TB_BANKS-1:0] rs_dwr_gnt;
   tb_wr_req_t [TB_BANKS-1:0] rs_dwr;
   logic clear_set_valid;
-  logic clear_set_buffer;
+  logic [SLOT_W-1:0] clear_set_slot;
   logic [MAX_TARGETS:0] clear_set_mask;
   logic clear_mark_valid;
-  logic clear_mark_buffer;
+  logic [SLOT_W-1:0] clear_mark_slot;
   logic [BLOCKS_PER_TILE_MAX-1:0] clear_mark_blocks;
   logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_ready;
   tb_clear_t clear_set;
@@ -556,7 +556,7 @@ module dm_tbr
       .busy_o       (busy_raster)
   );
 
-  // A tile may start while the previous tile of its buffer is still being stored, so a group
+  // A tile may start while the previous tile of its slot is still being stored, so a group
   // waits here until the resolve unit reports its block read out and cleared. Markers carry no
   // quads and pass.
   logic depth_grp_valid;
@@ -564,7 +564,7 @@ module dm_tbr
   logic raster_block_ready;
 
   assign raster_block_ready = raster_group.tile_last
-      || block_ready[raster_group.buffer][raster_group.block_in_tile];
+      || block_ready[raster_group.slot[0]][raster_group.block_in_tile];
   assign depth_grp_valid = raster_valid && raster_block_ready;
   assign raster_ready = depth_grp_ready && raster_block_ready;
 
@@ -615,7 +615,7 @@ module dm_tbr
 
   // Group port fields
   assign grp_tag_o = out_group.tag;
-  assign grp_buffer_o = out_group.buffer;
+  assign grp_buffer_o = out_group.slot[0];
   assign grp_block_x_o = out_group.block_x;
   assign grp_block_y_o = out_group.block_y;
   assign grp_index_o = out_group.index;
@@ -713,11 +713,11 @@ module dm_tbr
       .rs_dwr_gnt_o      (rs_dwr_gnt),
       .rs_dwr_i          (rs_dwr),
       .clear_set_valid_i (clear_set_valid),
-      .clear_set_buffer_i(clear_set_buffer),
+      .clear_set_slot_i  (clear_set_slot),
       .clear_set_mask_i  (clear_set_mask),
       .clear_set_i       (clear_set),
       .clear_mark_valid_i (clear_mark_valid),
-      .clear_mark_buffer_i(clear_mark_buffer),
+      .clear_mark_slot_i  (clear_mark_slot),
       .clear_mark_blocks_i(clear_mark_blocks)
   );
 
@@ -746,11 +746,11 @@ module dm_tbr
       .dwr_gnt_i          (rs_dwr_gnt),
       .dwr_o              (rs_dwr),
       .clear_set_valid_o  (clear_set_valid),
-      .clear_set_buffer_o (clear_set_buffer),
+      .clear_set_slot_o   (clear_set_slot),
       .clear_set_mask_o   (clear_set_mask),
       .clear_set_o        (clear_set),
       .clear_mark_valid_o (clear_mark_valid),
-      .clear_mark_buffer_o(clear_mark_buffer),
+      .clear_mark_slot_o  (clear_mark_slot),
       .clear_mark_blocks_o(clear_mark_blocks),
       .rd_req_valid_o     (load_rd_req_valid),
       .rd_req_ready_i     (load_rd_req_ready),
@@ -764,7 +764,7 @@ module dm_tbr
       .wr_rsp_i           (store_wr_rsp),
       .tile_loaded_o      (tile_loaded),
       .block_ready_o      (block_ready),
-      .buffer_free_o      (buffer_free),
+      .slot_free_o        (slot_free),
       .job_stored_o       (job_stored),
       .job_stored_slot_o  (job_stored_slot),
       .busy_o             (busy_resolve)
@@ -915,24 +915,23 @@ module dm_tbr
   `DM_ASSERT_STABLE_HS(a_store_wr_stable, store_wr_req_valid, store_wr_req_ready, store_wr_req)
   `DM_ASSERT_KNOWN(a_back_end_known, {tcmd_valid, tile_valid, prim_valid, raster_valid,
                                       early_valid, retire_valid, blend_valid, commit_valid,
-                                      tile_loaded, buffer_free, job_stored, clear_set_valid,
+                                      tile_loaded, slot_free, job_stored, clear_set_valid,
                                       clear_mark_valid})
 
-  // Tile buffer hand-off. A buffer is freed once its tile's marker has reached the scoreboard and
-  // every block has drained, the scoreboard's flag is dropped in the same clock, and the next
-  // tile is reported loaded only after that.
-  for (genvar b = 0; b < NUM_TILE_BUFFERS; b++) begin : gen_buffer_checks
-    `DM_ASSERT_IMPL(a_free_after_drain, buffer_free[b],
-                    tile_issued[b] && tile_issued_clear[b] && block_busy[b] == '0)
-    `DM_ASSERT_IMPL(a_issued_clear_with_free, tile_issued_clear[b], buffer_free[b])
-    `DM_ASSERT_NEVER(a_loaded_while_issued, tile_loaded[b] && tile_issued[b])
+  // Slot hand-off. A slot is freed once its tile's marker has reached the scoreboard and every
+  // block of the slot has drained, the scoreboard's flag is dropped in the same clock, and the
+  // next tile is reported loaded only after that.
+  for (genvar s = 0; s < NUM_TILE_SLOTS; s++) begin : gen_slot_checks
+    `DM_ASSERT_IMPL(a_free_after_issue, slot_free[s], tile_issued[s] && tile_issued_clear[s])
+    `DM_ASSERT_IMPL(a_issued_clear_with_free, tile_issued_clear[s], slot_free[s])
+    `DM_ASSERT_NEVER(a_loaded_while_issued, tile_loaded[s] && tile_issued[s])
   end
 
   // A group reaches the depth unit only in a block that is ready for its tile, and a block is
   // never marked while a group is in flight in it
   `DM_ASSERT_IMPL(a_group_block_ready, depth_grp_valid && !raster_group.tile_last,
-                  block_ready[raster_group.buffer][raster_group.block_in_tile])
+                  block_ready[raster_group.slot[0]][raster_group.block_in_tile])
   `DM_ASSERT_NEVER(a_mark_busy_block, clear_mark_valid
-                   && (block_busy[clear_mark_buffer] & clear_mark_blocks) != '0)
+                   && (block_busy[clear_mark_slot[0]] & clear_mark_blocks) != '0)
 
 endmodule

@@ -72,6 +72,11 @@ package dm_tbr_pkg;
   localparam int unsigned HOLD_SLOT_W = 7;
   localparam int unsigned NUM_TILE_BUFFERS = 2;
 
+  // Tile slots: slot s lives in buffer s[0] and takes the free upper bits of the buffer's block
+  // index with s[2:1]
+  localparam int unsigned NUM_TILE_SLOTS = 8;
+  localparam int unsigned SLOT_W = 3;
+
   // Memory
   localparam int unsigned ADDR_W = 40;
   localparam int unsigned LINE_BYTES = 64;
@@ -540,7 +545,7 @@ package dm_tbr_pkg;
     logic [BIN_COORD_W-1:0] by;
     logic [TILE_COORD_W-1:0] tx;
     logic [TILE_COORD_W-1:0] ty;
-    logic buffer;
+    logic [SLOT_W-1:0] slot;
     logic job_slot;
     logic load;
     logic last_of_job;
@@ -551,6 +556,90 @@ package dm_tbr_pkg;
     logic [PIX_W-1:0] width;
     logic [PIX_W-1:0] height;
   } tile_t;
+
+  // Slot layout of a pass. A deep pass has more than four layers, which take bit 5 of the colour
+  // word address (and bit 4 beyond eight layers, which no pass reaches).
+  typedef struct packed {
+    tile_size_e tile_size;
+    logic deep;
+  } slot_layout_t;
+
+  // Layers of colour words per quad: one per target at 1x, one per 32-bit sample part at 4x
+  function automatic logic [3:0] tile_layers(logic msaa4, logic [TARGET_IDX_W:0] targets,
+                                             color_format_e [MAX_TARGETS-1:0] formats);
+    logic [3:0] layers;
+    layers = 4'(targets);
+    if (msaa4) begin
+      layers = '0;
+      for (int unsigned t = 0; t < MAX_TARGETS; t++) begin
+        if (t < 32'(targets)) layers = layers + ((formats[t] == FMT_RGBA16F) ? 4'd2 : 4'd1);
+      end
+    end
+    return layers;
+  endfunction
+
+  function automatic slot_layout_t slot_layout(tile_size_e tile_size, logic msaa4,
+                                               logic [TARGET_IDX_W:0] targets,
+                                               color_format_e [MAX_TARGETS-1:0] formats);
+    slot_layout_t layout;
+    layout.tile_size = tile_size;
+    layout.deep = (tile_layers(msaa4, targets, formats) > 4'd4);
+    return layout;
+  endfunction
+
+  // Slot bits a buffer holds: 32x32 none, 32x16 one, 16x16 two, each one fewer when deep
+  function automatic logic [1:0] slot_bits(slot_layout_t layout);
+    unique case (layout.tile_size)
+      TILE_32X16: return layout.deep ? 2'd0 : 2'd1;
+      TILE_16X16: return layout.deep ? 2'd1 : 2'd2;
+      default:    return 2'd0;
+    endcase
+  endfunction
+
+  // Last slot number of a layout; slots are handed out from 0 to this one in turn
+  function automatic logic [SLOT_W-1:0] last_slot(slot_layout_t layout);
+    return SLOT_W'((2 << slot_bits(layout)) - 1);
+  endfunction
+
+  // Block of the buffer for block k of a tile in the slot. The slot's bits go where the tile's
+  // quads and the pass's layers leave the word address free, so no two slots of one layout share
+  // a word. Bit 0 of a slot names its buffer and is not needed here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [BLOCK_IN_TILE_W-1:0] slot_block(slot_layout_t layout,
+                                                             logic [SLOT_W-1:0] slot,
+                                                             logic [BLOCK_IN_TILE_W-1:0] block);
+    logic [BLOCK_IN_TILE_W-1:0] placed;
+    placed = block;
+    unique case (layout.tile_size)
+      TILE_32X16: if (!layout.deep) placed[3] = slot[1];
+      TILE_16X16: begin
+        if (layout.deep) placed[2] = slot[1];
+        else placed[3:2] = slot[2:1];
+      end
+      default: ;
+    endcase
+    return placed;
+  endfunction
+
+  // Blocks of the buffer that a slot's tile covers
+  function automatic logic [BLOCKS_PER_TILE_MAX-1:0] slot_blocks(slot_layout_t layout,
+                                                                 logic [SLOT_W-1:0] slot);
+    unique case (layout.tile_size)
+      TILE_32X16: return layout.deep ? 16'h00FF : (16'h00FF << (8 * slot[1]));
+      TILE_16X16: return layout.deep ? (16'h000F << (4 * slot[1])) : (16'h000F << (4 * slot[2:1]));
+      default:    return 16'hFFFF;
+    endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Slot of the next non-empty tile. A change of layout starts again at the other buffer's first
+  // slot, so that buffers still alternate.
+  function automatic logic [SLOT_W-1:0] next_slot(slot_layout_t last_layout, slot_layout_t layout,
+                                                  logic [SLOT_W-1:0] last);
+    if (layout != last_layout) return SLOT_W'(!last[0]);
+    if (last == last_slot(layout)) return '0;
+    return last + 1'b1;
+  endfunction
 
   typedef enum logic {
     TCMD_RENDER = 1'b0,
@@ -587,9 +676,10 @@ package dm_tbr_pkg;
     logic [SAMPLES_PER_QUAD-1:0] coverage;
   } quad_t;
 
-  // Up to four quads of one 8x8 block; slot i holds the quad whose {qy[0], qx[0]} equals i
+  // Up to four quads of one 8x8 block; quad i is the one whose {qy[0], qx[0]} equals i.
+  // block_in_tile is the block of the slot's buffer (see slot_block), not of the tile alone.
   typedef struct packed {
-    logic buffer;
+    logic [SLOT_W-1:0] slot;
     logic [BLOCK_COORD_W-1:0] block_x;
     logic [BLOCK_COORD_W-1:0] block_y;
     logic [BLOCK_IN_TILE_W-1:0] block_in_tile;
@@ -639,7 +729,8 @@ package dm_tbr_pkg;
     logic [PIXELS_PER_GROUP-1:0] discard;
   } retire_t;
 
-  // Block-by-block store: counts of groups not yet committed per block of each buffer
+  // Block-by-block store: counts of groups not yet committed per block of each buffer, indexed
+  // by the block of the buffer
   typedef struct packed {
     logic buffer;
     logic [BLOCK_IN_TILE_W-1:0] block_in_tile;
@@ -668,18 +759,19 @@ package dm_tbr_pkg;
     logic [TB_WORD_W-1:0] data;
   } tb_wr_req_t;
 
-  // Fast-clear values of one buffer, latched when its tile starts. A colour word's clear slot is
-  // the top three bits of its address, and slot_target names the target whose layer sits there.
-  // The blocks named in later_blocks are left for later marks and the others cleared at once.
-  localparam int unsigned TB_CLEAR_SLOTS = 8;
+  // Fast-clear values of one tile slot, latched when its tile starts. A colour word's clear part
+  // is the top three bits of its address, and part_target names the target whose layer sits
+  // there. The blocks of the buffer named in later_blocks are left for later marks and the slot's
+  // other blocks cleared at once.
+  localparam int unsigned TB_CLEAR_PARTS = 8;
 
   typedef struct packed {
-    tile_size_e tile_size;
+    slot_layout_t layout;
     logic [BLOCKS_PER_TILE_MAX-1:0] later_blocks;
     logic [MAX_TARGETS-1:0][COLOR_W-1:0] color;
     color_format_e [MAX_TARGETS-1:0] format;
-    logic [TB_CLEAR_SLOTS-1:0] slot_used;
-    logic [TB_CLEAR_SLOTS-1:0][TARGET_IDX_W-1:0] slot_target;
+    logic [TB_CLEAR_PARTS-1:0] part_used;
+    logic [TB_CLEAR_PARTS-1:0][TARGET_IDX_W-1:0] part_target;
     logic [DEPTH_W-1:0] depth;
     logic [STENCIL_W-1:0] stencil;
   } tb_clear_t;
