@@ -35,7 +35,7 @@ dm_setup         Edge equations, tie bits, bounding box, depth plane, barycentri
 dm_binner        Exact edge-against-bin test over the bounding box                4 bins/clk
 dm_list_writer   Records, chunked lists, tail table, write combining, header      4 hits/clk
                  dump, partial renders, job queue (client 1)
-dm_tile_sched    Tile order, buffer allocation, touched bits, load and store      1 tile/clk
+dm_tile_sched    Tile order, tile slot allocation, touched bits, load and store   1 tile/clk
                  decisions
 dm_tile_fetch    Lists, records and state records eight tiles ahead, reorder by   1 primitive / 2 clk
                  tag (client 2)
@@ -44,7 +44,8 @@ dm_depth         Hierarchical Z, early and late depth and stencil in one        
                  read-modify-write pipeline
 dm_interp        FP32 barycentrics and depth per pixel                            16 pixels/clk
 dm_scoreboard    Tags, holding buffer, per-location order, retire                 1 group/clk
-dm_tile_buffer   Two colour and depth-stencil buffers, fast clear                 64 samples/clk
+dm_tile_buffer   Two colour and depth-stencil buffers shared out as eight tile    64 samples/clk
+                 slots, fast clear with clear values per slot
 dm_blend         Blend for RGBA8, RGB10A2 and RGBA16F                             64 samples/clk,
                                                                                   16 for RGBA16F
 dm_resolve       Tile load and store, MSAA resolve (clients 3 and 4)              32 B/clk each way
@@ -78,13 +79,13 @@ The binner hands the list writer one beat per clock with up to four bins of one 
 first beat carries the parameter record. A triangle that lists no bin still sends one empty beat.
 
 The back end receives jobs from the list writer's two-entry queue. The tile scheduler reads the
-header array, which the writer dumped in the pass's bin order, and sends the fetcher one
-descriptor per non-empty tile and the resolve unit one command per tile that needs a load or a
-store. The fetcher turns each tile into a stream of a tile start, the tile's primitives with
-their decoded draw state, and a tile end.
+header array, which the writer dumped in the pass's bin order, and gives every non-empty tile a tile
+slot. It sends the fetcher one descriptor per non-empty tile and the resolve unit one command per
+tile that needs a load or a store. The fetcher turns each tile into a stream of a tile start, the
+tile's primitives with their decoded draw state, and a tile end.
 
-The rasterizer waits at a tile start until the resolve unit has handed the tile its buffer. The
-tile may start while the previous tile of its buffer is still being stored, and then each of its
+The rasterizer waits at a tile start until the resolve unit has handed the tile its slot. The
+tile may start while the previous tile of its slot is still being stored, and then each of its
 groups waits in front of the depth unit until its block has been read out, cleared and, if the
 tile loads, loaded. At each tile end the rasterizer emits a marker group with no quads. The
 marker goes to the scoreboard only, which then knows that the tile's last group has been issued.
@@ -95,9 +96,117 @@ A group that loses all its coverage gives both back. Groups retire from the scor
 per-location order, one beat per render target, go through the late test where needed and then
 to blend. Blend reports each group's commit back to the scoreboard, which lowers the group's
 block count only then. The resolve unit stores a block once the tile's last group has been
-issued and the block's count is zero. Once every block of the tile has drained and the buffer's
-previous tile has been read out, the resolve unit frees the buffer for its next
-tile, which is cleared block by block as the store reads the old blocks out.
+issued and the block's count is zero. Once every block of the tile has drained and the slot's
+previous tile has been read out, the resolve unit frees the slot for its next tile, which is
+cleared block by block as the store reads the old blocks out.
+
+Tile slots
+----------
+
+The two tile buffers are shared out as eight tile slots, so that more than two small tiles can be in
+flight. A buffer used to go to its next tile only once its tile had drained, about 180 clocks after
+the tile's marker at a shader latency of 40, so two buffers kept the rasterizer busy only on tiles
+that render about as long as that drain. 16x16 tiles that load RGBA8 under three layers of opaque
+geometry render in 57 clocks, and in ``top_load_gap_small`` they left the rasterizer idle for up to
+173 clocks between tiles, 82 on average. Slots are meant to close that gap. They are also the first
+step towards the second figure we miss, the raster rate of tiles that load and store colour and
+depth (12.11 pixels per clock in ``top_load_gap`` against 14.4). A 32x32 tile still fills its
+buffer, so slots alone do not raise that rate, and the steps that do are given under Next steps
+below.
+
+Every tile size keeps the word layout given in the interface specification (Depth, stencil and
+blend, Tile buffer organisation), one word per quad and layer in each bank at any sample count.
+The quad index is ``q = {block, qy[1], qx[1]}`` and the colour word address is
+``{layer[1:0], q[5] | layer[2], q[4] | layer[3], q[3:0]}``, so block bits 3 and 2 are address
+bits 5 and 4. A 32x32 tile uses all 16 blocks of a buffer, a 32x16 tile blocks 0 to 7 and a 16x16
+tile blocks 0 to 3. A deep layout, one with more than four layers, takes block bit 3 for layer
+bit 2. Only 4x passes are deep, and never in 32x32 tiles, because 64 bytes per pixel allow four
+layers. The slot number takes the block bits that are left. Bit 0 of slot ``s`` names its buffer,
+and ``s[2:1]``, its index inside the buffer, takes the place of the free block bits.
+
+============ ====== ================= ================== ==================================
+Tile size    Deep   Slots per buffer  Slots handed out   Block of the buffer for tile block k
+============ ====== ================= ================== ==================================
+32x32        no     1                 0 and 1            k
+32x16        no     2                 0 to 3             {s[1], k[2:0]}
+32x16        yes    1                 0 and 1            k
+16x16        no     4                 0 to 7             {s[2:1], k[1:0]}
+16x16        yes    2                 0 to 3             {0, s[1], k[1:0]}
+============ ====== ================= ================== ==================================
+
+For example slot 5 of a shallow 16x16 pass lives in buffer 1 at index 2. Its tile's blocks are
+blocks 8 to 11 of the buffer, its quads have indices 32 to 47, and layer l takes colour words
+64l + 32 to 64l + 47 and depth words 32 to 47. In a deep 16x16 pass slot 3 is index 1 of buffer
+1, so it holds blocks 4 to 7 and quads 16 to 31. Layers 0 to 3 take colour words 64l + 16 to
+64l + 31 and layers 4 to 7 take 64(l - 4) + 48 to 64(l - 4) + 63. A shallow 32x16 slot 2 holds
+blocks 8 to 15 of buffer 0 (quads 32 to 63), and a deep 32x16 slot 1 holds blocks 0 to 7 of
+buffer 1, with layers 4 to 7 in words 32 to 63 of each 64. A 32x32 slot is its whole buffer.
+Counting slots in bytes instead would overlap tiles, because a 1x pass fills one sample lane of
+each word, and one 32x32 tile with depth already covers every depth word.
+
+Non-empty tiles take slots in order, from 0 to the layout's last slot and round again, so
+consecutive tiles still alternate between the buffers and a buffer's bank ports serve only its own
+slots. Passes of the same layout carry the order on without a wait. When the layout changes
+(tile size, or deep against not deep), the next tile takes the first slot of the other buffer, slot
+0 or 1, which keeps the alternation across the change. After reset the first non-empty tile
+takes slot 0. An empty tile takes no slot.
+
+The rasterizer puts the slot and the block of the buffer (``slot_block``) in every group, the
+latter in ``block_in_tile``, and the marker carries the slot as well. Every address that is
+computed from the block then lands in the slot's own words, and state kept per block stays
+indexed by buffer and block: the scoreboard's in-flight counts, the depth unit's pending-late
+counts and hierarchical-Z ranges, and the resolve unit's ready flags, load-line counts and
+read-out marks. A buffer has 16 blocks in every layout and the slots of a layout share them out,
+so none of this state grows. What belongs to a tile rather than a block moves from the buffer
+to the slot. That is the scoreboard's tile-issued flag and, in the resolve unit, the waiting and
+free flags, the generation and owner generation and the clear and mark bookkeeping. The rule for
+handing a slot to its tile, freeing it and clearing it block by block is the old rule for a
+buffer, applied per slot.
+
+Clear values are kept per slot, two sets each, so that the next tile of a slot can be cleared
+while the store still reads the words its previous tile left at their clear value. Two sets per
+buffer would not be enough. With four slots a buffer can hold tiles of two passes with different
+clear values, and a tile handed out before an older tile of the previous pass had been read out
+would take over the set that the older tile still reads.
+
+A change of layout changes the words a slot covers, so a new slot can overlap several old ones.
+Going from four slots a buffer to one, new slot 0 covers the words of old slots 0, 2, 4 and 6. A
+tile whose layout differs from that of the previous tile handed a slot of its buffer therefore
+waits until every block of the buffer has been read out and every older slot of the buffer is
+free, and it is then cleared whole. Passes that keep their layout never pay this wait.
+
+The resolve unit's command queues, store queue and order table must hold a command for every tile in
+flight and for the loads that walk ahead of them, about fourteen commands, so that the slots and not
+the queues limit the tiles in flight. With the eight commands and the one-tile store queue that two
+buffers needed, at most three tiles would hold slots, and the 16x16 loading scene would get a tile
+every 93 clocks at best.
+
+In that scene a slot is busy about 57 + 180 + 43 = 280 clocks per tile: the tile's raster time,
+the drain after its marker and the read-out that the next tile of the slot waits for. The
+rasterizer waits only when all eight slots are busy, so the slots allow a tile every 35 clocks,
+and the tile's own 57 clocks of raster set the rate. At the worst drain of 225 clocks the slots
+still allow a tile every 41 clocks. 32x32 tiles keep two slots and gain nothing from this
+part.
+
+Next steps
+~~~~~~~~~~
+
+Two steps are planned on top of the slots. Neither is in the RTL yet. The first hands a slot to
+its next tile as soon as its tile's marker has been issued. The new tile's groups then wait in
+front of the depth unit, before they take a tag, until their own block has drained, been read
+out, cleared and, if the tile loads, loaded. A block's count is raised by the new tile only once
+it has fallen to zero for the old one and the block has been read out, so the counts never mix
+two tiles, and the block's hierarchical-Z range and fast-clear bits are reset at its clear.
+Because blocks drain in raster order, multi-layer 32x32 tiles no longer wait for the whole drain.
+
+The second moves tiles at bank width. The store reads, and the load scatters, whole bank rows of
+2048 bits through staging buffers that turn rows into 64-byte lines and back, so 8 KB of colour and
+depth takes about 32 port cycles each way instead of 256, and depth and blend keep the rest. This
+alone does not shorten the read-out, since the next tile of a slot still waits for its block pair to
+leave the buffer and pairs leave at the memory rate. The store staging will therefore be sized from
+the drain, about 0.7 KB a tile at a 180-clock drain and 2.1 KB at 225 in the four-layer
+colour-and-depth scene at 14.4 pixels per clock, or the store will write faster than 32 B/clk when
+both ports have room. The choice is left to measurement.
 
 Tile loads
 ----------
@@ -105,18 +214,19 @@ Tile loads
 A tile that loads colour and depth brings 8 KB through the one response lane of client 3, which
 takes 256 clocks at 32 B/clk, while the tile renders in about 261. The load must therefore run
 continuously and reach its tile buffer while the tile before it renders. We do not wait for the
-buffer. The scheduler sends every command as soon as it is found, and the resolve unit takes it
+slot. The scheduler sends every command as soon as it is found, and the resolve unit takes it
 into a load stage that walks the tile's lines and issues their reads while the previous tile of
-the same buffer is still being rendered. The command then waits in a four-entry queue until the
-prepare stage hands it the buffer, as before, once the buffer has been freed.
+the same slot is still being rendered. The command then waits in the hand-off queue until the
+prepare stage hands it the slot, once the slot has been freed.
 
-The load stage starts a tile's walk once the walk before it has ended, the previous tile of its
-buffer has been handed the buffer and no store of an earlier job that the tile must follow is
-waiting for a write response (see the order table below). The second condition keeps at most two
-tiles per buffer with lines in the unit, the one that owns the buffer and the next one. Every line
-carries a generation bit of its buffer, which is flipped for each tile handed the buffer, so a line
-is scattered only once its own tile owns the buffer. Each buffer keeps a count of outstanding lines
-per block and generation, and a block is loaded when its row has been walked and its count is zero.
+The load stage starts a tile's walk once the walk before it has ended, the previous tile of its slot
+has been handed the slot and no store of an earlier job that the tile must follow is waiting for a
+write response (see the order table below). The second condition keeps at most two tiles per slot
+with lines in the unit, the one that owns the slot and the next one. Every line carries a generation
+bit of its slot, which is flipped for each tile handed the slot, so a line is scattered only once
+its own tile owns the slot. Each buffer keeps a count of outstanding lines per block and generation,
+and a block is loaded when its row has been walked and its count is zero. The slots of a layout
+never share a block, so the slot's generation bit is enough to tell the two tiles of a block apart.
 A line of 16 pixels at 4 bytes counts in both blocks of its pair.
 
 Issue is held only by the line RAM. A read takes a line slot (a pair of load tags) in the clock
@@ -127,20 +237,20 @@ that the later one waits for, so lines that wait for their block never block the
 would free it.
 
 Three hazards need care. A load must not write a block that the previous tile of its
-buffer still renders or that the store has not read out, which the generation bit and the
+slot still renders or that the store has not read out, which the generation bit and the
 prepared check rule out. A block must not be reported ready while a line for it is in flight,
 which the per-block counts rule out, since the count is raised when the line is walked. The
 tiles of a resumed partial render must read what the job before stored, which the order table
 covers.
 
-The store and the next tile of its buffer share that buffer's bank RAMs. While the next tile
-renders over the store's tail, its depth tests and blends win the ports, so the store reader and
-the load scatter get only the clocks they leave. A tile that stores colour and depth reads 8 KB at
-32 B/clk, which takes 256 clocks, as long as the tile's groups, so this overlap sets the raster
-rate on tiles that load colour and depth. In the four-layer scene of ``top_load_gap`` every
-second tile's read-out took 380 to 425 clocks and its last block row waited about 150 clocks for
-its load. Reading a colour line and a depth line in the same clock, from their separate RAMs,
-would halve the read-out and leave memory as the bound.
+A store shares its buffer's bank RAMs with the next tile of its slot and with the tiles in the
+buffer's other slots. While these render over the store's tail, their depth tests and blends win the
+ports, so the store reader and the load scatter get only the clocks they leave. A tile that stores
+colour and depth reads 8 KB at 32 B/clk, which takes 256 clocks, as long as the tile's groups, so
+this overlap sets the raster rate on tiles that load colour and depth. In the four-layer scene of
+``top_load_gap`` every second tile's read-out took 380 to 425 clocks and its last block row waited
+about 150 clocks for its load. Slots leave this bound as it is, and the transfer at bank width under
+Next steps is meant to remove it.
 
 Loads and stores of different jobs are ordered by tile within a pass. A job that continues a
 pass (``first_of_pass`` clear) has the surfaces and the tile grid of the job before it, and
@@ -151,29 +261,28 @@ render the resumed job starts again at the first tile of the pass, while the wri
 flight belong to the last tiles, so its first load goes out at once rather than about 500
 clocks later.
 
-The resolve unit keeps these stores in an order table of 16 flop entries, one per command from the
-clock the command is taken until every write of its store has been acknowledged. An entry holds the
-tile coordinates, a two-bit job number and, once the store has pushed the tile's last line into the
-reader's write queue, the number of writes pushed by then. The queue issues writes in push order
-with consecutive tags, so we keep one bit per tag for its response and a pointer that steps over
-the acknowledged tags in issue order. The oldest entry retires once the pointer has reached its
-count, and the entry of a job's last command raises ``job_stored_o`` as it retires. The counts and
-the pointer are 10 bits wide, two more than a tag, and are compared by the sign of their
-difference. A 4x tile stores up to 768 lines, more than the 256 store tags, but the reader keeps at
-most 128 writes in flight and the pointer steps once a clock, so a tag is issued again only after
-the pointer has passed its previous use, which an assertion checks. A load is checked against the
-table when its walk would start, and a store, an empty tile's clear lines and its streamed resolve
-when the store stage takes the command. The command waits while an entry of the job before its own
-has the same tile, or, in the first job of a pass, while that job has any entry left. Only the
-previous job needs comparing, because a job is taken only after the job two before it has been
-stored.
+The resolve unit keeps these stores in an order table of [SIZE] flop entries, one per command from
+the clock the command is taken until every write of its store has been acknowledged. An entry holds
+the tile coordinates, a two-bit job number and, once the store has pushed the tile's last line into
+the reader's write queue, the number of writes pushed by then. The queue issues writes in push order
+with consecutive tags, so we keep one bit per tag for its response and a pointer that steps over the
+acknowledged tags in issue order. The oldest entry retires once the pointer has reached its count,
+and the entry of a job's last command raises ``job_stored_o`` as it retires. The counts and the
+pointer are 10 bits wide, two more than a tag, and are compared by the sign of their difference. A
+4x tile stores up to 768 lines, more than the 256 store tags, but the reader keeps at most 128
+writes in flight and the pointer steps once a clock, so a tag is issued again only after the pointer
+has passed its previous use, which an assertion checks. A load is checked against the table when its
+walk would start, and a store, an empty tile's clear lines and its streamed resolve when the store
+stage takes the command. The command waits while an entry of the job before its own has the same
+tile, or, in the first job of a pass, while that job has any entry left. Only the previous job needs
+comparing, because a job is taken only after the job two before it has been stored.
 
-The table is sized for the commands the unit holds and the tiles whose writes are in flight.
-The unit holds up to eight commands, six in the input and hand-off queues and two in the store
-queue. A write is answered about 200 clocks after it is issued, and the smallest common store, a
-16x16 RGBA8 tile at 1x, takes 32 clocks at 32 B/clk, so about seven tiles have writes in flight.
-When the table is full the unit takes no further command until the oldest entry retires, so no
-entry is lost and only later walks wait.
+The table is sized for the commands the unit holds with eight tiles in flight and for the tiles
+whose writes are in flight. The unit holds up to [SIZE] commands, about fourteen, which are [SIZE]
+in the input and hand-off queues and [SIZE] in the store queue. A write is answered about 200 clocks
+after it is issued, and the smallest common store, a 16x16 RGBA8 tile at 1x, takes 32 clocks at 32
+B/clk, so about seven tiles have writes in flight. When the table is full the unit takes no further
+command until the oldest entry retires, so no entry is lost and only later walks wait.
 
 A tile's lines are known to be in the write queue when the reader has completed as many stored
 lines as were walked up to the tile's last pair, the count that also releases the pair's blocks.

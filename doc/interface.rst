@@ -162,7 +162,7 @@ Port                 Dir   Width     Description
 grp_valid_o          out   1         Group valid
 grp_ready_i          in    1         Group taken by the shader
 grp_tag_o            out   7         Sequence tag
-grp_buffer_o         out   1         Tile buffer the group belongs to
+grp_buffer_o         out   1         Tile buffer of the group (bit 0 of its tile slot)
 grp_block_x_o        out   9         Block x in the render area, in 8-pixel units
 grp_block_y_o        out   9         Block y in the render area, in 8-pixel units
 grp_quad_valid_o     out   4         Quad slot holds a quad

@@ -229,10 +229,26 @@ Tile buffer organisation
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
 This layout is internal and not visible at the ports. Each of the two tile buffers has four
-colour banks of 256 words and four depth banks of 64 words, 512 bits each. A quad of the tile
-lives in bank ``{qy[0], qx[0]}`` (its slot in a group) at quad index
-``q = {block_in_tile, qy[1], qx[1]}``, where ``block_in_tile`` counts the tile's blocks row-major
-from zero. A word holds the quad's four pixels in 32-bit lanes, lane ``4p + k``.
+colour banks of 256 words and four depth banks of 64 words, 512 bits each, and holds the tiles of
+its tile slots (see Tile slots in the tile scheduling section). A quad of the tile lives in bank
+``{qy[0], qx[0]}`` (its quad slot in a group) at quad index ``q = {block, qy[1], qx[1]}``, where
+``block`` is the block of the buffer. It is the tile's row-major block index k with the bits of
+tile slot n in the block bits that the tile and its layers leave free:
+
+========== ====== =====================
+Tile size  Deep   Block of the buffer
+========== ====== =====================
+32x32      no     k
+32x16      no     {n[1], k[2:0]}
+32x16      yes    k
+16x16      no     {n[2:1], k[1:0]}
+16x16      yes    {0, n[1], k[1:0]}
+========== ====== =====================
+
+A layout is deep when the tile has more than four colour layers (below). For example, block 1 of a
+tile in slot 5 of a 16x16 pass that is not deep is block 9 of buffer 1, and its quads have
+indices 36 to 39. Groups carry this block in ``block_in_tile``. A word holds the quad's four
+pixels in 32-bit lanes, lane ``4p + k``.
 
 The depth word of a quad is at address ``q``, with sample ``s`` of pixel ``p`` in lane
 ``4p + s`` (lane ``4p`` in a single-sample pass). Colour is split into layers of one word per
@@ -250,16 +266,20 @@ Samples       Layer of target slot t                        Lane of sample s, pi
 
 A 4x pass is laid out counting every slot below t, enabled or not, so its enabled targets must
 fit the tile's bytes per pixel with those slots counted. The colour word address is
-``{layer[1:0], q[5] | layer[2], q[4] | layer[3], q[3:0]}``. A tile with more than four layers is
-at most 32x16 and one with more than eight is 16x16, so the layer bits never meet quad index bits
-that are in use.
+``{layer[1:0], q[5] | layer[2], q[4] | layer[3], q[3:0]}``. A tile has at most eight layers, and
+a deep tile is at most 32x16, so layer bit 2 takes block bit 3, which the table above leaves at
+zero, and the layer bits never meet quad or slot bits that are in use.
 
-Each word of each buffer has a fast-clear bit. The clear values are held per clear slot, the top
-three bits of a colour word address, and each slot holds the clear value of the target that owns
-its layer. In a tile of at most 32x16 the slot of layer l is {l[1:0], l[2]}. A 32x32 tile has
-quad bit 5 in the slot's low bit, so slots 2l and 2l + 1 both belong to layer l. For example a
-4x pass in 32x16 tiles with RGBA16F targets in slots 0 and 1 keeps target 0 in layers 0 and 1
-(clear slots 0 and 2) and target 1 in layers 2 and 3 (clear slots 4 and 6). Setting a buffer's
-clear latches the slot values and marks every word of the cleared slots (every depth word for
-depth). A read of a marked word returns the clear value in every lane, and the first write to it
-merges the written lanes with the clear value and unmarks it.
+Each word of each buffer has a fast-clear bit. Clear values are held per tile slot, in two sets a
+slot (see Slot hand-off in the surfaces section). Within a set the colour values are held per clear
+part, the top three bits of a colour word address (``TB_CLEAR_PARTS`` = 8), and each part holds the
+clear value of the target that owns its layer. In a layout that is not deep, address bit 5 is a quad
+bit (32x32) or a slot bit, so parts 2l and 2l + 1 both hold layer l. Only in a deep layout does part
+2l + 1 hold layer l + 4. For example a 4x pass in 32x16 tiles with RGBA16F targets in target slots 0
+and 1 keeps target 0 in layers 0 and 1 (clear parts 0 to 3) and target 1 in layers 2 and 3 (parts 4
+to 7). A deep 4x pass with four RGBA16F targets keeps targets 0 and 1 in parts 0, 2, 4 and 6 and
+targets 2 and 3 in parts 1, 3, 5 and 7. Setting a slot's clear latches its values and marks every
+word of the slot's blocks in the parts in use (every depth word of those blocks for depth). Blocks
+that the store has not read out yet are left out and marked later under the slot's last clear. A
+read of a marked word returns the clear value of its slot and set in every lane, and the first write
+to it merges the written lanes with the clear value and unmarks it.

@@ -13,13 +13,16 @@ Tiles and primitives
 
 A tile of size W x H (32x32, 32x16 or 16x16 pixels, from ``tile_size``) has its origin at pixel
 (W * tx, H * ty). It holds W/8 by H/8 blocks, and the block with column u and row v inside the
-tile has ``block_in_tile`` = v * W/8 + u. Its screen block coordinates are
-``block_x`` = W/8 * tx + u and ``block_y`` = H/8 * ty + v.
+tile is block v * W/8 + u of the tile. Its screen block coordinates are
+``block_x`` = W/8 * tx + u and ``block_y`` = H/8 * ty + v. Groups carry the block of the tile's
+buffer instead, ``block_in_tile`` = ``slot_block(layout, tile.slot, v * W/8 + u)``, which places
+the slot's bits in the block index where the tile size and layer count leave it free (see the
+tile buffer organisation in the pixel pipeline section).
 
 The rasterizer takes ``BK_TILE_BEGIN`` at once and sets up and walks the tile's primitives, but
 the tile's first group, or its marker group when the tile has none, waits until the resolve unit
-has made the tile's buffer ready. It counts the ``tile_loaded`` pulses of each buffer and takes
-one for each tile of that buffer, so a pulse may come before or after the tile start. Groups of
+has made the tile's slot ready. It counts the ``tile_loaded`` pulses of each slot and takes
+one for each tile of that slot, so a pulse may come before or after the tile start. Groups of
 earlier tiles are not held up by this wait.
 
 A ``BK_PRIM`` with a screen or a homogeneous record is rasterized against the current tile, and
@@ -75,9 +78,10 @@ Every group that the rasterizer emits has these fields. The depth unit later set
 ================= ================================================================================
 Field             Value
 ================= ================================================================================
-buffer            ``tile.buffer``
+slot              ``tile.slot``; the group's tile buffer is ``slot[0]``
 block_x, block_y  Screen block coordinates (pixels 8 * block_x to 8 * block_x + 7 in x)
-block_in_tile     Row-major block index inside the tile
+block_in_tile     Block of the buffer: the row-major block index inside the tile with the
+                  slot's bits placed as above
 tile_last         Zero (one only in the marker group)
 msaa4             ``tile.msaa4``
 targets, formats  ``tile.targets`` and ``tile.formats``
@@ -100,7 +104,7 @@ late, tag         Zero
 An empty slot has every field zero. Since E_i is affine, E_i at the centre of pixel
 (8 * block_x + x, 8 * block_y + y) is edge_at_block[i] + 256 * x * a_i + 256 * y * b_i.
 
-The marker group of a tile has ``tile_last`` = 1, no valid quad, and ``buffer``, ``msaa4``,
+The marker group of a tile has ``tile_last`` = 1, no valid quad, and ``slot``, ``msaa4``,
 ``targets`` and ``formats`` from the tile. Every other field is zero. It follows every group of
 its tile and comes before any group of the next tile. Every tile gets exactly one marker, even
 when it produced no group.
@@ -155,7 +159,7 @@ Scoreboard
 The scoreboard gives each group a sequence tag, holds the shaded beats that come back in any
 order, and retires the groups so that, at every quad location of either tile buffer, groups
 reach the late depth test and blend in the order in which they were issued. A quad location is
-one quad of one buffer: (buffer, block_in_tile, qx, qy).
+one quad of one buffer: (``slot[0]``, block_in_tile, qx, qy).
 
 Tags and holding slots
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -177,8 +181,8 @@ Output         Meaning
 tag_avail_o    A free tag is offered
 tag_o          The offered tag
 slots_free_o   Holding slots not reserved, 0 to 128
-block_busy_o   Per buffer and block: groups issued and not yet committed by blend
-tile_issued_o  Per buffer: the tile's marker has been issued and resolve has not cleared the bit
+block_busy_o   Per buffer and block of the buffer: groups issued and not yet committed by blend
+tile_issued_o  Per slot: the tile's marker has been issued and resolve has not cleared the bit
 group_issued_o One clock pulse for each issued group that is not a marker
 busy_o         Any group is in flight
 ============== ===================================================================================
@@ -189,10 +193,10 @@ Issue
 The depth unit reports each group on ``issue`` in the cycle it sends it toward the shader, and
 each marker group there too. The scoreboard never stalls issue. A non-marker group becomes in
 flight with its ``tag``. Its quad locations, ``targets`` and the whole group are recorded, and
-its block's count rises. A marker sets ``tile_issued_o[buffer]``. Resolve clears the bit with
-``tile_issued_clear``. When both happen on one buffer in the same clock the bit is set.
+its block's count rises. A marker sets ``tile_issued_o[slot]``. Resolve clears the bit with
+``tile_issued_clear``. When both happen on one slot in the same clock the bit is set.
 
-The per-block count of (buffer, block_in_tile) falls when blend reports the group's commit, not
+The per-block count of (``slot[0]``, block_in_tile) falls when blend reports the group's commit, not
 at retire, so a block is never stored while a retired group is still on its way to the tile
 buffer.
 

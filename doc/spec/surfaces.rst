@@ -2,7 +2,7 @@ Surfaces, tile loads and stores
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The resolve unit moves tiles between the tile buffers and the pass's surfaces in memory. It
-loads or clears a tile buffer before the rasterizer starts on the tile, and stores the tile
+loads or clears a tile's slot before the rasterizer starts on the tile, and stores the tile
 block by block once the tile's last group has been issued, overlapping the shader's drain. Loads
 use memory client 3 and stores client 4, always in whole 64-byte lines. A store writes only the
 bytes of pixels inside the render area, through the byte strobes, and a load reads only lines
@@ -33,7 +33,7 @@ its rows four pitches apart. Depth and stencil share one 32-bit value per sample
 Rendered tiles
 ^^^^^^^^^^^^^^
 
-A TCMD_RENDER first prepares its tile buffer. Each enabled colour target and, when enabled, the
+A TCMD_RENDER first prepares its tile slot. Each enabled colour target and, when enabled, the
 depth-stencil attachment starts as follows:
 
 =================================== ============================================================
@@ -53,28 +53,28 @@ stored.
 Tile loads
 ^^^^^^^^^^
 
-The resolve unit takes tile commands in order into a load stage, which runs ahead of the buffer
-hand-off described below. A TCMD_RENDER joins the hand-off queue when its walk starts, so a tile can be handed its buffer
-while its own load is still being walked, and the hand-off never waits for a line of that load.
-A load that needs more lines than the line RAM holds (256 lines of colour in a 4x 32x32 RGBA8
-tile) therefore finishes, because its early lines are scattered and give their credits back.
-A load is walked one row of blocks at a time (four rows in a 32x32
-tile, two otherwise), every loaded attachment of a row before the next row, so the lines come in
-about the order in which the store reads the buffer's previous tile out. The walk of a
-TCMD_RENDER that loads starts once all of the following hold:
+The resolve unit takes tile commands in order into a load stage, which runs ahead of the slot
+hand-off described below. A TCMD_RENDER joins the hand-off queue when its walk starts, so a tile can
+be handed its slot while its own load is still being walked, and the hand-off never waits for a line
+of that load. A load that needs more lines than the line RAM holds (256 lines of colour in a 4x
+32x32 RGBA8 tile) therefore finishes, because its early lines are scattered and give their credits
+back. A load is walked one row of blocks at a time (four rows in a 32x32 tile, two otherwise), every
+loaded attachment of a row before the next row, so the lines come in about the order in which the
+store reads the slot's previous tile out. The walk of a TCMD_RENDER that loads starts once all of
+the following hold:
 
 * the walk of the previous tile that loads has ended, so reads are issued in tile order;
-* the previous TCMD_RENDER of the same buffer has been handed its buffer, which is seen at the
-  ports as its ``clear_set_valid_o`` pulse;
+* the previous TCMD_RENDER of the same slot has been handed the slot, which is seen at the
+  ports as its ``clear_set_valid_o`` pulse with that slot in ``clear_set_slot_o``;
 * in a job that continues a pass (``first_of_pass`` clear), every store of the same tile by the
   earlier jobs has been acknowledged on B, and in the first job of a pass, every store of the
   earlier jobs.
 
-After reset the first TCMD_RENDER of each buffer has no previous tile there, so its walk waits only
+After reset the first TCMD_RENDER of each slot has no previous tile there, so its walk waits only
 for the walk before it and for the earlier stores that it must follow. A TCMD_EMPTY is not a tile
 that loads in this order. Its streamed resolve reads (tags 192 to 207) take no credit of the line
 RAM and may be issued before or after the load reads of other tiles, because they read no common
-line. The load of a tile is therefore normally issued while the previous tile of its buffer is
+line. The load of a tile is therefore normally issued while the previous tile of its slot is
 still being rendered. Reads are issued in walk order, each as soon as the load's line RAM has room
 for its data. The RAM holds 192 lines and counts them as credits. A line takes a credit in the
 clock in which its read request is issued and gives it back once it has been written into the tile
@@ -82,38 +82,40 @@ buffer, so at most 192 load lines are between request and write at any time. Not
 read back, and no line is dropped or read twice.
 
 A loaded line waits in the line RAM and is written into the tile buffer (scattered) once its tile
-has been handed the buffer and both blocks of the line's block pair are prepared for that tile
-(see buffer hand-off). Colour lines and depth-stencil lines are scattered by two engines, each
-through its own side write port of the tile buffer, so a tile that loads both is written at up
-to 64 B/clk. Each engine scatters its lines in the order in which their reads were issued, so a
-line whose data or block is late holds back the later lines of its engine.
+has been handed its slot and both blocks of the line's block pair are prepared for that tile (see
+slot hand-off). Each line carries a generation bit of its slot, which flips at every hand-off of the
+slot, so a line that arrives while the slot's previous tile still holds the slot waits for its own
+tile. Colour lines and depth-stencil lines are scattered by two engines, each through its own side
+write port of the tile buffer, so a tile that loads both is written at up to 64 B/clk. Each engine
+scatters its lines in the order in which their reads were issued, so a line whose data or block is
+late holds back the later lines of its engine.
 
-Block k of a tile is loaded once the walk of its block row has ended and every line walked for
-block k has been scattered. A line that holds pixels of both blocks of a pair (16 pixels of 4
-bytes) counts for both. ``block_ready_o[buffer][k]`` is high when block k of the buffer is
-prepared and loaded for the tile that was last handed the buffer, so the first groups of a
-loading tile go as soon as their own blocks have landed, while later block rows are still being
-loaded. No load writes a block after it has been reported ready. ``block_ready_o`` is decoded from
-registers and rises at the earliest in the clock after the last load line of the block has been
-written, so a group that reads the block sees the loaded words. The store takes the next tile of
-a buffer only when ``block_ready_o`` is high for every block of the buffer, so a tile that loads
-is stored only after every line of its load has been written into the tile buffer.
+Block k of a tile is loaded once the walk of its block row has ended and every line walked for block
+k has been scattered. A line that holds pixels of both blocks of a pair (16 pixels of 4 bytes)
+counts for both. ``block_ready_o[buffer][b]`` is kept per block b of the buffer (the block that
+groups carry in ``block_in_tile``). It is high when block b is prepared and loaded for the tile that
+was last handed the slot that covers it, so the first groups of a loading tile go as soon as their
+own blocks have landed, while later block rows are still being loaded. No load writes a block after
+it has been reported ready. ``block_ready_o`` is decoded from registers and rises at the earliest in
+the clock after the last load line of the block has been written, so a group that reads the block
+sees the loaded words. The store takes the next tile of a slot only when ``block_ready_o`` is high
+for every block of the slot, so a tile that loads is stored only after every line of its load has
+been written into the tile buffer.
 
-``tile_loaded_o[buffer]`` pulses once per TCMD_RENDER, from a register, in the clock after the
+``tile_loaded_o[slot]`` pulses once per TCMD_RENDER, from a register, in the clock after the
 tile's ``clear_set_valid_o`` pulse, whether the tile loads or not. The rasterizer may then start
-on the tile, and its groups wait block by block as described under buffer hand-off.
+on the tile, and its groups wait block by block as described under slot hand-off.
 
 Tile stores
 ^^^^^^^^^^^
 
-Once the tile's last group has been issued (``tile_issued_i[buffer]``), the tile is stored in
-pairs of horizontally adjacent 8x8 blocks, block ``2k`` with block ``2k + 1`` of the tile's
-row-major block order (tiles are 16 or 32 pixels wide, so every block has a partner). A pair may
-be stored once ``block_busy_i`` is low for both of its blocks, which means every group in them
-has committed its colour. Among the pairs that may be stored, the lowest goes first, so pairs
-leave in the order they drain. The line requests of a pair follow those of the pair before it
-without a gap, so a tile whose blocks have drained is stored at 32 B/clk. What is stored depends
-on the job:
+Once the tile's last group has been issued (``tile_issued_i[slot]``), the tile is stored in pairs of
+horizontally adjacent 8x8 blocks, block ``2k`` with block ``2k + 1`` of the tile's row-major block
+order (tiles are 16 or 32 pixels wide, so every block has a partner). A pair may be stored once
+``block_busy_i`` of the slot's buffer is low for both of its blocks, which means every group in them
+has committed its colour. Among the pairs that may be stored, the lowest goes first, so pairs leave
+in the order they drain. The line requests of a pair follow those of the pair before it without a
+gap, so a tile whose blocks have drained is stored at 32 B/clk. What is stored depends on the job:
 
 ==================================== ===========================================================
 Job and attachment                   Stored to
@@ -132,23 +134,24 @@ Last render, depth-stencil           Every sample with ``DEPTH_STORE_STORE``, no
 
 A job is a partial render when ``partial`` is set in its ``job_t`` and the last render otherwise.
 
-Buffer hand-off
-^^^^^^^^^^^^^^^
+Slot hand-off
+^^^^^^^^^^^^^
 
-A buffer is handed to its next tile before its store has finished. A tile has drained when
-``tile_issued_i[buffer]`` is high and ``block_busy_i`` is low for every block of the tile. The
-clock after the tile has drained, ``tile_issued_clear_o[buffer]`` and ``buffer_free_o[buffer]``
-pulse once each from registers, and the buffer may be handed to its next TCMD_RENDER. A
-block is read out when every surface line of its pair has been read from the tile buffer, which
-happens before the lines are written to memory. Until then the block still holds the stored
-tile's samples.
+A slot is handed to its next tile before its store has finished. The blocks of a slot are the
+blocks of its buffer that its tile covers (see Tile buffer organisation in the pixel section). A
+tile has drained when ``tile_issued_i[slot]`` is high and ``block_busy_i`` of the slot's buffer is
+low for every block of the slot. The clock after the tile has drained,
+``tile_issued_clear_o[slot]`` and ``slot_free_o[slot]`` pulse once each from registers, and the
+slot may be handed to its next TCMD_RENDER. A block is read out when every surface line of its
+pair has been read from the tile buffer, which happens before the lines are written to memory.
+Until then the block still holds the stored tile's samples.
 
-The store takes the next tile of a buffer only when every block of the buffer is ready, which
-means that the previous tile is read out and that the new tile's clear has reached every block.
-Only then does it wait for the tile to drain, read its pairs and free the buffer. A store that
-has not taken its tile never frees the buffer, so a buffer holds at most two tiles, the one
-being read out and the one being rendered. Stores are taken in command order, so a slow write
-path holds back the next tiles of both buffers.
+The store takes the next tile of a slot only when every block of the slot is ready, which means
+that the previous tile is read out and that the new tile's clear has reached every block. Only
+then does it wait for the tile to drain, read its pairs and free the slot. A store that has not
+taken its tile never frees the slot, so a slot holds at most two tiles, the one being read out and
+the one being rendered. Stores are taken in command order, so a slow write path holds back the
+next tiles of every slot.
 
 Lines with no pixel inside the render area are skipped, and a line that reaches past its edge
 is written with strobes for the inside pixels only. A pair whose lines all lie outside the area,
@@ -157,58 +160,62 @@ drained and the pairs taken before it are read out. In a 1920x1080 pass of 32x32
 example, blocks 12 to 15 of the bottom tile row lie below line 1080. Pairs 6 and 7 read no
 line, and each is read out as soon as it has drained and the pairs taken before it are read out.
 
-The resolve unit hands a buffer to its next TCMD_RENDER in command order, once the buffer has
-been freed by a ``buffer_free_o`` pulse since its previous tile was handed it, and for a tile of
-another size than the stored tile once every block of the stored tile is read out. After reset
-both buffers are free. At the hand-off the tile's clear values are written
-(``clear_set_valid_o``), and the tile is then prepared as follows:
+The resolve unit hands a slot to its next TCMD_RENDER in command order, once the slot has been
+freed by a ``slot_free_o`` pulse since its previous tile was handed it. A tile whose slot layout
+differs from that of the previous tile handed a slot of the same buffer also waits until every
+block of the buffer is read out and every slot of the buffer that was handed a tile before it is
+free, because its words may overlap those of several older slots. After reset every slot is free.
+At the hand-off the tile's clear values are written (``clear_set_valid_o``, with the slot in
+``clear_set_slot_o``), and the tile is then prepared as follows:
 
 ==================================== ===========================================================
 Next tile                            Preparation
 ==================================== ===========================================================
-Another tile size than the stored    Waits until every block of the stored tile is read out,
-tile                                 then is cleared
-Same tile size                       Fast cleared at once in the blocks already read out, and
-                                     in each other block as soon as it is read out
+Another slot layout than the         Cleared whole at once
+previous tile in its buffer
+Same slot layout                     Fast cleared at once in the slot's blocks already read
+                                     out, and in each other block as soon as it is read out
 ==================================== ===========================================================
 
 A block is prepared when it is read out and the new tile's clear has reached it. A block that is
-read out is normally fast cleared by a mark in the next clock and is prepared in the clock after
-the mark. A clear of a new tile or a mark of the other buffer can delay the mark by a clock. A
-load never writes a block that the store has not read out yet, nor a block of a tile that has
-not been handed the buffer.
+read out is normally fast cleared by a mark (``clear_mark_valid_o``, with the slot in
+``clear_mark_slot_o``) in the next clock and is prepared in the clock after the mark. A clear of
+a new tile or a mark of another slot can delay the mark by a clock. A load never writes a block
+that the store has not read out yet, nor a block of a tile that has not been handed its slot.
 
-The wait is in order. The rasterizer's output stops at the first group whose block is not
-ready, and no later group and no marker passes it. The marker itself waits for no block, and it
-leaves after every group of its tile. For example, at a
-shader latency of 120 clocks the previous tile's store may still be reading blocks 12 to 15
-when the next tile's first groups arrive in block 0, and those groups go ahead while a group in
-block 12 holds back every group behind it.
+The wait is in order. The rasterizer's output stops at the first group whose block is not ready, and
+no later group and no marker passes it. The marker itself waits for no block, and it leaves after
+every group of its tile. For example, at a shader latency of 120 clocks the store of the slot's
+previous tile may still be reading blocks 12 to 15 when the next tile's first groups arrive in block
+0, and those groups go ahead while a group in block 12 holds back every group behind it.
 
-During the overlap the store reader and the new tile's depth and blend share the buffer's read
-and write ports. Depth and blend always win a port of the buffer they name, and the store reader
-is granted the port in clocks that they leave it free. Hierarchical Z uses no clear value. The
-ranges of a buffer are dropped at the first group of its next tile, which reaches the depth unit
-only in a ready block, and are rebuilt from that tile's own writes.
+During the overlap the store reader and the depth and blend of the tiles rendering in the
+buffer share the buffer's read and write ports. Depth and blend always win a port of the buffer
+they name, and the store reader is granted the port in clocks that they leave it free.
+Hierarchical Z uses no clear value. The ranges of a slot's blocks are dropped at the first group
+of the slot's next tile, which reaches the depth unit only in a ready block, and are rebuilt from
+that tile's own writes. The ranges of the other slots of the buffer are kept.
 
-After reset every block is read out and ready, no buffer holds a stored tile and no mark is owed. A
-reset during a store drops the store, and the first tile after reset in either buffer is prepared
-as a whole. A reset during a load drops the walk, every credit and every line in the line RAM, and
-the commands that the resolve unit holds, with their entries in its order table. The line RAM's
-contents are never read before a response after the reset has written them, and responses to reads
-issued before the reset must not arrive afterwards, as stated for the block.
+After reset every block is read out and ready, no slot holds a stored tile and no mark is owed. A
+reset during a store drops the store, and the first tile after reset in each slot is prepared as a
+whole. A reset during a load drops the walk, every credit and every line in the line RAM, and the
+commands that the resolve unit holds, with their entries in its order table. The line RAM's contents
+are never read before a response after the reset has written them, and responses to reads issued
+before the reset must not arrive afterwards, as stated for the block.
 
-The tile buffer keeps two sets of clear values per buffer, colour and depth-stencil alike, and
-every fast-cleared word names its set. A clear writes the set that the buffer's previous clear
-did not use, so the words that the stored tile left at its clear value still read as that value
-while the store reads them. Which set the first clear after reset uses is not visible outside
-the tile buffer. Two sets suffice, because the buffer is freed for a third tile only after the
-store has taken the second, and so only after every block of the first has been read out.
+The tile buffer keeps two sets of clear values per slot, colour and depth-stencil alike, and
+every fast-cleared word names its set. A clear writes the set that the slot's previous clear did
+not use, so the words that the stored tile left at its clear value still read as that value while
+the store reads them. Which set the first clear after reset uses is not visible outside the tile
+buffer. Two sets suffice, because the slot is freed for a third tile only after the store has
+taken the second, and so only after every block of the first has been read out. The sets are kept
+per slot and not per buffer because the slots of one buffer can hold tiles of passes with
+different clear values.
 
 Empty tiles
 ^^^^^^^^^^^
 
-A TCMD_EMPTY has no tile buffer. The resolve unit streams what the tile needs from memory to
+A TCMD_EMPTY takes no tile slot. The resolve unit streams what the tile needs from memory to
 memory or writes clear values. A partial render needs nothing for an empty tile. In the last
 render:
 
@@ -244,7 +251,7 @@ two stores to one line from different jobs reach memory in job order, and a resu
 render loads what the job before it stored. Within one job the surfaces of a pass must not
 overlap, and tiles never share a line, so the order of a job's own loads and stores is free.
 The loads of a tile are issued before the stores of earlier tiles of the same job, as a rule
-before those of the previous tile of its buffer and of the tile in the other buffer.
+before the stores of the previous tile of its slot and of the tiles that came after that one.
 
 ``job_stored_o`` pulses, with the job's slot in ``job_stored_slot_o``, once the command whose
 tile has ``last_of_job`` set has been carried out and every store of the job has been

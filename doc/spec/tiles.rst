@@ -92,7 +92,7 @@ Field           Value
 entry_count     The bin header's count (zero in TCMD_EMPTY)
 head_chunk      The bin header's head chunk offset
 bx, by, tx, ty  Bin and tile coordinates
-buffer          Tile buffer of a TCMD_RENDER, zero in TCMD_EMPTY
+slot            Tile slot of a TCMD_RENDER (three bits), zero in TCMD_EMPTY
 job_slot        ``job_id[0]`` of the job
 load            One when the tile reads memory before rendering: touched, or an enabled
                 attachment with load operation load. For TCMD_EMPTY: touched, or the pass
@@ -105,21 +105,45 @@ targets         Number of enabled colour targets
 formats         ``format`` of each target slot, whether enabled or not
 =============== ==========================================================================
 
-Tile buffers
-~~~~~~~~~~~~
+Tile slots
+~~~~~~~~~~
 
-Non-empty tiles take the two tile buffers in turn, starting with buffer 0 after reset, across jobs
-and passes. Commands leave in tile order as soon as the resolve unit takes them, whether or not
-their buffer is free, so that the resolve unit can issue a tile's load while the previous tile of
-its buffer is still being rendered. The resolve unit holds up to eight commands, and it takes none
-while sixteen commands it has taken still have stores that are not acknowledged. It hands a buffer
-to its next TCMD_RENDER once the buffer has been freed since its previous tile, which happens once
-the blocks of that tile have drained, while the store may still be reading them, but never before
-the buffer's tile before that has been read out. It prepares the next tile block by block as
-described for surfaces under buffer hand-off and tile loads. The fetcher gets each non-empty tile's
+The two tile buffers hold eight tile slots, and slot s lives in buffer s[0]. How many of them a
+pass uses depends on its slot layout, which is its tile size and whether it is deep, that is
+whether its tiles have more than four colour layers (see Tile buffer organisation in the pixel
+section). Only a 4x pass can be deep.
+
+========== ====== ================
+Tile size  Deep   Slots used
+========== ====== ================
+32x32      no     0 and 1
+32x16      no     0 to 3
+32x16      yes    0 and 1
+16x16      no     0 to 7
+16x16      yes    0 to 3
+========== ====== ================
+
+Non-empty tiles take the slots of their layout in order, across jobs and passes, and the last
+slot of the layout is followed by slot 0. When a tile's layout differs from that of the previous
+non-empty tile, the tile takes the first slot of the other buffer instead, slot 1 when the
+previous tile was in buffer 0 and slot 0 when it was in buffer 1. Consecutive non-empty tiles
+therefore always alternate between the buffers. For example, after a shallow 16x16 pass whose last
+tile took slot 4, a 32x32 pass takes slots 1, 0, 1 and so on. After reset the first non-empty tile
+takes slot 0.
+
+Commands leave in tile order as soon as the resolve unit takes them, whether or not their slot is
+free, so that the resolve unit can issue a tile's load while the previous tile of its slot is still
+being rendered. The resolve unit holds up to [SIZE] commands (about fourteen, enough for a tile in
+every slot and the loads walked ahead of them), and it takes none while [SIZE] commands it has taken
+still have stores that are not acknowledged. It hands a slot to its next TCMD_RENDER once the slot
+has been freed since its previous tile, which happens once the blocks of that tile have drained,
+while the store may still be reading them, but never before the slot's tile before that has been
+read out. A tile whose layout differs from that of the previous tile handed a slot of its buffer
+also waits for the rest of the buffer. The resolve unit prepares the next tile block by block as
+described for surfaces under slot hand-off and tile loads. The fetcher gets each non-empty tile's
 descriptor as soon as the tile is found. Up to sixteen commands wait in order in the scheduler, so
-the walk goes on meanwhile, and the fetcher follows the list chains of eight tiles at once and
-holds sixteen tiles in all. ``tile_started_o`` pulses one clock after each TCMD_RENDER is sent.
+the walk goes on meanwhile, and the fetcher follows the list chains of eight tiles at once and holds
+sixteen tiles in all. ``tile_started_o`` pulses one clock after each TCMD_RENDER is sent.
 
 Jobs
 ~~~~
@@ -204,10 +228,10 @@ empty bins. Neither is reported by the fetcher.
 Reset
 ~~~~~
 
-A reset abandons every job, command, descriptor and read in flight, and the buffer turn starts
-again at buffer 0. The touched bits need no clearing, because a pass's first job rewrites all of
-its own. Responses to reads issued before the reset must not arrive afterwards, as stated for
-the block.
+A reset abandons every job, command, descriptor and read in flight, and slots are handed out again
+from slot 0 as described under tile slots. The touched bits need no clearing, because a pass's first
+job rewrites all of its own. Responses to reads issued before the reset must not arrive afterwards,
+as stated for the block.
 
 Reads done
 ~~~~~~~~~~
