@@ -1,6 +1,7 @@
 # Top-level tests of dm_tbr: the C++ harness in dv/tb around the reference model in dv/model
 
-TOP_TB_FILES := -f rtl/filelists/dm_tbr.f -f rtl/filelists/dm_sim_macros.f dv/tb/dm_tbr_sva.sv
+TOP_TB_FILES := -f rtl/filelists/dm_tbr.f -f rtl/filelists/dm_sim_macros.f dv/tb/dm_tbr_sva.sv \
+                dv/tb/dm_slot_words_sva.sv
 TOP_TB_CPP := $(sort $(wildcard dv/tb/*.cpp)) $(sort $(wildcard dv/model/*.cpp))
 
 # $(1) test name as the harness knows it, $(2) seeds
