@@ -3,7 +3,7 @@
 // Primitives go through setup and the block walk, every block is tested at all samples in one
 // pass of the coverage pipeline, and the tested blocks queue in front of the group former, which
 // sends one group per clock. The first block of a tile waits at the head of that queue for its
-// buffer's load pulse, so the next tile's setup and walk overlap the wait for its buffer.
+// tile slot's load pulse, so the next tile's setup and walk overlap the wait for its slot.
 
 `include "dm_assert.svh"
 
@@ -18,7 +18,7 @@ module dm_raster
     output logic     prim_ready_o,
     input  bk_prim_t prim_i,
 
-    input logic [NUM_TILE_BUFFERS-1:0] tile_loaded_i,
+    input logic [NUM_TILE_SLOTS-1:0] tile_loaded_i,
 
     output logic   grp_valid_o,
     input  logic   grp_ready_i,
@@ -29,7 +29,7 @@ module dm_raster
 
   localparam int unsigned BlockDepth = 16;
   localparam int unsigned PrimDepth = 16;
-  localparam int unsigned LoadCountW = 3;
+  localparam int unsigned LoadCountW = 2;
 
   // Input register
   logic     in_valid;
@@ -123,17 +123,17 @@ module dm_raster
 
   assign credit = (32'(q_count) + 32'(cov_inflight)) < BlockDepth;
 
-  // Tile starts at the queue head wait for their buffer's load pulse. A tile starts with its
+  // Tile starts at the queue head wait for their slot's load pulse. A tile starts with its
   // first queued block and ends with its marker, which is the first block of a tile without
   // groups.
-  logic [LoadCountW-1:0] loaded_q[NUM_TILE_BUFFERS];
+  logic [LoadCountW-1:0] loaded_q[NUM_TILE_SLOTS];
   logic tile_open_q;
   logic head_loaded;
   logic head_valid;
   logic head_take;
   logic begin_take;
 
-  assign head_loaded = (loaded_q[q_cov.tile.buffer] != '0);
+  assign head_loaded = (loaded_q[q_cov.tile.slot] != '0);
   assign head_valid  = q_valid && (tile_open_q || head_loaded);
   assign head_take   = head_valid && q_ready;
   assign begin_take  = head_take && !tile_open_q;
@@ -141,16 +141,16 @@ module dm_raster
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tile_open_q <= 1'b0;
-      for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
-        loaded_q[b] <= '0;
+      for (int s = 0; s < NUM_TILE_SLOTS; s++) begin
+        loaded_q[s] <= '0;
       end
     end else begin
       if (head_take) begin
         tile_open_q <= !q_cov.marker;
       end
-      for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
-        loaded_q[b] <= loaded_q[b] + LoadCountW'(tile_loaded_i[b]) -
-            LoadCountW'(begin_take && (q_cov.tile.buffer == 1'(b)));
+      for (int s = 0; s < NUM_TILE_SLOTS; s++) begin
+        loaded_q[s] <= loaded_q[s] + LoadCountW'(tile_loaded_i[s]) -
+            LoadCountW'(begin_take && (q_cov.tile.slot == SLOT_W'(s)));
       end
     end
   end
@@ -213,8 +213,9 @@ module dm_raster
 
   // Checks
   `DM_ASSERT_NEVER(a_block_overflow, cov_keep && !q_in_ready)
-  `DM_ASSERT_NEVER(a_load_overflow,
-                   (tile_loaded_i[0] && (&loaded_q[0])) || (tile_loaded_i[1] && (&loaded_q[1])))
+  for (genvar s = 0; s < NUM_TILE_SLOTS; s++) begin : gen_load_checks
+    `DM_ASSERT_NEVER(a_load_overflow, tile_loaded_i[s] && (&loaded_q[s]))
+  end
   `DM_ASSERT_STABLE_HS(a_grp_stable, grp_valid_o, grp_ready_i, grp_o)
   `DM_ASSERT_KNOWN(a_ctrl_known, {prim_valid_i, grp_ready_i, tile_loaded_i})
   `DM_COVER(c_prim_fifo_deep, p_count > 8)

@@ -86,7 +86,7 @@ module dm_raster_group
   // Group fields
   always_comb begin
     out_o = '0;
-    out_o.buffer = cov_i.tile.buffer;
+    out_o.slot = cov_i.tile.slot;
     out_o.msaa4 = cov_i.tile.msaa4;
     out_o.targets = cov_i.tile.targets;
     out_o.formats = cov_i.tile.formats;

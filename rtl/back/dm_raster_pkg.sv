@@ -10,7 +10,8 @@ package dm_raster_pkg;
   localparam int unsigned RAS_QUADS = 16;
 
   typedef struct packed {
-    logic buffer;
+    logic [SLOT_W-1:0] slot;
+    slot_layout_t layout;
     logic msaa4;
     logic [TARGET_IDX_W:0] targets;
     color_format_e [MAX_TARGETS-1:0] formats;

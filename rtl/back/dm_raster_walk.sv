@@ -6,7 +6,8 @@
 // start vertex. A homogeneous record carries its edges and box, and its edges are evaluated
 // from the origin with the constant term added in the last stage. The walker then issues one block of the clamped
 // box per clock in row-major order, and a marker for each tile end. A primitive's shared group
-// fields are pushed once, with its first block.
+// fields are pushed once, with its first block. Blocks leave numbered within the tile slot's
+// buffer, and the slot layout that places them is worked out once per input record.
 
 `include "dm_assert.svh"
 
@@ -119,7 +120,10 @@ module dm_raster_walk
 
   always_comb begin
     in_geom.marker = in_marker;
-    in_geom.tile.buffer = in_i.tile.buffer;
+    in_geom.tile.slot = in_i.tile.slot;
+    in_geom.tile.layout = slot_layout(
+        in_i.tile.tile_size, in_i.tile.msaa4, in_i.tile.targets, in_i.tile.formats
+    );
     in_geom.tile.msaa4 = in_i.tile.msaa4;
     in_geom.tile.targets = in_i.tile.targets;
     in_geom.tile.formats = in_i.tile.formats;
@@ -549,7 +553,11 @@ module dm_raster_walk
     blk_o.tile = walk_geom_q.tile;
     blk_o.block_x = BLOCK_COORD_W'(walk_geom_q.origin_x >> 3) + BLOCK_COORD_W'(u_q);
     blk_o.block_y = BLOCK_COORD_W'(walk_geom_q.origin_y >> 3) + BLOCK_COORD_W'(v_q);
-    blk_o.block_in_tile = walk_geom_q.wide ? {v_q, u_q} : {2'b00, v_q[0], u_q[0]};
+    blk_o.block_in_tile = slot_block(
+        walk_geom_q.tile.layout,
+        walk_geom_q.tile.slot,
+        walk_geom_q.wide ? {v_q, u_q} : {2'b00, v_q[0], u_q[0]}
+    );
     blk_o.u = u_q;
     blk_o.v = v_q;
     blk_o.width = walk_geom_q.width;
@@ -592,5 +600,11 @@ module dm_raster_walk
                   (u_q >= walk_u0_q) && (u_q <= walk_u1_q))
   `DM_ASSERT_IMPL(a_walk_row, walk_valid_q && !walk_geom_q.marker, v_q <= walk_v1_q)
   `DM_ASSERT_IMPL(a_block_room, blk_valid_o, credit_i)
+
+  // Slot inside its layout
+  `DM_ASSERT_IMPL(a_slot_range, blk_valid_o,
+                  walk_geom_q.tile.slot <= last_slot(walk_geom_q.tile.layout))
+  `DM_ASSERT_IMPL(a_slot_block, blk_valid_o && !walk_geom_q.marker,
+                  slot_blocks(walk_geom_q.tile.layout, walk_geom_q.tile.slot)[blk_o.block_in_tile])
 
 endmodule

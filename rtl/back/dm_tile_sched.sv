@@ -2,8 +2,9 @@
 //
 // Header lines are read well ahead into a small reorder buffer whose slot is the read's tag. A
 // bin stage takes one bin per clock, reads the touched bits of its tiles, and then spends one
-// clock per tile that needs a command. Non-empty tiles go to the fetcher at once, while the
-// resolve commands wait in order for the tile buffer each render was given.
+// clock per tile that needs a command. Every non-empty tile takes the next tile slot of its pass's
+// slot layout. Non-empty tiles go to the fetcher at once, while the resolve commands wait in
+// order for the slot each render was given.
 
 `include "dm_assert.svh"
 
@@ -52,7 +53,8 @@ module dm_tile_sched
   localparam int unsigned TilesPerBinMax = 4;
   localparam int unsigned TouchedW = TilesPerBinMax * 16;
   localparam int unsigned DescDepth = 4;
-  // Commands queue deep enough that renders waiting for a buffer do not hold back the walk
+  // The resolve unit takes commands as they come and holds those of every busy slot itself, so
+  // this queue only lets the walk run ahead and never caps the tiles in flight
   localparam int unsigned CmdDepth = 16;
 
   typedef logic [HdrSlotW-1:0] hdr_slot_t;
@@ -67,12 +69,14 @@ module dm_tile_sched
     logic resolve_loaded;
     logic any_load;
     logic [TARGET_IDX_W:0] targets;
+    slot_layout_t layout;
   } job_info_t;
 
   // Only the pass fields that decide the walk are read
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic job_info_t job_info(job_t job);
     job_info_t info;
+    color_format_e [MAX_TARGETS-1:0] formats;
     info = '0;
     info.bins_x = (BIN_COORD_W + 1)'((14'(job.pass.width) + 14'd31) >> BIN_SHIFT);
     info.bins_y = (BIN_COORD_W + 1)'((14'(job.pass.height) + 14'd31) >> BIN_SHIFT);
@@ -95,6 +99,10 @@ module dm_tile_sched
         end
       end
     end
+    for (int unsigned t = 0; t < MAX_TARGETS; t++) begin
+      formats[t] = job.pass.target[t].format;
+    end
+    info.layout = slot_layout(job.pass.tile_size, job.pass.msaa4, info.targets, formats);
     if (job.pass.depth.enable) begin
       if ((job.pass.depth.store_op == DEPTH_STORE_STORE) &&
           (job.pass.depth.load_op == LOAD_CLEAR)) begin
@@ -456,7 +464,6 @@ module dm_tile_sched
   /* verilator lint_on UNUSEDSIGNAL */
   logic                             b_touched_wr;
   logic        [TilesPerBinMax-1:0] b_touched_new;
-  logic                             buffer_next_q;
   tile_t                            b_tile;
   tile_cmd_t                        b_cmd;
   logic                             desc_in_ready;
@@ -519,6 +526,14 @@ module dm_tile_sched
   end
 
   assign b_is_last_tile = b_last_q && (b_sub == b_last_sub);
+
+  // Slot of the last non-empty tile
+  slot_layout_t last_layout_q;
+  logic [SLOT_W-1:0] last_slot_q;
+  logic [SLOT_W-1:0] b_slot;
+
+  assign b_slot = next_slot(last_layout_q, b_info.layout, last_slot_q);
+
   assign b_emit_desc = b_nonempty || b_is_last_tile;
   assign b_emit = b_valid_q && (b_todo != '0) && cmd_in_ready && (!b_emit_desc || desc_in_ready);
   assign b_done = b_valid_q && ((b_todo == '0) || (b_emit && ((b_todo & ~(4'b1 << b_sub)) == '0)));
@@ -544,7 +559,7 @@ module dm_tile_sched
         b_tile.ty = TILE_COORD_W'(b_by_q);
       end
     endcase
-    b_tile.buffer   = b_nonempty ? buffer_next_q : 1'b0;
+    b_tile.slot     = b_nonempty ? b_slot : '0;
     b_tile.job_slot = b_job_q;
     if (b_nonempty) begin
       b_tile.load = b_touched[b_sub] || b_info.any_load;
@@ -601,7 +616,9 @@ module dm_tile_sched
       b_by_q        <= '0;
       b_job_q       <= 1'b0;
       b_last_q      <= 1'b0;
-      buffer_next_q <= 1'b0;
+      last_layout_q <= '0;
+      // Slot 7 ahead of the first tile gives it slot 0 in any layout
+      last_slot_q   <= '1;
     end else begin
       if (a_move) begin
         b_valid_q    <= 1'b1;
@@ -628,7 +645,8 @@ module dm_tile_sched
         b_touched_q <= b_touched;
       end
       if (b_emit && b_nonempty) begin
-        buffer_next_q <= !buffer_next_q;
+        last_layout_q <= b_info.layout;
+        last_slot_q   <= b_slot;
       end
     end
   end
@@ -681,7 +699,7 @@ module dm_tile_sched
   );
 
   // Commands leave as soon as the resolve unit takes them, renders too, so that a tile's load
-  // can run while the previous tile of its buffer renders. The resolve unit waits for the buffer.
+  // can run while the previous tile of its slot renders. The resolve unit waits for the slot.
   assign tcmd_valid_o = cmd_valid;
   assign cmd_ready = tcmd_valid_o && tcmd_ready_i;
   assign tcmd_o = cmd_head;
@@ -713,5 +731,7 @@ module dm_tile_sched
   `DM_ASSERT_NEVER(a_hdr_rsp_unexpected, hdr_rsp_valid_i && (hdr_count_q == '0))
   `DM_ASSERT_NEVER(a_stored_idle, job_stored_i && !slot_valid_q[job_stored_slot_i])
   `DM_ASSERT_IMPL(a_walk_job, a_valid, slot_valid_q[walk_job])
+  `DM_ASSERT_IMPL(a_slot_range, b_emit && b_nonempty, b_slot <= last_slot(b_info.layout))
+  `DM_ASSERT_IMPL(a_empty_slot, tile_valid_o && (tile_o.entry_count == '0), tile_o.slot == '0)
 
 endmodule

@@ -1,5 +1,5 @@
 // Rasterizer testbench: random tiles and triangles against the C++ coverage and group model,
-// shared-edge checks, reset in traffic and rate measurements
+// shared-edge checks, tile slots and their load pulses, reset in traffic and rate measurements
 
 module tb_raster;
   import dm_tbr_pkg::*;
@@ -105,7 +105,7 @@ module tb_raster;
   logic prim_valid;
   logic prim_ready;
   bk_prim_t prim;
-  logic [NUM_TILE_BUFFERS-1:0] tile_loaded;
+  logic [NUM_TILE_SLOTS-1:0] tile_loaded;
   logic grp_valid;
   logic grp_ready;
   group_t grp;
@@ -135,19 +135,25 @@ module tb_raster;
   int next_prim = 0;
   int next_pair = 0;
   int tile_count = 0;
-  logic next_buffer = 1'b0;
   int valid_rate = 70;
   int ready_rate = 70;
   int loaded_delay = 20;
-  int loaded_due[NUM_TILE_BUFFERS];
-  int pulses_sent[NUM_TILE_BUFFERS];
-  int begins_queued[NUM_TILE_BUFFERS];
-  int pulses_seen[NUM_TILE_BUFFERS];
-  int tiles_out[NUM_TILE_BUFFERS];
+  int loaded_due[NUM_TILE_SLOTS];
+  int pulses_sent[NUM_TILE_SLOTS];
+  int begins_queued[NUM_TILE_SLOTS];
+  int pulses_seen[NUM_TILE_SLOTS];
+  int tiles_out[NUM_TILE_SLOTS];
+  int tile_slots[$];
+  int pulses_total = 0;
   bit tile_open = 0;
   int tiles_ended = 0;
   bit late_pulses = 0;
+  int late_due = 0;
+  bit auto_pulses = 1;
+  logic [NUM_TILE_SLOTS-1:0] manual_pulse = '0;
   int pulse_wait = 24;
+  // Buffer blocks seen per tile size, deep flag and slot
+  bit [15:0] blocks_seen[3][2][NUM_TILE_SLOTS] = '{default: '0};
   longint pulse_cycle = 0;
   longint start_latency_max = 0;
   longint pixels_out = 0;
@@ -174,9 +180,56 @@ module tb_raster;
     int msaa4;
     int width;
     int height;
-    logic buffer;
+    int slot;
     tile_t desc;
   } tile_info_t;
+
+  // Colour layers of a tile: one per target at 1x, and at 4x one per 32 bits of a sample
+  function automatic int tile_layer_count(tile_t d);
+    int layers;
+    if (!d.msaa4) return int'(d.targets);
+    layers = 0;
+    for (int i = 0; i < int'(d.targets); i++) layers += (d.formats[i] == FMT_RGBA16F) ? 2 : 1;
+    return layers;
+  endfunction
+
+  function automatic bit tile_deep(tile_t d);
+    return tile_layer_count(d) > 4;
+  endfunction
+
+  // Slots of a layout over both buffers: a buffer holds 1024 quad words of a layer's share
+  function automatic int slot_count(tile_t d);
+    int quads;
+    int layers;
+    quads  = (d.tile_size == TILE_32X32) ? 256 : (d.tile_size == TILE_32X16) ? 128 : 64;
+    layers = tile_deep(d) ? 8 : 4;
+    return 2 * ((quads * layers >= 1024) ? 1 : 1024 / (quads * layers));
+  endfunction
+
+  // Block of the buffer: the slot's number inside its buffer counts in units of a tile's blocks
+  function automatic int expected_block(tile_t d, int block);
+    int in_buffer;
+    int per_buffer;
+    in_buffer  = int'(d.slot) / 2;
+    per_buffer = slot_count(d) / 2;
+    if (d.tile_size == TILE_32X32) return block;
+    if (d.tile_size == TILE_32X16) return block + 8 * (in_buffer % per_buffer);
+    return block + 4 * (in_buffer % per_buffer);
+  endfunction
+
+  function automatic tile_info_t set_slot(tile_info_t t, int slot);
+    t.slot = slot;
+    t.desc.slot = SLOT_W'(slot);
+    return t;
+  endfunction
+
+  // Bytes a pixel of the tile takes over every target and sample, which the pass check limits
+  function automatic int pixel_bytes(tile_t d);
+    int bytes;
+    bytes = 0;
+    for (int i = 0; i < int'(d.targets); i++) bytes += (d.formats[i] == FMT_RGBA16F) ? 8 : 4;
+    return d.msaa4 ? 4 * bytes : bytes;
+  endfunction
 
   function automatic tile_info_t new_tile(int size, int msaa4, int fixed_tx, int fixed_ty,
                                           int width, int height);
@@ -198,21 +251,22 @@ module tb_raster;
       if (t.width > 4096) t.width = 4096;
       if (t.height > 4096) t.height = 4096;
     end
-    t.buffer = next_buffer;
-    next_buffer = !next_buffer;
     t.desc = '0;
     t.desc.tx = TILE_COORD_W'(t.tx);
     t.desc.ty = TILE_COORD_W'(t.ty);
     t.desc.bx = BIN_COORD_W'(t.tx * t.tw / 32);
     t.desc.by = BIN_COORD_W'(t.ty * t.th / 32);
-    t.desc.buffer = t.buffer;
     t.desc.msaa4 = 1'(msaa4);
     t.desc.tile_size = tile_size_e'(size);
     t.desc.targets = (TARGET_IDX_W + 1)'(rand_range(1, 4));
     for (int i = 0; i < MAX_TARGETS; i++) t.desc.formats[i] = color_format_e'(rand_range(0, 2));
+    while (pixel_bytes(t.desc) > ((size == 0) ? 64 : (size == 1) ? 128 : 256)) begin
+      t.desc.targets--;
+    end
     t.desc.width = PIX_W'(t.width);
     t.desc.height = PIX_W'(t.height);
     t.desc.entry_count = 32'($urandom);
+    t = set_slot(t, rand_range(0, slot_count(t.desc) - 1));
     return t;
   endfunction
 
@@ -222,7 +276,8 @@ module tb_raster;
     tok.kind = BK_TILE_BEGIN;
     tok.tile = t.desc;
     tokens.push_back(tok);
-    begins_queued[t.buffer]++;
+    begins_queued[t.slot]++;
+    tile_slots.push_back(t.slot);
     ref_tile(t.tx, t.ty, t.size, t.msaa4, t.width, t.height);
     tile_count++;
   endtask
@@ -493,19 +548,41 @@ module tb_raster;
       end
       grp_ready   <= ($urandom_range(0, 99) < ready_rate);
 
-      // Load pulses in tile order, at most two ahead of the tiles whose groups have started
-      // With late pulses, a tile's pulse comes a fixed time after every earlier tile has ended,
-      // as when the resolve unit frees a buffer late
+      // Load pulses in tile order per slot, at most two ahead of the slot's tiles whose groups
+      // have started. With late pulses, a tile's pulse comes a fixed time after every earlier
+      // tile has ended, as when the resolve unit frees a slot late.
       tile_loaded <= '0;
-      for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
-        if (pulses_sent[b] < begins_queued[b] && pulses_sent[b] < tiles_out[b] + 2 &&
-            (!late_pulses || pulses_sent[0] + pulses_sent[1] == tiles_ended)) begin
-          if (loaded_due[b] <= 0) begin
-            tile_loaded[b] <= 1'b1;
-            pulses_sent[b]++;
-            loaded_due[b] = late_pulses ? pulse_wait : rand_range(0, loaded_delay);
+      if (!auto_pulses) begin
+        tile_loaded <= manual_pulse;
+        for (int s = 0; s < NUM_TILE_SLOTS; s++) begin
+          if (manual_pulse[s]) begin
+            pulses_sent[s]++;
+            pulses_total++;
+          end
+        end
+        manual_pulse = '0;
+      end else if (late_pulses) begin
+        if (pulses_total < tile_slots.size() && pulses_total == tiles_ended) begin
+          if (late_due <= 0) begin
+            tile_loaded[tile_slots[pulses_total]] <= 1'b1;
+            pulses_sent[tile_slots[pulses_total]]++;
+            pulses_total++;
+            late_due = pulse_wait;
           end else begin
-            loaded_due[b]--;
+            late_due--;
+          end
+        end
+      end else begin
+        for (int s = 0; s < NUM_TILE_SLOTS; s++) begin
+          if (pulses_sent[s] < begins_queued[s] && pulses_sent[s] < tiles_out[s] + 2) begin
+            if (loaded_due[s] <= 0) begin
+              tile_loaded[s] <= 1'b1;
+              pulses_sent[s]++;
+              pulses_total++;
+              loaded_due[s] = rand_range(0, loaded_delay);
+            end else begin
+              loaded_due[s]--;
+            end
           end
         end
       end
@@ -566,8 +643,8 @@ module tb_raster;
       return;
     end
     if (last) begin
-      if (grp.block_x != '0 || grp.block_y != '0 || grp.quad != '0 || grp.edge_at_block != '0 ||
-          grp.index != '0) begin
+      if (grp.block_x != '0 || grp.block_y != '0 || grp.block_in_tile != '0 || grp.quad != '0 ||
+          grp.edge_at_block != '0 || grp.index != '0) begin
         $display("ERROR: marker group with non-zero fields");
         errors++;
       end
@@ -577,11 +654,13 @@ module tb_raster;
     rec  = screen_record_t'(src.record[$bits(screen_record_t)-1:0]);
     hrec = homog_record_t'(src.record);
     if (int'(grp.block_x) != bx || int'(grp.block_y) != by ||
-        int'(grp.block_in_tile) != bit_index) begin
-      $display("ERROR: prim %0d: block %0d,%0d (%0d), expected %0d,%0d (%0d)", id, grp.block_x,
-               grp.block_y, grp.block_in_tile, bx, by, bit_index);
+        int'(grp.block_in_tile) != expected_block(src.tile, bit_index)) begin
+      $display("ERROR: prim %0d: block %0d,%0d (%0d), expected %0d,%0d (%0d, slot %0d)", id,
+               grp.block_x, grp.block_y, grp.block_in_tile, bx, by,
+               expected_block(src.tile, bit_index), src.tile.slot);
       errors++;
     end
+    blocks_seen[src.tile.tile_size][tile_deep(src.tile)][src.tile.slot][grp.block_in_tile] = 1'b1;
     for (int q = 0; q < QUADS_PER_GROUP; q++) begin
       logic [15:0] exp_cov;
       exp_cov = 16'(cov >> (16 * q));
@@ -626,7 +705,7 @@ module tb_raster;
       end
     end
     if (src.rec_kind == REC_HOMOGENEOUS) begin
-      if (grp.buffer != src.tile.buffer || grp.msaa4 != src.tile.msaa4 ||
+      if (grp.slot != src.tile.slot || grp.msaa4 != src.tile.msaa4 ||
           grp.targets != src.tile.targets || grp.formats != src.tile.formats ||
           grp.plane != hrec.plane || grp.bary_scale != hrec.bary_scale ||
           grp.index != hrec.index || grp.front_facing != hrec.front_facing ||
@@ -634,7 +713,7 @@ module tb_raster;
         $display("ERROR: prim %0d: copied homogeneous fields differ", id);
         errors++;
       end
-    end else if (grp.buffer != src.tile.buffer || grp.msaa4 != src.tile.msaa4 ||
+    end else if (grp.slot != src.tile.slot || grp.msaa4 != src.tile.msaa4 ||
         grp.targets != src.tile.targets || grp.formats != src.tile.formats ||
         grp.plane.z_ref != rec.z_ref || grp.plane.dzdx != rec.dzdx ||
         grp.plane.dzdy != rec.dzdy || grp.plane.clamp != rec.clamp ||
@@ -650,22 +729,34 @@ module tb_raster;
   always @(posedge clk) begin
     #0.05;
     if (rst_n) begin
-      for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
-        if (tile_loaded[b]) begin
-          pulses_seen[b]++;
+      for (int s = 0; s < NUM_TILE_SLOTS; s++) begin
+        if (tile_loaded[s]) begin
+          pulses_seen[s]++;
           pulse_cycle = cycle;
         end
       end
     end
   end
 
-  // A tile's first group, or its marker when it has none, leaves only after its buffer's pulse
+  // Every group and marker carries its tile's slot, and a tile's first group, or its marker
+  // when it has none, leaves only after its slot's pulse
   task automatic check_tile_start();
+    int slot;
+    if (tiles_ended >= tile_slots.size()) begin
+      $display("ERROR: group beyond the tiles sent");
+      errors++;
+      return;
+    end
+    slot = tile_slots[tiles_ended];
+    if (int'(grp.slot) != slot) begin
+      $display("ERROR: tile %0d: group of slot %0d, expected %0d", tiles_ended, grp.slot, slot);
+      errors++;
+    end
     if (!tile_open) begin
-      tiles_out[grp.buffer]++;
-      if (tiles_out[grp.buffer] > pulses_seen[grp.buffer]) begin
-        $display("ERROR: tile %0d of buffer %0d starts with %0d load pulses seen",
-                 tiles_out[grp.buffer], grp.buffer, pulses_seen[grp.buffer]);
+      tiles_out[slot]++;
+      if (tiles_out[slot] > pulses_seen[slot]) begin
+        $display("ERROR: tile %0d of slot %0d starts with %0d load pulses seen", tiles_out[slot],
+                 slot, pulses_seen[slot]);
         errors++;
       end
       if (late_pulses && cycle - pulse_cycle > start_latency_max) begin
@@ -676,8 +767,11 @@ module tb_raster;
     if (grp.tile_last) tiles_ended++;
   endtask
 
+  longint groups_accepted = 0;
+
   always @(posedge clk) begin
     if (rst_n && grp_valid && grp_ready) begin
+      groups_accepted++;
       if (first_out < 0) first_out = cycle;
       last_out = cycle;
       check_tile_start();
@@ -692,16 +786,19 @@ module tb_raster;
   task automatic clear_state();
     tokens.delete();
     ref_reset();
-    for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
-      loaded_due[b] = 0;
-      pulses_sent[b] = 0;
-      begins_queued[b] = 0;
-      pulses_seen[b] = 0;
-      tiles_out[b] = 0;
+    for (int s = 0; s < NUM_TILE_SLOTS; s++) begin
+      loaded_due[s] = 0;
+      pulses_sent[s] = 0;
+      begins_queued[s] = 0;
+      pulses_seen[s] = 0;
+      tiles_out[s] = 0;
     end
+    tile_slots.delete();
+    pulses_total = 0;
+    late_due = 0;
+    manual_pulse = '0;
     tile_open = 0;
     tiles_ended = 0;
-    next_buffer = 1'b0;
   endtask
 
   task automatic do_reset();
@@ -743,6 +840,107 @@ module tb_raster;
     end
   endtask
 
+  // One tile covered whole by a large triangle
+  task automatic covered_tile(tile_info_t t);
+    int x[3];
+    int y[3];
+    begin_tile(t);
+    x = '{-2100 * 256, 6200 * 256, -100 * 256};
+    y = '{-100 * 256, -100 * 256, 6200 * 256};
+    void'(add_prim(t, x, y, -1));
+    end_tile(t);
+  endtask
+
+  // Every slot of every tile size with 1x, 4x of four layers and 4x of five and eight layers.
+  // A 32x32 tile holds at most 64 bytes a pixel, so it has no deep pass.
+  task automatic slot_tiles();
+    color_format_e formats[4][MAX_TARGETS];
+    int targets[4];
+    targets = '{2, 2, 3, 4};
+    formats[0] = '{FMT_RGBA16F, FMT_RGBA16F, FMT_RGBA8, FMT_RGBA8};
+    formats[1] = '{FMT_RGBA16F, FMT_RGBA16F, FMT_RGBA8, FMT_RGBA8};
+    formats[2] = '{FMT_RGBA16F, FMT_RGB10A2, FMT_RGBA16F, FMT_RGBA8};
+    formats[3] = '{FMT_RGBA16F, FMT_RGBA16F, FMT_RGBA16F, FMT_RGBA16F};
+    for (int size = 0; size < 3; size++) begin
+      for (int kind = 0; kind < ((size == 0) ? 2 : 4); kind++) begin
+        tile_info_t t;
+        t = new_tile(size, kind != 0, 0, 0, 2048, 2048);
+        t.desc.targets = (TARGET_IDX_W + 1)'(targets[kind]);
+        for (int i = 0; i < MAX_TARGETS; i++) t.desc.formats[i] = formats[kind][i];
+        if (tile_deep(t.desc) != (kind >= 2)) begin
+          $display("ERROR: slot tiles: layer count %0d of kind %0d", tile_layer_count(t.desc),
+                   kind);
+          errors++;
+        end
+        for (int slot = 0; slot < slot_count(t.desc); slot++) begin
+          tile_info_t u;
+          u = new_tile(size, kind != 0, rand_range(0, 7), rand_range(0, 7), 2048, 2048);
+          u.desc.targets = t.desc.targets;
+          u.desc.formats = t.desc.formats;
+          covered_tile(set_slot(u, slot));
+        end
+      end
+    end
+  endtask
+
+  // Buffer blocks seen in every slot of every layout: exactly the slot's own
+  task automatic check_slot_blocks();
+    for (int size = 0; size < 3; size++) begin
+      for (int deep = 0; deep < ((size == 0) ? 1 : 2); deep++) begin
+        tile_t d;
+        int blocks;
+        d = '0;
+        d.tile_size = tile_size_e'(size);
+        d.msaa4 = 1'b1;
+        d.targets = deep ? 3'd4 : 3'd1;
+        d.formats = {4{FMT_RGBA16F}};
+        blocks = (size == 0) ? 16 : (size == 1) ? 8 : 4;
+        for (int slot = 0; slot < NUM_TILE_SLOTS; slot++) begin
+          bit [15:0] mask;
+          mask = '0;
+          d.slot = SLOT_W'(slot);
+          if (slot < slot_count(d)) begin
+            for (int k = 0; k < blocks; k++) mask[expected_block(d, k)] = 1'b1;
+          end
+          if (blocks_seen[size][deep][slot] != mask) begin
+            $display("ERROR: size %0d deep %0d slot %0d: blocks %h, expected %h", size, deep,
+                     slot, blocks_seen[size][deep][slot], mask);
+            errors++;
+          end
+        end
+      end
+    end
+  endtask
+
+  // Tiles queue behind one whose slot has no pulse yet, while the pulses of every other slot,
+  // in both buffers, are in
+  task automatic own_pulse_wait();
+    longint groups_before;
+    auto_pulses = 0;
+    for (int i = 0; i < NUM_TILE_SLOTS; i++) begin
+      tile_info_t t;
+      t = new_tile(2, 0, 3 + i, 5, 2048, 2048);
+      t.desc.targets = 3'd2;
+      covered_tile(set_slot(t, (2 + i) % NUM_TILE_SLOTS));
+    end
+    groups_before = groups_accepted;
+    repeat (40) @(posedge clk);
+    manual_pulse = ~NUM_TILE_SLOTS'(1 << 2);
+    repeat (200) @(posedge clk);
+    if (groups_accepted != groups_before) begin
+      $display("ERROR: %0d groups left before their slot's load pulse",
+               groups_accepted - groups_before);
+      errors++;
+    end
+    manual_pulse[2] = 1'b1;
+    wait_done(20000, "own slot pulse");
+    if (groups_accepted == groups_before) begin
+      $display("ERROR: no group after the slot's load pulse");
+      errors++;
+    end
+    auto_pulses = 1;
+  endtask
+
   initial begin
     int seed;
     longint small_tris;
@@ -766,6 +964,13 @@ module tb_raster;
     raster_homog_seed(seed);
     homog_tiles(60);
     wait_done(400000, "homogeneous tiles");
+
+    // Slot blocks of every layout, then a tile waiting for its own slot's pulse
+    slot_tiles();
+    wait_done(400000, "slot tiles");
+    check_slot_blocks();
+    own_pulse_wait();
+    $display("slot tiles: buffer blocks of every slot in five layouts, and a start on its own pulse");
 
     // Large triangles: one triangle over every tile, 32x32 single sample, no back-pressure
     valid_rate   = 100;
@@ -798,7 +1003,7 @@ module tb_raster;
     // and walk must be done by the time the pulse comes
     late_pulses = 1;
     start_latency_max = 0;
-    for (int b = 0; b < NUM_TILE_BUFFERS; b++) loaded_due[b] = pulse_wait;
+    late_due = pulse_wait;
     for (int i = 0; i < 16; i++) begin
       tile_info_t t;
       int x[3];

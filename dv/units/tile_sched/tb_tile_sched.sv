@@ -1,6 +1,6 @@
 // Tile scheduler testbench: the scheduler and fetcher together behind a 150-cycle memory, with
-// resolve and rasterizer models; commands, touched bits and primitive streams checked against a
-// reference walk of the passes, and the gap between non-empty tiles measured
+// resolve and rasterizer models; commands, touched bits, tile slots and primitive streams checked
+// against a reference walk of the passes, and the gap between non-empty tiles measured
 
 module tb_tile_sched;
 
@@ -34,7 +34,7 @@ module tb_tile_sched;
   logic tcmd_ready;
   tile_cmd_t tcmd;
   job_t [1:0] job_table;
-  logic [NUM_TILE_BUFFERS-1:0] buffer_free;
+  logic [NUM_TILE_SLOTS-1:0] slot_free;
   logic job_stored;
   logic job_stored_slot;
   logic tile_started;
@@ -167,7 +167,8 @@ module tb_tile_sched;
   int exp_tile_bin[$];
   ring_builder exp_tile_rb[$];
   logic touched_model[int unsigned];
-  int unsigned buffer_model;
+  int last_slot_model;
+  int last_layout_model;
   int jobs_given;
   int jobs_stored;
   int reads_done_count;
@@ -186,10 +187,50 @@ module tb_tile_sched;
     logic [1:0] store_op;
     logic [1:0] depth_load;
     logic depth_store;
+    int unsigned targets;
+    logic [MAX_TARGETS-1:0] wide;
     int unsigned fill_pct;
     int unsigned max_count;
     logic header_error;
   } pass_spec_t;
+
+  function automatic color_format_e target_format(pass_spec_t spec, int t);
+    if (spec.wide[t]) return FMT_RGBA16F;
+    return (t % 2 == 1) ? FMT_RGB10A2 : FMT_RGBA8;
+  endfunction
+
+  // Slot layout of a tile as a number: tile size times two, plus one when it has more than four
+  // colour layers (one per target at 1x, one per 32 bits of a sample at 4x)
+  function automatic int tile_layout(tile_t d);
+    int layers;
+    layers = 0;
+    for (int t = 0; t < int'(d.targets); t++)
+      layers += (d.msaa4 && d.formats[t] == FMT_RGBA16F) ? 2 : 1;
+    return 2 * int'(d.tile_size) + int'(layers > 4);
+  endfunction
+
+  // Slots of a layout over both buffers: a buffer holds 1024 quad words per layer group of four
+  function automatic int layout_slots(int layout);
+    int quads;
+    int layers;
+    quads  = (layout / 2 == 0) ? 256 : (layout / 2 == 1) ? 128 : 64;
+    layers = (layout % 2 == 1) ? 8 : 4;
+    return 2 * ((quads * layers >= 1024) ? 1 : 1024 / (quads * layers));
+  endfunction
+
+  // Slot of the next non-empty tile: the next in turn, and at a change of layout the first slot
+  // of the buffer that the last tile did not use. A reset leaves no last tile.
+  function automatic int model_slot(tile_t d);
+    int layout;
+    int slot;
+    layout = tile_layout(d);
+    if (last_slot_model < 0) slot = 0;
+    else if (layout != last_layout_model) slot = (last_slot_model % 2 == 0) ? 1 : 0;
+    else slot = (last_slot_model + 1) % layout_slots(layout);
+    last_slot_model   = slot;
+    last_layout_model = layout;
+    return slot;
+  endfunction
 
   function automatic pass_state_t make_pass(pass_spec_t spec, logic [ADDR_W-1:0] base);
     pass_state_t p;
@@ -202,8 +243,8 @@ module tb_tile_sched;
     p.ring_base = base;
     p.ring_size = RegionBytes - 64 * 4096;
     for (int t = 0; t < MAX_TARGETS; t++) begin
-      p.target[t].enable   = (t < 2);
-      p.target[t].format   = color_format_e'(t % 3);
+      p.target[t].enable   = (t < spec.targets);
+      p.target[t].format   = target_format(spec, t);
       p.target[t].load_op  = load_op_e'(spec.load_op);
       p.target[t].store_op = store_op_e'(spec.store_op);
     end
@@ -283,7 +324,7 @@ module tb_tile_sched;
     clear_store = 0;
     resolve_loaded = 0;
     any_load = 0;
-    for (int t = 0; t < 2; t++) begin
+    for (int t = 0; t < spec.targets; t++) begin
       if (spec.store_op != STORE_NONE && spec.load_op == LOAD_CLEAR) clear_store = 1;
       if (spec.msaa4 && spec.load_op == LOAD_LOAD &&
           (spec.store_op == STORE_RESOLVE || spec.store_op == STORE_BOTH))
@@ -336,19 +377,18 @@ module tb_tile_sched;
         c.tile.by = BIN_COORD_W'(bin_list[b].by);
         c.tile.tx = TILE_COORD_W'(tx);
         c.tile.ty = TILE_COORD_W'(ty);
-        c.tile.buffer = nonempty ? 1'(buffer_model) : 1'b0;
         c.tile.job_slot = 1'(job_number % 2);
         c.tile.load = nonempty ? (touched || any_load) : (last && (touched || resolve_loaded));
         c.tile.last_of_job = last_tile;
         c.tile.msaa4 = spec.msaa4;
         c.tile.tile_size = spec.tile_size;
-        c.tile.targets = 2;
-        for (int t = 0; t < MAX_TARGETS; t++) c.tile.formats[t] = color_format_e'(t % 3);
+        c.tile.targets = (TARGET_IDX_W + 1)'(spec.targets);
+        for (int t = 0; t < MAX_TARGETS; t++) c.tile.formats[t] = target_format(spec, t);
         c.tile.width  = PIX_W'(spec.width);
         c.tile.height = PIX_W'(spec.height);
+        c.tile.slot   = nonempty ? SLOT_W'(model_slot(c.tile)) : '0;
         exp_cmds.push_back('{cmd: c, bin: b});
         if (nonempty) begin
-          buffer_model++;
           renders_expected++;
           exp_tiles.push_back(c.tile);
           exp_tile_bin.push_back(b);
@@ -405,19 +445,44 @@ module tb_tile_sched;
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Resolve model: commands in order, renders held until their buffer is free, loads, stores,
-  // buffer frees and job stores
+  // Resolve model: commands in order, renders held until their slot is free, loads, stores,
+  // slot frees and job stores
   // ---------------------------------------------------------------------------------------------
 
   int tcmd_ready_pct = 80;
+
+  // Slots seen per layout, wraps to slot 0 in one layout, and restarts at a layout change by
+  // the slot they start at
+  int seen_layout;
+  int seen_slot;
+  logic [NUM_TILE_SLOTS-1:0] slots_seen[6] = '{default: '0};
+  int wraps_seen[6] = '{default: 0};
+  int restarts_seen[2] = '{default: 0};
+
+  // Renders leave in alternate buffers, and a slot lies inside its layout
+  function automatic void check_render_slot(tile_t d);
+    int layout;
+    layout = tile_layout(d);
+    if (int'(d.slot) >= layout_slots(layout))
+      fail($sformatf("slot %0d outside layout %0d", d.slot, layout));
+    if (seen_slot >= 0 && (int'(d.slot) % 2) == (seen_slot % 2))
+      fail($sformatf("slot %0d after slot %0d in the same buffer", d.slot, seen_slot));
+    if (seen_slot >= 0 && layout == seen_layout && d.slot == 0 &&
+        seen_slot == layout_slots(layout) - 1)
+      wraps_seen[layout]++;
+    if (seen_slot >= 0 && layout != seen_layout && d.slot < 2) restarts_seen[d.slot]++;
+    slots_seen[layout][d.slot] = 1'b1;
+    seen_slot   = d.slot;
+    seen_layout = layout;
+  endfunction
   int load_delay = 8;
   int store_min = 20;
   int store_max = 120;
   longint loaded_at[$];
-  int render_buffer[$];
-  longint free_at[2];
-  logic free_pending[2];
-  logic buffer_held[2];
+  int render_slot[$];
+  longint free_at[NUM_TILE_SLOTS];
+  logic free_pending[NUM_TILE_SLOTS];
+  logic slot_held[NUM_TILE_SLOTS];
   int held_renders[$];
   int job_cmds_left[int];
   logic job_last_seen[int];
@@ -429,11 +494,11 @@ module tb_tile_sched;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tcmd_ready  <= 1'b0;
-      buffer_free <= '0;
+      slot_free   <= '0;
       job_stored  <= 1'b0;
     end else begin
-      tcmd_ready  <= ($urandom_range(99) < tcmd_ready_pct) && (held_renders.size() < 4);
-      buffer_free <= '0;
+      tcmd_ready  <= ($urandom_range(99) < tcmd_ready_pct) && (held_renders.size() < 8);
+      slot_free   <= '0;
       job_stored  <= 1'b0;
       if (tcmd_valid && tcmd_ready) begin
         int j;
@@ -444,7 +509,7 @@ module tb_tile_sched;
           e = exp_cmds.pop_front();
           if (tcmd != e.cmd) begin
             fail($sformatf(
-                 "command %0d differs: kind %0d/%0d tile (%0d,%0d)/(%0d,%0d) touched %0d/%0d load %0d/%0d last %0d/%0d buffer %0d/%0d count %0d/%0d",
+                 "command %0d differs: kind %0d/%0d tile (%0d,%0d)/(%0d,%0d) touched %0d/%0d load %0d/%0d last %0d/%0d slot %0d/%0d count %0d/%0d",
                  cmd_index,
                  tcmd.kind,
                  e.cmd.kind,
@@ -458,8 +523,8 @@ module tb_tile_sched;
                  e.cmd.tile.load,
                  tcmd.tile.last_of_job,
                  e.cmd.tile.last_of_job,
-                 tcmd.tile.buffer,
-                 e.cmd.tile.buffer,
+                 tcmd.tile.slot,
+                 e.cmd.tile.slot,
                  tcmd.tile.entry_count,
                  e.cmd.tile.entry_count
                  ));
@@ -468,8 +533,9 @@ module tb_tile_sched;
         cmd_index++;
         j = tcmd.tile.job_slot;
         if (tcmd.kind == TCMD_RENDER) begin
-          held_renders.push_back(tcmd.tile.buffer);
-          render_buffer.push_back(tcmd.tile.buffer);
+          check_render_slot(tcmd.tile);
+          held_renders.push_back(tcmd.tile.slot);
+          render_slot.push_back(tcmd.tile.slot);
           job_cmds_left[j]++;
         end else begin
           empty_done_at.push_back(cycle + $urandom_range(store_min, store_max));
@@ -488,16 +554,16 @@ module tb_tile_sched;
         void'(empty_done_at.pop_front());
         void'(empty_job.pop_front());
       end
-      // Buffers come back after their store, and a held render takes its buffer in order
-      for (int b = 0; b < 2; b++) begin
-        if (free_pending[b] && free_at[b] <= cycle) begin
-          buffer_free[b] <= 1'b1;
-          buffer_held[b] = 0;
-          free_pending[b] = 0;
+      // Slots come back after their store, and a held render takes its slot in order
+      for (int s = 0; s < NUM_TILE_SLOTS; s++) begin
+        if (free_pending[s] && free_at[s] <= cycle) begin
+          slot_free[s] <= 1'b1;
+          slot_held[s] = 0;
+          free_pending[s] = 0;
         end
       end
-      if (held_renders.size() != 0 && !buffer_held[held_renders[0]]) begin
-        buffer_held[held_renders[0]] = 1;
+      if (held_renders.size() != 0 && !slot_held[held_renders[0]]) begin
+        slot_held[held_renders[0]] = 1;
         loaded_at.push_back(cycle + load_delay);
         void'(held_renders.pop_front());
       end
@@ -611,10 +677,10 @@ module tb_tile_sched;
             if (cur_prims.size() != 0) fail("tile ended early");
             if (prim.read_error != cur_err) fail("read_error differs");
             if (prim.tile != cur_tile) fail("tile end descriptor differs");
-            free_at[render_buffer[0]] = cycle + $urandom_range(store_min, store_max);
-            free_pending[render_buffer[0]] = 1;
+            free_at[render_slot[0]] = cycle + $urandom_range(store_min, store_max);
+            free_pending[render_slot[0]] = 1;
             job_cmds_left[prim.tile.job_slot]--;
-            void'(render_buffer.pop_front());
+            void'(render_slot.pop_front());
           end
         endcase
       end
@@ -635,19 +701,19 @@ module tb_tile_sched;
         );
       if (tcmd_valid && tcmd_ready)
         $display(
-            "%0d cmd %0d (%0d,%0d) buf %0d last %0d",
+            "%0d cmd %0d (%0d,%0d) slot %0d last %0d",
             cycle,
             tcmd.kind,
             tcmd.tile.tx,
             tcmd.tile.ty,
-            tcmd.tile.buffer,
+            tcmd.tile.slot,
             tcmd.tile.last_of_job
         );
       if (prim_valid && prim_ready && prim.kind != BK_PRIM)
         $display("%0d out %0d (%0d,%0d)", cycle, prim.kind, prim.tile.tx, prim.tile.ty);
       if (job_valid && job_ready) $display("%0d job %0d", cycle, job.job_id);
       if (job_stored) $display("%0d stored %0d", cycle, job_stored_slot);
-      if (|buffer_free) $display("%0d free %b", cycle, buffer_free);
+      if (|slot_free) $display("%0d free %b", cycle, slot_free);
     end
   end
 
@@ -688,15 +754,14 @@ module tb_tile_sched;
         $display("ERROR: watchdog: %0d commands and %0d tiles expected, %0d/%0d jobs stored",
                  exp_cmds.size(), exp_tiles.size(), jobs_stored, jobs_given);
         $display(
-            "  sched: order %0d slots %b issued %b line %0d hdr %0d cur %0d next %0d b %0d tcmd %0d bufs %b tile %0d jobv %0d",
+            "  sched: order %0d slots %b issued %b line %0d hdr %0d cur %0d next %0d b %0d tcmd %0d held %p tile %0d jobv %0d",
             u_sched.order_count_q, u_sched.slot_valid_q, u_sched.issued_q, u_sched.iss_line_q,
             u_sched.hdr_count_q, u_sched.cur_valid_q, u_sched.next_valid_q, u_sched.b_valid_q,
-            tcmd_valid, {buffer_held[1], buffer_held[0]}, tile_valid, job_valid);
+            tcmd_valid, slot_held, tile_valid, job_valid);
         $display(
-            "  raster: valid %0d kind %0d loaded %0d renders %0d free %0d %0d at %0d %0d head buf %0d cmd %0d",
-            prim_valid, prim.kind, loaded_at.size(), render_buffer.size(), free_pending[0],
-            free_pending[1], free_at[0], free_at[1], u_sched.cmd_head.tile.buffer,
-            u_sched.cmd_valid);
+            "  raster: valid %0d kind %0d loaded %0d renders %0d free %p at %p head slot %0d cmd %0d",
+            prim_valid, prim.kind, loaded_at.size(), render_slot.size(), free_pending, free_at,
+            u_sched.cmd_head.tile.slot, u_sched.cmd_valid);
         $display(
             "  fetch: ctx %0d tid %0d alc %0d state %0d slots %0d rd %0d rec %0d st %0d s1 %0d o0rdy %0d mem %0d out %0d %0d",
             u_fetch.u_list.ctx_count_q, u_fetch.u_list.tid_count_q, u_fetch.u_list.alc_count_q,
@@ -728,18 +793,21 @@ module tb_tile_sched;
     loaded_at.delete();
     loads_done   = 0;
     begins_taken = 0;
-    render_buffer.delete();
+    render_slot.delete();
     job_cmds_left.delete();
     job_last_seen.delete();
     store_queue.delete();
     empty_done_at.delete();
     empty_job.delete();
-    free_pending[0] = 0;
-    free_pending[1] = 0;
-    buffer_held[0] = 0;
-    buffer_held[1] = 0;
+    for (int s = 0; s < NUM_TILE_SLOTS; s++) begin
+      free_pending[s] = 0;
+      slot_held[s] = 0;
+    end
     held_renders.delete();
-    buffer_model = 0;
+    last_slot_model = -1;
+    last_layout_model = -1;
+    seen_slot = -1;
+    seen_layout = -1;
     jobs_given = 0;
     jobs_stored = 0;
     reads_done_count = 0;
@@ -753,6 +821,36 @@ module tb_tile_sched;
     rst_n = 1;
   endtask
 
+  // A pass of full bins that clears and stores, for the slot sequences
+  function automatic pass_spec_t slot_pass(tile_size_e tile_size, logic msaa4,
+                                          int unsigned targets, logic [MAX_TARGETS-1:0] wide,
+                                          int unsigned width, int unsigned height);
+    pass_spec_t spec;
+    spec.width = width;
+    spec.height = height;
+    spec.tile_size = tile_size;
+    spec.order = ORDER_ROW_MAJOR;
+    spec.msaa4 = msaa4;
+    spec.load_op = LOAD_CLEAR;
+    spec.store_op = STORE_RESOLVE;
+    spec.depth_load = LOAD_CLEAR;
+    spec.depth_store = 0;
+    spec.targets = targets;
+    spec.wide = wide;
+    spec.fill_pct = 100;
+    spec.max_count = 3;
+    spec.header_error = 0;
+    return spec;
+  endfunction
+
+  // Bytes a pixel of the tile takes over every target and sample, which the pass check limits
+  function automatic int unsigned tile_bytes(pass_spec_t spec);
+    int unsigned bytes;
+    bytes = 0;
+    for (int t = 0; t < spec.targets; t++) bytes += spec.wide[t] ? 8 : 4;
+    return spec.msaa4 ? 4 * bytes : bytes;
+  endfunction
+
   function automatic pass_spec_t random_pass();
     pass_spec_t spec;
     spec.width = $urandom_range(40, 400);
@@ -764,6 +862,12 @@ module tb_tile_sched;
     spec.store_op = $urandom_range(3);
     spec.depth_load = $urandom_range(2);
     spec.depth_store = $urandom_range(1);
+    spec.targets = $urandom_range(1, MAX_TARGETS);
+    spec.wide = $urandom_range(15);
+    while (tile_bytes(spec) > ((spec.tile_size == TILE_32X32) ? 64 :
+        (spec.tile_size == TILE_32X16) ? 128 : 256)) begin
+      spec.targets--;
+    end
     spec.fill_pct = $urandom_range(0, 60);
     spec.max_count = $urandom_range(1, 50);
     spec.header_error = ($urandom_range(5) == 0);
@@ -793,6 +897,8 @@ module tb_tile_sched;
     spec.store_op = STORE_RESOLVE;
     spec.depth_load = LOAD_CLEAR;
     spec.depth_store = 0;
+    spec.targets = 2;
+    spec.wide = '0;
     spec.fill_pct = 0;
     spec.max_count = 20;
     spec.header_error = 0;
@@ -827,6 +933,35 @@ module tb_tile_sched;
     spec.depth_store = 1;
     run_pass(spec, 1, only);
     wait_idle();
+
+    // Slots of every layout in turn: enough full tiles to wrap each one's slots, layout changes
+    // that restart at either buffer, and passes of one layout that carry the order over. A
+    // 32x32 pass is never deep, because its tile may hold 64 bytes a pixel.
+    spec = slot_pass(TILE_16X16, 0, 2, '0, 100, 70);
+    run_pass(spec, 1, only);
+    run_pass(slot_pass(TILE_16X16, 0, 3, 4'b0011, 40, 32), 1, only);
+    run_pass(slot_pass(TILE_16X16, 1, 3, 4'b0011, 60, 50), 1, only);
+    run_pass(slot_pass(TILE_16X16, 1, 2, 4'b0011, 60, 50), 1, only);
+    run_pass(slot_pass(TILE_32X16, 1, 2, 4'b0011, 100, 90), 1, only);
+    run_pass(slot_pass(TILE_32X16, 1, 4, 4'b1111, 64, 80), 1, only);
+    run_pass(slot_pass(TILE_32X16, 0, 4, 4'b1111, 96, 48), 1, only);
+    run_pass(slot_pass(TILE_32X32, 0, 4, 4'b1111, 96, 64), 1, only);
+    run_pass(slot_pass(TILE_32X32, 0, 1, '0, 64, 96), 1, only);
+    run_pass(slot_pass(TILE_16X16, 1, 4, 4'b0001, 48, 32), 1, only);
+    wait_idle();
+    for (int layout = 0; layout < 6; layout++) begin
+      logic [NUM_TILE_SLOTS-1:0] all;
+      if (layout == 1) continue;
+      all = NUM_TILE_SLOTS'((1 << layout_slots(layout)) - 1);
+      if (slots_seen[layout] != all)
+        fail($sformatf("layout %0d: slots %b seen, expected %b", layout, slots_seen[layout], all));
+      if (wraps_seen[layout] == 0) fail($sformatf("layout %0d: slots never wrapped", layout));
+    end
+    if (restarts_seen[0] == 0 || restarts_seen[1] == 0)
+      fail($sformatf("layout changes restarted at slot 0 %0d and slot 1 %0d times",
+                     restarts_seen[0], restarts_seen[1]));
+    $display("slot layouts: %0d commands checked, wraps %p, restarts at slots 0 and 1 %p",
+             cmd_index, wraps_seen, restarts_seen);
 
     // Random passes of one to three jobs with random backpressure
     raster_pct = 70;
