@@ -123,29 +123,28 @@ module dm_tile_fetch_list
   slot_t                         read_ptr_q;
   logic        [ChunkCountW-1:0] slot_count_q;
 
-  // Slots are read through spans padded to the range of a slot number, the slots past the last
-  // reading 0
-  localparam int unsigned SlotSpan = 1 << CHUNK_SLOT_W;
-  chunk_meta_t                meta_span   [SlotSpan];
-  logic        [SlotSpan-1:0] beat0_span;
-  logic        [SlotSpan-1:0] beat1_span;
-  logic        [SlotSpan-1:0] noread_span;
-  logic        [SlotSpan-1:0] err_span;
-  logic        [SlotSpan-1:0] lane_span;
+  // Everything the reader takes from a slot
+  typedef struct packed {
+    chunk_meta_t meta;
+    logic beat0;
+    logic beat1;
+    logic noread;
+    logic err;
+    logic lane;
+  } slot_view_t;
 
-  for (genvar s = 0; s < SlotSpan; s++) begin : gen_slot_span
-    if (s < CHUNK_SLOTS) begin : gen_used
-      assign meta_span[s] = meta_q[s];
-    end else begin : gen_pad
-      assign meta_span[s] = '0;
-    end
+  slot_view_t slot_view[CHUNK_SLOTS];
+
+  for (genvar s = 0; s < CHUNK_SLOTS; s++) begin : gen_slot_view
+    assign slot_view[s] = '{
+            meta: meta_q[s],
+            beat0: beat0_q[s],
+            beat1: beat1_q[s],
+            noread: noread_q[s],
+            err: err_q[s],
+            lane: lane_q[s]
+        };
   end
-
-  assign beat0_span  = SlotSpan'(beat0_q);
-  assign beat1_span  = SlotSpan'(beat1_q);
-  assign noread_span = SlotSpan'(noread_q);
-  assign err_span    = SlotSpan'(err_q);
-  assign lane_span   = SlotSpan'(lane_q);
 
   // ---------------------------------------------------------------------------------------------
   // Allocator: one chunk per step, then one line per clock
@@ -316,6 +315,24 @@ module dm_tile_fetch_list
   logic                             creq_load;
   logic                             creq_error_done;
 
+  // Chunk each context waits on
+  chunk_meta_t                      iss_meta        [FETCH_CONTEXTS];
+
+  for (genvar c = 0; c < FETCH_CONTEXTS; c++) begin : gen_iss_meta
+    dm_span_read #(
+        .T          (chunk_meta_t),
+        .ENTRIES    (CHUNK_SLOTS),
+        .INDEX_WIDTH(CHUNK_SLOT_W)
+    ) u_meta_read (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .read_i   (1'b1),
+        .entries_i(meta_q),
+        .index_i  (iss_slot_q[c]),
+        .entry_o  (iss_meta[c])
+    );
+  end
+
   always_comb begin
     for (int unsigned c = 0; c < FETCH_CONTEXTS; c++) begin
       // Only some fields are used here
@@ -323,7 +340,7 @@ module dm_tile_fetch_list
       chunk_meta_t m;
       /* verilator lint_on UNUSEDSIGNAL */
       logic needs_next;
-      m = meta_span[iss_slot_q[c]];
+      m = iss_meta[c];
       needs_next = m.first_of_chunk && !m.chunk0;
       elig[c] = ctx_valid_q[c] && (pend_q[c] != '0) &&
           (m.marker || dead_q[c] || !needs_next || next_valid_q[c]);
@@ -430,14 +447,26 @@ module dm_tile_fetch_list
     assign rsp_mine[p] = rsp_valid_i[p] && (rsp_i[p].tag >= TagChunkBase) &&
         (rsp_i[p].tag < TagChunkBase + 8'(CHUNK_SLOTS));
     assign rsp_slot[p] = slot_t'(rsp_i[p].tag - TagChunkBase);
-    assign rsp_meta[p] = meta_span[rsp_slot[p]];
+
+    dm_span_read #(
+        .T          (chunk_meta_t),
+        .ENTRIES    (CHUNK_SLOTS),
+        .INDEX_WIDTH(CHUNK_SLOT_W)
+    ) u_meta_read (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .read_i   (rsp_mine[p]),
+        .entries_i(meta_q),
+        .index_i  (rsp_slot[p]),
+        .entry_o  (rsp_meta[p])
+    );
+
     assign rsp_error[p] = (rsp_i[p].resp != AXI_OKAY) && (rsp_i[p].resp != AXI_EXOKAY);
     assign rsp_ptr[p] = rsp_mine[p] && rsp_i[p].last && rsp_meta[p].ptr_line;
     assign rsp_done_o[p] = rsp_mine[p];
     assign rsp_job_o[p] = rsp_meta[p].job;
 
     `DM_ASSERT_NEVER(a_rsp_unexpected, rsp_mine[p] && (slot_count_q == '0))
-    `DM_ASSERT_IMPL(a_rsp_slot_range, rsp_mine[p], rsp_slot[p] < slot_t'(CHUNK_SLOTS))
   end
 
   // Both lanes never fill one slot in the same clock
@@ -492,6 +521,7 @@ module dm_tile_fetch_list
   logic        [EntryCountW-1:0]                rd_index_q;
   logic                                         rd_begin_q;
   logic                                         rd_dead_q;
+  slot_view_t                                   read_slot;
   logic                                         rd_slot_ready;
   logic                                         rd_start;
   logic                                         rd_release;
@@ -507,8 +537,21 @@ module dm_tile_fetch_list
   logic        [            1:0]                item_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  dm_span_read #(
+      .T          (slot_view_t),
+      .ENTRIES    (CHUNK_SLOTS),
+      .INDEX_WIDTH(CHUNK_SLOT_W)
+  ) u_read_slot (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .read_i   (1'b1),
+      .entries_i(slot_view),
+      .index_i  (read_ptr_q),
+      .entry_o  (read_slot)
+  );
+
   assign rd_slot_ready = (slot_count_q != '0) &&
-      ((beat0_span[read_ptr_q] && beat1_span[read_ptr_q]) || noread_span[read_ptr_q]);
+      ((read_slot.beat0 && read_slot.beat1) || read_slot.noread);
   assign rd_start = (rd_state_q == RD_IDLE) && rd_slot_ready;
   assign rd_entries_left = (rd_index_q != rd_meta_q.entries) && !rd_dead_q && !rd_err_q;
 
@@ -576,9 +619,9 @@ module dm_tile_fetch_list
       unique case (rd_state_q)
         RD_IDLE: begin
           if (rd_start) begin
-            rd_meta_q  <= meta_span[read_ptr_q];
-            rd_err_q   <= err_span[read_ptr_q];
-            rd_lane_q  <= lane_span[read_ptr_q];
+            rd_meta_q  <= read_slot.meta;
+            rd_err_q   <= read_slot.err;
+            rd_lane_q  <= read_slot.lane;
             rd_state_q <= RD_LOAD;
           end
         end
@@ -777,10 +820,6 @@ module dm_tile_fetch_list
   `DM_ASSERT_NEVER(a_release_empty, ctx_release && (ctx_count_q == '0))
   `DM_ASSERT(a_slot_bound, slot_count_q <= ChunkCountW'(CHUNK_SLOTS))
   `DM_ASSERT(a_alloc_ptr_range, alloc_ptr_q < slot_t'(CHUNK_SLOTS))
-  `DM_ASSERT(a_read_ptr_range, read_ptr_q < slot_t'(CHUNK_SLOTS))
-  for (genvar c = 0; c < FETCH_CONTEXTS; c++) begin : gen_ctx_checks
-    `DM_ASSERT(a_iss_slot_range, iss_slot_q[c] < slot_t'(CHUNK_SLOTS))
-  end
   `DM_ASSERT(a_alloc_bound, alc_count_q <= ctx_count_q)
   `DM_ASSERT_IMPL(a_issue_pending, sel_issue, pend_q[sel_ctx] != '0)
   `DM_ASSERT_IMPL(a_pick_context, sel_valid, pick == FETCH_CONTEXTS'(1 << sel_ctx))

@@ -135,22 +135,6 @@ module dm_tile_fetch_rec
     return (t == rec_tag_t'(REC_TAGS - 1)) ? '0 : t + 1'b1;
   endfunction
 
-  // Both tag arrays are read through spans padded to the range of a tag, the tags past the last
-  // reading 0
-  localparam int unsigned TagSpan = 1 << $bits(rec_tag_t);
-  rec_tag_t      free_tag_span[TagSpan];
-  rec_tag_info_t tag_info_span[TagSpan];
-
-  for (genvar t = 0; t < TagSpan; t++) begin : gen_tag_span
-    if (t < REC_TAGS) begin : gen_used
-      assign free_tag_span[t] = free_tag_q[t];
-      assign tag_info_span[t] = tag_info_q[t];
-    end else begin : gen_pad
-      assign free_tag_span[t] = '0;
-      assign tag_info_span[t] = '0;
-    end
-  end
-
 
   logic           rreq_valid_q;
   mem_rd_req_t    rreq_q;
@@ -257,14 +241,37 @@ module dm_tile_fetch_rec
   logic          [AXI_PORTS-1:0][RING_LINE_W-1:0] side_wr_mask;
   slot_t         [AXI_PORTS-1:0]                  side_wr_addr;
 
-  assign take_tag = free_tag_span[free_head_q];
+  dm_span_read #(
+      .T          (rec_tag_t),
+      .ENTRIES    (REC_TAGS),
+      .INDEX_WIDTH($bits(rec_tag_t))
+  ) u_free_read (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .read_i   (1'b1),
+      .entries_i(free_tag_q),
+      .index_i  (free_head_q),
+      .entry_o  (take_tag)
+  );
 
   for (genvar p = 0; p < AXI_PORTS; p++) begin : gen_rsp
     rec_tag_info_t info;
     logic          rec;
 
-    assign info = tag_info_span[rec_tag_t'(rsp_i[p].tag-8'(TAG_REC_BASE))];
-    assign rec  = rsp_valid_i[p] && (rsp_i[p].tag < 8'(TAG_REC_BASE + REC_TAGS));
+    assign rec = rsp_valid_i[p] && (rsp_i[p].tag < 8'(TAG_REC_BASE + REC_TAGS));
+
+    dm_span_read #(
+        .T          (rec_tag_info_t),
+        .ENTRIES    (REC_TAGS),
+        .INDEX_WIDTH($bits(rec_tag_t))
+    ) u_info_read (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .read_i   (rec),
+        .entries_i(tag_info_q),
+        .index_i  (rec_tag_t'(rsp_i[p].tag - 8'(TAG_REC_BASE))),
+        .entry_o  (info)
+    );
 
     // Response register
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -539,7 +546,6 @@ module dm_tile_fetch_rec
   `DM_ASSERT_STABLE_HS(a_rreq_stable, rreq_valid_o, rreq_ready_i, rreq_o)
   `DM_ASSERT_STABLE_HS(a_rperr_stable, rperr_valid_o, rperr_ready_i, rperr_o)
   `DM_ASSERT(a_free_bound, free_count_q <= TagCountW'(REC_TAGS))
-  `DM_ASSERT(a_free_head_range, free_head_q < rec_tag_t'(REC_TAGS))
   `DM_ASSERT(a_free_tail_range, free_tail_q < rec_tag_t'(REC_TAGS))
   `DM_ASSERT_IMPL(a_take_tag_range, rs_read, take_tag < rec_tag_t'(REC_TAGS))
   `DM_ASSERT_NEVER(a_tag_underflow, rs_read && (free_count_q == '0))

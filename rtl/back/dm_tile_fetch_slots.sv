@@ -88,35 +88,51 @@ module dm_tile_fetch_slots
   assign alloc_room_o = (alloc_count_q != CountW'(REC_SLOTS));
   assign alloc_slot_o = alloc_ptr_q;
 
-  // Slots are read by number through spans padded to the range of a slot number, the slots past
-  // the last reading 0
-  localparam int unsigned SlotSpan = 1 << REC_SLOT_W;
-  rec_meta_t                meta_span      [SlotSpan];
-  logic      [SlotSpan-1:0] beat0_span;
-  logic      [SlotSpan-1:0] beat1_span;
-  logic      [SlotSpan-1:0] noread_span;
-  logic      [SlotSpan-1:0] err_span;
-  logic      [SlotSpan-1:0] side_lane_span;
+  // What the state stage and the response lanes read of a slot by number
+  typedef struct packed {
+    rec_meta_t meta;
+    logic      beat0;
+    logic      beat1;
+    logic      noread;
+    logic      err;
+    logic      side_lane;
+  } fill_t;
 
-  for (genvar s = 0; s < SlotSpan; s++) begin : gen_slot_span
-    if (s < REC_SLOTS) begin : gen_used
-      assign meta_span[s] = meta_q[s];
-    end else begin : gen_pad
-      assign meta_span[s] = '0;
-    end
+  fill_t fill_view[REC_SLOTS];
+
+  for (genvar s = 0; s < REC_SLOTS; s++) begin : gen_fill_view
+    assign fill_view[s] = '{
+            meta: meta_q[s],
+            beat0: beat0_q[s],
+            beat1: beat1_q[s],
+            noread: noread_q[s],
+            err: err_q[s],
+            side_lane: side_lane_q[s]
+        };
   end
 
-  assign beat0_span     = SlotSpan'(beat0_q);
-  assign beat1_span     = SlotSpan'(beat1_q);
-  assign noread_span    = SlotSpan'(noread_q);
-  assign err_span       = SlotSpan'(err_q);
-  assign side_lane_span = SlotSpan'(side_lane_q);
-
   for (genvar p = 0; p < AXI_PORTS; p++) begin : gen_final
-    assign rsp_final_o[p] = rsp_last_i[p] ? beat0_span[rsp_slot_i[p]] : beat1_span[rsp_slot_i[p]];
+    // Only the beat flags are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    fill_t rsp_fill;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    dm_span_read #(
+        .T          (fill_t),
+        .ENTRIES    (REC_SLOTS),
+        .INDEX_WIDTH(REC_SLOT_W)
+    ) u_fill_read (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .read_i   (rsp_rec_i[p]),
+        .entries_i(fill_view),
+        .index_i  (rsp_slot_i[p]),
+        .entry_o  (rsp_fill)
+    );
+
+    assign rsp_final_o[p] = rsp_last_i[p] ? rsp_fill.beat0 : rsp_fill.beat1;
 
     `DM_ASSERT_NEVER(a_rec_unexpected, rsp_rec_i[p] && noread_q[rsp_slot_i[p]])
-    `DM_ASSERT_IMPL(a_rsp_slot_range, rsp_rec_i[p], rsp_slot_i[p] < slot_t'(REC_SLOTS))
   end
 
   // State stage head: a homogeneous record waits for both of its slots
@@ -125,32 +141,63 @@ module dm_tile_fetch_slots
   // once. The slots taken are held for a clock and subtracted from the count register the clock
   // after, where the count is formed from registers alone.
   slot_t              state_next;
+  fill_t              state_fill;
+  // The second slot of a homogeneous record adds only its beats and error
+  /* verilator lint_off UNUSEDSIGNAL */
+  fill_t              next_fill;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic  [CountW-1:0] state_step;
   logic  [CountW-1:0] state_taken_q;
   logic  [CountW-1:0] state_count;
 
-  assign state_meta_o = meta_span[state_ptr_q];
-  assign state_slot_o = state_ptr_q;
-  assign state_side_lane_o = side_lane_span[state_ptr_q];
   assign state_next = slot_inc(state_ptr_q);
+
+  dm_span_read #(
+      .T          (fill_t),
+      .ENTRIES    (REC_SLOTS),
+      .INDEX_WIDTH(REC_SLOT_W)
+  ) u_state_read (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .read_i   (1'b1),
+      .entries_i(fill_view),
+      .index_i  (state_ptr_q),
+      .entry_o  (state_fill)
+  );
+
+  dm_span_read #(
+      .T          (fill_t),
+      .ENTRIES    (REC_SLOTS),
+      .INDEX_WIDTH(REC_SLOT_W)
+  ) u_next_read (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .read_i   (1'b1),
+      .entries_i(fill_view),
+      .index_i  (state_next),
+      .entry_o  (next_fill)
+  );
+
+  assign state_meta_o = state_fill.meta;
+  assign state_slot_o = state_ptr_q;
+  assign state_side_lane_o = state_fill.side_lane;
   assign state_step = (state_meta_o.kind == ITEM_PRIM && state_meta_o.homog) ? CountW'(2) :
       CountW'(1);
   assign state_count = state_count_q - state_taken_q;
 
   always_comb begin
     state_valid_o = 1'b0;
-    state_error_o = err_span[state_ptr_q];
+    state_error_o = state_fill.err;
     if (state_count != '0) begin
       if (state_meta_o.kind != ITEM_PRIM) begin
         state_valid_o = 1'b1;
       end else if (!state_meta_o.homog) begin
-        state_valid_o = slot_complete(beat0_span[state_ptr_q], beat1_span[state_ptr_q],
-                                      noread_span[state_ptr_q]);
+        state_valid_o = slot_complete(state_fill.beat0, state_fill.beat1, state_fill.noread);
       end else begin
-        state_valid_o = (state_count >= CountW'(2)) && slot_complete(
-            beat0_span[state_ptr_q], beat1_span[state_ptr_q], noread_span[state_ptr_q]) &&
-            slot_complete(beat0_span[state_next], beat1_span[state_next], noread_span[state_next]);
-        state_error_o = err_span[state_ptr_q] || err_span[state_next];
+        state_valid_o = (state_count >= CountW'(2)) &&
+            slot_complete(state_fill.beat0, state_fill.beat1, state_fill.noread) &&
+            slot_complete(next_fill.beat0, next_fill.beat1, next_fill.noread);
+        state_error_o = state_fill.err || next_fill.err;
       end
     end
   end
@@ -316,7 +363,6 @@ module dm_tile_fetch_slots
   `DM_ASSERT_IMPL(a_head_current, head_valid_o, head_q == head_current)
   `DM_ASSERT(a_out_hot, $onehot(out_hot_q) && out_hot_q[out_ptr_q])
   `DM_ASSERT(a_alloc_ptr_range, alloc_ptr_q < slot_t'(REC_SLOTS))
-  `DM_ASSERT(a_state_ptr_range, state_ptr_q < slot_t'(REC_SLOTS))
   `DM_ASSERT(a_out_ptr_range, out_ptr_q < slot_t'(REC_SLOTS))
   `DM_ASSERT_NEVER(a_alloc_overflow, alloc_i && !alloc_room_o)
   `DM_ASSERT_NEVER(a_state_underflow, state_take_i && !state_valid_o)

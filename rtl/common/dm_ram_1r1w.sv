@@ -15,10 +15,7 @@ module dm_ram_1r1w #(
     localparam int unsigned Lanes = WIDTH / LANE
 ) (
     input logic clk_i,
-    // Only the assertions use the reset
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic rst_ni,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     input logic                 wr_en_i,
     input logic [AddrWidth-1:0] wr_addr_i,
@@ -69,10 +66,8 @@ module dm_ram_1r1w #(
 
   if (DEPTH * WIDTH <= FlopLimit) begin : gen_flops
 
-    localparam int unsigned AddrSpan = 1 << AddrWidth;
-
-    logic [WIDTH-1:0] mem_q   [   DEPTH];
-    logic [WIDTH-1:0] mem_span[AddrSpan];
+    logic [WIDTH-1:0] mem_q     [DEPTH];
+    logic [WIDTH-1:0] rd_word;
     logic [WIDTH-1:0] rd_data_q;
 
 `ifndef SYNTHESIS
@@ -88,11 +83,11 @@ module dm_ram_1r1w #(
     end
 `endif
 
-    // When DEPTH is not a power of two, words are written by compare and the read side is padded
-    // to the range of the address, so no address can index past the array. A power-of-two array
-    // is written by index, because the compare costs the simulator a loop over every word in
-    // every clock. Plain always, so the simulation-only initial block may also write the array.
-    if (AddrSpan == DEPTH) begin : gen_write_index
+    // When DEPTH is not a power of two, words are written by compare and read through a span
+    // padded to the range of the address, so no address can index past the array. A power-of-two
+    // array is written by index, because the compare costs the simulator a loop over every word
+    // in every clock. Plain always, so the simulation-only initial block may also write the array.
+    if ((1 << AddrWidth) == DEPTH) begin : gen_write_index
       always @(posedge clk_i) begin
         for (int unsigned l = 0; l < Lanes; l++) begin
           if (wr_en_i && wr_lane_en_i[l]) begin
@@ -114,17 +109,22 @@ module dm_ram_1r1w #(
       end
     end
 
-    for (genvar a = 0; a < AddrSpan; a++) begin : gen_span
-      if (a < DEPTH) begin : gen_word
-        assign mem_span[a] = mem_q[a];
-      end else begin : gen_pad
-        assign mem_span[a] = '0;
-      end
-    end
+    dm_span_read #(
+        .T          (logic [WIDTH-1:0]),
+        .ENTRIES    (DEPTH),
+        .INDEX_WIDTH(AddrWidth)
+    ) u_word_read (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .read_i   (rd_en_i),
+        .entries_i(mem_q),
+        .index_i  (rd_addr_i),
+        .entry_o  (rd_word)
+    );
 
     always_ff @(posedge clk_i) begin
       if (rd_en_i) begin
-        rd_data_q <= mem_span[rd_addr_i];
+        rd_data_q <= rd_word;
       end
     end
 
@@ -165,13 +165,10 @@ module dm_ram_1r1w #(
     if (Rows > 1) begin : gen_rows
 
       localparam int unsigned RowWidth = $clog2(Rows);
-      localparam int unsigned RowSpan = 1 << RowWidth;
 
       logic [RowWidth-1:0] wr_row;
       logic [RowWidth-1:0] rd_row;
       logic [RowWidth-1:0] rd_row_q;
-      // Read-out rows padded to the span of the row number, the rows past the last tied off
-      logic [PadWidth-1:0] rd_data_span[RowSpan];
 
       assign wr_macro_addr = wr_addr_i[MacroAddrWidth-1:0];
       assign rd_macro_addr = rd_addr_i[MacroAddrWidth-1:0];
@@ -183,25 +180,30 @@ module dm_ram_1r1w #(
         assign rd_row_sel[r] = (rd_row == RowWidth'(r));
       end
 
-      always_ff @(posedge clk_i) begin
-        if (rd_en_i) begin
+      // The row register is reset, so the read-out's range check holds before the first read
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          rd_row_q <= '0;
+        end else if (rd_en_i) begin
           rd_row_q <= rd_row;
         end
       end
 
-      for (genvar r = 0; r < RowSpan; r++) begin : gen_span
-        if (r < Rows) begin : gen_used
-          assign rd_data_span[r] = rd_data_rows[r];
-        end else begin : gen_pad
-          assign rd_data_span[r] = '0;
-        end
-      end
+      dm_span_read #(
+          .T          (logic [PadWidth-1:0]),
+          .ENTRIES    (Rows),
+          .INDEX_WIDTH(RowWidth)
+      ) u_row_read (
+          .clk_i    (clk_i),
+          .rst_ni   (rst_ni),
+          .read_i   (1'b1),
+          .entries_i(rd_data_rows),
+          .index_i  (rd_row_q),
+          .entry_o  (rd_data_row)
+      );
 
-      assign rd_data_row = rd_data_span[rd_row_q];
-
-      if (RowSpan != Rows) begin : gen_row_checks
+      if ((1 << RowWidth) != Rows) begin : gen_row_checks
         `DM_ASSERT_IMPL(a_wr_row_range, wr_en_i, wr_row <= RowWidth'(Rows - 1))
-        `DM_ASSERT_IMPL(a_rd_row_range, rd_en_i, rd_row <= RowWidth'(Rows - 1))
       end
 
     end else begin : gen_one_row

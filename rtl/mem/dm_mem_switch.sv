@@ -198,19 +198,17 @@ module dm_mem_switch
   /* verilator lint_on UNUSEDSIGNAL */
   logic rd_sched_busy;
 
-  // The matched client is read through spans padded to the range of its number, the numbers past
-  // the last reading 0
-  localparam int unsigned RdSpan = 1 << $bits(rd_xfer_client[0]);
-  mem_rd_req_t [RdSpan-1:0][Ports-1:0] rd_head_span;
-  logic [RdSpan-1:0][CLIENT_W-1:0] rd_client_span;
+  // Head line and client number of each read VOQ, by port
+  typedef struct packed {
+    logic [CLIENT_W-1:0] client;
+    mem_rd_req_t line;
+  } rd_head_t;
 
-  for (genvar c = 0; c < RdSpan; c++) begin : gen_rd_span
-    if (c < RdClients) begin : gen_used
-      assign rd_head_span[c]   = rd_voq_head[c];
-      assign rd_client_span[c] = RdClient[c];
-    end else begin : gen_pad
-      assign rd_head_span[c]   = '0;
-      assign rd_client_span[c] = '0;
+  rd_head_t rd_heads[Ports][RdClients];
+
+  for (genvar p = 0; p < Ports; p++) begin : gen_rd_heads
+    for (genvar c = 0; c < RdClients; c++) begin : gen_client
+      assign rd_heads[p][c] = '{client: RdClient[c], line: rd_voq_head[c][p]};
     end
   end
 
@@ -356,6 +354,7 @@ module dm_mem_switch
   logic [Ports-1:0][BCountW-1:0] b_count;
 
   for (genvar p = 0; p < Ports; p++) begin : gen_port
+    rd_head_t rd_match;
     mem_rd_req_t rd_line;
     mem_wr_req_t wr_line;
     axi_ax_t ar;
@@ -366,9 +365,22 @@ module dm_mem_switch
     logic w_fire;
 
     // Matched read into the AR queue
-    assign rd_line = rd_head_span[rd_xfer_client[p]][p];
+    dm_span_read #(
+        .T          (rd_head_t),
+        .ENTRIES    (RdClients),
+        .INDEX_WIDTH($bits(rd_xfer_client[p]))
+    ) u_match_read (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .read_i   (rd_xfer[p]),
+        .entries_i(rd_heads[p]),
+        .index_i  (rd_xfer_client[p]),
+        .entry_o  (rd_match)
+    );
+
+    assign rd_line = rd_match.line;
     always_comb begin
-      ar.id    = {rd_client_span[rd_xfer_client[p]], rd_line.tag};
+      ar.id    = {rd_match.client, rd_line.tag};
       ar.addr  = {rd_line.line, LINE_SHIFT'(0)};
       ar.len   = AXI_LEN_W'(BEATS_PER_LINE - 1);
       ar.size  = Size32;
@@ -523,7 +535,6 @@ module dm_mem_switch
         (w_count[p] <= QueueCountW'(QueueRoom)) && (wr_inflight_q[p] <= InflightW'(WrInflightRoom));
 
     `DM_ASSERT_IMPL(a_ar_room, rd_xfer[p], ar_push_ready[p])
-    `DM_ASSERT_IMPL(a_rd_client_range, rd_xfer[p], rd_xfer_client[p] < 2'(RdClients))
     `DM_ASSERT_IMPL(a_aw_room, wr_xfer[p], aw_push_ready[p] && w_push_ready[p])
     `DM_ASSERT_IMPL(a_r_room, r_valid_i[p], r_push_ready)
     `DM_ASSERT_IMPL(a_b_room, b_valid_i[p], b_push_ready)
@@ -623,11 +634,8 @@ module dm_mem_switch
   logic [NUM_CLIENTS-1:0] table_write;
   logic [NUM_CLIENTS-1:0][MEM_TAG_W-1:0] table_tag;
   logic [NUM_CLIENTS-1:0][LINE_ADDR_W-1:0] table_line;
-  logic [NUM_CLIENTS-1:0][LINE_ADDR_W-1:0] table_rd_line;
-  // Read through a span padded to the range of a client number
-  localparam int unsigned ClientSpan = 1 << CLIENT_W;
-  logic [ClientSpan-1:0][LINE_ADDR_W-1:0] table_rd_span;
-  assign table_rd_span = (ClientSpan * LINE_ADDR_W)'(table_rd_line);
+  logic [LINE_ADDR_W-1:0] table_rd_line[NUM_CLIENTS];
+  logic [LINE_ADDR_W-1:0] error_line;
 
   always_comb begin
     table_write = '0;
@@ -708,7 +716,7 @@ module dm_mem_switch
     if (e2_valid_q) begin
       error_q.client <= client_e'(e2_client_q);
       error_q.resp   <= e2_resp_q;
-      error_q.addr   <= {table_rd_span[e2_client_q], LINE_SHIFT'(0)};
+      error_q.addr   <= {error_line, LINE_SHIFT'(0)};
     end
   end
 
@@ -729,6 +737,19 @@ module dm_mem_switch
         .rd_data_o   (table_rd_line[c])
     );
   end
+
+  dm_span_read #(
+      .T          (logic [LINE_ADDR_W-1:0]),
+      .ENTRIES    (NUM_CLIENTS),
+      .INDEX_WIDTH(CLIENT_W)
+  ) u_error_line_read (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .read_i   (e2_valid_q),
+      .entries_i(table_rd_line),
+      .index_i  (e2_client_q),
+      .entry_o  (error_line)
+  );
 
   assign axi_error_valid_o = error_valid_q;
   assign axi_error_o = error_q;
@@ -768,7 +789,6 @@ module dm_mem_switch
 
   // Checks
   `DM_ASSERT_NEVER(a_r_ready_low, live_q && (r_ready_o != '1))
-  `DM_ASSERT_IMPL(a_error_client_range, e2_valid_q, e2_client_q < CLIENT_W'(NUM_CLIENTS))
   `DM_ASSERT_KNOWN(a_outputs_known, {aw_valid_o, w_valid_o, ar_valid_o, axi_error_valid_o,
                                      r_out_valid, b_out_valid})
 

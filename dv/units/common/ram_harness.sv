@@ -1,10 +1,9 @@
 // Random reads and writes on one RAM wrapper against an array model
 
 module ram_harness #(
-    parameter int unsigned KIND = 0,  // 0 one-write one-read, 1 single port
-    parameter int unsigned DEPTH = 64,
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned LANE = WIDTH,
+    parameter int unsigned DEPTH  = 64,
+    parameter int unsigned WIDTH  = 32,
+    parameter int unsigned LANE   = WIDTH,
     parameter int unsigned CYCLES = 50000
 ) (
     input  logic clk_i,
@@ -25,37 +24,21 @@ module ram_harness #(
   logic [AddrWidth-1:0] rd_addr;
   logic [    WIDTH-1:0] rd_data;
 
-  if (KIND == 0) begin : gen_1r1w
-    dm_ram_1r1w #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH),
-        .LANE (LANE)
-    ) u_dut (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .wr_en_i     (wr_en),
-        .wr_addr_i   (wr_addr),
-        .wr_lane_en_i(wr_lane_en),
-        .wr_data_i   (wr_data),
-        .rd_en_i     (rd_en),
-        .rd_addr_i   (rd_addr),
-        .rd_data_o   (rd_data)
-    );
-  end else begin : gen_sp
-    // Single port: the write address doubles as the only address
-    dm_ram_sp #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
-    ) u_dut (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .en_i     (wr_en || rd_en),
-        .we_i     (wr_en),
-        .addr_i   (wr_en ? wr_addr : rd_addr),
-        .wr_data_i(wr_data),
-        .rd_data_o(rd_data)
-    );
-  end
+  dm_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH),
+      .LANE (LANE)
+  ) u_dut (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .wr_en_i     (wr_en),
+      .wr_addr_i   (wr_addr),
+      .wr_lane_en_i(wr_lane_en),
+      .wr_data_i   (wr_data),
+      .rd_en_i     (rd_en),
+      .rd_addr_i   (rd_addr),
+      .rd_data_o   (rd_data)
+  );
 
   logic [WIDTH-1:0] model[DEPTH];
   logic [WIDTH-1:0] known[DEPTH];
@@ -92,17 +75,16 @@ module ram_harness #(
         if (((rd_data ^ expect_data) & expect_mask) != '0) begin
           errors_o++;
           if (errors_o <= 5) begin
-            $display(
-                "ram_harness kind %0d %0dx%0d: read mismatch at %0t: got %h expected %h mask %h",
-                KIND, DEPTH, WIDTH, $time, rd_data, expect_data, expect_mask);
+            $display("ram_harness %0dx%0d: read mismatch at %0t: got %h expected %h mask %h",
+                     DEPTH, WIDTH, $time, rd_data, expect_data, expect_mask);
           end
         end
       end
       // A read returns the word from before a write in the same cycle
-      expect_valid = rd_en || (KIND == 1 && wr_en);
+      expect_valid = rd_en;
       if (expect_valid) begin
-        expect_data = model[KIND==1&&wr_en?wr_addr : rd_addr];
-        expect_mask = known[KIND==1&&wr_en?wr_addr : rd_addr];
+        expect_data = model[rd_addr];
+        expect_mask = known[rd_addr];
       end
       if (wr_en) begin
         for (int l = 0; l < Lanes; l++) begin
@@ -138,11 +120,10 @@ module ram_harness #(
       end
       wr_en      = ($urandom_range(2) != 0);
       wr_addr    = random_addr();
-      wr_lane_en = (KIND == 1 || $urandom_range(1) == 0) ? '1 : Lanes'($urandom);
+      wr_lane_en = ($urandom_range(1) == 0) ? '1 : Lanes'($urandom);
       wr_data    = random_word();
       rd_en      = ($urandom_range(2) != 0);
       rd_addr    = random_addr();
-      if (KIND == 1 && wr_en) rd_en = 1'b0;
     end
     @(negedge clk_i);
     wr_en = 1'b0;

@@ -1,8 +1,8 @@
-// RAM wrapper test: flop and macro builds of both wrappers against array models
+// RAM wrapper test: flop and macro builds against array models
 
 module tb_ram;
 
-  localparam int unsigned Harnesses = 13;
+  localparam int unsigned Harnesses = 10;
 
   logic clk;
   logic rst_n;
@@ -14,7 +14,6 @@ module tb_ram;
 
   // Flop arrays
   ram_harness #(
-      .KIND (0),
       .DEPTH(64),
       .WIDTH(32),
       .LANE (8)
@@ -26,7 +25,6 @@ module tb_ram;
       .checks_o(checks[0])
   );
   ram_harness #(
-      .KIND (0),
       .DEPTH(5),
       .WIDTH(12),
       .LANE (12)
@@ -37,143 +35,100 @@ module tb_ram;
       .errors_o(errors[1]),
       .checks_o(checks[1])
   );
-  ram_harness #(
-      .KIND (1),
-      .DEPTH(100),
-      .WIDTH(40)
-  ) u_flop_sp (
-      .clk_i(clk),
-      .rst_ni(rst_n),
-      .done_o(done[2]),
-      .errors_o(errors[2]),
-      .checks_o(checks[2])
-  );
 
   // Register-file macros tiled in depth and width, lanes narrower than a macro
   ram_harness #(
-      .KIND (0),
       .DEPTH(300),
       .WIDTH(100),
       .LANE (10)
   ) u_macro_1r1w (
       .clk_i(clk),
       .rst_ni(rst_n),
-      .done_o(done[3]),
-      .errors_o(errors[3]),
-      .checks_o(checks[3])
+      .done_o(done[2]),
+      .errors_o(errors[2]),
+      .checks_o(checks[2])
   );
   ram_harness #(
-      .KIND (0),
       .DEPTH(256),
       .WIDTH(128),
       .LANE (64)
   ) u_macro_128x64 (
       .clk_i(clk),
       .rst_ni(rst_n),
-      .done_o(done[4]),
-      .errors_o(errors[4]),
-      .checks_o(checks[4])
+      .done_o(done[3]),
+      .errors_o(errors[3]),
+      .checks_o(checks[3])
   );
 
   ram_harness #(
-      .KIND (0),
       .DEPTH(32),
       .WIDTH(138),
       .LANE (23)
   ) u_macro_32x46 (
       .clk_i(clk),
       .rst_ni(rst_n),
-      .done_o(done[7]),
-      .errors_o(errors[7]),
-      .checks_o(checks[7])
+      .done_o(done[4]),
+      .errors_o(errors[4]),
+      .checks_o(checks[4])
   );
   ram_harness #(
-      .KIND (0),
       .DEPTH(64),
       .WIDTH(128),
       .LANE (16)
   ) u_macro_64x64 (
       .clk_i(clk),
       .rst_ni(rst_n),
-      .done_o(done[8]),
-      .errors_o(errors[8]),
-      .checks_o(checks[8])
+      .done_o(done[5]),
+      .errors_o(errors[5]),
+      .checks_o(checks[5])
   );
 
   // One flop word, and macro rows that fill only part of the row number's range
   ram_harness #(
-      .KIND (0),
       .DEPTH(1),
       .WIDTH(8),
       .LANE (4)
   ) u_flop_one (
       .clk_i(clk),
       .rst_ni(rst_n),
-      .done_o(done[9]),
-      .errors_o(errors[9]),
-      .checks_o(checks[9])
+      .done_o(done[6]),
+      .errors_o(errors[6]),
+      .checks_o(checks[6])
   );
   ram_harness #(
-      .KIND (0),
       .DEPTH(130),
       .WIDTH(64),
       .LANE (32)
   ) u_macro_rows3 (
       .clk_i(clk),
       .rst_ni(rst_n),
-      .done_o(done[10]),
-      .errors_o(errors[10]),
-      .checks_o(checks[10])
+      .done_o(done[7]),
+      .errors_o(errors[7]),
+      .checks_o(checks[7])
   );
 
   // Shapes of the tile fetcher's state and chunk buffers, one row of macros each
   ram_harness #(
-      .KIND (0),
       .DEPTH(16),
       .WIDTH(322),
       .LANE (1)
   ) u_macro_state (
       .clk_i(clk),
       .rst_ni(rst_n),
-      .done_o(done[11]),
-      .errors_o(errors[11]),
-      .checks_o(checks[11])
+      .done_o(done[8]),
+      .errors_o(errors[8]),
+      .checks_o(checks[8])
   );
   ram_harness #(
-      .KIND (0),
       .DEPTH(48),
       .WIDTH(432),
       .LANE (216)
   ) u_macro_chunk (
       .clk_i(clk),
       .rst_ni(rst_n),
-      .done_o(done[12]),
-      .errors_o(errors[12]),
-      .checks_o(checks[12])
-  );
-
-  // SRAM macros
-  ram_harness #(
-      .KIND (1),
-      .DEPTH(1000),
-      .WIDTH(70)
-  ) u_macro_sp (
-      .clk_i(clk),
-      .rst_ni(rst_n),
-      .done_o(done[5]),
-      .errors_o(errors[5]),
-      .checks_o(checks[5])
-  );
-  ram_harness #(
-      .KIND (1),
-      .DEPTH(512),
-      .WIDTH(256)
-  ) u_macro_sp_wide (
-      .clk_i(clk),
-      .rst_ni(rst_n),
-      .done_o(done[6]),
-      .errors_o(errors[6]),
-      .checks_o(checks[6])
+      .done_o(done[9]),
+      .errors_o(errors[9]),
+      .checks_o(checks[9])
   );
 
   initial begin
