@@ -26,14 +26,8 @@ RANGE_LINE_RE = re.compile(r"^(?:Warning|ERROR|Note): \[(SV-\d+)\] (\S+?):(\d+):
 RANGE_MORE_RE = re.compile(r"^Note: \[(SV-\d+)\] (\d+) more like these$")
 
 # The RAM and FIFO wrappers alone, at shapes that reach each way they are built, because the
-# design holds only some of them (no single-port RAM at all)
+# design holds only some of them
 WRAPPERS = [
-    ("dm_ram_sp", {"DEPTH": 64, "WIDTH": 32}),
-    ("dm_ram_sp", {"DEPTH": 5, "WIDTH": 12}),
-    ("dm_ram_sp", {"DEPTH": 1, "WIDTH": 8}),
-    ("dm_ram_sp", {"DEPTH": 256, "WIDTH": 128}),
-    ("dm_ram_sp", {"DEPTH": 300, "WIDTH": 100}),
-    ("dm_ram_sp", {"DEPTH": 1000, "WIDTH": 70}),
     ("dm_ram_1r1w", {"DEPTH": 64, "WIDTH": 32}),
     ("dm_ram_1r1w", {"DEPTH": 5, "WIDTH": 12}),
     ("dm_ram_1r1w", {"DEPTH": 1, "WIDTH": 8}),
