@@ -19,9 +19,9 @@ prove: abc &get -n; &scorr; &put; pdr
 cover: smtbmc bitwuzla
 
 [script]
-lemma: read_slang -DSYNTHESIS --ignore-initial -DLEMMA --libmap ../../mutant.map -f ../../clean.f -f ../../mutant.f M007_lemma.sv M007_miter.sv --top M007_config --blackboxed-module dm_ram_1r1w --blackboxed-module dm_ram_sp
-~lemma: read_slang -DSYNTHESIS --ignore-initial --libmap ../../mutant.map -f ../../clean.f -f ../../mutant.f M007_lemma.sv M007_miter.sv --top M007_config --blackboxed-module dm_ram_1r1w --blackboxed-module dm_ram_sp
-delete t:dm_ram_1r1w t:dm_ram_sp
+lemma: read_slang -DSYNTHESIS --ignore-initial -DLEMMA --libmap ../../mutant.map -f ../../clean.f -f ../../mutant.f M007_lemma.sv M007_miter.sv --top M007_config --blackboxed-module dm_ram_1r1w
+~lemma: read_slang -DSYNTHESIS --ignore-initial --libmap ../../mutant.map -f ../../clean.f -f ../../mutant.f M007_lemma.sv M007_miter.sv --top M007_config --blackboxed-module dm_ram_1r1w
+delete t:dm_ram_1r1w
 connect -set u_mutant.table_rd_line u_clean.table_rd_line
 connect -set \u_mutant.gen_port[0].u_r_queue.ram_rd_data \u_clean.gen_port[0].u_r_queue.ram_rd_data
 connect -set \u_mutant.gen_port[0].u_b_queue.ram_rd_data \u_clean.gen_port[0].u_b_queue.ram_rd_data

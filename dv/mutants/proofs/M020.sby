@@ -20,8 +20,8 @@ cover: smtbmc bitwuzla
 
 [script]
 # The lemma takes every RAM read as a free value
-lemma: read_slang -DSYNTHESIS --ignore-initial -f ../../clean.f M020_lemma.sv --top M020_lemma --blackboxed-module dm_ram_1r1w --blackboxed-module dm_ram_sp
-lemma: delete t:dm_ram_1r1w t:dm_ram_sp
+lemma: read_slang -DSYNTHESIS --ignore-initial -f ../../clean.f M020_lemma.sv --top M020_lemma --blackboxed-module dm_ram_1r1w
+lemma: delete t:dm_ram_1r1w
 # The read data of the deleted RAMs must be free, not tied to zero by the setundef below
 lemma: setundef -undriven -anyseq
 ~lemma: read_slang -DSYNTHESIS --ignore-initial --libmap ../../mutant.map -f ../../clean.f -f ../../mutant.f M020_miter.sv --top M020_config
