@@ -110,7 +110,7 @@ module dm_blend
   always_comb begin
     s0_work = '0;
     s0_work.valid = s0_valid_q;
-    s0_work.buffer = s0_q.group.buffer;
+    s0_work.buffer = s0_q.group.slot[0];
     s0_work.write = (s0_state.write_mask != '0);
     s0_work.reads = s0_state.enable || s0_state.write_mask != '1;
     s0_work.commit = s0_q.last && s0_last_pass;

@@ -166,7 +166,7 @@ module dm_depth
   always_comb begin
     for (int unsigned k = 0; k < TB_BANKS; k++) begin
       pending_here[k] = grp.quad[k].valid &&
-          (pending_q[grp.buffer][k][
+          (pending_q[grp.slot[0]][k][
            location(grp.block_in_tile, grp.quad[k].qx[1], grp.quad[k].qy[1])] != '0);
     end
   end
@@ -214,7 +214,7 @@ module dm_depth
     admit = '0;
     if (take_test) begin
       admit.kind = KIND_TEST;
-      admit.buffer = late.group.buffer;
+      admit.buffer = late.group.slot[0];
       admit.block = late.group.block_in_tile;
       admit.quad = late.group.quad;
       admit.discard = late.discard;
@@ -223,7 +223,7 @@ module dm_depth
       admit.state = late.group.state;
     end else if (take_grp) begin
       admit.kind = grp_marker ? KIND_MARKER : (grp_goes_late ? KIND_LATE : KIND_EARLY);
-      admit.buffer = grp.buffer;
+      admit.buffer = grp.slot[0];
       admit.block = grp.block_in_tile;
       admit.quad = grp.quad;
       admit.front_facing = grp.front_facing;
@@ -669,7 +669,7 @@ module dm_depth
           for (int unsigned a = 0; a < Locations; a++) begin
             logic up;
             logic down;
-            up = take_grp && !grp_marker && grp_goes_late && grp.buffer == 1'(b)
+            up = take_grp && !grp_marker && grp_goes_late && grp.slot[0] == 1'(b)
                 && grp.quad[k].valid
                 && location(grp.block_in_tile, grp.quad[k].qx[1], grp.quad[k].qy[1]) ==
                 QuadIndexW'(a);

@@ -5,8 +5,10 @@
 // is then the union of the depth of every word written since the tile started. Written words
 // are reduced over a few stages after the write, so a block with a depth writer between the
 // check and the end of that reduction is never rejected. A marker makes the buffer's ranges
-// stale, and the buffer's next rasterized group clears them: by then the buffer has been stored
-// and prepared again, so no write of the old tile is left in flight.
+// stale, and the buffer's next rasterized group clears them all. That group starts the next tile
+// in the buffer, whose slot has drained, so no write of the slot's old tile is left in flight.
+// Writes of the buffer's other slots may still land after the clear, but only on blocks whose
+// tile has no early group left to check, and the start of their slot's next tile clears them.
 
 `include "dm_assert.svh"
 

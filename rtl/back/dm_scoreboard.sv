@@ -47,8 +47,8 @@ module dm_scoreboard
     input  logic                                                          commit_valid_i,
     input  block_commit_t                                                 commit_i,
     output logic          [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_busy_o,
-    output logic          [NUM_TILE_BUFFERS-1:0]                          tile_issued_o,
-    input  logic          [NUM_TILE_BUFFERS-1:0]                          tile_issued_clear_i,
+    output logic          [  NUM_TILE_SLOTS-1:0]                          tile_issued_o,
+    input  logic          [  NUM_TILE_SLOTS-1:0]                          tile_issued_clear_i,
 
     // Status
     output logic             tag_error_valid_o,
@@ -254,7 +254,7 @@ module dm_scoreboard
       .rst_ni            (rst_ni),
       .issue_valid_i     (iss_group),
       .issue_tag_i       (iss_q.tag),
-      .issue_buffer_i    (iss_q.buffer),
+      .issue_buffer_i    (iss_q.slot[0]),
       .issue_block_i     (iss_q.block_in_tile),
       .issue_quad_valid_i(iss_quad_valid),
       .issue_qx_i        (iss_qx),
@@ -524,7 +524,7 @@ module dm_scoreboard
 
   logic [BlockCountWidth-1:0] block_count_q[NUM_TILE_BUFFERS][BLOCKS_PER_TILE_MAX];
   logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_busy_q;
-  logic [NUM_TILE_BUFFERS-1:0] tile_issued_q;
+  logic [NUM_TILE_SLOTS-1:0] tile_issued_q;
   logic group_issued_q;
   logic busy_q;
 
@@ -545,17 +545,20 @@ module dm_scoreboard
           logic inc;
           logic dec;
           logic [BlockCountWidth-1:0] next;
-          inc  = iss_group && (iss_q.buffer == 1'(b)) && (iss_q.block_in_tile == BLOCK_IN_TILE_W'(k));
+          inc  = iss_group && (iss_q.slot[0] == 1'(b)) &&
+                 (iss_q.block_in_tile == BLOCK_IN_TILE_W'(k));
           dec  = commit_valid_i && (commit_i.buffer == 1'(b)) &&
                  (commit_i.block_in_tile == BLOCK_IN_TILE_W'(k));
           next = block_count_q[b][k] + BlockCountWidth'(inc) - BlockCountWidth'(dec);
           block_count_q[b][k] <= next;
           block_busy_q[b][k]  <= (next != '0);
         end
-        if (iss_marker && (iss_q.buffer == 1'(b))) begin
-          tile_issued_q[b] <= 1'b1;
-        end else if (tile_issued_clear_i[b]) begin
-          tile_issued_q[b] <= 1'b0;
+      end
+      for (int unsigned s = 0; s < NUM_TILE_SLOTS; s++) begin
+        if (iss_marker && (iss_q.slot == SLOT_W'(s))) begin
+          tile_issued_q[s] <= 1'b1;
+        end else if (tile_issued_clear_i[s]) begin
+          tile_issued_q[s] <= 1'b0;
         end
       end
       group_issued_q <= iss_group;
@@ -590,7 +593,7 @@ module dm_scoreboard
                        commit_valid_i && (commit_i.buffer == 1'(b)) &&
                        (commit_i.block_in_tile == BLOCK_IN_TILE_W'(k)) &&
                        (block_count_q[b][k] == '0) &&
-                       !(iss_group && (iss_q.buffer == 1'(b)) &&
+                       !(iss_group && (iss_q.slot[0] == 1'(b)) &&
                          (iss_q.block_in_tile == BLOCK_IN_TILE_W'(k))))
     end
   end

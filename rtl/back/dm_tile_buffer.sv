@@ -5,9 +5,10 @@
 // after the request. Every word has a fast-clear bit: a marked word reads as its attachment's
 // clear value, and the first write to it fills the lanes it leaves out with that value.
 //
-// Each buffer keeps two sets of clear values and every word a bit naming its set, so the next
-// tile can be cleared block by block while the store still reads the previous tile's blocks,
-// whose marked words keep their own values.
+// Each tile slot keeps two sets of clear values, and every marked word names its slot and set,
+// so the next tile of a slot can be cleared block by block while the store still reads the
+// previous tile's blocks, whose marked words keep their own values. A clear or mark touches only
+// its slot's blocks of the buffer.
 
 `include "dm_assert.svh"
 
@@ -54,128 +55,131 @@ module dm_tile_buffer
     output logic       [TB_BANKS-1:0]                rs_dwr_gnt_o,
     input  tb_wr_req_t [TB_BANKS-1:0]                rs_dwr_i,
 
-    // Fast clear of a buffer's attachments
+    // Fast clear of a tile slot's attachments
     input logic                      clear_set_valid_i,
-    input logic                      clear_set_buffer_i,
+    input logic      [   SLOT_W-1:0] clear_set_slot_i,
     input logic      [MAX_TARGETS:0] clear_set_mask_i,
     input tb_clear_t                 clear_set_i,
 
-    // Later fast clear of blocks of the buffer's last clear. Users that clear whole buffers
-    // leave these ports unconnected.
+    // Later fast clear of blocks of the buffer under the slot's last clear. Users that clear
+    // whole slots leave these ports unconnected.
     input logic                           clear_mark_valid_i = 1'b0,
-    input logic                           clear_mark_buffer_i = 1'b0,
+    input logic [             SLOT_W-1:0] clear_mark_slot_i = '0,
     input logic [BLOCKS_PER_TILE_MAX-1:0] clear_mark_blocks_i = '0
 );
 
   localparam int unsigned ColorWords = 1 << TB_COLOR_ADDR_W;
   localparam int unsigned DepthWords = 1 << TB_DEPTH_ADDR_W;
-  localparam int unsigned FillRepeat = TB_WORD_W / COLOR_W;
 
   // A colour RAM is read in four column groups of 128 bits, so that each read address drives
   // eight macros rather than 32
   localparam int unsigned ColorReadGroups = 4;
 
-  // Colour slots cleared by this request
+  // Colour parts cleared by this request
   logic [MAX_TARGETS-1:0] targets_cleared;
-  logic [TB_CLEAR_SLOTS-1:0] slots_cleared;
+  logic [TB_CLEAR_PARTS-1:0] parts_cleared;
 
   assign targets_cleared = clear_set_mask_i[MAX_TARGETS-1:0];
-  for (genvar j = 0; j < TB_CLEAR_SLOTS; j++) begin : gen_slot_cleared
-    assign slots_cleared[j] = clear_set_i.slot_used[j]
-        && targets_cleared[clear_set_i.slot_target[j]];
+  for (genvar j = 0; j < TB_CLEAR_PARTS; j++) begin : gen_part_cleared
+    assign parts_cleared[j] = clear_set_i.part_used[j]
+        && targets_cleared[clear_set_i.part_target[j]];
   end
 
-  // Clear values: a 64-bit pattern per colour slot, which RGBA8 and RGB10A2 fill with two copies.
-  // A clear writes the set that the buffer's previous clear did not use.
+  // Clear values: a 64-bit pattern per colour part, which RGBA8 and RGB10A2 fill with two copies.
+  // A clear writes the set that its slot's previous clear did not use.
   localparam int unsigned Sets = 2;
+  localparam int unsigned DepthFillW = STENCIL_W + DEPTH_W;
 
-  logic [NUM_TILE_BUFFERS-1:0][Sets-1:0][TB_CLEAR_SLOTS-1:0][COLOR_W-1:0] slot_value_q;
-  logic [NUM_TILE_BUFFERS-1:0][Sets-1:0][STENCIL_W+DEPTH_W-1:0] depth_value_q;
-  logic [NUM_TILE_BUFFERS-1:0] set_q;
+  logic [NUM_TILE_SLOTS-1:0][Sets-1:0][TB_CLEAR_PARTS-1:0][COLOR_W-1:0] part_value_q;
+  logic [NUM_TILE_SLOTS-1:0][Sets-1:0][DepthFillW-1:0] depth_value_q;
+  logic [NUM_TILE_SLOTS-1:0] set_q;
   logic new_set;
 
-  assign new_set = !set_q[clear_set_buffer_i];
+  assign new_set = !set_q[clear_set_slot_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_value_q  <= '0;
+      part_value_q  <= '0;
       depth_value_q <= '0;
     end else if (clear_set_valid_i) begin
-      for (int unsigned j = 0; j < TB_CLEAR_SLOTS; j++) begin
-        if (slots_cleared[j]) begin
-          if (clear_set_i.format[clear_set_i.slot_target[j]] == FMT_RGBA16F) begin
-            slot_value_q[clear_set_buffer_i][new_set][j] <=
-                clear_set_i.color[clear_set_i.slot_target[j]];
+      for (int unsigned j = 0; j < TB_CLEAR_PARTS; j++) begin
+        if (parts_cleared[j]) begin
+          if (clear_set_i.format[clear_set_i.part_target[j]] == FMT_RGBA16F) begin
+            part_value_q[clear_set_slot_i][new_set][j] <=
+                clear_set_i.color[clear_set_i.part_target[j]];
           end else begin
-            slot_value_q[clear_set_buffer_i][new_set][j] <= {
-              2{clear_set_i.color[clear_set_i.slot_target[j]][TB_LANE_W-1:0]}
+            part_value_q[clear_set_slot_i][new_set][j] <= {
+              2{clear_set_i.color[clear_set_i.part_target[j]][TB_LANE_W-1:0]}
             };
           end
         end
       end
       if (clear_set_mask_i[MAX_TARGETS]) begin
-        depth_value_q[clear_set_buffer_i][new_set] <= {clear_set_i.stencil, clear_set_i.depth};
+        depth_value_q[clear_set_slot_i][new_set] <= {clear_set_i.stencil, clear_set_i.depth};
       end
     end
   end
 
   // What a clear leaves for its later block marks
-  logic [NUM_TILE_BUFFERS-1:0][TB_CLEAR_SLOTS-1:0] mark_slots_q;
-  logic [NUM_TILE_BUFFERS-1:0] mark_depth_q;
-  tile_size_e [NUM_TILE_BUFFERS-1:0] mark_size_q;
+  logic [NUM_TILE_SLOTS-1:0][TB_CLEAR_PARTS-1:0] mark_parts_q;
+  logic [NUM_TILE_SLOTS-1:0] mark_depth_q;
+  slot_layout_t [NUM_TILE_SLOTS-1:0] mark_layout_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       set_q <= '0;
-      mark_slots_q <= '0;
+      mark_parts_q <= '0;
       mark_depth_q <= '0;
-      mark_size_q <= '{default: TILE_32X32};
+      mark_layout_q <= '0;
     end else if (clear_set_valid_i) begin
-      set_q[clear_set_buffer_i] <= new_set;
-      mark_slots_q[clear_set_buffer_i] <= slots_cleared;
-      mark_depth_q[clear_set_buffer_i] <= clear_set_mask_i[MAX_TARGETS];
-      mark_size_q[clear_set_buffer_i] <= clear_set_i.tile_size;
+      set_q[clear_set_slot_i] <= new_set;
+      mark_parts_q[clear_set_slot_i] <= parts_cleared;
+      mark_depth_q[clear_set_slot_i] <= clear_set_mask_i[MAX_TARGETS];
+      mark_layout_q[clear_set_slot_i] <= clear_set_i.layout;
     end
   end
 
-  // Marks for the banks: the clear's own blocks, or a later mark under the last clear's settings
+  // Marks for the banks: the clear's own blocks, or a later mark under the slot's last clear.
+  // Both stay inside the slot's blocks, so the other slots of the buffer keep their words.
   logic mark_valid;
-  logic mark_buffer;
+  logic [SLOT_W-1:0] mark_slot;
   logic mark_set;
-  logic [TB_CLEAR_SLOTS-1:0] mark_slots;
+  logic [TB_CLEAR_PARTS-1:0] mark_parts;
   logic mark_depth;
-  tile_size_e mark_size;
+  logic mark_deep;
   logic [BLOCKS_PER_TILE_MAX-1:0] mark_blocks;
+  logic [BLOCKS_PER_TILE_MAX-1:0] later_slot_blocks;
+
+  assign later_slot_blocks = slot_blocks(mark_layout_q[clear_mark_slot_i], clear_mark_slot_i);
 
   always_comb begin
     if (clear_set_valid_i) begin
       mark_valid  = 1'b1;
-      mark_buffer = clear_set_buffer_i;
+      mark_slot   = clear_set_slot_i;
       mark_set    = new_set;
-      mark_slots  = slots_cleared;
+      mark_parts  = parts_cleared;
       mark_depth  = clear_set_mask_i[MAX_TARGETS];
-      mark_size   = clear_set_i.tile_size;
-      mark_blocks = ~clear_set_i.later_blocks;
+      mark_deep   = clear_set_i.layout.deep;
+      mark_blocks = slot_blocks(clear_set_i.layout, clear_set_slot_i)
+          & ~clear_set_i.later_blocks;
     end else begin
       mark_valid  = clear_mark_valid_i;
-      mark_buffer = clear_mark_buffer_i;
-      mark_set    = set_q[clear_mark_buffer_i];
-      mark_slots  = mark_slots_q[clear_mark_buffer_i];
-      mark_depth  = mark_depth_q[clear_mark_buffer_i];
-      mark_size   = mark_size_q[clear_mark_buffer_i];
-      mark_blocks = clear_mark_blocks_i;
+      mark_slot   = clear_mark_slot_i;
+      mark_set    = set_q[clear_mark_slot_i];
+      mark_parts  = mark_parts_q[clear_mark_slot_i];
+      mark_depth  = mark_depth_q[clear_mark_slot_i];
+      mark_deep   = mark_layout_q[clear_mark_slot_i].deep;
+      mark_blocks = clear_mark_blocks_i & later_slot_blocks;
     end
   end
 
-  // Clear words
-  logic [NUM_TILE_BUFFERS-1:0][Sets-1:0][TB_CLEAR_SLOTS-1:0][TB_WORD_W-1:0] color_fill;
-  logic [NUM_TILE_BUFFERS-1:0][Sets-1:0][TB_CLEAR_SLOTS-1:0][TB_WORD_W-1:0] depth_fill;
+  // Fill values for the banks; depth has one value for every part
+  logic [NUM_TILE_SLOTS-1:0][Sets-1:0][TB_CLEAR_PARTS-1:0][DepthFillW-1:0] depth_fill;
 
-  for (genvar b = 0; b < NUM_TILE_BUFFERS; b++) begin : gen_fill
+  for (genvar s = 0; s < NUM_TILE_SLOTS; s++) begin : gen_fill
     for (genvar g = 0; g < Sets; g++) begin : gen_set
-      for (genvar j = 0; j < TB_CLEAR_SLOTS; j++) begin : gen_slot
-        assign color_fill[b][g][j] = {FillRepeat{slot_value_q[b][g][j]}};
-        assign depth_fill[b][g][j] = {TB_LANES{depth_value_q[b][g]}};
+      for (genvar j = 0; j < TB_CLEAR_PARTS; j++) begin : gen_part
+        assign depth_fill[s][g][j] = depth_value_q[s][g];
       end
     end
   end
@@ -184,7 +188,8 @@ module dm_tile_buffer
   for (genvar k = 0; k < Banks; k++) begin : gen_color
     dm_tile_buffer_bank #(
         .WORD_ADDR_W(TB_COLOR_ADDR_W),
-        .READ_GROUPS(ColorReadGroups)
+        .READ_GROUPS(ColorReadGroups),
+        .FILL_W     (COLOR_W)
     ) u_bank (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
@@ -200,19 +205,20 @@ module dm_tile_buffer
         .side_wr_valid_i(rs_cwr_valid_i[k]),
         .side_wr_gnt_o  (rs_cwr_gnt_o[k]),
         .side_wr_i      (rs_cwr_i[k]),
-        .mark_valid_i   (mark_valid && (|mark_slots)),
-        .mark_buffer_i  (mark_buffer),
+        .mark_valid_i   (mark_valid && (|mark_parts)),
+        .mark_slot_i    (mark_slot),
         .mark_set_i     (mark_set),
-        .mark_slots_i   (mark_slots),
-        .mark_size_i    (mark_size),
+        .mark_parts_i   (mark_parts),
+        .mark_deep_i    (mark_deep),
         .mark_blocks_i  (mark_blocks),
-        .fill_i         (color_fill)
+        .fill_i         (part_value_q)
     );
   end
 
   for (genvar k = 0; k < Banks; k++) begin : gen_depth
     dm_tile_buffer_bank #(
-        .WORD_ADDR_W(TB_DEPTH_ADDR_W)
+        .WORD_ADDR_W(TB_DEPTH_ADDR_W),
+        .FILL_W     (DepthFillW)
     ) u_bank (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
@@ -229,10 +235,10 @@ module dm_tile_buffer
         .side_wr_gnt_o  (rs_dwr_gnt_o[k]),
         .side_wr_i      (rs_dwr_i[k]),
         .mark_valid_i   (mark_valid && mark_depth),
-        .mark_buffer_i  (mark_buffer),
+        .mark_slot_i    (mark_slot),
         .mark_set_i     (mark_set),
-        .mark_slots_i   ({TB_CLEAR_SLOTS{1'b1}}),
-        .mark_size_i    (mark_size),
+        .mark_parts_i   ({TB_CLEAR_PARTS{1'b1}}),
+        .mark_deep_i    (mark_deep),
         .mark_blocks_i  (mark_blocks),
         .fill_i         (depth_fill)
     );
@@ -254,7 +260,12 @@ module dm_tile_buffer
   `DM_ASSERT_KNOWN(a_clear_known, {clear_set_valid_i, clear_mark_valid_i})
   `DM_ASSERT_NEVER(a_clear_and_mark, clear_set_valid_i && clear_mark_valid_i)
   `DM_STATIC_ASSERT(gen_words_check, ColorWords == 256 && DepthWords == 64)
-  `DM_STATIC_ASSERT(gen_slots_check, TB_CLEAR_SLOTS == 8 && FillRepeat == 8)
+  `DM_ASSERT_NEVER(a_mark_outside_slot,
+                   clear_mark_valid_i && (|(clear_mark_blocks_i & ~later_slot_blocks)))
+  `DM_ASSERT_NEVER(
+      a_deep_whole_tile,
+      clear_set_valid_i && clear_set_i.layout.deep && clear_set_i.layout.tile_size == TILE_32X32)
+  `DM_STATIC_ASSERT(gen_parts_check, TB_CLEAR_PARTS == 8 && TB_WORD_W == 8 * COLOR_W)
   `DM_STATIC_ASSERT(gen_banks_check, Banks >= 1 && Banks <= TB_BANKS)
 
 endmodule

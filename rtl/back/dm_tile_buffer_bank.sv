@@ -2,10 +2,11 @@
 //
 // The main port (depth or blend) always wins the port of the buffer it names; the side port
 // (resolve) is granted when the main port leaves that buffer's port free. A word's fast-clear
-// bit selects the fill word of its slot (the top three address bits) from the value set that its
-// set bit names, on a read and merged into the lanes a write leaves out. A mark sets the bits of
-// the words of the named slots and blocks. A read in the cycle of a write to the same word sees
-// the old word.
+// bit selects the fill value of its clear part (the top three address bits) from the value set
+// that the word names, on a read and merged into the lanes a write leaves out. A word names its
+// set by the tile slot that marked it and that slot's set bit. A mark sets the bits of the words
+// of the named parts and blocks. A read in the cycle of a write to the same word sees the old
+// word.
 //
 // Writes are registered and reach the RAM one clock after their request, which keeps the port
 // select and the fast-clear lookup off the macro's write mask. A read in that clock takes the
@@ -18,6 +19,8 @@ module dm_tile_buffer_bank
   import dm_tbr_pkg::*;
 #(
     parameter int unsigned WORD_ADDR_W = TB_COLOR_ADDR_W,
+    // Width of a fill value, repeated across the word
+    parameter int unsigned FILL_W = COLOR_W,
     // Column groups of each RAM, each with a read address of its own
     parameter int unsigned READ_GROUPS = 1
 ) (
@@ -38,48 +41,56 @@ module dm_tile_buffer_bank
     output logic                       side_wr_gnt_o,
     input  tb_wr_req_t                 side_wr_i,
 
-    input logic                                  mark_valid_i,
-    input logic                                  mark_buffer_i,
-    input logic                                  mark_set_i,
-    input logic                [TB_CLEAR_SLOTS-1:0] mark_slots_i,
-    input tile_size_e                            mark_size_i,
-    input logic           [BLOCKS_PER_TILE_MAX-1:0] mark_blocks_i,
-    input logic [NUM_TILE_BUFFERS-1:0][1:0][TB_CLEAR_SLOTS-1:0][TB_WORD_W-1:0] fill_i
+    input logic                           mark_valid_i,
+    input logic [             SLOT_W-1:0] mark_slot_i,
+    input logic                           mark_set_i,
+    input logic [     TB_CLEAR_PARTS-1:0] mark_parts_i,
+    input logic                           mark_deep_i,
+    input logic [BLOCKS_PER_TILE_MAX-1:0] mark_blocks_i,
+
+    // Fill values of every slot and set
+    input logic [NUM_TILE_SLOTS-1:0][1:0][TB_CLEAR_PARTS-1:0][FILL_W-1:0] fill_i
 );
 
   localparam int unsigned Words = 1 << WORD_ADDR_W;
-  localparam int unsigned SlotW = $clog2(TB_CLEAR_SLOTS);
+  localparam int unsigned PartW = $clog2(TB_CLEAR_PARTS);
   localparam int unsigned GroupWidth = TB_WORD_W / READ_GROUPS;
   localparam int unsigned GroupLanes = GroupWidth / TB_LANE_W;
+  localparam int unsigned FillRepeat = TB_WORD_W / FILL_W;
 
-  function automatic logic [SlotW-1:0] slot_of(logic [WORD_ADDR_W-1:0] addr);
-    return SlotW'(addr >> (WORD_ADDR_W - SlotW));
+  // Value set a marked word names: its slot within the buffer, then that slot's set bit
+  typedef logic [SLOT_W-1:0] word_set_t;
+  typedef logic [PartW-1:0] part_t;
+
+  function automatic part_t part_of(logic [WORD_ADDR_W-1:0] addr);
+    return PartW'(addr >> (WORD_ADDR_W - PartW));
+  endfunction
+
+  function automatic logic [TB_WORD_W-1:0] fill_word(logic buffer, word_set_t word_set,
+                                                     part_t part);
+    return {FillRepeat{fill_i[{word_set[SLOT_W-1:1], buffer}][word_set[0]][part]}};
   endfunction
 
   function automatic logic addr_fits(logic [TB_COLOR_ADDR_W-1:0] addr);
     return (32'(addr) >> WORD_ADDR_W) == 0;
   endfunction
 
-  // Block of a word. Depth words hold the quad alone; in colour words of tiles below 32x32 the
-  // upper quad bits carry layer bits instead.
-  function automatic logic [BLOCK_IN_TILE_W-1:0] block_of(logic [WORD_ADDR_W-1:0] addr,
-                                                          tile_size_e size);
+  // Block of the buffer that holds a word. Depth words hold the block and quad alone. In colour
+  // words of a deep layout, address bit 5 is layer bit 2, and the block has no bit 3.
+  function automatic logic [BLOCK_IN_TILE_W-1:0] block_of(logic [WORD_ADDR_W-1:0] addr, logic deep);
     logic [BLOCK_IN_TILE_W-1:0] block;
     block = BLOCK_IN_TILE_W'(addr >> 2);
-    if (WORD_ADDR_W > TB_DEPTH_ADDR_W) begin
-      if (size == TILE_32X16) block[3] = 1'b0;
-      if (size == TILE_16X16) block[3:2] = 2'b00;
-    end
+    if (WORD_ADDR_W > TB_DEPTH_ADDR_W && deep) block[3] = 1'b0;
     return block;
   endfunction
 
   function automatic logic mark_hits(logic [WORD_ADDR_W-1:0] addr);
-    return mark_slots_i[slot_of(addr)] && mark_blocks_i[block_of(addr, mark_size_i)];
+    return mark_parts_i[part_of(addr)] && mark_blocks_i[block_of(addr, mark_deep_i)];
   endfunction
 
   // Fast-clear bits and the value set of each marked word
   logic [NUM_TILE_BUFFERS-1:0][Words-1:0] marked_q;
-  logic [NUM_TILE_BUFFERS-1:0][Words-1:0] set_q;
+  word_set_t [NUM_TILE_BUFFERS-1:0][Words-1:0] set_q;
 
   // Port ownership
   logic [NUM_TILE_BUFFERS-1:0] rd_en;
@@ -112,8 +123,8 @@ module dm_tile_buffer_bank
   // Fast-clear bits at both write addresses, looked up before the port select
   logic [NUM_TILE_BUFFERS-1:0] main_wr_marked;
   logic [NUM_TILE_BUFFERS-1:0] side_wr_marked;
-  logic [NUM_TILE_BUFFERS-1:0] main_wr_set;
-  logic [NUM_TILE_BUFFERS-1:0] side_wr_set;
+  word_set_t [NUM_TILE_BUFFERS-1:0] main_wr_set;
+  word_set_t [NUM_TILE_BUFFERS-1:0] side_wr_set;
 
   for (genvar b = 0; b < NUM_TILE_BUFFERS; b++) begin : gen_wr_marked
     assign main_wr_marked[b] = marked_q[b][main_wr_addr];
@@ -128,7 +139,7 @@ module dm_tile_buffer_bank
   logic [NUM_TILE_BUFFERS-1:0][TB_LANES-1:0] wr_lanes_q;
   logic [NUM_TILE_BUFFERS-1:0][TB_WORD_W-1:0] wr_data_q;
   logic [NUM_TILE_BUFFERS-1:0] wr_marked_q;
-  logic [NUM_TILE_BUFFERS-1:0] wr_set_q;
+  word_set_t [NUM_TILE_BUFFERS-1:0] wr_set_q;
   logic [NUM_TILE_BUFFERS-1:0][TB_LANES-1:0] last_lanes_q;
   logic [NUM_TILE_BUFFERS-1:0][TB_WORD_W-1:0] last_data_q;
 
@@ -137,7 +148,7 @@ module dm_tile_buffer_bank
     logic side_rd_here;
     logic main_wr_here;
     logic side_wr_here;
-    logic [TB_WORD_W-1:0] fill_word;
+    logic [TB_WORD_W-1:0] wr_fill;
 
     assign main_rd_here = main_rd_valid_i && (main_rd_i.buffer == 1'(b));
     assign side_rd_here = side_rd_gnt_o && (side_rd_i.buffer == 1'(b));
@@ -175,7 +186,7 @@ module dm_tile_buffer_bank
     // RAM write with the clear value merged into the lanes left out
     assign wr_en[b]   = wr_valid_q[b];
     assign wr_addr[b] = wr_addr_q[b];
-    assign fill_word  = fill_i[b][wr_set_q[b]][slot_of(wr_addr_q[b])];
+    assign wr_fill    = fill_word(1'(b), wr_set_q[b], part_of(wr_addr_q[b]));
 
     always_comb begin
       wr_lanes[b] = wr_lanes_q[b];
@@ -184,7 +195,7 @@ module dm_tile_buffer_bank
         wr_lanes[b] = '1;
         for (int unsigned l = 0; l < TB_LANES; l++) begin
           if (!wr_lanes_q[b][l]) begin
-            wr_data[b][l*TB_LANE_W+:TB_LANE_W] = fill_word[l*TB_LANE_W+:TB_LANE_W];
+            wr_data[b][l*TB_LANE_W+:TB_LANE_W] = wr_fill[l*TB_LANE_W+:TB_LANE_W];
           end
         end
       end
@@ -206,7 +217,7 @@ module dm_tile_buffer_bank
         if (req_en) begin
           marked_q[b][req_addr] <= 1'b0;
         end
-        if (mark_valid_i && (mark_buffer_i == 1'(b))) begin
+        if (mark_valid_i && (mark_slot_i[0] == 1'(b))) begin
           for (int unsigned a = 0; a < Words; a++) begin
             if (mark_hits(WORD_ADDR_W'(a))) begin
               marked_q[b][a] <= 1'b1;
@@ -217,9 +228,9 @@ module dm_tile_buffer_bank
     end
 
     always_ff @(posedge clk_i) begin
-      if (mark_valid_i && (mark_buffer_i == 1'(b))) begin
+      if (mark_valid_i && (mark_slot_i[0] == 1'(b))) begin
         for (int unsigned a = 0; a < Words; a++) begin
-          if (mark_hits(WORD_ADDR_W'(a))) set_q[b][a] <= mark_set_i;
+          if (mark_hits(WORD_ADDR_W'(a))) set_q[b][a] <= {mark_slot_i[SLOT_W-1:1], mark_set_i};
         end
       end
     end
@@ -253,13 +264,13 @@ module dm_tile_buffer_bank
   logic main_valid_q;
   logic main_buffer_q;
   logic main_marked_q;
-  logic main_set_q;
-  logic [SlotW-1:0] main_slot_q;
+  word_set_t main_set_q;
+  part_t main_part_q;
   logic side_valid_q;
   logic side_buffer_q;
   logic side_marked_q;
-  logic side_set_q;
-  logic [SlotW-1:0] side_slot_q;
+  word_set_t side_set_q;
+  part_t side_part_q;
   logic main_forward_q;
   logic side_forward_q;
   logic [TB_WORD_W-1:0] main_data_q;
@@ -304,19 +315,19 @@ module dm_tile_buffer_bank
       main_buffer_q  <= main_rd_i.buffer;
       main_marked_q  <= marked_q[main_rd_i.buffer][main_rd_addr];
       main_set_q     <= set_q[main_rd_i.buffer][main_rd_addr];
-      main_slot_q    <= slot_of(main_rd_addr);
+      main_part_q    <= part_of(main_rd_addr);
       main_forward_q <= main_forward;
     end
     if (side_rd_gnt_o) begin
       side_buffer_q  <= side_rd_i.buffer;
       side_marked_q  <= marked_q[side_rd_i.buffer][side_rd_addr];
       side_set_q     <= set_q[side_rd_i.buffer][side_rd_addr];
-      side_slot_q    <= slot_of(side_rd_addr);
+      side_part_q    <= part_of(side_rd_addr);
       side_forward_q <= side_forward;
     end
     if (main_valid_q) begin
       if (main_marked_q) begin
-        main_data_q <= fill_i[main_buffer_q][main_set_q][main_slot_q];
+        main_data_q <= fill_word(main_buffer_q, main_set_q, main_part_q);
       end else if (main_forward_q) begin
         main_data_q <= main_merged;
       end else begin
@@ -325,7 +336,7 @@ module dm_tile_buffer_bank
     end
     if (side_valid_q) begin
       if (side_marked_q) begin
-        side_data_q <= fill_i[side_buffer_q][side_set_q][side_slot_q];
+        side_data_q <= fill_word(side_buffer_q, side_set_q, side_part_q);
       end else if (side_forward_q) begin
         side_data_q <= side_merged;
       end else begin
@@ -345,15 +356,16 @@ module dm_tile_buffer_bank
   `DM_ASSERT_IMPL(a_main_wr_addr, main_wr_valid_i, addr_fits(main_wr_i.addr))
   `DM_ASSERT_IMPL(a_side_wr_addr, side_wr_valid_i, addr_fits(side_wr_i.addr))
   `DM_ASSERT_NEVER(a_mark_during_write, mark_valid_i && (
-                   (main_wr_valid_i && (main_wr_i.buffer == mark_buffer_i)
+                   (main_wr_valid_i && (main_wr_i.buffer == mark_slot_i[0])
                     && mark_hits(main_wr_addr))
-                   || (side_wr_gnt_o && (side_wr_i.buffer == mark_buffer_i)
+                   || (side_wr_gnt_o && (side_wr_i.buffer == mark_slot_i[0])
                        && mark_hits(side_wr_addr))))
   `DM_ASSERT_NEVER(a_forward_not_marked, main_valid_q && main_forward_q && main_marked_q)
-  `DM_ASSERT_NEVER(a_mark_during_read, mark_valid_i && rd_en[mark_buffer_i]
-                   && mark_hits(rd_addr[mark_buffer_i]))
+  `DM_ASSERT_NEVER(a_mark_during_read, mark_valid_i && rd_en[mark_slot_i[0]]
+                   && mark_hits(rd_addr[mark_slot_i[0]]))
   `DM_STATIC_ASSERT(gen_groups_check,
                    READ_GROUPS >= 1 && GroupLanes * TB_LANE_W * READ_GROUPS == TB_WORD_W)
+  `DM_STATIC_ASSERT(gen_fill_check, FillRepeat * FILL_W == TB_WORD_W && SLOT_W >= 2)
   `DM_ASSERT_IMPL(a_side_rd_only_free, side_rd_gnt_o,
                   !(main_rd_valid_i && main_rd_i.buffer == side_rd_i.buffer))
 

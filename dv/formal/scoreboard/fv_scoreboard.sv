@@ -7,19 +7,19 @@ module fv_scoreboard
     parameter int unsigned SLOTS = 4,
     parameter int unsigned BLOCK_W = 1
 ) (
-    input logic                                                   clk_i,
-    input logic                                                   tag_take_i,
-    input logic          [                    TARGET_IDX_W:0]     tag_take_targets_i,
-    input logic                                                   tag_free_valid_i,
-    input tag_free_t                                              tag_free_i,
-    input logic                                                   issue_valid_i,
-    input group_t                                                 issue_i,
-    input logic                                                   ret_valid_i,
-    input shaded_t                                                ret_i,
-    input logic                                                   retire_ready_i,
-    input logic                                                   commit_valid_i,
-    input block_commit_t                                          commit_i,
-    input logic          [                NUM_TILE_BUFFERS-1:0]     tile_issued_clear_i
+    input logic                               clk_i,
+    input logic                               tag_take_i,
+    input logic          [    TARGET_IDX_W:0] tag_take_targets_i,
+    input logic                               tag_free_valid_i,
+    input tag_free_t                          tag_free_i,
+    input logic                               issue_valid_i,
+    input group_t                             issue_i,
+    input logic                               ret_valid_i,
+    input shaded_t                            ret_i,
+    input logic                               retire_ready_i,
+    input logic                               commit_valid_i,
+    input block_commit_t                      commit_i,
+    input logic          [NUM_TILE_SLOTS-1:0] tile_issued_clear_i
 );
 
   logic init_q = 1'b1;
@@ -32,7 +32,7 @@ module fv_scoreboard
   logic retire_valid;
   retire_t retire;
   logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_busy;
-  logic [NUM_TILE_BUFFERS-1:0] tile_issued;
+  logic [NUM_TILE_SLOTS-1:0] tile_issued;
   logic tag_error_valid;
   logic [TAG_W-1:0] tag_error;
   logic group_issued;

@@ -39,7 +39,7 @@ module fv_scoreboard_check
 
   // What a retired beat must show of its group
   typedef struct packed {
-    logic buffer;
+    logic [SLOT_W-1:0] slot;
     logic [BLOCK_IN_TILE_W-1:0] block;
     logic [QUADS_PER_GROUP-1:0] valid;
     logic [QUADS_PER_GROUP-1:0][1:0] qx;
@@ -49,7 +49,7 @@ module fv_scoreboard_check
 
   function automatic shape_t shape_of(group_t group);
     shape_t shape;
-    shape.buffer  = group.buffer;
+    shape.slot    = group.slot;
     shape.block   = group.block_in_tile;
     shape.targets = group.targets;
     for (int unsigned q = 0; q < QUADS_PER_GROUP; q++) begin
@@ -65,7 +65,7 @@ module fv_scoreboard_check
     logic any;
     any = 1'b0;
     for (int unsigned q = 0; q < QUADS_PER_GROUP; q++) begin
-      any = any | (a.valid[q] && b.valid[q] && (a.buffer == b.buffer) && (a.block == b.block) &&
+      any = any | (a.valid[q] && b.valid[q] && (a.slot[0] == b.slot[0]) && (a.block == b.block) &&
                    (a.qx[q] == b.qx[q]) && (a.qy[q] == b.qy[q]));
     end
     return any;

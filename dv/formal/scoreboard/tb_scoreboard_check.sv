@@ -29,8 +29,8 @@ module tb_scoreboard_check;
   logic commit_valid;
   block_commit_t commit;
   logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_busy;
-  logic [NUM_TILE_BUFFERS-1:0] tile_issued;
-  logic [NUM_TILE_BUFFERS-1:0] tile_issued_clear;
+  logic [NUM_TILE_SLOTS-1:0] tile_issued;
+  logic [NUM_TILE_SLOTS-1:0] tile_issued_clear;
   logic tag_error_valid;
   tag_t tag_error;
   logic group_issued;
@@ -187,7 +187,7 @@ module tb_scoreboard_check;
     group.tile_last = 1'b0;
     group.tag = group_tag;
     group.targets = group_targets;
-    group.buffer = 1'($urandom);
+    group.slot = SLOT_W'($urandom);
     group.block_in_tile = BLOCK_IN_TILE_W'($urandom % hot_blocks);
     for (int unsigned q = 0; q < QUADS_PER_GROUP; q++) begin
       group.quad[q].valid = chance(60);
@@ -213,7 +213,7 @@ module tb_scoreboard_check;
   task automatic observe();
     if (retire_valid && retire_ready && retire.last) begin
       state[retire.group.tag] = TAG_FREE;
-      commits.push_back('{buffer: retire.group.buffer, block_in_tile: retire.group.block_in_tile});
+      commits.push_back('{buffer: retire.group.slot[0], block_in_tile: retire.group.block_in_tile});
       retired++;
     end
     if (tag_error_valid) begin
@@ -320,7 +320,7 @@ module tb_scoreboard_check;
       commit_valid = 1'b1;
       commit = commits.pop_front();
     end
-    tile_issued_clear = NUM_TILE_BUFFERS'($urandom) & {NUM_TILE_BUFFERS{chance(5)}};
+    tile_issued_clear = NUM_TILE_SLOTS'($urandom) & {NUM_TILE_SLOTS{chance(5)}};
 
     retire_ready = chance(retire_percent);
   endtask

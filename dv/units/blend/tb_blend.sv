@@ -124,7 +124,7 @@ module tb_blend;
       .rs_dwr_gnt_o      (unused_depth_wgnt),
       .rs_dwr_i          ('0),
       .clear_set_valid_i (1'b0),
-      .clear_set_buffer_i(1'b0),
+      .clear_set_slot_i  ('0),
       .clear_set_mask_i  ('0),
       .clear_set_i       ('0)
   );
@@ -234,7 +234,7 @@ module tb_blend;
     g = '0;
     for (int i = 0; i < $bits(group_t) / 32; i++) g[32*i+:32] = $urandom;
     g.tile_last = 1'b0;
-    g.buffer = 1'($urandom);
+    g.slot = SLOT_W'($urandom);
     g.msaa4 = (phase == 1 || phase == 2 || phase == 4);
     blocks = (phase == 2) ? 4 : ((phase == 0) ? 2 : 16);
     g.block_in_tile = 4'($urandom_range(0, blocks - 1));
@@ -285,7 +285,7 @@ module tb_blend;
       coverage[16*k+:16] = b.group.quad[k].coverage;
     end
     s = b.group.state.blend[b.target];
-    blend_model_beat(int'(b.group.buffer), int'(b.group.block_in_tile), int'(b.group.msaa4),
+    blend_model_beat(int'(b.group.slot[0]), int'(b.group.block_in_tile), int'(b.group.msaa4),
                      int'(formats), int'(b.target), int'(quad_valid), int'(qx), int'(qy), coverage,
                      int'(b.discard), int'(s.enable), int'(s.src_rgb), int'(s.dst_rgb),
                      int'(s.eq_rgb), int'(s.src_alpha), int'(s.dst_alpha), int'(s.eq_alpha),
@@ -317,7 +317,7 @@ module tb_blend;
         model_beat(beats[i]);
         if (beats[i].last) begin
           block_commit_t c;
-          c.buffer = beats[i].group.buffer;
+          c.buffer = beats[i].group.slot[0];
           c.block_in_tile = beats[i].group.block_in_tile;
           expected_commits.push_back(c);
         end
@@ -373,7 +373,7 @@ module tb_blend;
       make_group(0, beats);
       beat = beats[0];
       beat.group.msaa4 = 1'b0;
-      beat.group.buffer = 1'b1;
+      beat.group.slot = {2'($urandom), 1'b1};
       beat.group.block_in_tile = 4'd1;
       beat.group.targets = 3'd1;
       beat.group.formats[0] = format;
@@ -445,7 +445,7 @@ module tb_blend;
           expected_writes[k].push_back(w);
         end
       end
-      expected_commits.push_back('{buffer: beat.group.buffer, block_in_tile: 4'd1});
+      expected_commits.push_back('{buffer: beat.group.slot[0], block_in_tile: 4'd1});
       beats_sent++;
     end
     @(negedge clk);

@@ -95,7 +95,7 @@ module tb_depth;
   logic [TB_BANKS-1:0] rs_dwr_gnt;
   tb_wr_req_t [TB_BANKS-1:0] rs_dwr;
   logic clear_valid;
-  logic clear_buffer;
+  logic [SLOT_W-1:0] clear_slot;
   logic [MAX_TARGETS:0] clear_mask;
   tb_clear_t clear;
   logic [TB_BANKS-1:0][TB_WORD_W-1:0] unused_color_data;
@@ -163,7 +163,7 @@ module tb_depth;
       .rs_dwr_gnt_o      (rs_dwr_gnt),
       .rs_dwr_i          (rs_dwr),
       .clear_set_valid_i (clear_valid),
-      .clear_set_buffer_i(clear_buffer),
+      .clear_set_slot_i  (clear_slot),
       .clear_set_mask_i  (clear_mask),
       .clear_set_i       (clear)
   );
@@ -286,7 +286,7 @@ module tb_depth;
     for (int i = 0; i < $bits(group_t) / 32; i++) g[32*i+:32] = $urandom;
     g.late = 1'b0;
     g.tag = '0;
-    g.buffer = 1'($urandom);
+    g.slot = SLOT_W'($urandom);
     g.tile_last = marker;
     g.msaa4 = phase_msaa4;
     g.block_in_tile = 4'($urandom_range(0, phase_blocks - 1));
@@ -364,7 +364,7 @@ module tb_depth;
     item.in_range = '0;
     item.survive  = '0;
     if (!g.tile_last) begin
-      depth_model_group(int'(g.buffer), int'(g.block_in_tile), int'(g.block_x), int'(g.block_y),
+      depth_model_group(int'(g.slot[0]), int'(g.block_in_tile), int'(g.block_x), int'(g.block_y),
                         int'(g.msaa4), int'(quad_valid), int'(qx), int'(qy), coverage,
                         int'(item.discard), int'(g.plane.z_ref), int'(g.plane.dzdx),
                         int'(g.plane.dzdy), int'(g.plane.x_ref), int'(g.plane.y_ref),
@@ -384,7 +384,7 @@ module tb_depth;
     item_t item;
     item.group = '0;
     item.group.tile_last = 1'b1;
-    item.group.buffer = buffer;
+    item.group.slot = {2'($urandom), buffer};
     item.group.msaa4 = phase_msaa4;
     item.group.targets = 3'd1;
     item.discard = '0;
@@ -402,7 +402,7 @@ module tb_depth;
     item_t  item;
     group_t g;
     g = '0;
-    g.buffer = buffer;
+    g.slot = {2'b00, buffer};
     g.msaa4 = phase_msaa4;
     g.block_in_tile = 4'(block);
     g.block_x = 9'(block);
@@ -588,7 +588,7 @@ module tb_depth;
   endfunction
 
   function automatic bit share_location(group_t a, group_t b);
-    if (a.buffer != b.buffer || a.block_in_tile != b.block_in_tile) return 0;
+    if (a.slot[0] != b.slot[0] || a.block_in_tile != b.block_in_tile) return 0;
     for (int k = 0; k < QUADS_PER_GROUP; k++) begin
       if (a.quad[k].valid && b.quad[k].valid && a.quad[k].qx[1] == b.quad[k].qx[1]
           && a.quad[k].qy[1] == b.quad[k].qy[1]) begin
@@ -874,14 +874,15 @@ module tb_depth;
     rs_dwr_valid = '0;
     if ($urandom_range(0, 1) == 0) begin
       clear_valid = 1'b1;
-      clear_buffer = 1'($urandom);
+      clear_slot = {2'b00, 1'($urandom)};
       clear_mask = 5'h10;
       clear = '0;
       clear.depth = 24'($urandom_range(0, 24'hFFFFFF));
       clear.stencil = 8'($urandom_range(0, 2));
       for (int bank = 0; bank < TB_BANKS; bank++) begin
         for (int addr = 0; addr < 64; addr++) begin
-          depth_model_write(int'(clear_buffer), bank, addr, {TB_LANES{clear.stencil, clear.depth}});
+          depth_model_write(int'(clear_slot[0]), bank, addr,
+                            {TB_LANES{clear.stencil, clear.depth}});
         end
       end
       @(negedge clk);
@@ -1024,7 +1025,7 @@ module tb_depth;
     rs_dwr_valid = '0;
     rs_dwr = '0;
     clear_valid = 1'b0;
-    clear_buffer = 1'b0;
+    clear_slot = '0;
     clear_mask = '0;
     clear = '0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;

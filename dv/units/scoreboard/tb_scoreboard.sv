@@ -30,8 +30,8 @@ module tb_scoreboard;
   logic commit_valid;
   block_commit_t commit;
   logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_busy;
-  logic [NUM_TILE_BUFFERS-1:0] tile_issued;
-  logic [NUM_TILE_BUFFERS-1:0] tile_issued_clear;
+  logic [NUM_TILE_SLOTS-1:0] tile_issued;
+  logic [NUM_TILE_SLOTS-1:0] tile_issued_clear;
   logic tag_error_valid;
   logic [TAG_W-1:0] tag_error;
   logic group_issued;
@@ -106,6 +106,8 @@ module tb_scoreboard;
   int forced_targets = 0;
   bit force_same_loc = 1'b0;
   int directed_return[$];
+  bit resolve_enable = 1'b1;
+  slot_layout_t resolve_layout;
 
   function automatic int loc_key(logic buffer, logic [3:0] block, logic [1:0] qx, logic [1:0] qy);
     return {buffer, block, qy, qx};
@@ -125,7 +127,7 @@ module tb_scoreboard;
     g.tile_last = 1'b0;
     g.targets = (TARGET_IDX_W + 1)'(targets);
     g.tag = tag;
-    g.buffer = 1'($urandom);
+    g.slot = SLOT_W'($urandom);
     g.block_in_tile = 4'($urandom_range(0, block_range - 1));
     do begin
       for (int q = 0; q < QUADS_PER_GROUP; q++) begin
@@ -141,7 +143,7 @@ module tb_scoreboard;
     end while (g.quad == '0 ||
                !(|{g.quad[0].valid, g.quad[1].valid, g.quad[2].valid, g.quad[3].valid}));
     if (force_same_loc) begin
-      g.buffer = 1'b0;
+      g.slot = '0;
       g.block_in_tile = '0;
       g.quad[0].valid = 1'b1;
       g.quad[0].qx = '0;
@@ -174,6 +176,10 @@ module tb_scoreboard;
     issue_hist.delete();
     marker_hist.delete();
     m_tile_issued = '0;
+    for (int s = 0; s < NUM_TILE_SLOTS; s++) begin
+      issued_sets[s]   = 0;
+      issued_clears[s] = 0;
+    end
   endtask
 
   // ---------------------------------------------------------------------------------------
@@ -213,7 +219,7 @@ module tb_scoreboard;
         for (int q = 0; q < QUADS_PER_GROUP; q++) begin
           if (issue.quad[q].valid) begin
             int key;
-            key = loc_key(issue.buffer, issue.block_in_tile, issue.quad[q].qx, issue.quad[q].qy);
+            key = loc_key(issue.slot[0], issue.block_in_tile, issue.quad[q].qx, issue.quad[q].qy);
             loc_order[key].push_back(next_id);
           end
         end
@@ -242,7 +248,7 @@ module tb_scoreboard;
           group_t m;
           m = '0;
           m.tile_last = 1'b1;
-          m.buffer = 1'($urandom);
+          m.slot = SLOT_W'($urandom);
           issue_valid <= 1'b1;
           issue <= m;
         end else if (tag_avail && slots_free >= (HOLD_SLOT_W + 1)'(targets)) begin
@@ -398,7 +404,7 @@ module tb_scoreboard;
             if (m_group[t].quad[q].valid) begin
               int key;
               key = loc_key(
-                m_group[t].buffer,
+                m_group[t].slot[0],
                 m_group[t].block_in_tile,
                 m_group[t].quad[q].qx,
                 m_group[t].quad[q].qy
@@ -443,7 +449,7 @@ module tb_scoreboard;
           m_slots_free += m_group[t].targets;
           m_retire_tag = -1;
           retired_groups++;
-          commits.push_back({m_group[t].buffer, m_group[t].block_in_tile});
+          commits.push_back({m_group[t].slot[0], m_group[t].block_in_tile});
           commit_due.push_back(cycle + $urandom_range(1, 20));
         end
       end
@@ -470,7 +476,9 @@ module tb_scoreboard;
 
   int issue_hist[$];
   int marker_hist[$];
-  logic [NUM_TILE_BUFFERS-1:0] m_tile_issued;
+  logic [NUM_TILE_SLOTS-1:0] m_tile_issued;
+  int unsigned issued_sets[NUM_TILE_SLOTS];
+  int unsigned issued_clears[NUM_TILE_SLOTS];
 
   always @(posedge clk) begin
     int e;
@@ -478,17 +486,23 @@ module tb_scoreboard;
       // After the edge that ends cycle n the outputs show issues up to n-1 and commits and
       // clears up to n; a marker and a clear in one clock leave the bit set
       issue_hist.push_back(
-          (issue_valid && !issue.tile_last) ? {1'b1, issue.buffer, issue.block_in_tile} : 0);
-      marker_hist.push_back((issue_valid && issue.tile_last) ? {1'b1, issue.buffer} : 0);
+          (issue_valid && !issue.tile_last) ? {1'b1, issue.slot[0], issue.block_in_tile} : 0);
+      marker_hist.push_back((issue_valid && issue.tile_last) ? {1'b1, issue.slot} : 0);
       if (commit_valid) m_block_count[commit.buffer][commit.block_in_tile]--;
-      for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
-        if (tile_issued_clear[b]) m_tile_issued[b] = 1'b0;
+      for (int s = 0; s < NUM_TILE_SLOTS; s++) begin
+        if (tile_issued_clear[s]) begin
+          m_tile_issued[s] = 1'b0;
+          issued_clears[s]++;
+        end
       end
       if (issue_hist.size() > 1) begin
         e = issue_hist.pop_front();
         if (e != 0) m_block_count[(e>>4)&1][e&15]++;
         e = marker_hist.pop_front();
-        if (e != 0) m_tile_issued[e&1] = 1'b1;
+        if (e != 0) begin
+          m_tile_issued[e&7] = 1'b1;
+          issued_sets[e&7]++;
+        end
       end
       #0.2;
       if (rst_n && issue_hist.size() == 1) begin
@@ -504,19 +518,19 @@ module tb_scoreboard;
               errors++;
             end
           end
-          if (tile_issued[b] != m_tile_issued[b]) begin
-            $display("ERROR: tile_issued[%0d] = %0b, model %0b", b, tile_issued[b],
-                     m_tile_issued[b]);
-            errors++;
-          end
+        end
+        if (tile_issued != m_tile_issued) begin
+          $display("ERROR: tile_issued = %b, model %b", tile_issued, m_tile_issued);
+          errors++;
         end
       end
-      // Resolve model: clear a buffer's bit once it is set and all its blocks are idle
+      // Resolve model: clear a slot's bit once it is set and the slot's blocks are idle
       tile_issued_clear <= '0;
-      if (rst_n) begin
-        for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
-          if (tile_issued[b] && block_busy[b] == '0 && $urandom_range(0, 3) == 0) begin
-            tile_issued_clear[b] <= 1'b1;
+      if (rst_n && resolve_enable) begin
+        for (int s = 0; s < NUM_TILE_SLOTS; s++) begin
+          if (tile_issued[s] && (block_busy[s%2] & slot_blocks(resolve_layout, SLOT_W'(s))) == '0
+              && $urandom_range(0, 3) == 0) begin
+            tile_issued_clear[s] <= 1'b1;
           end
         end
       end
@@ -590,6 +604,8 @@ module tb_scoreboard;
     int unsigned issued_before;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    resolve_layout.tile_size = tile_size_e'($urandom_range(0, 2));
+    resolve_layout.deep = 1'($urandom);
     drive_idle();
     model_reset();
     next_id = 0;
@@ -696,6 +712,48 @@ module tb_scoreboard;
     end
     force_same_loc = 1'b0;
 
+    // Markers of every slot in turn, then clears in another order, each bit on its own
+    begin
+      logic [NUM_TILE_SLOTS-1:0] expected;
+      int order[NUM_TILE_SLOTS];
+      resolve_enable = 1'b0;
+      repeat (5) @(posedge clk);
+      expected = tile_issued;
+      for (int s = 0; s < NUM_TILE_SLOTS; s++) begin
+        order[s] = (s * 3 + 5) % NUM_TILE_SLOTS;
+        @(posedge clk);
+        #0.5;
+        issue_valid <= 1'b1;
+        issue <= '0;
+        issue.tile_last <= 1'b1;
+        issue.slot <= SLOT_W'(s);
+        @(posedge clk);
+        #0.5 issue_valid <= 1'b0;
+        repeat (3) @(posedge clk);
+        expected[s] = 1'b1;
+        if (tile_issued != expected) begin
+          $display("ERROR: after the marker of slot %0d tile_issued = %b, expected %b", s,
+                   tile_issued, expected);
+          errors++;
+        end
+      end
+      foreach (order[i]) begin
+        @(posedge clk);
+        #0.5 tile_issued_clear <= '0;
+        tile_issued_clear[order[i]] <= 1'b1;
+        @(posedge clk);
+        #0.5 tile_issued_clear <= '0;
+        repeat (2) @(posedge clk);
+        expected[order[i]] = 1'b0;
+        if (tile_issued != expected) begin
+          $display("ERROR: after the clear of slot %0d tile_issued = %b, expected %b", order[i],
+                   tile_issued, expected);
+          errors++;
+        end
+      end
+      resolve_enable = 1'b1;
+    end
+
     // Final random burst with heavy back-pressure
     forced_targets = 0;
     issue_rate = 80;
@@ -710,6 +768,13 @@ module tb_scoreboard;
     wait_drained(30000, "final traffic");
     repeat (30) @(posedge clk);
 
+    for (int s = 0; s < NUM_TILE_SLOTS; s++) begin
+      if (issued_sets[s] == 0 || issued_clears[s] == 0) begin
+        $display("ERROR: slot %0d: tile_issued set %0d times and cleared %0d times", s,
+                 issued_sets[s], issued_clears[s]);
+        errors++;
+      end
+    end
     $display(
         "scoreboard: %0d groups issued, %0d retired, %0d tag errors reported, %0d blocked depth cycles",
         issued_groups, retired_groups, error_reports, blocked_cycles);
