@@ -17,28 +17,13 @@
 #include "tb_env.h"
 #include "tb_run.h"
 #include "tb_scenes.h"
+#include "tb_slots.h"
+#include "tb_tests.h"
 #include "verilated.h"
 
 using namespace tb;
 
 namespace {
-
-struct Context {
-  int argc = 0;
-  char** argv = nullptr;
-  uint64_t seed = 1;
-  Random random;
-  EnvConfig config;
-};
-
-void print_stats(const SceneRun& run) {
-  const GroupStats& g = run.groups();
-  Errors::note("scene done in %llu cycles: %llu groups, %llu covered pixels, %llu triangles at "
-               "the group port, max barycentric error %.3g over %llu pixels",
-               (unsigned long long)(run.end_cycle - run.start_cycle), (unsigned long long)g.groups,
-               (unsigned long long)g.pixels, (unsigned long long)g.triangles, g.max_bary_error,
-               (unsigned long long)g.bary_pixels);
-}
 
 // One scene from reset to its checks
 void run_scene(Context& c, TestScene test, std::function<void(SceneRun&)> after = nullptr) {
@@ -48,13 +33,6 @@ void run_scene(Context& c, TestScene test, std::function<void(SceneRun&)> after 
   run.run();
   print_stats(run);
   if (after) after(run);
-}
-
-void expect_counter(const SceneRun& run, unsigned counter, uint32_t at_least, const char* what) {
-  if (run.expected().counters[counter] < at_least) {
-    Errors::report("the scene does not reach its case: the model counts %u %s",
-                   run.expected().counters[counter], what);
-  }
 }
 
 // Samples and 32x32 tiles (ty << 16 | tx) in which the model rasterizes the triangles of a draw,
@@ -87,21 +65,6 @@ TriangleReach triangle_reach(const SceneRun& run, uint16_t draw_id, uint32_t ver
     }
   }
   return reach;
-}
-
-// A random scene must reach the shader and store tiles, and its STATUS probes must have run
-void expect_traffic(const SceneRun& run) {
-  expect_counter(run, dm::CNT_GROUPS, 1, "groups");
-  expect_counter(run, dm::CNT_TILES, 1, "tiles");
-  if (run.groups().groups == 0) Errors::report("no group reached the shader");
-  if (run.groups().groups != run.groups_matched()) {
-    Errors::report("%llu of %llu groups at the port match the model's group stream",
-                   (unsigned long long)run.groups_matched(),
-                   (unsigned long long)run.groups().groups);
-  }
-  if (run.status_probes() == 0) Errors::report("STATUS was never read in traffic");
-  Errors::note("%llu STATUS reads in traffic, bits seen 0x%08x",
-               (unsigned long long)run.status_probes(), run.status_bits_seen());
 }
 
 // Command errors
@@ -367,51 +330,6 @@ void test_discard_order(Context& c) {
 }
 
 // Reset in traffic
-
-// Drives an APB read of ID and the next vertex beat in the first cycle after rst_ni rises
-void accesses_after_reset(Env& env) {
-  const uint64_t released = env.cycle();
-  bool done = false;
-  uint64_t finished = 0;
-  uint32_t id = 0;
-  ApbTransfer read;
-  read.addr = reg::kId;
-  read.done = [&](uint32_t value, bool) {
-    id = value;
-    done = true;
-    finished = env.cycle();
-  };
-  env.apb.push(read);
-  env.apb.start_now(env.apb_in);
-  env.vertices.offer_now(env.vertex_in);
-  env.drive_inputs();
-  env.wait_until([&] { return done; }, 100, "the APB read after reset");
-  if (id != 0x444D5442u) Errors::report("ID read right after reset gives 0x%08x", id);
-  if (finished < released + 2) {
-    Errors::report("the APB read after reset completed %llu cycles after rst_ni rose",
-                   (unsigned long long)(finished - released));
-  }
-}
-
-// The scene after a reset in traffic. rst_ni falls, with the AXI memory, vertex source and
-// shader when models is set, and stays low for hold cycles. The next scene starts on the memory
-// as the reset left it, with an APB read and a vertex beat in the first cycle out of reset, and
-// runs to its checks.
-void run_after_reset(Env& env, bool models, uint64_t hold, TestScene& next,
-                     const std::function<void(SceneRun&)>& after = nullptr) {
-  env.assert_reset(models);
-  env.run(hold);
-  next.scene.memory = env.memory;
-  SceneRun run(env, next.scene, next.options);
-  run.prepare();
-  env.release_reset();
-  accesses_after_reset(env);
-  run.start();
-  run.run_to_idle();
-  run.check();
-  print_stats(run);
-  if (after) after(run);
-}
 
 void test_reset_together(Context& c) {
   Env env(c.argc, c.argv, c.config);
@@ -1721,27 +1639,6 @@ uint64_t last_issued(const ResolveTraffic& traffic, const std::vector<size_t>& l
   return last;
 }
 
-// One scene with the recorder on its ports, from start to its end checks
-void run_recorded(SceneRun& run, ResolveTraffic& traffic) {
-  run.prepare();
-  for (const dm::PassResult& pass : run.expected().passes) {
-    if (!pass.valid) Errors::report("the model refuses a pass of the scene");
-  }
-  std::map<unsigned, std::vector<uint16_t>> draws;
-  for (const dm::TriangleResult& triangle : run.expected().triangles) {
-    draws[triangle.id.pass].push_back(triangle.id.draw_id);
-  }
-  for (size_t n = 0; n < run.expected().passes.size(); n++) {
-    traffic.add_pass(unsigned(n), run.expected().passes[n].state, draws[unsigned(n)]);
-  }
-  run.start();
-  traffic.attach();
-  run.run_to_idle();
-  run.check();
-  print_stats(run);
-  expect_traffic(run);
-}
-
 void test_load_ahead(Context& c) {
   EnvConfig config = gap_config(c, kRasterShaderLatency);
   config.axi.latency = 190;
@@ -2729,6 +2626,11 @@ int main(int argc, char** argv) {
       {"order_small_tiles", test_order_small_tiles},
       {"tile_targets", test_tile_targets},
       {"handoff", test_handoff},
+      {"slot_layers", test_slot_layers},
+      {"slot_clears", test_slot_clears},
+      {"slot_layouts", test_slot_layouts},
+      {"slot_resume", test_slot_resume},
+      {"slot_reset", test_slot_reset},
       {"long_random", [](Context& c) { test_random(c, 2, 12); }},
       {"long_reorder",
        [](Context& c) {

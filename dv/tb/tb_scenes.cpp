@@ -38,7 +38,7 @@ dm::PassState rgba8_pass(Random& random, unsigned n, uint32_t width, uint32_t he
   return p;
 }
 
-static void add_depth(dm::PassState& p, unsigned n, uint32_t clear_depth = 0xFFFFFF) {
+void add_depth(dm::PassState& p, unsigned n, uint32_t clear_depth) {
   p.depth.enable = true;
   p.depth.load_op = dm::LOAD_CLEAR;
   p.depth.store_op = dm::DEPTH_STORE_STORE;
@@ -759,8 +759,7 @@ static std::vector<dm::Vertex> random_topology(Random& random, uint32_t w, uint3
   return out;
 }
 
-// Random colour target in slot n of pass p, with its own surfaces
-static void random_target(Random& random, dm::PassState& pass, unsigned p, unsigned n) {
+void random_target(Random& random, dm::PassState& pass, unsigned p, unsigned n) {
   static const uint8_t formats[] = {dm::FMT_RGBA8, dm::FMT_RGB10A2, dm::FMT_RGBA16F};
   dm::TargetConfig& t = pass.target[n];
   t.enable = true;

@@ -27,6 +27,10 @@ uint32_t min_ring_size(uint32_t width, uint32_t height);
 
 // Single-sample RGBA8 pass cleared to a random colour and stored resolved
 dm::PassState rgba8_pass(Random& random, unsigned n, uint32_t width, uint32_t height);
+// Depth and stencil cleared and stored, on the depth surfaces of pass n
+void add_depth(dm::PassState& p, unsigned n, uint32_t clear_depth = 0xFFFFFF);
+// Random colour target in slot k of pass n, with its own surfaces
+void random_target(Random& random, dm::PassState& pass, unsigned n, unsigned k);
 // Opaque draw state with the viewport of the area, no culling, blending off
 dm::DrawState plain_state(uint32_t width, uint32_t height, uint16_t draw_id);
 // A random blend, write mask and depth setting for one target slot

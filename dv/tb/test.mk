@@ -96,6 +96,15 @@ $(eval $(call top_test,order_pass_sizes,1 2))
 $(eval $(call top_test,order_resume_msaa,1 2))
 $(eval $(call top_test,order_small_tiles,1 2))
 
+# Tile-slot layouts: 32x16 and 16x16 passes of one to eight layers at 1x and 4x, back-to-back
+# sparse passes with other clear values, slot layout changes both ways with sparse last tiles,
+# resumed 16x16 passes that load, and a reset with many 16x16 tiles open
+$(eval $(call top_test,slot_layers,1 2))
+$(eval $(call top_test,slot_clears,1 2))
+$(eval $(call top_test,slot_layouts,1 2))
+$(eval $(call top_test,slot_resume,1 2))
+$(eval $(call top_test,slot_reset,1 2))
+
 # Long runs, declared only with LONG=yes because make test runs every declared test: a 3840x2160
 # pass, partial renders at 4x and the long random scenes, one set with back-pressure and the
 # shader returning youngest first
