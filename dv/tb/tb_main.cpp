@@ -17,6 +17,7 @@
 #include "tb_env.h"
 #include "tb_run.h"
 #include "tb_scenes.h"
+#include "tb_slot_rates.h"
 #include "verilated.h"
 
 using namespace tb;
@@ -1212,6 +1213,8 @@ GroupStats measure_load_gap(Context& c, unsigned shader_latency, bool depth) {
   };
 
   SceneRun run(env, t.scene, t.options);
+  ResolveTraffic traffic(env);
+  traffic.add_pass(0, pass, {1, 2, 3, 4});
   run.prepare();
   auto inner = env.shader.on_group;
   env.shader.on_group = [&](uint64_t cycle, uint64_t sequence, const GroupPins& group) {
@@ -1235,6 +1238,7 @@ GroupStats measure_load_gap(Context& c, unsigned shader_latency, bool depth) {
       if (in.rlast) time.load_landed = std::max(time.load_landed, env.cycle());
     }
   };
+  traffic.attach();
   run.run_to_idle();
   run.check();
   env.axi.on_address = nullptr;
@@ -1298,6 +1302,12 @@ GroupStats measure_load_gap(Context& c, unsigned shader_latency, bool depth) {
                  what, shader_latency, timed, wait / timed, load_span / timed, landing / timed,
                  to_group / timed, from_first_beat / timed);
   }
+  const ReadOutSpan span = read_out_span(traffic);
+  Errors::note("perf: tile gap loading %s at shader latency %u: read-out at the ports, from the "
+               "first to the last store line of a tile written, %.1f cycles on average over %u "
+               "tiles (%llu to %llu), %.1f in buffer 0 and %.1f in buffer 1",
+               what, shader_latency, span.mean, span.tiles, (unsigned long long)span.min,
+               (unsigned long long)span.max, span.mean_by_buffer[0], span.mean_by_buffer[1]);
   Errors::note("perf: tile gap loading %s at shader latency %u: %.2f pixels per clock over "
                "%.0f tiles in %.0f cycles",
                what, shader_latency, double(g.pixels) / cycles, tiles, cycles);
@@ -1668,6 +1678,13 @@ GroupStats measure_small_gap(Context& c, unsigned memory_latency) {
                g.tile_changes ? double(g.gap_sum) / double(g.tile_changes) : 0.0,
                (unsigned long long)g.tile_changes, (unsigned long long)g.gaps_over_16,
                cycles / double(tiles), double(g.pixels) / cycles);
+  const TilesInFlight flight = tiles_in_flight(traffic);
+  Errors::note("perf: tile gap on 16x16 tiles loading colour, memory at %u cycles: tiles in "
+               "flight over %u tiles, from the first load request to the last store response at "
+               "most %u and %.2f on average, from the first load line landed to the last store "
+               "line written at most %u and %.2f on average",
+               memory_latency, flight.tiles, flight.max, flight.mean, flight.held_max,
+               flight.held_mean);
   if (timed > 0) {
     Errors::note("perf: tile gap on 16x16 tiles loading colour, memory at %u cycles: means over "
                  "%u tiles, the first load request comes %.1f cycles after the last group of the "
@@ -2717,6 +2734,10 @@ int main(int argc, char** argv) {
       {"load_gap", test_load_gap},
       {"load_gap_resume", test_load_gap_resume},
       {"load_gap_small", test_load_gap_small},
+      {"slot_two_layer",
+       [](Context& c) { test_slot_two_layer(c.argc, c.argv, c.config, c.random); }},
+      {"slot_store_bound",
+       [](Context& c) { test_slot_store_bound(c.argc, c.argv, c.config, c.random); }},
       {"load_ahead", test_load_ahead},
       {"load_slow_write", test_load_slow_write},
       {"load_job_boundary", test_load_job_boundary},

@@ -77,6 +77,12 @@ $(eval $(call top_test,load_gap_small,1))
 top_load_gap_resume_TIMEOUT := 600
 top_load_gap_small_TIMEOUT := 600
 
+# Tile rates of the slot pool: the gap on two cleared opaque layers, judged against 16 cycles,
+# and the gaps of tiles whose store outlasts their rendering, printed with the store's arithmetic
+$(eval $(call top_test,slot_two_layer,1))
+$(eval $(call top_test,slot_store_bound,1))
+top_slot_store_bound_TIMEOUT := 600
+
 # Tile loads against the stores around them: a load read while the buffer's previous tile is
 # stored, loads behind a stalled write path, loads across job boundaries, tile sizes changing in
 # a buffer, and a reset while tiles load
