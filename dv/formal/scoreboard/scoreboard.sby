@@ -37,7 +37,7 @@ cover: smtbmc yices
 [script]
 order_tables: read_slang -DSYNTHESIS dm_tbr_pkg.sv dm_scoreboard_order.sv fv_scoreboard_order_check.sv fv_scoreboard_order.sv --top fv_scoreboard_order -G TAGS=4
 free_list: read_slang -DSYNTHESIS dm_scoreboard_freelist.sv fv_freelist_check.sv fv_scoreboard_freelist.sv --top fv_scoreboard_freelist
-whole: read_slang -DSYNTHESIS --ignore-initial dm_tbr_pkg.sv dm_model_regfile.sv fakeregfile_32x46.sv dm_fifo.sv dm_ram_1r1w.sv dm_rr_arb.sv dm_scoreboard_freelist.sv dm_scoreboard_order.sv dm_scoreboard.sv fv_scoreboard_check.sv fv_scoreboard.sv --top fv_scoreboard
+whole: read_slang -DSYNTHESIS --ignore-initial dm_tbr_pkg.sv dm_model_regfile.sv fakeregfile_32x46.sv dm_fifo.sv dm_span_read.sv dm_ram_1r1w.sv dm_rr_arb.sv dm_scoreboard_freelist.sv dm_scoreboard_order.sv dm_scoreboard.sv fv_scoreboard_check.sv fv_scoreboard.sv --top fv_scoreboard
 prep -auto-top
 async2sync
 memory_map -formal
@@ -59,6 +59,7 @@ rtl/common/dm_assert.svh
 rtl/common/macro_models/dm_model_regfile.sv
 rtl/common/macro_models/fakeregfile_32x46.sv
 rtl/common/dm_fifo.sv
+rtl/common/dm_span_read.sv
 rtl/common/dm_ram_1r1w.sv
 rtl/common/dm_rr_arb.sv
 rtl/back/dm_scoreboard_freelist.sv
