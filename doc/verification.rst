@@ -624,10 +624,24 @@ The cover points of the RTL are these.
      - A load or store of a pass's first job held back by an entry of the job before
    * - ``dm_resolve_order.c_full``
      - The order table full, so no command is taken
+   * - ``dm_tile_sched.c_render_one_slot``
+     - A render handed a slot in a layout of one slot a buffer (``tile_sched``)
+   * - ``dm_tile_sched.c_render_two_slots``
+     - A render handed a slot in a layout of two slots a buffer (``tile_sched``)
+   * - ``dm_tile_sched.c_render_four_slots``
+     - A render handed a slot in a layout of four slots a buffer (``tile_sched``)
+   * - ``dm_tile_sched.c_layout_change``
+     - A render handed a slot in another layout than the previous render's (``tile_sched``)
    * - ``dm_raster.c_prim_fifo_deep``
      - More than eight primitives queued in the rasterizer
    * - ``dm_depth.c_group_with_beat``
      - A rasterized group and a retired beat admitted in one clock
+   * - ``dm_tbr.c_group_block_wait``
+     - A group held at the depth unit's input because its block of the buffer is not ready for
+       its tile (``top_handoff``)
+   * - ``dm_tbr.c_buffer_two_tiles``
+     - A tile reported loaded while another slot of its buffer holds a loaded tile whose marker
+       has not reached the scoreboard (``top_load_gap_small``)
    * - ``dm_regs.c_slverr``
      - An APB access answered with an error
    * - ``dm_regs.c_w1c_with_set``

@@ -934,4 +934,31 @@ module dm_tbr
   `DM_ASSERT_NEVER(a_mark_busy_block, clear_mark_valid
                    && (block_busy[clear_mark_slot[0]] & clear_mark_blocks) != '0)
 
+  `DM_COVER(c_group_block_wait, raster_valid && !raster_block_ready && !raster_group.tile_last)
+
+`ifndef SYNTHESIS
+  // A slot counts from its load report until its marker reaches the scoreboard
+  logic [NUM_TILE_SLOTS-1:0] slot_rendering_q;
+  logic buffer_pair;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) slot_rendering_q <= '0;
+    else slot_rendering_q <= tile_loaded | (slot_rendering_q & ~tile_issued);
+  end
+
+  always_comb begin
+    buffer_pair = 1'b0;
+    for (int unsigned s = 0; s < NUM_TILE_SLOTS; s++) begin
+      for (int unsigned other = 0; other < NUM_TILE_SLOTS; other++) begin
+        if ((other != s) && (other % NUM_TILE_BUFFERS == s % NUM_TILE_BUFFERS)
+            && tile_loaded[s] && slot_rendering_q[other]) begin
+          buffer_pair = 1'b1;
+        end
+      end
+    end
+  end
+
+  `DM_COVER(c_buffer_two_tiles, buffer_pair)
+`endif
+
 endmodule

@@ -4,7 +4,9 @@
 // Each group that passes the block gate into the depth unit touches one depth word and up to
 // eight colour words per quad. We record the slot that last touched every word, and a group of
 // another slot may touch it only once that slot's tile has been freed. A hand-out forgets the
-// words its slot's previous tile touched, so that a later layout can reuse them.
+// words its slot's previous tile touched, so that a later layout can reuse them. Only the
+// group's slot, block, quads and layer fields are read.
+/* verilator lint_off UNUSEDSIGNAL */
 module dm_slot_words_sva
   import dm_tbr_pkg::*;
 (
@@ -99,6 +101,7 @@ module dm_slot_words_sva
   `DM_ASSERT_NEVER(a_slot_words_disjoint, clash_q)
 
 endmodule
+/* verilator lint_on UNUSEDSIGNAL */
 
 bind dm_tbr dm_slot_words_sva u_dm_slot_words_sva (
     .clk_i        (clk_i),

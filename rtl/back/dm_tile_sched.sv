@@ -734,4 +734,24 @@ module dm_tile_sched
   `DM_ASSERT_IMPL(a_slot_range, b_emit && b_nonempty, b_slot <= last_slot(b_info.layout))
   `DM_ASSERT_IMPL(a_empty_slot, tile_valid_o && (tile_o.entry_count == '0), tile_o.slot == '0)
 
+`ifndef SYNTHESIS
+  // Slot hand-outs
+  logic b_render;
+  logic rendered_q;
+
+  assign b_render = b_emit && b_nonempty;
+
+  // The layout register holds its reset value until the first render, so a change of layout is
+  // counted only after one
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rendered_q <= 1'b0;
+    else if (b_render) rendered_q <= 1'b1;
+  end
+
+  `DM_COVER(c_render_one_slot, b_render && (slot_bits(b_info.layout) == 2'd0))
+  `DM_COVER(c_render_two_slots, b_render && (slot_bits(b_info.layout) == 2'd1))
+  `DM_COVER(c_render_four_slots, b_render && (slot_bits(b_info.layout) == 2'd2))
+  `DM_COVER(c_layout_change, b_render && rendered_q && (b_info.layout != last_layout_q))
+`endif
+
 endmodule
