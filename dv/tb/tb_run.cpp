@@ -865,13 +865,23 @@ void ResolveTraffic::add_pass(unsigned n, const dm::PassState& pass,
   for (const uint16_t id : draw_ids) pass_of_draw_[id] = n;
   uint32_t tile_w = 32, tile_h = 32;
   tile_extent(pass.tile_size, &tile_w, &tile_h);
+  // A 4x pass also loads and stores its multisample surfaces, four samples a pixel and rows
+  // four pitches apart
   for (const dm::TargetConfig& target : pass.target) {
     if (!target.enable) continue;
     const uint32_t bytes = target.format == dm::FMT_RGBA16F ? 8 : 4;
     surfaces_.push_back({n, target.base, target.pitch, bytes, pass.height, tile_w, tile_h});
+    if (pass.msaa4) {
+      surfaces_.push_back(
+          {n, target.ms_base, 4 * target.pitch, 4 * bytes, pass.height, tile_w, tile_h});
+    }
   }
   if (pass.depth.enable) {
     surfaces_.push_back({n, pass.depth.base, pass.depth.pitch, 4, pass.height, tile_w, tile_h});
+    if (pass.msaa4) {
+      surfaces_.push_back(
+          {n, pass.depth.ms_base, 4 * pass.depth.pitch, 16, pass.height, tile_w, tile_h});
+    }
   }
 }
 

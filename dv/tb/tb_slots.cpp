@@ -610,7 +610,9 @@ TestScene small_tile_frame(Random& random, const char* name) {
 // the ports, then a full frame of 16x16 tiles against the model
 void test_slot_reset(Context& c) {
   Random random(c.random.next());
-  // Long memory latency keeps many tiles' loads and stores open at once
+  // Long memory latency keeps more tiles open at once than the two buffers hold. It slows the
+  // loads as much as it delays the write responses, so that seven is about the most a 16x16
+  // frame that loads keeps open while groups are at the shader.
   c.config.axi.latency = 600;
   Env env(c.argc, c.argv, c.config);
   for (unsigned round = 0; round < 2; round++) {
@@ -629,7 +631,7 @@ void test_slot_reset(Context& c) {
     interrupted->start();
     traffic->attach();
 
-    const size_t wanted = 8 + random.below(4);
+    const size_t wanted = 6 + random.below(2);
     const uint64_t groups = 200 + random.below(400);
     env.wait_until(
         [&] {
