@@ -1,16 +1,18 @@
 // Resolve: tile loads and fast clears before rendering, block-pair stores after it, and the
 // clear stores and streamed resolves of empty tiles.
 //
-// Commands pass a load stage, which walks the tile's load while the previous tile of its buffer
-// still renders, a prepare stage, which hands the tile its buffer once the buffer is free, clears
-// it and reports the tile loaded, and then the store stage, which waits for the tile's last
-// group and stores each pair of blocks once both have drained. A tile of the stored tile's size
-// takes its buffer while the previous tile's store still reads it: its clear marks each block
-// once the store has read the block out, its load lands there after that, and the rasterizer
-// holds the groups of blocks that are not ready. Loads and stores of a job that continues a pass
-// wait only for the earlier job's stores of their own tile, and those of a job that starts a pass
-// for every store of the earlier jobs. The order table keeps each command until its writes are
-// acknowledged and reports a job stored as the job's last command leaves it.
+// Commands pass a load stage, which walks the tile's load while the previous tile of its slot
+// still renders, a prepare stage, which hands the tile its slot once the slot is free, clears it
+// and reports the tile loaded, and then the store stage, which waits for the tile's last group
+// and stores each pair of blocks once both have drained. A tile of the stored tile's slot layout
+// takes its slot while the previous tile's store still reads it: its clear marks each block once
+// the store has read the block out, its load lands there after that, and the rasterizer holds
+// the groups of blocks that are not ready. A tile of another layout waits until its buffer is
+// read out and every slot of it free, and is then cleared whole. Loads and stores of a job that
+// continues a pass wait only for the earlier job's stores of their own tile, and those of a job
+// that starts a pass for every store of the earlier jobs. The order table keeps each command
+// until its writes are acknowledged and reports a job stored as the job's last command leaves
+// it.
 
 `include "dm_assert.svh"
 
@@ -27,8 +29,8 @@ module dm_resolve
     input  tile_cmd_t                                                 tcmd_i,
     input  job_t      [                 1:0]                          job_table_i,
     input  logic      [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_busy_i,
-    input  logic      [NUM_TILE_BUFFERS-1:0]                          tile_issued_i,
-    output logic      [NUM_TILE_BUFFERS-1:0]                          tile_issued_clear_o,
+    input  logic      [  NUM_TILE_SLOTS-1:0]                          tile_issued_i,
+    output logic      [  NUM_TILE_SLOTS-1:0]                          tile_issued_clear_o,
 
     // Tile buffer side ports
     output logic       [TB_BANKS-1:0]                crd_valid_o,
@@ -47,12 +49,12 @@ module dm_resolve
     output tb_wr_req_t [TB_BANKS-1:0]                dwr_o,
 
     // Fast clear
-    output logic                      clear_set_valid_o,
-    output logic                      clear_set_buffer_o,
-    output logic      [MAX_TARGETS:0] clear_set_mask_o,
-    output tb_clear_t                 clear_set_o,
+    output logic                                clear_set_valid_o,
+    output logic      [             SLOT_W-1:0] clear_set_slot_o,
+    output logic      [          MAX_TARGETS:0] clear_set_mask_o,
+    output tb_clear_t                           clear_set_o,
     output logic                                clear_mark_valid_o,
-    output logic                                clear_mark_buffer_o,
+    output logic      [             SLOT_W-1:0] clear_mark_slot_o,
     output logic      [BLOCKS_PER_TILE_MAX-1:0] clear_mark_blocks_o,
 
     // Memory client 3 (loads) and 4 (stores)
@@ -68,16 +70,21 @@ module dm_resolve
     input  mem_wr_rsp_t wr_rsp_i,
 
     // Tile and job events
-    output logic [NUM_TILE_BUFFERS-1:0] tile_loaded_o,
+    output logic [  NUM_TILE_SLOTS-1:0]                          tile_loaded_o,
     output logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_ready_o,
-    output logic [NUM_TILE_BUFFERS-1:0] buffer_free_o,
-    output logic                        job_stored_o,
-    output logic                        job_stored_slot_o,
-    output logic                        busy_o
+    output logic [  NUM_TILE_SLOTS-1:0]                          slot_free_o,
+    output logic                                                 job_stored_o,
+    output logic                                                 job_stored_slot_o,
+    output logic                                                 busy_o
 );
 
+  // Queues: two commands on entry, four walked ahead of their slot's hand-over, and in front of
+  // the store one per tile slot, one for the tile whose slot was freed while its last pairs are
+  // still walked, and one empty tile between them
   localparam int unsigned SeqW = 2;
+  localparam int unsigned CmdDepth = 2;
   localparam int unsigned PrepDepth = 4;
+  localparam int unsigned StoreDepth = NUM_TILE_SLOTS + 2;
 
   logic front_valid;
   logic front_pop;
@@ -87,12 +94,12 @@ module dm_resolve
 
   // Fill level is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0] cmd_count;
+  logic [$clog2(CmdDepth+1)-1:0] cmd_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   dm_fifo #(
       .T    (tile_cmd_t),
-      .DEPTH(2)
+      .DEPTH(CmdDepth)
   ) u_cmd_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -109,9 +116,12 @@ module dm_resolve
   assign tcmd_ready_o = cmd_room && order_room;
 
   // Load stage. A tile's walk starts once the walk before it has ended, the previous tile of its
-  // buffer has been handed the buffer and the order table holds no store it must follow. Every
-  // render takes the next generation bit of its buffer, so that the lines of the tile walked
-  // ahead are told apart from those of the tile that owns the buffer.
+  // slot has been handed the slot and the order table holds no store it must follow. Every
+  // render takes the next generation bit of its slot, so that the lines of the tile walked ahead
+  // are told apart from those of the tile that owns the slot. A render whose slot layout differs
+  // from the last one of its buffer waits here until the buffer is read out, its slots are free
+  // and no load of it is left, because the blocks of its slot overlap those of the old slots and
+  // the load's per-block counts must not mix the two.
   logic [SeqW-1:0] front_seq_q;
   logic front_wait;
   pass_state_t front_pass;
@@ -119,24 +129,50 @@ module dm_resolve
   logic front_loads;
   logic front_go;
   logic prep_room;
-  logic [NUM_TILE_BUFFERS-1:0] waiting_q;
-  logic [NUM_TILE_BUFFERS-1:0] front_gen_q;
-  logic [NUM_TILE_BUFFERS-1:0] owner_gen_q;
+  logic [SLOT_W-1:0] front_slot;
+  logic front_buffer;
+  slot_layout_t front_layout;
+  logic front_change;
+  slot_layout_t [NUM_TILE_BUFFERS-1:0] front_layout_q;
+  logic [NUM_TILE_BUFFERS-1:0] buffer_idle;
+  logic [NUM_TILE_SLOTS-1:0] waiting_q;
+  logic [NUM_TILE_SLOTS-1:0] front_gen_q;
+  logic [NUM_TILE_SLOTS-1:0] owner_gen_q;
   logic walk_start_q;
   tile_cmd_t walk_cmd_q;
   logic walk_gen_q;
   pass_state_t walk_pass;
   logic load_walked;
+  logic [NUM_TILE_BUFFERS-1:0] load_busy;
   logic prep_go;
   logic prep_valid;
   logic prep_pop;
   tile_cmd_t prep_cmd;
+  logic [NUM_TILE_SLOTS-1:0] free_q;
+  logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] held;
+  logic [NUM_TILE_SLOTS-1:0][BLOCKS_PER_TILE_MAX-1:0] want_q;
 
-  assign front_pass = job_table_i[front.tile.job_slot].pass;
+  assign front_pass   = job_table_i[front.tile.job_slot].pass;
   assign front_render = (front.kind == TCMD_RENDER);
-  assign front_loads = front_render && (load_slots(front, front_pass) != '0);
+  assign front_loads  = front_render && (load_slots(front, front_pass) != '0);
+  assign front_slot   = front.tile.slot;
+  assign front_buffer = front_slot[0];
+  assign front_layout = tile_layout(front.tile);
+  assign front_change = (front_layout != front_layout_q[front_buffer]);
+
+  for (genvar b = 0; b < NUM_TILE_BUFFERS; b++) begin : gen_buffer_idle
+    logic [NUM_TILE_SLOTS-1:0] own_slots;
+    logic [NUM_TILE_SLOTS-1:0] slots_wanting;
+    for (genvar s = 0; s < NUM_TILE_SLOTS; s++) begin : gen_slot
+      assign own_slots[s] = (s % NUM_TILE_BUFFERS == b);
+      assign slots_wanting[s] = (want_q[s] != '0);
+    end
+    assign buffer_idle[b] = ((waiting_q | ~free_q | slots_wanting) & own_slots) == '0
+        && held[b] == '0 && !load_busy[b];
+  end
+
   assign front_go = front_valid && prep_room
-      && (!front_render || !waiting_q[front.tile.buffer])
+      && (!front_render || (!waiting_q[front_slot] && (!front_change || buffer_idle[front_buffer])))
       && (!front_loads || (load_walked && !walk_start_q && !front_wait));
   assign front_pop = front_go;
 
@@ -145,20 +181,22 @@ module dm_resolve
       front_seq_q <= '0;
       waiting_q <= '0;
       front_gen_q <= '0;
+      front_layout_q <= '0;
       walk_start_q <= 1'b0;
       walk_gen_q <= 1'b0;
     end else begin
       walk_start_q <= front_go && front_loads;
       if (front_go && front.tile.last_of_job) front_seq_q <= front_seq_q + 1'b1;
-      for (int unsigned b = 0; b < NUM_TILE_BUFFERS; b++) begin
-        if (front_go && front_render && front.tile.buffer == 1'(b)) begin
-          waiting_q[b] <= 1'b1;
-          front_gen_q[b] <= !front_gen_q[b];
-        end else if (prep_go && prep_cmd.tile.buffer == 1'(b)) begin
-          waiting_q[b] <= 1'b0;
+      for (int unsigned s = 0; s < NUM_TILE_SLOTS; s++) begin
+        if (front_go && front_render && front_slot == SLOT_W'(s)) begin
+          waiting_q[s]   <= 1'b1;
+          front_gen_q[s] <= !front_gen_q[s];
+        end else if (prep_go && prep_cmd.tile.slot == SLOT_W'(s)) begin
+          waiting_q[s] <= 1'b0;
         end
       end
-      if (front_go && front_loads) walk_gen_q <= front_gen_q[front.tile.buffer];
+      if (front_go && front_render) front_layout_q[front_buffer] <= front_layout;
+      if (front_go && front_loads) walk_gen_q <= front_gen_q[front_slot];
     end
   end
 
@@ -168,7 +206,7 @@ module dm_resolve
 
   assign walk_pass = job_table_i[walk_cmd_q.tile.job_slot].pass;
 
-  // Commands wait here, their loads under way, until their buffer is free
+  // Commands wait here, their loads under way, until their slot is free
 
   // Fill level is not needed
   /* verilator lint_off UNUSEDSIGNAL */
@@ -204,50 +242,52 @@ module dm_resolve
   logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] load_owed;
   logic store_queue_ready;
   logic store_queue_push;
-  logic [NUM_TILE_BUFFERS-1:0] free_q;
+  logic [SLOT_W-1:0] cmd_slot;
+  logic cmd_buffer;
+  slot_layout_t cmd_layout;
+  logic [BLOCKS_PER_TILE_MAX-1:0] cmd_blocks;
+  logic [BLOCKS_PER_TILE_MAX-1:0] cmd_held;
+  logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_gen_q;
 
   assign cmd = prep_cmd;
   assign cmd_pass = job_table_i[cmd.tile.job_slot].pass;
+  assign cmd_slot = cmd.tile.slot;
+  assign cmd_buffer = cmd_slot[0];
+  assign cmd_layout = tile_layout(cmd.tile);
+  assign cmd_blocks = slot_blocks(cmd_layout, cmd_slot);
+  assign cmd_held = held[cmd_buffer] & cmd_blocks;
 
-  // Blocks of the buffer that the previous tile's store has not read out yet. A tile whose size
-  // differs, and so puts its blocks in other words, waits until there are none.
-  logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] held;
-  tile_size_e [NUM_TILE_BUFFERS-1:0] held_size;
-  logic [BLOCKS_PER_TILE_MAX-1:0] cmd_blocks;
-  logic [BLOCKS_PER_TILE_MAX-1:0] cmd_held;
-
-  always_comb begin
-    unique case (cmd.tile.tile_size)
-      TILE_32X32: cmd_blocks = BLOCKS_PER_TILE_MAX'(16'hFFFF);
-      TILE_32X16: cmd_blocks = BLOCKS_PER_TILE_MAX'(16'h00FF);
-      default:    cmd_blocks = BLOCKS_PER_TILE_MAX'(16'h000F);
-    endcase
-  end
-
-  // A render is handed its buffer once the buffer has been freed since its previous tile. The
-  // free flag is registered, which costs a clock only on a path that the tile in the other
-  // buffer covers.
-  assign cmd_held = held[cmd.tile.buffer];
+  // A render is handed its slot once the slot has been freed since its previous tile. The free
+  // flag is registered, which costs a clock only on a path that the tiles in the other slots
+  // cover. In the layout of the buffer's last hand-out, the slot's blocks are those of its
+  // previous tile, and the blocks still held are cleared as the store releases them. A render of
+  // another layout has waited in the load stage until its buffer was read out and free, so it
+  // is cleared whole.
   assign prep_go = (prep_q == PREP_IDLE) && prep_valid && (cmd.kind == TCMD_RENDER)
-      && free_q[cmd.tile.buffer]
-      && (cmd_held == '0 || held_size[cmd.tile.buffer] == cmd.tile.tile_size);
+      && free_q[cmd_slot];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prep_q <= PREP_IDLE;
       free_q <= '1;
       owner_gen_q <= '1;
+      block_gen_q <= '1;
       clear_set_valid_o <= 1'b0;
       tile_loaded_o <= '0;
     end else begin
       clear_set_valid_o <= 1'b0;
       tile_loaded_o <= '0;
 
-      for (int unsigned b = 0; b < NUM_TILE_BUFFERS; b++) begin
-        if (prep_go && cmd.tile.buffer == 1'(b)) free_q[b] <= 1'b0;
-        else if (buffer_free_o[b]) free_q[b] <= 1'b1;
+      for (int unsigned s = 0; s < NUM_TILE_SLOTS; s++) begin
+        if (prep_go && cmd_slot == SLOT_W'(s)) free_q[s] <= 1'b0;
+        else if (slot_free_o[s]) free_q[s] <= 1'b1;
       end
-      if (prep_go) owner_gen_q[cmd.tile.buffer] <= !owner_gen_q[cmd.tile.buffer];
+      if (prep_go) begin
+        owner_gen_q[cmd_slot] <= !owner_gen_q[cmd_slot];
+        for (int unsigned k = 0; k < BLOCKS_PER_TILE_MAX; k++) begin
+          if (cmd_blocks[k]) block_gen_q[cmd_buffer][k] <= !owner_gen_q[cmd_slot];
+        end
+      end
 
       unique case (prep_q)
         PREP_IDLE: begin
@@ -259,9 +299,9 @@ module dm_resolve
           end
         end
         // The tile is reported before its command joins the store queue, which may still hold
-        // the store of the buffer's previous tile. Its groups wait block by block for the load.
+        // the store of the slot's previous tile. Its groups wait block by block for the load.
         PREP_LOADED: begin
-          tile_loaded_o[cmd.tile.buffer] <= 1'b1;
+          tile_loaded_o[cmd_slot] <= 1'b1;
           prep_q <= PREP_HAND;
         end
         PREP_HAND: begin
@@ -276,25 +316,25 @@ module dm_resolve
   assign prep_pop = store_queue_push;
 
   // Clear values and the attachments that start cleared. The tile buffer keeps a clear value per
-  // colour slot, the top three bits of a word address, which are {layer[1:0], layer[2]} in tiles
-  // up to 32x16. A 32x32 tile has quad bit 5 in place of layer bit 2, so its slots 2l and 2l + 1
-  // both hold layer l.
+  // colour part, the top three bits of a word address, which are {layer[1:0], bit 5}. Bit 5 is
+  // layer bit 2 only in a deep layout. Elsewhere it is a quad or slot bit or zero, so parts 2l
+  // and 2l + 1 both hold layer l.
   always_ff @(posedge clk_i) begin
     if (prep_go) begin
-      clear_set_buffer_o <= cmd.tile.buffer;
-      clear_set_o.tile_size <= cmd.tile.tile_size;
-      clear_set_o.later_blocks <= cmd_blocks & cmd_held;
+      clear_set_slot_o <= cmd_slot;
+      clear_set_o.layout <= cmd_layout;
+      clear_set_o.later_blocks <= cmd_held;
       for (int unsigned t = 0; t < MAX_TARGETS; t++) begin
-        clear_set_mask_o[t] <= cmd_pass.target[t].enable && !loads_target(cmd, cmd_pass, t);
-        clear_set_o.color[t] <= cmd_pass.target[t].clear_color;
+        clear_set_mask_o[t]   <= cmd_pass.target[t].enable && !loads_target(cmd, cmd_pass, t);
+        clear_set_o.color[t]  <= cmd_pass.target[t].clear_color;
         clear_set_o.format[t] <= cmd_pass.target[t].format;
       end
-      for (int unsigned slot = 0; slot < TB_CLEAR_SLOTS; slot++) begin
+      for (int unsigned part = 0; part < TB_CLEAR_PARTS; part++) begin
         int unsigned layer;
         int unsigned base;
         logic [TARGET_IDX_W-1:0] owner;
-        layer = slot >> 1;
-        if (cmd.tile.tile_size != TILE_32X32) layer = layer | ((slot & 1) << 2);
+        layer = part >> 1;
+        if (cmd_layout.deep) layer = layer | ((part & 1) << 2);
         owner = TARGET_IDX_W'(layer);
         base  = 0;
         if (cmd.tile.msaa4) begin
@@ -305,8 +345,8 @@ module dm_resolve
         end else begin
           base = MAX_TARGETS;
         end
-        clear_set_o.slot_used[slot] <= (layer < base);
-        clear_set_o.slot_target[slot] <= owner;
+        clear_set_o.part_used[part]   <= (layer < base);
+        clear_set_o.part_target[part] <= owner;
       end
       clear_set_mask_o[MAX_TARGETS] <= !loads_depth(cmd, cmd_pass);
       clear_set_o.depth <= cmd_pass.depth.clear_depth;
@@ -315,29 +355,41 @@ module dm_resolve
   end
 
   // Blocks still held when their tile was cleared are marked once the store releases them, one
-  // buffer per clock and never in the clock of a clear
-  logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] want_q;
-  logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] markable;
-  logic mark_buffer;
+  // slot per clock and never in the clock of a clear
+  logic [NUM_TILE_SLOTS-1:0][BLOCKS_PER_TILE_MAX-1:0] markable;
+  logic mark_any;
+  logic [SLOT_W-1:0] mark_slot;
 
-  assign markable = want_q & ~held;
-  assign mark_buffer = (markable[0] == '0);
+  for (genvar s = 0; s < NUM_TILE_SLOTS; s++) begin : gen_markable
+    assign markable[s] = want_q[s] & ~held[s%NUM_TILE_BUFFERS];
+  end
+
+  always_comb begin
+    mark_any  = 1'b0;
+    mark_slot = '0;
+    for (int signed s = NUM_TILE_SLOTS - 1; s >= 0; s--) begin
+      if (markable[s] != '0) begin
+        mark_any  = 1'b1;
+        mark_slot = SLOT_W'(s);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       want_q <= '0;
       clear_mark_valid_o <= 1'b0;
-      clear_mark_buffer_o <= 1'b0;
+      clear_mark_slot_o <= '0;
       clear_mark_blocks_o <= '0;
     end else begin
       clear_mark_valid_o <= 1'b0;
       if (prep_go) begin
-        want_q[cmd.tile.buffer] <= cmd_blocks & cmd_held;
-      end else if (markable[mark_buffer] != '0) begin
-        clear_mark_valid_o <= 1'b1;
-        clear_mark_buffer_o <= mark_buffer;
-        clear_mark_blocks_o <= markable[mark_buffer];
-        want_q[mark_buffer] <= want_q[mark_buffer] & ~markable[mark_buffer];
+        want_q[cmd_slot] <= cmd_held;
+      end else if (mark_any) begin
+        clear_mark_valid_o  <= 1'b1;
+        clear_mark_slot_o   <= mark_slot;
+        clear_mark_blocks_o <= markable[mark_slot];
+        want_q[mark_slot]   <= want_q[mark_slot] & ~markable[mark_slot];
       end
     end
   end
@@ -345,11 +397,20 @@ module dm_resolve
   // A block is prepared once it is read out and marked, and ready for the rasterizer once its
   // load has landed as well
   logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] prepared;
+  logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] wanted;
+  logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] marking;
+
+  always_comb begin
+    wanted  = '0;
+    marking = '0;
+    for (int unsigned s = 0; s < NUM_TILE_SLOTS; s++) begin
+      wanted[s%NUM_TILE_BUFFERS] = wanted[s%NUM_TILE_BUFFERS] | want_q[s];
+    end
+    if (clear_mark_valid_o) marking[clear_mark_slot_o[0]] = clear_mark_blocks_o;
+  end
 
   for (genvar b = 0; b < NUM_TILE_BUFFERS; b++) begin : gen_block_ready
-    assign prepared[b] = ~(held[b] | want_q[b]
-        | ({BLOCKS_PER_TILE_MAX{clear_mark_valid_o && clear_mark_buffer_o == 1'(b)}}
-           & clear_mark_blocks_o));
+    assign prepared[b] = ~(held[b] | wanted[b] | marking[b]);
     assign block_ready_o[b] = prepared[b] & ~load_owed[b];
   end
 
@@ -370,7 +431,9 @@ module dm_resolve
       .walked_o      (load_walked),
       .idle_o        (load_idle),
       .owner_gen_i   (owner_gen_q),
+      .block_gen_i   (block_gen_q),
       .prepared_i    (prepared),
+      .loading_o     (load_busy),
       .owed_o        (load_owed),
       .cwr_valid_o   (cwr_valid_o),
       .cwr_gnt_i     (cwr_gnt_i),
@@ -395,7 +458,6 @@ module dm_resolve
   logic store_line_ready;
   line_t store_line;
   logic store_lines_busy;
-  pass_state_t store_pass;
   logic reader_idle;
   logic line_done;
   logic writes_done;
@@ -406,7 +468,8 @@ module dm_resolve
   logic store_done;
 
   dm_resolve_store #(
-      .SEQ_W(SeqW)
+      .SEQ_W(SeqW),
+      .DEPTH(StoreDepth)
   ) u_store (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -418,7 +481,7 @@ module dm_resolve
       .tile_issued_i      (tile_issued_i),
       .block_ready_i      (block_ready_o),
       .tile_issued_clear_o(tile_issued_clear_o),
-      .buffer_free_o      (buffer_free_o),
+      .slot_free_o        (slot_free_o),
       .head_key_o         (store_head_key),
       .head_slot_o        (store_head_slot),
       .head_seq_o         (store_head_seq),
@@ -428,11 +491,9 @@ module dm_resolve
       .line_ready_i       (store_line_ready),
       .line_o             (store_line),
       .lines_busy_o       (store_lines_busy),
-      .pass_o             (store_pass),
       .reader_idle_i      (reader_idle),
       .line_done_i        (line_done),
       .held_o             (held),
-      .held_size_o        (held_size),
       .busy_o             (store_busy)
   );
 
@@ -457,7 +518,6 @@ module dm_resolve
       .line_ready_o         (store_line_ready),
       .line_i               (store_line),
       .lines_busy_i         (store_lines_busy),
-      .pass_i               (store_pass),
       .crd_valid_o          (crd_valid_o),
       .crd_gnt_i            (crd_gnt_i),
       .crd_o                (crd_o),
@@ -494,7 +554,6 @@ module dm_resolve
       .rst_ni        (rst_ni),
       .push_i        (stream_push),
       .line_i        (store_line),
-      .pass_i        (store_pass),
       .room_o        (stream_room),
       .idle_o        (stream_idle),
       .read_free_i   (stream_free),
@@ -568,14 +627,16 @@ module dm_resolve
 
   // Checks
   `DM_ASSERT_NEVER(a_clear_and_mark, clear_set_valid_o && clear_mark_valid_o)
-  `DM_ASSERT_NEVER(a_clear_over_marks, prep_go && (want_q[cmd.tile.buffer] != '0
-                   || (clear_mark_valid_o && clear_mark_buffer_o == cmd.tile.buffer)))
-  for (genvar b = 0; b < NUM_TILE_BUFFERS; b++) begin : gen_free_checks
-    `DM_ASSERT_IMPL(a_free_marked, buffer_free_o[b], want_q[b] == '0)
-  end
-  for (genvar b = 0; b < NUM_TILE_BUFFERS; b++) begin : gen_hand_checks
-    `DM_ASSERT_NEVER(a_free_while_free, buffer_free_o[b] && free_q[b])
-    `DM_ASSERT_IMPL(a_hand_waiting, prep_go && cmd.tile.buffer == 1'(b), waiting_q[b])
+  `DM_ASSERT_NEVER(a_clear_over_wants, prep_go && want_q[cmd_slot] != '0)
+  `DM_ASSERT_NEVER(a_clear_over_mark,
+                   prep_go && clear_mark_valid_o && clear_mark_slot_o == cmd_slot)
+  `DM_ASSERT_IMPL(a_slot_in_layout, prep_go, cmd_slot <= last_slot(cmd_layout))
+  for (genvar s = 0; s < NUM_TILE_SLOTS; s++) begin : gen_slot_checks
+    `DM_ASSERT_IMPL(a_free_marked, slot_free_o[s], want_q[s] == '0)
+    `DM_ASSERT_NEVER(a_free_while_free, slot_free_o[s] && free_q[s])
+    `DM_ASSERT_IMPL(a_hand_waiting, prep_go && cmd_slot == SLOT_W'(s), waiting_q[s])
+    `DM_ASSERT_IMPL(a_want_apart, prep_go && cmd_slot != SLOT_W'(s) && cmd_buffer == 1'(s % 2),
+                    (want_q[s] & cmd_blocks) == '0)
   end
   `DM_ASSERT_KNOWN(a_ctrl_known, {tcmd_valid_i, rd_rsp_valid_i, wr_rsp_valid_i})
   `DM_ASSERT_NEVER(a_one_push, line_done
@@ -584,6 +645,29 @@ module dm_resolve
   `DM_ASSERT_NEVER(
       a_layers_fit_tile,
       prep_q == PREP_IDLE && prep_valid && cmd.kind == TCMD_RENDER && cmd.tile.msaa4 && layers_used(
-      cmd_pass) > ((cmd.tile.tile_size == TILE_32X32) ? 4 : TB_CLEAR_SLOTS))
+      cmd_pass) > ((cmd.tile.tile_size == TILE_32X32) ? 4 : TB_CLEAR_PARTS))
+
+`ifndef SYNTHESIS
+  // A render of another layout than its buffer's last hand-out finds the buffer read out and
+  // every slot of it free
+  slot_layout_t [NUM_TILE_BUFFERS-1:0] hand_layout_q;
+  logic [NUM_TILE_BUFFERS-1:0] buffer_free;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) hand_layout_q <= '0;
+    else if (prep_go) hand_layout_q[cmd_buffer] <= cmd_layout;
+  end
+
+  for (genvar b = 0; b < NUM_TILE_BUFFERS; b++) begin : gen_buffer_free
+    logic [NUM_TILE_SLOTS-1:0] own_slots;
+    for (genvar s = 0; s < NUM_TILE_SLOTS; s++) begin : gen_slot
+      assign own_slots[s] = (s % NUM_TILE_BUFFERS == b);
+    end
+    assign buffer_free[b] = ((~free_q & own_slots) == '0) && held[b] == '0;
+  end
+
+  `DM_ASSERT_IMPL(a_change_read_out, prep_go && cmd_layout != hand_layout_q[cmd_buffer],
+                  buffer_free[cmd_buffer] && cmd_held == '0)
+`endif
 
 endmodule

@@ -60,7 +60,7 @@ module dm_resolve_lines
   tile_t tile_q;
   pass_state_t pass_q;
 
-  logic [SLOT_W-1:0] slot_q;
+  logic [ATTACH_W-1:0] slot_q;
   logic [PIX_W-1:0] row_q;
   logic [PIX_W-1:0] column_q;
   logic [PIX_W-1:0] line_x_q;
@@ -122,6 +122,7 @@ module dm_resolve_lines
   // Registered surface of the current slot
   surface_e surface_q;
   logic half_q;
+  logic rgb10_q;
   logic [TARGET_IDX_W-1:0] target_q;
   logic [TARGET_IDX_W+1:0] layer_base_q;
   logic [LogW-1:0] pixel_log_q;
@@ -142,6 +143,7 @@ module dm_resolve_lines
     if (walk_q == WALK_SETUP) begin
       surface_q <= slot_surface;
       half_q <= slot_half;
+      rgb10_q <= !slot_half && (pass_q.target[slot_target].format == FMT_RGB10A2);
       target_q <= slot_target;
       layer_base_q <= slot_layer_base;
       pixel_log_q <= LogW'(pixel_shift(slot_surface, slot_half));
@@ -155,12 +157,12 @@ module dm_resolve_lines
 
   // Slots after the current one
   logic slot_done;
-  logic last_slot;
+  logic last_attach;
   logic [SLOTS-1:0] later_slots;
 
   assign slot_done = last_row_q && last_column_q;
   assign later_slots = slots_q & ~((SLOTS'(2) << slot_q) - 1);
-  assign last_slot = (later_slots == '0);
+  assign last_attach = (later_slots == '0);
 
   // Line descriptor
   line_t line;
@@ -175,9 +177,10 @@ module dm_resolve_lines
     line.surface = surface_q;
     line.target = target_q;
     line.half = half_q;
+    line.rgb10 = rgb10_q;
     line.layer_base = layer_base_q;
-    line.buffer = tile_q.buffer;
-    line.tile_size = tile_q.tile_size;
+    line.slot = tile_q.slot;
+    line.layout = tile_layout(tile_q);
     line.tile_x = PIX_W'(32'(tile_q.tx) * tile_width(tile_q.tile_size));
     line.tile_y = PIX_W'(32'(tile_q.ty) * tile_height(tile_q.tile_size));
     line.x = line_x_q;
@@ -193,7 +196,7 @@ module dm_resolve_lines
     for (int unsigned b = 0; b < LINE_BYTES; b++) begin
       line.strobe[b] = (32'(line_x_q) + (b >> pixel_log_q)) < 32'(pass_q.width);
     end
-    line.last = slot_done && last_slot;
+    line.last = slot_done && last_attach;
   end
 
   // Lines leave through a skid buffer, and a walk may start while its predecessor's last lines
@@ -220,21 +223,21 @@ module dm_resolve_lines
   assign step = walking && (!in_area_q || skid_ready);
   assign emit_o = walking && in_area_q && skid_ready;
   assign emit_line_o = line;
-  assign last_step_o = step && slot_done && last_slot;
+  assign last_step_o = step && slot_done && last_attach;
   assign busy_o = (walk_q != WALK_IDLE);
 
   // Walk. The flags of the next position are registered with it, and so is the row step it
   // takes, so the row address update is one add of registered operands.
-  logic [SLOT_W-1:0] next_slot;
+  logic [ATTACH_W-1:0] next_attach;
   logic down;
   logic back_up;
   logic [PIX_W-1:0] next_row;
   logic [PIX_W-1:0] next_column;
 
   always_comb begin
-    next_slot = slot_q;
+    next_attach = slot_q;
     for (int signed s = SLOTS - 1; s >= 0; s--) begin
-      if (later_slots[s]) next_slot = SLOT_W'(s);
+      if (later_slots[s]) next_attach = ATTACH_W'(s);
     end
   end
 
@@ -273,11 +276,11 @@ module dm_resolve_lines
   assign next_moves = row_moves(next_row[0], 32'(next_row) + 1 >= 32'(height_q),
                                 32'(next_column) + 32'(line_pixels_q) >= 32'(width_q));
 
-  function automatic logic [SLOT_W-1:0] first_slot(logic [SLOTS-1:0] slots);
-    logic [SLOT_W-1:0] first;
+  function automatic logic [ATTACH_W-1:0] first_slot(logic [SLOTS-1:0] slots);
+    logic [ATTACH_W-1:0] first;
     first = '0;
     for (int signed s = SLOTS - 1; s >= 0; s--) begin
-      if (slots[s]) first = SLOT_W'(s);
+      if (slots[s]) first = ATTACH_W'(s);
     end
     return first;
   endfunction
@@ -326,10 +329,10 @@ module dm_resolve_lines
             row_move_q <= |next_moves;
             row_down_q <= next_moves[1];
             if (slot_done) begin
-              if (last_slot) begin
+              if (last_attach) begin
                 walk_q <= WALK_IDLE;
               end else begin
-                slot_q <= next_slot;
+                slot_q <= next_attach;
                 walk_q <= WALK_SETUP;
               end
             end
@@ -389,8 +392,8 @@ module dm_resolve_lines
     end
   end
 
-  // Only the position, sample count and buffer of the tile and the surfaces of the pass matter,
-  // and line addresses drop the byte offset
+  // Only the position, sample count, layout and slot of the tile and the surfaces of the pass
+  // matter, and line addresses drop the byte offset
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_fields;
   assign unused_fields = ^{tile_q, pass_q};

@@ -2,10 +2,11 @@
 // are read with tags, land in a line RAM and are scattered into the tile buffer a quad pair per
 // step, colour lines and depth lines by two engines at once through their own write ports. The
 // two rows of a quad are read as a pair of tags, so both are written in the same steps.
-// A load is walked while the previous tile of its buffer still renders. Each line slot is taken
+// A load is walked while the previous tile of its slot still renders. Each line slot is taken
 // at issue and freed at scatter, each engine scatters in issue order, and a line waits until its
-// own tile owns the buffer (the generation bit) and its block pair is prepared. A block is
-// loaded once its row has been walked and none of its lines is left. The read port is shared
+// own tile owns the slot (the generation bit) and its block pair is prepared. A block is
+// loaded once its row has been walked and none of its lines is left. Lines name blocks of the
+// buffer, so the per-block state below serves every slot of a buffer. The read port is shared
 // with the streamed resolves, which take the clocks that loads leave.
 
 `include "dm_assert.svh"
@@ -26,11 +27,13 @@ module dm_resolve_load
     output logic                    walked_o,
     output logic                    idle_o,
 
-    // Generation of the tile that owns each buffer, blocks read out and cleared for it, and
-    // blocks whose load has not landed
-    input  logic [NUM_TILE_BUFFERS-1:0]                          owner_gen_i,
+    // Generation of the tile that owns each slot and each block of a buffer, blocks read out
+    // and cleared for it, and blocks whose load has not landed
+    input  logic [  NUM_TILE_SLOTS-1:0]                          owner_gen_i,
+    input  logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_gen_i,
     input  logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] prepared_i,
     output logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] owed_o,
+    output logic [NUM_TILE_BUFFERS-1:0]                          loading_o,
 
     // Tile buffer write ports
     output logic       [TB_BANKS-1:0] cwr_valid_o,
@@ -76,7 +79,8 @@ module dm_resolve_load
   logic more_q;
   logic [RowW-1:0] next_row_q;
   logic [RowW-1:0] walk_row_q;
-  logic walk_buffer_q;
+  logic [SLOT_W-1:0] walk_slot_q;
+  slot_layout_t walk_layout_q;
   logic walk_gen_q;
   logic [RowW-1:0] start_row;
   logic [RowW-1:0] last_row;
@@ -90,7 +94,8 @@ module dm_resolve_load
       more_q <= 1'b0;
       next_row_q <= '0;
       walk_row_q <= '0;
-      walk_buffer_q <= 1'b0;
+      walk_slot_q <= '0;
+      walk_layout_q <= '0;
       walk_gen_q <= 1'b0;
     end else begin
       if (start_i) begin
@@ -102,7 +107,8 @@ module dm_resolve_load
       end
       if (walk_start) begin
         walk_row_q <= start_row;
-        walk_buffer_q <= tile_i.buffer;
+        walk_slot_q <= tile_i.slot;
+        walk_layout_q <= tile_layout(tile_i);
       end
       if (start_i) walk_gen_q <= gen_i;
     end
@@ -143,7 +149,7 @@ module dm_resolve_load
   typedef struct packed {
     logic [2:0] steps;
     logic depth;
-    logic buffer;
+    logic [SLOT_W-1:0] slot;
     logic [RowW:0] pair;
     logic [1:0] halves;
     logic [LINE_LANES-1:0] owned;
@@ -393,19 +399,24 @@ module dm_resolve_load
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic pair_below(line_t top, line_t below);
     return !top.half && !top.y[0] && below.surface == top.surface && below.target == top.target
-        && below.buffer == top.buffer && below.x == top.x && below.y == top.y + 1'b1;
+        && below.slot == top.slot && below.x == top.x && below.y == top.y + 1'b1;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Block row and block pair of a line. Tiles start on a multiple of their own size, and a line
-  // never crosses a 16-pixel boundary.
+  // Block row of a line in its tile, and its block pair in the buffer. Tiles start on a multiple
+  // of their own size, and a line never crosses a 16-pixel boundary.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [RowW-1:0] line_row(line_t line);
-    return (line.tile_size == TILE_32X32) ? line.y[4:3] : {1'b0, line.y[3]};
+    return (line.layout.tile_size == TILE_32X32) ? line.y[4:3] : {1'b0, line.y[3]};
   endfunction
 
   function automatic logic [RowW:0] line_pair(line_t line);
-    return (line.tile_size == TILE_16X16) ? {1'b0, line_row(line)} : {line_row(line), line.x[4]};
+    logic [RowW:0] pair;
+    logic [BLOCK_IN_TILE_W-1:0] block;
+    pair = (line.layout.tile_size == TILE_16X16) ?
+        {1'b0, line_row(line)} : {line_row(line), line.x[4]};
+    block = slot_block(line.layout, line.slot, {pair, 1'b0});
+    return block[BLOCK_IN_TILE_W-1:1];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -431,7 +442,7 @@ module dm_resolve_load
     map = '0;
     map.steps = 3'(line_steps(line));
     map.depth = (line.surface == SURF_DEPTH) || (line.surface == SURF_DEPTH_SAMPLES);
-    map.buffer = line.buffer;
+    map.slot = line.slot;
     map.pair = line_pair(line);
     map.halves = line_halves(line);
     for (int unsigned l = 0; l < LINE_LANES; l++) begin
@@ -469,6 +480,7 @@ module dm_resolve_load
   logic [Engines-1:0] engine_idle;
   logic [Engines-1:0] line_end;
   logic [Engines-1:0] line_end_merged;
+  logic [Engines-1:0][SLOT_W-1:0] line_end_slot;
   logic [Engines-1:0] line_end_buffer;
   logic [Engines-1:0] line_end_gen;
   logic [Engines-1:0][BLOCKS_PER_TILE_MAX-1:0] line_end_blocks;
@@ -511,13 +523,13 @@ module dm_resolve_load
     logic scatter_step_done;
     logic [LINE_LANES-1:0] scatter_hit;
 
-    // A waiting pair of lines moves on only once its tile owns the buffer, the previous tile's
+    // A waiting pair of lines moves on only once its tile owns the slot, the previous tile's
     // store has read out and the new tile's clear has marked the blocks of both its lines
-    assign ahead_owner = owner_gen_i[ahead_line_q[0].buffer] == ahead_entry_q[EntryW-1];
+    assign ahead_owner = owner_gen_i[ahead_line_q[0].slot] == ahead_entry_q[EntryW-1];
     assign ahead_prepared = ahead_owner && pair_prepared(
-        prepared_i[ahead_line_q[0].buffer], line_pair(ahead_line_q[0])
+        prepared_i[ahead_line_q[0].slot[0]], line_pair(ahead_line_q[0])
     ) && (!ahead_entry_q[0] || pair_prepared(
-        prepared_i[ahead_line_q[1].buffer], line_pair(ahead_line_q[1])
+        prepared_i[ahead_line_q[1].slot[0]], line_pair(ahead_line_q[1])
     ));
     assign ahead_merge = ahead_entry_q[0] && pair_below(ahead_line_q[0], ahead_line_q[1]);
     assign ahead_move = ahead_valid_q && ahead_prepared && (!scatter_valid_q || scatter_last);
@@ -538,7 +550,7 @@ module dm_resolve_load
     always_comb begin
       scatter_wr = '0;
       for (int unsigned k = 0; k < TB_BANKS; k++) begin
-        scatter_wr[k].buffer = scatter_map_q.buffer;
+        scatter_wr[k].buffer = scatter_map_q.slot[0];
         scatter_wr[k].addr   = scatter_map_q.step_addr[scatter_step_q[1:0]][k];
         for (int unsigned w = 0; w < TB_LANES; w++) begin
           for (int unsigned l = 0; l < LINE_LANES; l++) begin
@@ -633,7 +645,8 @@ module dm_resolve_load
     assign engine_pair[e] = scatter_map_q.pair;
     assign line_end[e] = scatter_line_end;
     assign line_end_merged[e] = scatter_merge_q;
-    assign line_end_buffer[e] = scatter_map_q.buffer;
+    assign line_end_slot[e] = scatter_map_q.slot;
+    assign line_end_buffer[e] = scatter_map_q.slot[0];
     assign line_end_gen[e] = scatter_gen_q;
     assign line_end_blocks[e] = block_mask(scatter_map_q.pair, scatter_map_q.halves);
 
@@ -642,10 +655,12 @@ module dm_resolve_load
 
   assign load_idle = (pair_busy_q == '0) && !open_q && (engine_idle == '1) && !rd_req_valid_o;
 
-  // Lines of each block between their walk and the end of their scatter, kept for both
-  // generations of each buffer, the tile that owns it and the one walked ahead of it. A block is
-  // loaded once the walk of its row has ended and none of its lines is left. A merged pair ends
-  // both of its lines in one step.
+  // Lines of each block of a buffer between their walk and the end of their scatter, kept for
+  // both generations, the tile that owns the block's slot and the one walked ahead of it. The
+  // slots of one layout never share a block, and a tile of another layout is walked only once
+  // its buffer has no load left, so a block's counts belong to one tile of each generation. A
+  // block is loaded once the walk of its row has ended and none of its lines is left. A merged
+  // pair ends both of its lines in one step.
   localparam int unsigned Blocks = BLOCKS_PER_TILE_MAX;
   localparam int unsigned CountW = LoadTagW + 2;
 
@@ -657,43 +672,45 @@ module dm_resolve_load
     return mask;
   endfunction
 
-  // Row of block k: four blocks to a row in tiles 32 pixels wide, two in 16x16 tiles
-  function automatic logic [RowW-1:0] block_row(logic wide, int unsigned k);
-    return wide ? RowW'(k / 4) : RowW'(k / 2);
+  // Blocks of the buffer in block row `row` of a slot's tile: four to a row in tiles 32 pixels
+  // wide, two in 16x16 tiles
+  function automatic logic [Blocks-1:0] row_blocks(slot_layout_t layout, logic [SLOT_W-1:0] slot,
+                                                   logic [RowW-1:0] row);
+    logic [Blocks-1:0] mask;
+    logic wide;
+    mask = '0;
+    wide = (layout.tile_size != TILE_16X16);
+    for (int unsigned i = 0; i < 4; i++) begin
+      logic [BLOCK_IN_TILE_W-1:0] block;
+      block = wide ? BLOCK_IN_TILE_W'(4 * 32'(row) + i) : BLOCK_IN_TILE_W'(2 * 32'(row) + i);
+      if (wide || i < 2) mask[slot_block(layout, slot, block)] = 1'b1;
+    end
+    return mask;
   endfunction
 
   logic [Blocks-1:0] emit_blocks;
   logic [NUM_TILE_BUFFERS-1:0][1:0][Blocks-1:0][CountW-1:0] block_lines_q;
-  logic [NUM_TILE_BUFFERS-1:0][1:0][Rows-1:0] walked_q;
+  logic [NUM_TILE_BUFFERS-1:0][1:0][Blocks-1:0] walked_q;
   logic [NUM_TILE_BUFFERS-1:0][1:0][Blocks-1:0] owed_q;
-  logic [NUM_TILE_BUFFERS-1:0][1:0] wide_q;
   logic [Blocks-1:0] tile_blocks;
+  logic walk_buffer;
 
   assign emit_blocks = block_mask(line_pair(load_emit_line), line_halves(load_emit_line));
-
-  always_comb begin
-    unique case (tile_i.tile_size)
-      TILE_32X32: tile_blocks = Blocks'(16'hFFFF);
-      TILE_32X16: tile_blocks = Blocks'(16'h00FF);
-      default:    tile_blocks = Blocks'(16'h000F);
-    endcase
-  end
+  assign tile_blocks = slot_blocks(tile_layout(tile_i), tile_i.slot);
+  assign walk_buffer = walk_slot_q[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       block_lines_q <= '0;
       walked_q <= '0;
       owed_q <= '0;
-      wide_q <= '0;
     end else begin
       for (int unsigned b = 0; b < NUM_TILE_BUFFERS; b++) begin
         for (int unsigned g = 0; g < 2; g++) begin
           for (int unsigned k = 0; k < Blocks; k++) begin
             logic emitted;
-            logic row_walked;
             logic [CountW-1:0] ended;
-            row_walked = walked_q[b][g][block_row(wide_q[b][g], k)];
-            emitted = load_emit && emit_blocks[k] && (walk_buffer_q == 1'(b))
+            emitted = load_emit && emit_blocks[k] && (walk_buffer == 1'(b))
                 && (walk_gen_q == 1'(g));
             ended = '0;
             for (int unsigned e = 0; e < Engines; e++) begin
@@ -703,23 +720,29 @@ module dm_resolve_load
               end
             end
             block_lines_q[b][g][k] <= block_lines_q[b][g][k] + CountW'(emitted) - ended;
-            if (owed_q[b][g][k] && row_walked && block_lines_q[b][g][k] == '0) begin
+            if (owed_q[b][g][k] && walked_q[b][g][k] && block_lines_q[b][g][k] == '0) begin
               owed_q[b][g][k] <= 1'b0;
             end
           end
         end
       end
-      if (load_last_step) walked_q[walk_buffer_q][walk_gen_q][walk_row_q] <= 1'b1;
+      if (load_last_step) begin
+        walked_q[walk_buffer][walk_gen_q] <= walked_q[walk_buffer][walk_gen_q] |
+            row_blocks(walk_layout_q, walk_slot_q, walk_row_q);
+      end
       if (start_i) begin
-        owed_q[tile_i.buffer][gen_i]   <= tile_blocks;
-        walked_q[tile_i.buffer][gen_i] <= '0;
-        wide_q[tile_i.buffer][gen_i]   <= (tile_i.tile_size != TILE_16X16);
+        owed_q[tile_i.slot[0]][gen_i]   <= owed_q[tile_i.slot[0]][gen_i] | tile_blocks;
+        walked_q[tile_i.slot[0]][gen_i] <= walked_q[tile_i.slot[0]][gen_i] & ~tile_blocks;
       end
     end
   end
 
+  // A block owes the load of the tile whose generation owns it
   for (genvar b = 0; b < NUM_TILE_BUFFERS; b++) begin : gen_owed
-    assign owed_o[b] = owed_q[b][owner_gen_i[b]];
+    for (genvar k = 0; k < Blocks; k++) begin : gen_block
+      assign owed_o[b][k] = owed_q[b][block_gen_i[b][k]][k];
+    end
+    assign loading_o[b] = (owed_q[b] != '0);
   end
 
   assign walked_o = walk_end && !open_q;
@@ -740,19 +763,18 @@ module dm_resolve_load
                   pair_busy_q[rsp_pair] && (!rsp_tag[0] || pair_second_q[rsp_pair]))
   `DM_ASSERT_IMPL(a_rsp_beat_order, line_in, tag_half_q[rsp_tag])
   `DM_ASSERT_IMPL(a_rsp_pair_range, load_rsp, rsp_pair < PairW'(Pairs))
-  `DM_ASSERT_IMPL(
-      a_start_idle, start_i,
-      walked_o && owed_q[tile_i.buffer][gen_i] == '0 && block_lines_q[tile_i.buffer][gen_i] == '0)
-  `DM_ASSERT_IMPL(a_start_not_owner, start_i, owner_gen_i[tile_i.buffer] != gen_i)
+  `DM_ASSERT_IMPL(a_start_idle, start_i,
+                  walked_o && (owed_q[tile_i.slot[0]][gen_i] & tile_blocks) == '0)
+  `DM_ASSERT_IMPL(a_start_not_owner, start_i, owner_gen_i[tile_i.slot] != gen_i)
 
   // A load never writes a block that the previous tile's store has not read out, nor a block of
-  // a tile that does not own the buffer, nor a block that was reported loaded and may already
+  // a tile that does not own the slot, nor a block that was reported loaded and may already
   // hold the tile's groups
   for (genvar e = 0; e < Engines; e++) begin : gen_scatter_checks
     `DM_ASSERT_IMPL(a_scatter_prepared, engine_writes[e], pair_prepared(
                     prepared_i[line_end_buffer[e]], engine_pair[e]))
     `DM_ASSERT_IMPL(a_scatter_owner, engine_writes[e],
-                    owner_gen_i[line_end_buffer[e]] == line_end_gen[e])
+                    owner_gen_i[line_end_slot[e]] == line_end_gen[e])
     `DM_ASSERT_IMPL(
         a_scatter_owed, engine_writes[e],
         (owed_q[line_end_buffer[e]][line_end_gen[e]] & line_end_blocks[e]) == line_end_blocks[e])

@@ -70,6 +70,11 @@ module dm_resolve_order
   logic [CountW-1:0] head_margin;
   logic retire;
 
+  // The entry count need not be a power of two, so the pointers wrap by compare
+  function automatic logic [ORDER_W-1:0] next_entry(logic [ORDER_W-1:0] entry);
+    return (entry == ORDER_W'(ORDER_ENTRIES - 1)) ? '0 : entry + 1'b1;
+  endfunction
+
   assign step_acked = answered_q[acked_q[MEM_TAG_W-1:0]];
   assign head_margin = acked_q - end_q[head_q];
   assign retire = valid_q[head_q] && finished_q[head_q] && !head_margin[CountW-1];
@@ -109,19 +114,19 @@ module dm_resolve_order
       if (alloc_i) begin
         valid_q[tail_q] <= 1'b1;
         finished_q[tail_q] <= 1'b0;
-        tail_q <= tail_q + 1'b1;
+        tail_q <= next_entry(tail_q);
         if (alloc_last_i) alloc_seq_q <= alloc_seq_q + 1'b1;
       end
 
       if (done_i) begin
         finished_q[open_q] <= 1'b1;
-        open_q <= open_q + 1'b1;
+        open_q <= next_entry(open_q);
       end
 
       if (retire) begin
         valid_q[head_q] <= 1'b0;
         finished_q[head_q] <= 1'b0;
-        head_q <= head_q + 1'b1;
+        head_q <= next_entry(head_q);
         job_stored_o <= last_q[head_q];
         job_stored_slot_o <= slot_q[head_q];
       end
@@ -159,6 +164,10 @@ module dm_resolve_order
 
   `DM_ASSERT_NEVER(a_alloc_full, alloc_i && !room_o)
   `DM_ASSERT_IMPL(a_done_open, done_i, valid_q[open_q] && !finished_q[open_q])
+  `DM_ASSERT(a_head_in_table, head_q < ORDER_W'(ORDER_ENTRIES))
+  `DM_ASSERT(a_tail_in_table, tail_q < ORDER_W'(ORDER_ENTRIES))
+  `DM_ASSERT(a_open_in_table, open_q < ORDER_W'(ORDER_ENTRIES))
+  `DM_ASSERT(a_level_count, level_q == LevelW'($countones(valid_q)))
   `DM_ASSERT_IMPL(a_issue_in_order, issue_i, issue_tag_i == issued_q[MEM_TAG_W-1:0])
   `DM_ASSERT_IMPL(a_tag_passed, issue_i, in_flight < CountW'(Tags) && !answered_q[issue_tag_i])
   `DM_ASSERT_NEVER(a_issue_before_push, issue_i && issued_q == pushed_q)

@@ -5,7 +5,7 @@ package dm_resolve_pkg;
 
   // Attachment slots: 2t the target's own surface, 2t + 1 its resolve, 8 depth-stencil
   localparam int unsigned SLOTS = 2 * MAX_TARGETS + 1;
-  localparam int unsigned SLOT_W = 4;
+  localparam int unsigned ATTACH_W = 4;
   localparam int unsigned DEPTH_SLOT = 2 * MAX_TARGETS;
   localparam int unsigned LINE_LANES = LINE_W / TB_LANE_W;
 
@@ -34,9 +34,10 @@ package dm_resolve_pkg;
     surface_e surface;
     logic [TARGET_IDX_W-1:0] target;
     logic half;
+    logic rgb10;
     logic [TARGET_IDX_W+1:0] layer_base;
-    logic buffer;
-    tile_size_e tile_size;
+    logic [SLOT_W-1:0] slot;
+    slot_layout_t layout;
     logic [PIX_W-1:0] tile_x;
     logic [PIX_W-1:0] tile_y;
     logic [PIX_W-1:0] x;
@@ -75,6 +76,13 @@ package dm_resolve_pkg;
     return (size == TILE_32X32) ? 32 : 16;
   endfunction
 
+  // Slot layout of a tile, from the pass's tile size, sample count and targets it carries
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic slot_layout_t tile_layout(tile_t tile);
+    return slot_layout(tile.tile_size, tile.msaa4, tile.targets, tile.formats);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Pixel, sample and half of a line lane
   function automatic void lane_pixel(surface_e surface, logic half, int unsigned lane,
                                      output int unsigned pixel, output int unsigned sample,
@@ -108,7 +116,8 @@ package dm_resolve_pkg;
   endfunction
 
   // Tile buffer word and lane of sample `sample` (upper half `upper`) of a pixel; only the
-  // descriptor's position fields are read
+  // descriptor's position fields are read. The tile's block is moved to its block of the buffer,
+  // which puts the slot's own words under every address below.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic source_t locate(line_t line, int unsigned x, int unsigned sample,
                                      int unsigned upper);
@@ -123,7 +132,8 @@ package dm_resolve_pkg;
     int unsigned layer;
     lx = x - 32'(line.tile_x);
     ly = 32'(line.y) - 32'(line.tile_y);
-    block = ((ly >> 3) << ((line.tile_size == TILE_16X16) ? 1 : 2)) + (lx >> 3);
+    block = ((ly >> 3) << ((line.layout.tile_size == TILE_16X16) ? 1 : 2)) + (lx >> 3);
+    block = 32'(slot_block(line.layout, line.slot, BLOCK_IN_TILE_W'(block)));
     qx = (lx & 7) >> 1;
     qy = (ly & 7) >> 1;
     p = ((ly & 1) << 1) | (lx & 1);
@@ -287,7 +297,7 @@ package dm_resolve_pkg;
 
   // Box resolve of four normalized samples
   function automatic logic [TB_LANE_W-1:0] resolve_unorm(logic [3:0][TB_LANE_W-1:0] samples,
-                                                      logic rgb10);
+                                                         logic rgb10);
     logic [TB_LANE_W-1:0] result;
     logic [11:0] sum;
     if (rgb10) begin
@@ -311,8 +321,10 @@ package dm_resolve_pkg;
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Order table: commands whose stores are not all acknowledged, and the write counts it keeps
-  localparam int unsigned ORDER_ENTRIES = 16;
+  // Order table: commands whose stores are not all acknowledged, and the write counts it keeps.
+  // The unit holds up to 16 commands before their stores are done (command, prepare and store
+  // queues), and about eight more tiles of a few lines each can wait for write responses.
+  localparam int unsigned ORDER_ENTRIES = 24;
   localparam int unsigned ORDER_W = $clog2(ORDER_ENTRIES);
   localparam int unsigned WRITE_COUNT_W = MEM_TAG_W + 2;
 

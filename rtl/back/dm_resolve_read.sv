@@ -17,7 +17,6 @@ module dm_resolve_read
     output logic        line_ready_o,
     input  line_t       line_i,
     input  logic        lines_busy_i,
-    input  pass_state_t pass_i,
 
     // Tile buffer read ports
     output logic       [TB_BANKS-1:0]                crd_valid_o,
@@ -66,12 +65,11 @@ module dm_resolve_read
   logic [7:0] writes_q;
   logic write_fifo_empty;
 
-  // Store acknowledgements are only counted, the write FIFO's fill level is not needed and only
-  // the target formats of the pass are read
+  // Store acknowledgements are only counted and the write FIFO's fill level is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   logic [WriteCountW-1:0] write_count;
   logic unused_fields;
-  assign unused_fields = ^{wr_rsp_i, write_count, pass_i};
+  assign unused_fields = ^{wr_rsp_i, write_count};
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic [WriteCountW-1:0] reserved_q;
@@ -152,7 +150,7 @@ module dm_resolve_read
   endfunction
 
   function automatic logic same_place(line_t a, line_t b);
-    return a.surface == b.surface && a.target == b.target && a.buffer == b.buffer && a.x == b.x
+    return a.surface == b.surface && a.target == b.target && a.slot == b.slot && a.x == b.x
         && a.y == b.y;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -266,7 +264,7 @@ module dm_resolve_read
   function automatic place_t place(line_t line, logic [3:0] step);
     place_t result;
     result = '0;
-    result.buffer = line.buffer;
+    result.buffer = line.slot[0];
     for (int unsigned l = 0; l < LINE_LANES; l++) begin
       int unsigned pixel;
       int unsigned sample;
@@ -344,7 +342,7 @@ module dm_resolve_read
         return_q[0][k].step  <= cur_step_q;
         return_q[0][k].depth <= cur_depth;
         return_q[0][k].resolve <= (cur_line_q.surface == SURF_RESOLVE);
-        return_q[0][k].rgb10 <= (pass_i.target[cur_line_q.target].format == FMT_RGB10A2);
+        return_q[0][k].rgb10 <= cur_line_q.rgb10;
         return_q[0][k].hit <= cur_hit_q[k];
         return_q[0][k].word_lane <= cur_word_lane_q;
       end

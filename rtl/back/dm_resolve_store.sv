@@ -1,9 +1,10 @@
 // Store sequencing: takes each prepared tile command in order, waits for the tile's last group
 // and walks its block pairs in the order they drain, or walks the clear and streamed resolve
-// lines of an empty tile. The buffer is handed on as soon as every block has drained, and each
-// pair is reported read out once the reader has completed every line walked for it, so the next
-// tile of the buffer can use the pair's blocks. A command is reported done once every line of it
-// is in the reader's write queue, and the order table takes it from there.
+// lines of an empty tile. The slot is handed on as soon as every block of it has drained, and
+// each pair is reported read out once the reader has completed every line walked for it, so the
+// next tile of the slot can use the pair's blocks. A command is reported done once every line of
+// it is in the reader's write queue, and the order table takes it from there. The queue in front
+// holds every tile that owns a slot, since the store takes one tile at a time.
 
 `include "dm_assert.svh"
 
@@ -11,7 +12,8 @@ module dm_resolve_store
   import dm_tbr_pkg::*;
   import dm_resolve_pkg::*;
 #(
-    parameter int unsigned SEQ_W = 2
+    parameter int unsigned SEQ_W = 2,
+    parameter int unsigned DEPTH = 10
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -22,12 +24,12 @@ module dm_resolve_store
     input  tile_cmd_t cmd_i,
 
     // Tile and job state
-    input  job_t      [                 1:0]                          job_table_i,
-    input  logic      [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_busy_i,
-    input  logic      [NUM_TILE_BUFFERS-1:0]                          tile_issued_i,
-    input  logic      [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_ready_i,
-    output logic      [NUM_TILE_BUFFERS-1:0]                          tile_issued_clear_o,
-    output logic      [NUM_TILE_BUFFERS-1:0]                          buffer_free_o,
+    input  job_t [                 1:0]                          job_table_i,
+    input  logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_busy_i,
+    input  logic [  NUM_TILE_SLOTS-1:0]                          tile_issued_i,
+    input  logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_ready_i,
+    output logic [  NUM_TILE_SLOTS-1:0]                          tile_issued_clear_o,
+    output logic [  NUM_TILE_SLOTS-1:0]                          slot_free_o,
 
     // Order of the command at the head: its job number, whether it must wait, and done commands
     output tile_key_t             head_key_o,
@@ -37,17 +39,15 @@ module dm_resolve_store
     output logic                  done_o,
 
     // Lines to the reader
-    output logic        line_valid_o,
-    input  logic        line_ready_i,
-    output line_t       line_o,
-    output logic        lines_busy_o,
-    output pass_state_t pass_o,
-    input  logic        reader_idle_i,
-    input  logic        line_done_i,
+    output logic  line_valid_o,
+    input  logic  line_ready_i,
+    output line_t line_o,
+    output logic  lines_busy_o,
+    input  logic  reader_idle_i,
+    input  logic  line_done_i,
 
-    // Blocks that still hold a stored tile's data, and that tile's size
-    output logic       [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] held_o,
-    output tile_size_e [NUM_TILE_BUFFERS-1:0]                          held_size_o,
+    // Blocks of each buffer that still hold a stored tile's data
+    output logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] held_o,
 
     output logic busy_o
 );
@@ -59,12 +59,12 @@ module dm_resolve_store
 
   // Fill level is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0] store_count;
+  logic [$clog2(DEPTH+1)-1:0] store_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   dm_fifo #(
       .T    (tile_cmd_t),
-      .DEPTH(2)
+      .DEPTH(DEPTH)
   ) u_store_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -92,6 +92,11 @@ module dm_resolve_store
   localparam int unsigned PairW = $clog2(Pairs);
 
   store_e store_q;
+  logic [SLOT_W-1:0] store_slot;
+  logic store_buffer;
+  slot_layout_t store_layout;
+  logic [BLOCKS_PER_TILE_MAX-1:0] slot_mask;
+  logic [Pairs-1:0][PairW-1:0] buffer_pair;
   logic [Pairs-1:0] pending_q;
   pass_state_t store_pass;
   logic store_partial;
@@ -115,6 +120,10 @@ module dm_resolve_store
   logic [PIX_W-1:0] store_h;
 
   assign store_pass = job_table_i[store_cmd.tile.job_slot].pass;
+  assign store_slot = store_cmd.tile.slot;
+  assign store_buffer = store_slot[0];
+  assign store_layout = tile_layout(store_cmd.tile);
+  assign slot_mask = slot_blocks(store_layout, store_slot);
   assign store_partial = job_table_i[store_cmd.tile.job_slot].partial;
   always_comb begin
     unique case (store_cmd.tile.tile_size)
@@ -124,10 +133,14 @@ module dm_resolve_store
     endcase
   end
 
-  // Pairs go in drain order: the lowest pending pair whose two blocks have drained
+  // Pairs of the tile go in drain order: the lowest pending pair whose two blocks of the buffer
+  // have drained
   for (genvar p = 0; p < Pairs; p++) begin : gen_pair_drained
-    assign pair_drained[p] = !block_busy_i[store_cmd.tile.buffer][2*p]
-        && !block_busy_i[store_cmd.tile.buffer][2*p+1];
+    assign buffer_pair[p] = PairW'(slot_block(
+        store_layout, store_slot, BLOCK_IN_TILE_W'(2 * p)
+    ) >> 1);
+    assign pair_drained[p] = !block_busy_i[store_buffer][{buffer_pair[p], 1'b0}]
+        && !block_busy_i[store_buffer][{buffer_pair[p], 1'b1}];
   end
 
   assign pair_ready = pending_q & (pair_drained | {Pairs{drained_q}});
@@ -185,6 +198,7 @@ module dm_resolve_store
   // consecutive pairs reach the reader without a gap. A tile that stores nothing walks no lines.
   localparam int unsigned CountW = 8;
 
+  // Releases name the pair of the buffer
   typedef struct packed {
     logic buffer;
     logic [PairW-1:0] pair;
@@ -205,18 +219,14 @@ module dm_resolve_store
   logic final_pair;
   logic [PairW-1:0] walk_pair_q;
   logic walk_buffer_q;
+  logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] held_d;
+  logic store_take;
   logic [CountW-1:0] emitted_q;
   logic [CountW-1:0] emitted_next;
   logic [CountW-1:0] completed_q;
   logic [CountW-1:0] completed_lag;
   logic drained_now;
-  logic [BLOCKS_PER_TILE_MAX-1:0] tile_blocks;
   logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] held_q;
-  tile_size_e [NUM_TILE_BUFFERS-1:0] held_size_q;
-
-  for (genvar k = 0; k < BLOCKS_PER_TILE_MAX; k++) begin : gen_tile_blocks
-    assign tile_blocks[k] = tile_pairs[k/2];
-  end
 
   // A pair without lines waits for the walker to stop and for room among the releases, because
   // a tile that stores nothing can follow a stored tile whose releases still wait for the reader
@@ -225,7 +235,7 @@ module dm_resolve_store
   assign pair_go = (store_q == STORE_PAIRS) && pair_any
       && (walkless ? (!store_lines_busy && release_room) : walk_ready);
   assign final_pair = (pending_q == (Pairs'(1) << pair));
-  assign drained_now = (block_busy_i[store_cmd.tile.buffer] & tile_blocks) == '0;
+  assign drained_now = (block_busy_i[store_buffer] & slot_mask) == '0;
 
   logic empty_cleared;
   assign empty_cleared = (store_q == STORE_EMPTY) && !store_lines_busy && reader_idle_i;
@@ -240,8 +250,8 @@ module dm_resolve_store
   // the end of its walk.
   assign emitted_next = emitted_q + CountW'(store_emit && store_walk_q);
   assign release_push = (last_step && store_walk_q) || (pair_go && walkless);
-  assign release_in.buffer = (pair_go && walkless) ? store_cmd.tile.buffer : walk_buffer_q;
-  assign release_in.pair = (pair_go && walkless) ? pair : walk_pair_q;
+  assign release_in.buffer = (pair_go && walkless) ? store_buffer : walk_buffer_q;
+  assign release_in.pair = (pair_go && walkless) ? buffer_pair[pair] : walk_pair_q;
   assign release_in.lines = emitted_next;
   assign release_in.last = (pair_go && walkless) ? final_pair : walk_last_q;
   assign completed_lag = completed_q - release_head.lines;
@@ -276,15 +286,31 @@ module dm_resolve_store
       emitted_q <= '0;
       completed_q <= '0;
     end else begin
-      emitted_q <= emitted_next;
+      emitted_q   <= emitted_next;
       completed_q <= completed_q + CountW'(line_done_i);
       if (store_start) begin
-        store_walk_q <= (store_q == STORE_PAIRS);
-        walk_last_q <= final_pair;
-        walk_pair_q <= pair;
-        walk_buffer_q <= store_cmd.tile.buffer;
+        store_walk_q  <= (store_q == STORE_PAIRS);
+        walk_last_q   <= final_pair;
+        walk_pair_q   <= buffer_pair[pair];
+        walk_buffer_q <= store_buffer;
       end
     end
+  end
+
+  // A rendered tile's store is taken once its marker is out and every block of its slot is
+  // ready. Its blocks are held until their pair is read out. The blocks of other slots of the
+  // buffer may still be released meanwhile, so the held bits are set and cleared by block.
+  assign store_take = (store_q == STORE_IDLE || store_q == STORE_ISSUED) && store_valid
+      && store_cmd.kind == TCMD_RENDER && tile_issued_i[store_slot]
+      && (block_ready_i[store_buffer] & slot_mask) == slot_mask && !head_wait_i;
+
+  always_comb begin
+    held_d = held_q;
+    if (release_pop) begin
+      held_d[release_head.buffer][{release_head.pair, 1'b0}] = 1'b0;
+      held_d[release_head.buffer][{release_head.pair, 1'b1}] = 1'b0;
+    end
+    if (store_take) held_d[store_buffer] = held_d[store_buffer] | slot_mask;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -293,45 +319,38 @@ module dm_resolve_store
       pending_q <= '0;
       drained_q <= 1'b0;
       held_q <= '0;
-      held_size_q <= '{default: TILE_32X32};
       head_seq_q <= '0;
       tile_issued_clear_o <= '0;
-      buffer_free_o <= '0;
+      slot_free_o <= '0;
     end else begin
       tile_issued_clear_o <= '0;
-      buffer_free_o <= '0;
+      slot_free_o <= '0;
+      held_q <= held_d;
       if (store_pop && store_cmd.tile.last_of_job) head_seq_q <= head_seq_q + 1'b1;
 
-      // The buffer goes to its next tile once every block has drained
+      // The slot goes to its next tile once every block of it has drained
       if ((store_q == STORE_PAIRS || store_q == STORE_DRAIN) && !drained_q && drained_now) begin
         drained_q <= 1'b1;
-        tile_issued_clear_o[store_cmd.tile.buffer] <= 1'b1;
-        buffer_free_o[store_cmd.tile.buffer] <= 1'b1;
-      end
-
-      if (release_pop) begin
-        held_q[release_head.buffer][2*release_head.pair] <= 1'b0;
-        held_q[release_head.buffer][2*release_head.pair+1] <= 1'b0;
+        tile_issued_clear_o[store_slot] <= 1'b1;
+        slot_free_o[store_slot] <= 1'b1;
       end
 
       unique case (store_q)
-        // A tile's store starts only once every block of its buffer is ready, which means the
-        // previous tile is read out and this tile's clear has marked every block it owed. A mark
-        // waits a clock when a clear or the other buffer's mark takes its slot, and a store taken
-        // meanwhile would set the held bits again and hold the mark back behind its own read-out.
-        // A command also waits while the order table holds a store that it must follow.
+        // A tile's store starts only once every block of its slot is ready, which means the
+        // previous tile of the slot is read out and this tile's clear has marked every block it
+        // owed. A mark waits a clock when a clear or another slot's mark takes its turn, and a
+        // store taken meanwhile would set the held bits again and hold the mark back behind its
+        // own read-out. A command also waits while the order table holds a store that it must
+        // follow.
         STORE_IDLE, STORE_ISSUED: begin
           if (empty_go) begin
             store_q <= STORE_EMPTY;
           end else if (store_valid && store_cmd.kind != TCMD_RENDER) begin
             store_q <= STORE_IDLE;
-          end else if (store_valid && tile_issued_i[store_cmd.tile.buffer]
-                       && block_ready_i[store_cmd.tile.buffer] == '1 && !head_wait_i) begin
+          end else if (store_take) begin
             pending_q <= tile_pairs;
             drained_q <= 1'b0;
-            held_q[store_cmd.tile.buffer] <= tile_blocks;
-            held_size_q[store_cmd.tile.buffer] <= store_cmd.tile.tile_size;
-            store_q <= STORE_PAIRS;
+            store_q   <= STORE_PAIRS;
           end else if (store_valid) begin
             store_q <= STORE_ISSUED;
           end
@@ -398,16 +417,17 @@ module dm_resolve_store
   assign head_slot_o = store_cmd.tile.job_slot;
   assign head_seq_o = head_seq_q;
   assign lines_busy_o = store_lines_busy;
-  assign pass_o = store_pass;
   assign held_o = held_q;
-  assign held_size_o = held_size_q;
   assign busy_o = store_valid || (store_q != STORE_IDLE) || release_valid || (held_q != '0);
 
   // Checks
   `DM_ASSERT_IMPL(a_pair_pending, pair_go, pending_q[pair])
   `DM_ASSERT_NEVER(a_release_overflow, release_push && !release_room)
-  `DM_ASSERT_IMPL(a_release_held, release_pop, held_q[release_head.buffer][2*release_head.pair])
-  `DM_ASSERT_IMPL(a_pair_held, pair_go, held_q[store_cmd.tile.buffer][2*pair])
+  `DM_ASSERT_IMPL(a_release_held, release_pop, held_q[release_head.buffer][{release_head.pair, 1'b0
+                  }])
+  `DM_ASSERT_IMPL(a_pair_held, pair_go, held_q[store_buffer][{buffer_pair[pair], 1'b0}])
+  `DM_ASSERT_IMPL(a_take_unheld, store_take, (held_q[store_buffer] & slot_mask) == '0)
+  `DM_ASSERT_IMPL(a_pair_in_slot, pair_go, slot_mask[{buffer_pair[pair], 1'b0}])
   `DM_ASSERT_NEVER(a_completed_ahead, line_done_i && completed_q == emitted_q)
   `DM_ASSERT_NEVER(a_pairs_outside_tile, (pending_q & ~tile_pairs) != '0)
   `DM_ASSERT_NEVER(a_release_twice, (last_step && store_walk_q) && (pair_go && walkless))

@@ -15,7 +15,6 @@ module dm_resolve_stream
     // Lines from the store walker
     input  logic        push_i,
     input  line_t       line_i,
-    input  pass_state_t pass_i,
     output logic        room_o,
     output logic        idle_o,
 
@@ -51,11 +50,11 @@ module dm_resolve_stream
 
   assign stream_rsp = rd_rsp_valid_i && (32'(rd_rsp_i.tag) >= LoadTags);
 
-  // Only the tag bits of a stream entry and part and the target formats are read, and errors
-  // are recorded by the memory switch
+  // Only the tag bits of a stream entry and part are read, and errors are recorded by the memory
+  // switch
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_fields;
-  assign unused_fields = ^{rd_rsp_i.resp, rd_rsp_i.tag, pass_i, half_out_i.slot};
+  assign unused_fields = ^{rd_rsp_i.resp, rd_rsp_i.tag, half_out_i.slot};
   /* verilator lint_on UNUSEDSIGNAL */
 
   localparam int unsigned StreamLines = 4;
@@ -196,7 +195,7 @@ module dm_resolve_stream
       for (int unsigned p = 0; p < StreamParts; p++) begin
         stream_data_q[TB_LANE_W*(4*32'(stream_got_part_q)+p)+:TB_LANE_W] <= resolve_unorm(
             stream_ram_data[4*TB_LANE_W*p+:4*TB_LANE_W],
-            pass_i.target[stream_line_q[stream_head_q].target].format == FMT_RGB10A2
+            stream_line_q[stream_head_q].rgb10
         );
       end
     end

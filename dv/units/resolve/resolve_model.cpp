@@ -1,6 +1,6 @@
 // Reference model of tile loads, stores and resolves, written from the surface specification.
-// Commands are recorded with the samples the testbench renders into each tile and replayed in
-// order at the end.
+// Commands are recorded with their pass and the samples the testbench renders into each tile,
+// and replayed in order at the end.
 #include <cmath>
 #include <cstdint>
 #include <cstring>
@@ -31,10 +31,11 @@ struct Write {
   uint64_t value;
 };
 struct Command {
-  int empty, touched, partial, tx, ty;
+  int pass, empty, touched, partial, tx, ty;
   std::vector<Write> writes;
 };
 
+std::vector<Pass> passes;
 Pass pass;
 std::vector<Command> commands;
 std::map<uint64_t, uint8_t> memory;
@@ -128,6 +129,7 @@ uint64_t resolve(const uint64_t v[4], int format) {
 }
 
 void run_command(const Command &c) {
+  pass = passes[c.pass];
   int x0 = c.tx * pass.tile_w, y0 = c.ty * pass.tile_h;
   int samples = pass.msaa4 ? 4 : 1;
   bool last = !c.partial;
@@ -249,26 +251,34 @@ void run_command(const Command &c) {
 // base, ms_base, pitch, clear low, clear high}, then depth {enable, load, store, clear, base,
 // ms_base, pitch}
 extern "C" void resolve_model_pass(const int *cfg) {
-  pass.msaa4 = cfg[0];
-  pass.tile_w = cfg[1];
-  pass.tile_h = cfg[2];
-  pass.width = cfg[3];
-  pass.height = cfg[4];
+  Pass added;
+  added.msaa4 = cfg[0];
+  added.tile_w = cfg[1];
+  added.tile_h = cfg[2];
+  added.width = cfg[3];
+  added.height = cfg[4];
   for (int t = 0; t < 4; t++) {
     const int *c = cfg + 5 + 9 * t;
-    pass.target[t] = Target{c[0], c[1], c[2], c[3], uint64_t(uint32_t(c[4])),
-                            uint64_t(uint32_t(c[5])), uint64_t(uint32_t(c[6])),
-                            uint64_t(uint32_t(c[7])) | uint64_t(uint32_t(c[8])) << 32};
+    added.target[t] = Target{c[0], c[1], c[2], c[3], uint64_t(uint32_t(c[4])),
+                             uint64_t(uint32_t(c[5])), uint64_t(uint32_t(c[6])),
+                             uint64_t(uint32_t(c[7])) | uint64_t(uint32_t(c[8])) << 32};
   }
   const int *d = cfg + 41;
-  pass.depth = Depth{d[0], d[1], d[2], uint32_t(d[3]), uint64_t(uint32_t(d[4])),
-                     uint64_t(uint32_t(d[5])), uint64_t(uint32_t(d[6]))};
+  added.depth = Depth{d[0], d[1], d[2], uint32_t(d[3]), uint64_t(uint32_t(d[4])),
+                      uint64_t(uint32_t(d[5])), uint64_t(uint32_t(d[6]))};
+  passes.push_back(added);
+}
+
+// A scenario starts with no pass, no command and memory at its initial contents
+extern "C" void resolve_model_reset() {
+  passes.clear();
   commands.clear();
   memory.clear();
 }
 
+// A command belongs to the pass given last
 extern "C" int resolve_model_command(int empty, int touched, int partial, int tx, int ty) {
-  commands.push_back(Command{empty, touched, partial, tx, ty, {}});
+  commands.push_back(Command{int(passes.size()) - 1, empty, touched, partial, tx, ty, {}});
   return int(commands.size()) - 1;
 }
 

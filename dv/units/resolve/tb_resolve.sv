@@ -1,5 +1,6 @@
-// Resolve testbench: jobs of tile commands, a renderer writing the tile buffer, and a memory
-// with 150-cycle latency and 70% ready; memory is compared with the C++ reference model
+// Resolve testbench: jobs of tile commands in tile slots, a renderer writing the tile buffer,
+// and a memory with 150-cycle latency and 70% ready; memory is compared with the C++ reference
+// model
 
 module tb_resolve;
   import dm_tbr_pkg::*;
@@ -8,6 +9,7 @@ module tb_resolve;
   localparam int unsigned ReadyRate = 70;
   localparam longint unsigned Hash = 64'd2654435761;
 
+  import "DPI-C" function void resolve_model_reset();
   import "DPI-C" function void resolve_model_pass(input int cfg[48]);
   import "DPI-C" function int resolve_model_command(
     int empty,
@@ -41,8 +43,8 @@ module tb_resolve;
   tile_cmd_t tcmd;
   job_t [1:0] job_table;
   logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_busy;
-  logic [NUM_TILE_BUFFERS-1:0] tile_issued;
-  logic [NUM_TILE_BUFFERS-1:0] tile_issued_clear;
+  logic [NUM_TILE_SLOTS-1:0] tile_issued;
+  logic [NUM_TILE_SLOTS-1:0] tile_issued_clear;
   logic [TB_BANKS-1:0] crd_valid;
   logic [TB_BANKS-1:0] crd_gnt;
   tb_rd_req_t [TB_BANKS-1:0] crd;
@@ -58,11 +60,11 @@ module tb_resolve;
   logic [TB_BANKS-1:0] dwr_gnt;
   tb_wr_req_t [TB_BANKS-1:0] dwr;
   logic clear_valid;
-  logic clear_buffer;
+  logic [SLOT_W-1:0] clear_slot;
   logic [MAX_TARGETS:0] clear_mask;
   tb_clear_t clear;
   logic mark_valid;
-  logic mark_buffer;
+  logic [SLOT_W-1:0] mark_slot;
   logic [BLOCKS_PER_TILE_MAX-1:0] mark_blocks;
   logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_ready;
   logic rd_req_valid;
@@ -75,8 +77,8 @@ module tb_resolve;
   mem_wr_req_t wr_req;
   logic wr_rsp_valid;
   mem_wr_rsp_t wr_rsp;
-  logic [NUM_TILE_BUFFERS-1:0] tile_loaded;
-  logic [NUM_TILE_BUFFERS-1:0] buffer_free;
+  logic [NUM_TILE_SLOTS-1:0] tile_loaded;
+  logic [NUM_TILE_SLOTS-1:0] slot_free;
   logic job_stored;
   logic job_stored_slot;
   logic busy;
@@ -117,11 +119,11 @@ module tb_resolve;
       .dwr_gnt_i          (dwr_gnt),
       .dwr_o              (dwr),
       .clear_set_valid_o  (clear_valid),
-      .clear_set_buffer_o (clear_buffer),
+      .clear_set_slot_o   (clear_slot),
       .clear_set_mask_o   (clear_mask),
       .clear_set_o        (clear),
       .clear_mark_valid_o (mark_valid),
-      .clear_mark_buffer_o(mark_buffer),
+      .clear_mark_slot_o  (mark_slot),
       .clear_mark_blocks_o(mark_blocks),
       .rd_req_valid_o     (rd_req_valid),
       .rd_req_ready_i     (rd_req_ready),
@@ -135,7 +137,7 @@ module tb_resolve;
       .wr_rsp_i           (wr_rsp),
       .tile_loaded_o      (tile_loaded),
       .block_ready_o      (block_ready),
-      .buffer_free_o      (buffer_free),
+      .slot_free_o        (slot_free),
       .job_stored_o       (job_stored),
       .job_stored_slot_o  (job_stored_slot),
       .busy_o             (busy)
@@ -169,11 +171,11 @@ module tb_resolve;
       .rs_dwr_gnt_o      (dwr_gnt),
       .rs_dwr_i          (dwr),
       .clear_set_valid_i (clear_valid),
-      .clear_set_buffer_i(clear_buffer),
+      .clear_set_slot_i  (clear_slot),
       .clear_set_mask_i  (clear_mask),
       .clear_set_i       (clear),
       .clear_mark_valid_i (mark_valid),
-      .clear_mark_buffer_i(mark_buffer),
+      .clear_mark_slot_i  (mark_slot),
       .clear_mark_blocks_i(mark_blocks)
   );
 
@@ -197,6 +199,19 @@ module tb_resolve;
   // -----------------------------------------------------------------------------------------
   // Memory: reads take their data when accepted, writes land when acknowledged
   // -----------------------------------------------------------------------------------------
+
+  // Passes of a scenario, each with its own surfaces, and the one being built
+  typedef struct {
+    pass_state_t pass;
+    int tile_w;
+    int tile_h;
+  } pass_info_t;
+  pass_info_t chain[$];
+  pass_state_t pass;
+  int tile_w;
+  int tile_h;
+  int tiles_x;
+  int tiles_y;
 
   logic [7:0] written[longint];
 
@@ -254,6 +269,20 @@ module tb_resolve;
   int handoff_passes;
   int timed_clears;
 
+  // Chain scenes: passes of different slot layouts and clear values sent back to back, one job
+  // each, with few samples a tile, so that the tiles of two passes share a buffer
+  typedef enum {
+    CHAIN_16,
+    CHAIN_16_DEEP,
+    CHAIN_32X16,
+    CHAIN_32X16_DEEP,
+    CHAIN_32X32
+  } chain_kind_e;
+  bit chain_scene;
+  chain_kind_e chain_kind;
+  chain_kind_e chain_plan[$];
+  int unsigned chain_passes;
+
   task automatic rate_note(int kind, longint addr);
     longint offset;
     longint row_bytes;
@@ -278,34 +307,39 @@ module tb_resolve;
     if (kind == 0) load_tile = tile;
   endtask
 
-  // Surface and tile of a line, as the surface layouts place them, or -1 outside every surface
+  // Pass, surface and tile of a line, as the surface layouts place them, or -1 outside every
+  // surface
   function automatic int surface_tile(longint addr);
-    longint base[10];
-    longint row[10];
-    int bytes[10];
-    for (int t = 0; t < MAX_TARGETS; t++) begin
-      base[2*t] = longint'(pass.target[t].base);
-      row[2*t] = longint'(pass.target[t].pitch);
-      bytes[2*t] = size_of(pass.target[t].format);
-      base[2*t+1] = longint'(pass.target[t].ms_base);
-      row[2*t+1] = 4 * longint'(pass.target[t].pitch);
-      bytes[2*t+1] = 4 * size_of(pass.target[t].format);
-    end
-    base[8] = longint'(pass.depth.base);
-    row[8] = longint'(pass.depth.pitch);
-    bytes[8] = 4;
-    base[9] = longint'(pass.depth.ms_base);
-    row[9] = 4 * longint'(pass.depth.pitch);
-    bytes[9] = 16;
-    for (int k = 0; k < 10; k++) begin
-      longint offset;
-      int x;
-      int y;
-      offset = addr - base[k];
-      if (row[k] == 0 || offset < 0 || offset >= row[k] * (longint'(pass.height) + 2)) continue;
-      y = int'(offset / row[k]);
-      x = int'((offset % row[k]) / bytes[k]);
-      return (k * 256 + y / tile_h) * 256 + x / tile_w;
+    foreach (chain[i]) begin
+      pass_state_t p;
+      longint base[10];
+      longint row[10];
+      int bytes[10];
+      p = chain[i].pass;
+      for (int t = 0; t < MAX_TARGETS; t++) begin
+        base[2*t] = longint'(p.target[t].base);
+        row[2*t] = longint'(p.target[t].pitch);
+        bytes[2*t] = size_of(p.target[t].format);
+        base[2*t+1] = longint'(p.target[t].ms_base);
+        row[2*t+1] = 4 * longint'(p.target[t].pitch);
+        bytes[2*t+1] = 4 * size_of(p.target[t].format);
+      end
+      base[8] = longint'(p.depth.base);
+      row[8] = longint'(p.depth.pitch);
+      bytes[8] = 4;
+      base[9] = longint'(p.depth.ms_base);
+      row[9] = 4 * longint'(p.depth.pitch);
+      bytes[9] = 16;
+      for (int k = 0; k < 10; k++) begin
+        longint offset;
+        int x;
+        int y;
+        offset = addr - base[k];
+        if (row[k] == 0 || offset < 0 || offset >= row[k] * (longint'(p.height) + 2)) continue;
+        y = int'(offset / row[k]);
+        x = int'((offset % row[k]) / bytes[k]);
+        return ((i * 16 + k) * 256 + y / chain[i].tile_h) * 256 + x / chain[i].tile_w;
+      end
     end
     return -1;
   endfunction
@@ -426,24 +460,80 @@ module tb_resolve;
   // Scenario
   // -----------------------------------------------------------------------------------------
 
-  pass_state_t pass;
-  int tile_w;
-  int tile_h;
-  int tiles_x;
-  int tiles_y;
-
   typedef struct {
     tile_cmd_t cmd;
     int model;
     int job;
+    int pass;
+    bit partial;
+    bit first;
   } entry_t;
   entry_t entries[$];
   int next_entry;
   int jobs;
   int jobs_stored;
-  int renders_out[NUM_TILE_BUFFERS];
-  int next_buffer;
-  int render_queue[NUM_TILE_BUFFERS][$];
+  int renders_out[NUM_TILE_SLOTS];
+  int render_queue[NUM_TILE_SLOTS][$];
+
+  // Slots handed out as the scheduler does: in turn within a slot layout, a buffer's slots
+  // taking the upper block numbers, and at a change of layout the other buffer's first slot
+  int sent_slot;
+  int last_layout;
+  int layout_of[NUM_TILE_SLOTS];
+  int pass_of[NUM_TILE_SLOTS];
+  int changes_down;
+  int changes_up;
+  int clears_apart;
+  int most_in_buffer[3];
+
+  function automatic bit deep_pass(pass_state_t p);
+    int base;
+    int used;
+    base = 0;
+    used = 0;
+    if (!p.msaa4) return 0;
+    for (int t = 0; t < MAX_TARGETS; t++) begin
+      base += (p.target[t].format == FMT_RGBA16F) ? 2 : 1;
+      if (p.target[t].enable) used = base;
+    end
+    return used > 4;
+  endfunction
+
+  function automatic int layout_key(pass_state_t p);
+    return 2 * int'(p.tile_size) + int'(deep_pass(p));
+  endfunction
+
+  function automatic int slots_per_buffer(int layout);
+    tile_size_e size;
+    bit deep;
+    size = tile_size_e'(layout / 2);
+    deep = layout[0];
+    if (size == TILE_16X16) return deep ? 2 : 4;
+    if (size == TILE_32X16) return deep ? 1 : 2;
+    return 1;
+  endfunction
+
+  function automatic int take_slot(int layout);
+    if (layout != last_layout) return (sent_slot % 2 == 0) ? 1 : 0;
+    return (sent_slot + 1) % (2 * slots_per_buffer(layout));
+  endfunction
+
+  // Block of the buffer: a slot's tile takes the run of blocks after those of the slots below it
+  // in its buffer
+  function automatic int buffer_block(int layout, int slot, int width, int height, int block);
+    if (slots_per_buffer(layout) == 1) return block;
+    return block + (slot / 2) * (width / 8) * (height / 8);
+  endfunction
+
+  function automatic logic [BLOCKS_PER_TILE_MAX-1:0] slot_mask(int layout, int slot, int width,
+                                                               int height);
+    logic [BLOCKS_PER_TILE_MAX-1:0] mask;
+    mask = '0;
+    for (int k = 0; k < (width / 8) * (height / 8); k++) begin
+      mask[buffer_block(layout, slot, width, height, k)] = 1'b1;
+    end
+    return mask;
+  endfunction
 
   function automatic int size_of(color_format_e format);
     return (format == FMT_RGBA16F) ? 8 : 4;
@@ -594,7 +684,7 @@ module tb_resolve;
     if (order_scene != 0) begin
       int columns;
       int rows;
-      columns = (order_scene == 2) ? 3 : ((order_scene == 1) ? 1 : ((order_scene == 5) ? 24 : 2));
+      columns = (order_scene == 2) ? 3 : ((order_scene == 1) ? 1 : ((order_scene == 5) ? 40 : 2));
       rows = (order_scene == 2) ? 3 : 1;
       pass.width = 13'(tile_w * (columns - 1) + $urandom_range(1, tile_w));
       pass.height = 13'(tile_h * (rows - 1) + $urandom_range(1, tile_h));
@@ -636,6 +726,44 @@ module tb_resolve;
     pass.depth.ms_base = 40'h800_0000;
     pass.depth.pitch = 20'(((int'(pass.width) * 4 + 63) / 64) * 64);
     if (order_scene == 2 || order_scene == 3) pass.depth.load_op = LOAD_CLEAR;
+    // A chain pass has the slot layout its kind names, clears every attachment and stores it,
+    // and takes surfaces of its own
+    if (chain_scene) begin
+      bit deep;
+      longint offset;
+      deep = (chain_kind == CHAIN_16_DEEP || chain_kind == CHAIN_32X16_DEEP);
+      unique case (chain_kind)
+        CHAIN_32X32: pass.tile_size = TILE_32X32;
+        CHAIN_32X16, CHAIN_32X16_DEEP: pass.tile_size = TILE_32X16;
+        default: pass.tile_size = TILE_16X16;
+      endcase
+      if (deep) begin
+        pass.msaa4 = 1'b1;
+        for (int t = 0; t < MAX_TARGETS; t++) pass.target[t].enable = 1'b1;
+        pass.target[MAX_TARGETS-1].format = FMT_RGBA16F;
+      end else if (pass.msaa4) begin
+        for (int t = MAX_TARGETS - 1; t > 0; t--) begin
+          if (layers_used() > 4) pass.target[t].enable = 1'b0;
+        end
+      end
+      tile_w = (pass.tile_size == TILE_16X16) ? 16 : 32;
+      tile_h = (pass.tile_size == TILE_32X32) ? 32 : 16;
+      tiles_x = (int'(pass.width) + tile_w - 1) / tile_w;
+      tiles_y = (int'(pass.height) + tile_h - 1) / tile_h;
+      offset = longint'(chain.size()) * 64'h1000_0000;
+      for (int t = 0; t < MAX_TARGETS; t++) begin
+        pass.target[t].load_op = LOAD_CLEAR;
+        if (pass.target[t].store_op == STORE_NONE) pass.target[t].store_op = STORE_SAMPLES;
+        pass.target[t].pitch = 20'(((int'(pass.width) * size_of(pass.target[t].format) + 63) / 64)
+                                   * 64);
+        pass.target[t].base = pass.target[t].base + 40'(offset);
+        pass.target[t].ms_base = pass.target[t].ms_base + 40'(offset);
+      end
+      pass.depth.load_op = LOAD_CLEAR;
+      pass.depth.store_op = DEPTH_STORE_STORE;
+      pass.depth.base = pass.depth.base + 40'(offset);
+      pass.depth.ms_base = pass.depth.ms_base + 40'(offset);
+    end
     cfg[0] = int'(pass.msaa4);
     cfg[1] = tile_w;
     cfg[2] = tile_h;
@@ -660,7 +788,7 @@ module tb_resolve;
     cfg[46] = int'(pass.depth.ms_base);
     cfg[47] = int'(pass.depth.pitch);
     resolve_model_pass(cfg);
-    written.delete();
+    chain.push_back('{pass: pass, tile_w: tile_w, tile_h: tile_h});
   endtask
 
   // An empty tile of the last render needs work for cleared, stored attachments, and at 4x for a
@@ -681,21 +809,25 @@ module tb_resolve;
         && pass.depth.store_op == DEPTH_STORE_STORE;
   endfunction
 
-  // Jobs of one pass; each job ends with a rendered tile
+  // Jobs of the last pass made, numbered on from the jobs before; each job ends with a rendered
+  // tile
   task automatic make_jobs(bit streamed);
     bit touched[int];
     int count;
-    entries.delete();
-    jobs = streamed ? 2 : ((rate_mode || handoff_scene != 0 || early_scene) ? 1
-                                                                          : $urandom_range(1, 3));
-    if (handoff_scene == 4) jobs = $urandom_range(1, 2);
-    if (order_scene == 1) jobs = 3;
-    else if (order_scene == 4) jobs = $urandom_range(2, 3);
-    else if (order_scene != 0) jobs = 2;
-    for (int j = 0; j < jobs; j++) begin
+    int pass_jobs;
+    int last_layers;
+    pass_jobs = streamed ? 2 : ((rate_mode || handoff_scene != 0 || early_scene || chain_scene)
+                                ? 1 : $urandom_range(1, 3));
+    if (handoff_scene == 4) pass_jobs = $urandom_range(1, 2);
+    if (order_scene == 1) pass_jobs = 3;
+    else if (order_scene == 4) pass_jobs = $urandom_range(2, 3);
+    else if (order_scene != 0) pass_jobs = 2;
+    last_layers = 0;
+    for (int t = 0; t < MAX_TARGETS; t++) if (pass.target[t].enable) last_layers = t + 1;
+    for (int j = 0; j < pass_jobs; j++) begin
       bit partial;
       int last_tile;
-      partial   = (j != jobs - 1);
+      partial   = (j != pass_jobs - 1);
       last_tile = tiles_x * tiles_y - 1;
       for (int n = 0; n <= last_tile; n++) begin
         int tx;
@@ -723,23 +855,24 @@ module tb_resolve;
         e.cmd.touched = tile_touched;
         e.cmd.tile.tx = 8'(tx);
         e.cmd.tile.ty = 8'(ty);
-        e.cmd.tile.job_slot = 1'(j);
+        e.cmd.tile.job_slot = 1'(jobs + j);
         e.cmd.tile.last_of_job = (n == last_tile);
         e.cmd.tile.msaa4 = pass.msaa4;
         e.cmd.tile.tile_size = pass.tile_size;
+        e.cmd.tile.targets = (TARGET_IDX_W + 1)'(last_layers);
+        for (int t = 0; t < MAX_TARGETS; t++) e.cmd.tile.formats[t] = pass.target[t].format;
         e.cmd.tile.width = pass.width;
         e.cmd.tile.height = pass.height;
-        e.job = j;
+        e.job = jobs + j;
+        e.pass = chain.size() - 1;
+        e.partial = partial;
+        e.first = (j == 0);
         e.model = resolve_model_command(int'(!render), int'(tile_touched), int'(partial), tx, ty);
         entries.push_back(e);
         if (render && partial) touched[n] = 1;
       end
     end
-    next_entry  = 0;
-    jobs_stored = 0;
-    next_buffer = 0;
-    renders_out = '{0, 0};
-    for (int b = 0; b < NUM_TILE_BUFFERS; b++) render_queue[b].delete();
+    jobs += pass_jobs;
   endtask
 
   // -----------------------------------------------------------------------------------------
@@ -759,16 +892,20 @@ module tb_resolve;
     R_WRITE,
     R_DRAIN
   } render_e;
-  render_e render_state[NUM_TILE_BUFFERS];
-  int render_entry[NUM_TILE_BUFFERS];
-  int render_tx[NUM_TILE_BUFFERS];
-  bit fast_drain[NUM_TILE_BUFFERS];
-  int render_ty[NUM_TILE_BUFFERS];
-  sample_t render_samples[NUM_TILE_BUFFERS][$];
+  render_e render_state[NUM_TILE_SLOTS];
+  int render_entry[NUM_TILE_SLOTS];
+  int render_tx[NUM_TILE_SLOTS];
+  int render_ty[NUM_TILE_SLOTS];
+  pass_info_t render_info[NUM_TILE_SLOTS];
+  bit fast_drain[NUM_TILE_SLOTS];
+  sample_t render_samples[NUM_TILE_SLOTS][$];
+  logic [NUM_TILE_SLOTS-1:0][BLOCKS_PER_TILE_MAX-1:0] slot_busy;
+  bit in_flight[NUM_TILE_SLOTS];
 
-  // Tile buffer position of a sample, as the pixel specification lays it out
-  task automatic locate(int slot, int x, int y, int s, int upper, output int bank, output int addr,
-                        output int lane);
+  // Tile buffer position of a sample of attachment `att` (4 for depth) in tile slot `tile_slot`,
+  // as the pixel specification lays it out
+  task automatic locate(pass_info_t info, int tile_slot, int att, int x, int y, int s, int upper,
+                        output int bank, output int addr, output int lane);
     int lx;
     int ly;
     int block;
@@ -777,26 +914,27 @@ module tb_resolve;
     int p;
     int q;
     int layer;
-    lx = x % tile_w;
-    ly = y % tile_h;
-    block = (ly / 8) * (tile_w / 8) + lx / 8;
+    lx = x % info.tile_w;
+    ly = y % info.tile_h;
+    block = (ly / 8) * (info.tile_w / 8) + lx / 8;
+    block = buffer_block(layout_key(info.pass), tile_slot, info.tile_w, info.tile_h, block);
     qx = (lx % 8) / 2;
     qy = (ly % 8) / 2;
     p = (ly % 2) * 2 + lx % 2;
     q = block * 4 + (qy / 2) * 2 + qx / 2;
     bank = (qy % 2) * 2 + qx % 2;
-    if (slot == 4) begin
+    if (att == 4) begin
       addr = q;
       lane = 4 * p + s;
       return;
     end
-    if (!pass.msaa4) begin
-      layer = slot;
+    if (!info.pass.msaa4) begin
+      layer = att;
       lane  = 4 * p + upper;
     end else begin
       layer = 0;
-      for (int u = 0; u < slot; u++) layer += (pass.target[u].format == FMT_RGBA16F) ? 2 : 1;
-      if (pass.target[slot].format == FMT_RGBA16F) begin
+      for (int u = 0; u < att; u++) layer += (info.pass.target[u].format == FMT_RGBA16F) ? 2 : 1;
+      if (info.pass.target[att].format == FMT_RGBA16F) begin
         layer += s / 2;
         lane = 4 * p + 2 * (s % 2) + upper;
       end else begin
@@ -809,9 +947,12 @@ module tb_resolve;
 
   task automatic start_render(int b);
     entry_t e;
+    pass_info_t info;
     int count;
     e = entries[render_queue[b].pop_front()];
+    info = chain[e.pass];
     render_entry[b] = e.model;
+    render_info[b] = info;
     render_tx[b] = int'(e.cmd.tile.tx);
     fast_drain[b] = 1'($urandom);
     render_ty[b] = int'(e.cmd.tile.ty);
@@ -822,48 +963,52 @@ module tb_resolve;
       count = (e.cmd.tile.tx == 0 && e.cmd.tile.ty == 0) ? 200
             : $urandom_range(0, (handoff_scene == 3) ? 24 : ((handoff_scene == 4) ? 60 : 3));
     end
+    if (chain_scene) count = $urandom_range(0, 12);
     for (int i = 0; i < count; i++) begin
       sample_t smp;
       smp.slot = $urandom_range(0, 4);
-      if (smp.slot == 4 && !pass.depth.enable) continue;
-      if (smp.slot < 4 && !pass.target[smp.slot].enable) continue;
-      smp.x = int'(e.cmd.tile.tx) * tile_w + $urandom_range(0, tile_w - 1);
-      smp.y = int'(e.cmd.tile.ty) * tile_h + $urandom_range(0, tile_h - 1);
-      smp.s = pass.msaa4 ? $urandom_range(0, 3) : 0;
+      if (smp.slot == 4 && !info.pass.depth.enable) continue;
+      if (smp.slot < 4 && !info.pass.target[smp.slot].enable) continue;
+      smp.x = int'(e.cmd.tile.tx) * info.tile_w + $urandom_range(0, info.tile_w - 1);
+      smp.y = int'(e.cmd.tile.ty) * info.tile_h + $urandom_range(0, info.tile_h - 1);
+      smp.s = info.pass.msaa4 ? $urandom_range(0, 3) : 0;
       smp.value = {$urandom, $urandom};
-      if (smp.slot < 4 && pass.target[smp.slot].format == FMT_RGBA16F && $urandom_range(0, 1) == 0)
-      begin
+      if (smp.slot < 4 && info.pass.target[smp.slot].format == FMT_RGBA16F
+          && $urandom_range(0, 1) == 0) begin
         for (int k = 0; k < 4; k++) smp.value[16*k+:16] = half_value();
       end
-      if (smp.slot == 4 || pass.target[smp.slot].format != FMT_RGBA16F) smp.value[63:32] = '0;
+      if (smp.slot == 4 || info.pass.target[smp.slot].format != FMT_RGBA16F) smp.value[63:32] = '0;
       render_samples[b].push_back(smp);
       resolve_model_sample(e.model, smp.slot, smp.x, smp.y, smp.s, longint'(smp.value));
     end
-    block_busy[b] = '0;
-    for (int k = 0; k < (tile_w / 8) * (tile_h / 8); k++) block_busy[b][k] = 1'b1;
+    slot_busy[b] = slot_mask(layout_key(info.pass), b, info.tile_w, info.tile_h);
     render_state[b] = R_WRITE;
   endtask
 
-  // One sample per cycle and buffer through the main ports
-  // A sample may be written once the resolve unit reports its block ready, which a tile that
-  // takes its buffer during the previous tile's store waits for
+  // One sample per cycle through the main ports. A sample may be written once the resolve unit
+  // reports its block of the buffer ready, which a tile that takes its slot during the previous
+  // tile's store waits for.
   function automatic bit sample_ready(int b, sample_t smp);
     int lx;
     int ly;
-    lx = smp.x - render_tx[b] * tile_w;
-    ly = smp.y - render_ty[b] * tile_h;
-    return block_ready[b][(ly / 8) * (tile_w / 8) + lx / 8];
+    int block;
+    lx = smp.x - render_tx[b] * render_info[b].tile_w;
+    ly = smp.y - render_ty[b] * render_info[b].tile_h;
+    block = (ly / 8) * (render_info[b].tile_w / 8) + lx / 8;
+    block = buffer_block(layout_key(render_info[b].pass), b, render_info[b].tile_w,
+                         render_info[b].tile_h, block);
+    return block_ready[b%2][block];
   endfunction
 
   task automatic render_drive();
     bl_wr_valid = '0;
     dp_wr_valid = '0;
-    for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
+    for (int b = 0; b < NUM_TILE_SLOTS; b++) begin
       if (render_state[b] == R_WRITE) begin
         if (render_samples[b].size() == 0) begin
           tile_issued[b]  = 1'b1;
           render_state[b] = R_DRAIN;
-          if (rate_mode) block_busy[b] = '0;
+          if (rate_mode) slot_busy[b] = '0;
         end else if (!(bl_wr_valid != '0 || dp_wr_valid != '0) && $urandom_range(0, 1) == 0
                      && sample_ready(b, render_samples[b][0])) begin
           sample_t smp;
@@ -873,10 +1018,11 @@ module tb_resolve;
           tb_wr_req_t w;
           smp = render_samples[b].pop_front();
           w = '0;
-          w.buffer = 1'(b);
+          w.buffer = 1'(b % 2);
           for (int h = 0; h < 2; h++) begin
-            if (h == 1 && (smp.slot == 4 || pass.target[smp.slot].format != FMT_RGBA16F)) break;
-            locate(smp.slot, smp.x, smp.y, smp.s, h, bank, addr, lane);
+            if (h == 1 && (smp.slot == 4 || render_info[b].pass.target[smp.slot].format
+                                            != FMT_RGBA16F)) break;
+            locate(render_info[b], b, smp.slot, smp.x, smp.y, smp.s, h, bank, addr, lane);
             w.addr = 8'(addr);
             w.lane_en[lane] = 1'b1;
             w.data[32*lane+:32] = smp.value[32*h+:32];
@@ -890,17 +1036,19 @@ module tb_resolve;
           end
         end
       end else if (render_state[b] == R_DRAIN) begin
-        // Half the tiles drain at once, so that the next tile of the buffer arrives while most
+        // Half the tiles drain at once, so that the next tile of the slot arrives while most
         // of the store is still to come
-        if (fast_drain[b]) block_busy[b] = '0;
-        if (block_busy[b] != '0 && $urandom_range(0, 3) == 0) begin
+        if (fast_drain[b]) slot_busy[b] = '0;
+        if (slot_busy[b] != '0 && $urandom_range(0, 3) == 0) begin
           int k;
           k = $urandom_range(0, BLOCKS_PER_TILE_MAX - 1);
-          block_busy[b][k] = 1'b0;
+          slot_busy[b][k] = 1'b0;
         end
-        if (block_busy[b] == '0 && !tile_issued[b]) render_state[b] = R_IDLE;
+        if (slot_busy[b] == '0 && !tile_issued[b]) render_state[b] = R_IDLE;
       end
     end
+    block_busy = '0;
+    for (int b = 0; b < NUM_TILE_SLOTS; b++) block_busy[b%2] = block_busy[b%2] | slot_busy[b];
   endtask
 
   // Main port traffic of a busy scene: reads of either buffer and writes that enable no lane, in
@@ -918,8 +1066,8 @@ module tb_resolve;
     for (int k = 0; k < TB_BANKS; k++) begin
       logic buffer;
       buffer = 1'($urandom);
-      if (clear_valid && clear_buffer == buffer) continue;
-      if (mark_valid && mark_buffer == buffer) continue;
+      if (clear_valid && clear_slot[0] == buffer) continue;
+      if (mark_valid && mark_slot[0] == buffer) continue;
       if (!bl_wr_valid[k] && $urandom_range(0, 1) == 0) begin
         bl_wr_valid[k] = 1'b1;
         bl_wr[k] = '0;
@@ -960,40 +1108,60 @@ module tb_resolve;
   bit cmd_taken;
   int unsigned early_tiles;
   int unsigned order_full;
-  bit all_ready_seen[NUM_TILE_BUFFERS];
-  bit landing[NUM_TILE_BUFFERS];
-
+  bit all_ready_seen[NUM_TILE_SLOTS];
+  bit landing[NUM_TILE_SLOTS];
 
   task automatic edge_events();
     cmd_taken = tcmd_valid && tcmd_ready;
     memory_edge();
     if (!rst_n) return;
-    // The testbench looks into the prepare stage to see a tile take its buffer while the store
-    // still holds blocks of the previous tile
-    if (dut.prep_go && dut.held[dut.cmd.tile.buffer] != '0) early_tiles++;
+    // The testbench looks into the prepare stage to see a tile take its slot while the store
+    // still holds blocks of the slot's previous tile
+    if (dut.prep_go && dut.cmd_held != '0) early_tiles++;
     if (!dut.u_order.room_o) order_full++;
     if (cmd_taken) next_entry++;
-    for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
+    for (int b = 0; b < NUM_TILE_SLOTS; b++) begin
+      logic [BLOCKS_PER_TILE_MAX-1:0] mask;
       if (tile_loaded[b]) begin
         if (rate_mode) landing[b] = 1;
+        if (tile_issued[b]) fail("tile loaded while the slot's last marker is still issued");
         if (render_queue[b].size() == 0) fail("tile loaded without a command");
         else start_render(b);
+        in_flight[b] = 1;
       end
-      if (landing[b] && block_ready[b] == '1) begin
+      mask = slot_mask(layout_key(render_info[b].pass), b, render_info[b].tile_w,
+                       render_info[b].tile_h);
+      if (landing[b] && (block_ready[b%2] & mask) == mask) begin
         landing[b] = 0;
         if (tiles_loaded < 4) loaded_at[tiles_loaded++] = cycle;
       end
-      // The store takes a tile, and so frees its buffer, only once every block is ready
-      if (block_ready[b] == '1) all_ready_seen[b] = 1;
-      if (buffer_free[b]) begin
-        if (!all_ready_seen[b]) fail("buffer freed before every block of it was ready");
+      // The store takes a tile, and so frees its slot, only once every block of it is ready
+      if ((block_ready[b%2] & mask) == mask) all_ready_seen[b] = 1;
+      if (slot_free[b]) begin
+        if (!all_ready_seen[b]) fail("slot freed before every block of it was ready");
+        if (!tile_issued[b] || !tile_issued_clear[b]) fail("slot freed without its marker");
         all_ready_seen[b] = 0;
-        if (renders_out[b] == 0) fail("buffer freed twice");
+        in_flight[b] = 0;
+        if (renders_out[b] == 0) fail("slot freed twice");
         else renders_out[b]--;
       end
       if (tile_issued_clear[b]) begin
-        if (block_busy[b] != '0) fail("store finished before the blocks drained");
+        if (slot_busy[b] != '0) fail("store finished before the blocks of the slot drained");
+        if (!slot_free[b]) fail("marker flag dropped without the slot's free");
         tile_issued[b] = 1'b0;
+      end
+    end
+    // Slots of one buffer holding tiles at once, by tile size
+    for (int buffer = 0; buffer < NUM_TILE_BUFFERS; buffer++) begin
+      int held;
+      held = 0;
+      for (int b = buffer; b < NUM_TILE_SLOTS; b += 2) held += int'(in_flight[b]);
+      for (int b = buffer; b < NUM_TILE_SLOTS; b += 2) begin
+        if (in_flight[b]) begin
+          int size;
+          size = int'(render_info[b].pass.tile_size);
+          if (held > most_in_buffer[size]) most_in_buffer[size] = held;
+        end
       end
     end
     if (job_stored) begin
@@ -1016,19 +1184,24 @@ module tb_resolve;
     if (next_entry >= entries.size()) return;
     begin
       entry_t e;
+      pass_state_t p;
+      int layout;
+      int slot;
       e = entries[next_entry];
+      p = chain[e.pass].pass;
+      layout = layout_key(p);
+      slot = take_slot(layout);
       // A job's slot is reused only after the job two back was stored
       if (e.job >= 2 && jobs_stored < e.job - 1) return;
-      // Renders go ahead of their buffer's free, as the scheduler sends them, except in the
-      // hand-off scenes, which time each render to its buffer's free
-      if (e.cmd.kind == TCMD_RENDER && renders_out[next_buffer] != 0 && handoff_scene != 0)
-        return;
+      // Renders go ahead of their slot's free, as the scheduler sends them, except in the
+      // hand-off scenes, which time each render to its slot's free
+      if (e.cmd.kind == TCMD_RENDER && renders_out[slot] != 0 && handoff_scene != 0) return;
       if (handoff_scene != 0 && e.cmd.kind == TCMD_RENDER) begin
         // Hold the command while the other buffer is still read out and send it in the clock
         // that releases its last pair. The new tile's clear then meets the read-out and the
         // store's take of the other buffer's next tile.
-        if (!last_release(1 - next_buffer)) begin
-          if (dut.held[1-next_buffer] != '0) return;
+        if (!last_release(1 - slot % 2)) begin
+          if (dut.held[1-slot%2] != '0) return;
           if ($urandom_range(0, 3) == 0) return;
         end else begin
           timed_clears++;
@@ -1036,26 +1209,64 @@ module tb_resolve;
       end else if (!rate_mode && $urandom_range(0, 3) == 0) begin
         return;
       end
-      job_table[e.job%2].pass = pass;
-      job_table[e.job%2].partial = (e.job != jobs - 1);
-      job_table[e.job%2].first_of_pass = (e.job == 0);
+      job_table[e.job%2].pass = p;
+      job_table[e.job%2].partial = e.partial;
+      job_table[e.job%2].first_of_pass = e.first;
       job_table[e.job%2].job_id = 32'(e.job);
       if (e.cmd.kind == TCMD_RENDER) begin
-        e.cmd.tile.buffer = 1'(next_buffer);
-        renders_out[next_buffer]++;
-        render_queue[next_buffer].push_back(next_entry);
-        next_buffer = 1 - next_buffer;
+        int older;
+        older = 0;
+        for (int b = 0; b < NUM_TILE_SLOTS; b++) older += renders_out[b];
+        if (layout != last_layout && older != 0 && last_layout >= 0) begin
+          if (slots_per_buffer(layout) < slots_per_buffer(last_layout)) changes_down++;
+          else changes_up++;
+        end
+        // Another slot of the buffer still holds a tile of a pass with other clear values
+        for (int b = slot % 2; b < NUM_TILE_SLOTS; b += 2) begin
+          if (b != slot && renders_out[b] != 0 && pass_of[b] != e.pass
+              && layout_of[b] == layout
+              && chain[pass_of[b]].pass.target[0].clear_color != p.target[0].clear_color) begin
+            clears_apart++;
+            break;
+          end
+        end
+        e.cmd.tile.slot = SLOT_W'(slot);
+        sent_slot = slot;
+        last_layout = layout;
+        layout_of[slot] = layout;
+        pass_of[slot] = e.pass;
+        renders_out[slot]++;
+        render_queue[slot].push_back(next_entry);
       end
       tcmd_valid = 1'b1;
       tcmd = e.cmd;
     end
   endtask
 
+  // A scenario is one pass, or the passes of chain_plan back to back
   task automatic run_scenario(bit reset_midway, bit streamed, int rate_case);
     int limit;
-    bit pending_push;
-    make_pass(streamed, rate_case);
-    make_jobs(streamed);
+    chain.delete();
+    entries.delete();
+    next_entry = 0;
+    jobs = 0;
+    jobs_stored = 0;
+    renders_out = '{default: 0};
+    for (int b = 0; b < NUM_TILE_SLOTS; b++) render_queue[b].delete();
+    written.delete();
+    resolve_model_reset();
+    chain_scene = (chain_plan.size() != 0);
+    if (chain_scene) begin
+      foreach (chain_plan[i]) begin
+        chain_kind = chain_plan[i];
+        make_pass(0, 0);
+        make_jobs(0);
+      end
+      chain_passes += chain_plan.size();
+    end else begin
+      make_pass(streamed, rate_case);
+      make_jobs(streamed);
+    end
     limit = cycle + 400000;
     while ((jobs_stored < jobs || busy) && int'(cycle) < limit) begin
       @(posedge clk);
@@ -1083,7 +1294,11 @@ module tb_resolve;
         dp_rd_valid  = '0;
         tile_issued  = '0;
         block_busy   = '0;
-        render_state = '{R_IDLE, R_IDLE};
+        slot_busy    = '0;
+        in_flight    = '{default: 0};
+        render_state = '{default: R_IDLE};
+        sent_slot    = 1;
+        last_layout  = -1;
         repeat (3) @(negedge clk);
         rst_n = 1'b1;
         if (order_scene == 2) order_resumes += first_read_seen;
@@ -1146,6 +1361,19 @@ module tb_resolve;
     end
   endtask
 
+  // Chains that change the slot layout to fewer slots a buffer and back, and pairs of passes of
+  // one layout with other clear values
+  task automatic run_chains(int count);
+    for (int i = 0; i < count; i++) begin
+      chain_kind_e fewer;
+      fewer = chain_kind_e'((i % 3 == 0) ? CHAIN_32X32 : ((i % 3 == 1) ? CHAIN_16_DEEP
+                                                                       : CHAIN_32X16_DEEP));
+      chain_plan = '{CHAIN_16, CHAIN_16, fewer, CHAIN_32X16, CHAIN_32X16, CHAIN_16};
+      run_scenario(0, 0, 0);
+    end
+    chain_plan.delete();
+  endtask
+
   task automatic check_region(string surface, longint base, longint pitch, int rows);
     for (int y = 0; y < rows; y++) begin
       for (longint b = 0; b < pitch; b++) begin
@@ -1169,6 +1397,13 @@ module tb_resolve;
   endtask
 
   task automatic check_memory();
+    foreach (chain[i]) begin
+      pass = chain[i].pass;
+      check_pass();
+    end
+  endtask
+
+  task automatic check_pass();
     int rows;
     rows = int'(pass.height) + 2;
     for (int t = 0; t < MAX_TARGETS; t++) begin
@@ -1226,7 +1461,18 @@ module tb_resolve;
     rd_rsp = '0;
     wr_rsp_valid = 1'b0;
     wr_rsp = '0;
-    render_state = '{R_IDLE, R_IDLE};
+    render_state = '{default: R_IDLE};
+    slot_busy = '0;
+    in_flight = '{default: 0};
+    render_info = '{default: '{pass: '0, tile_w: 32, tile_h: 32}};
+    sent_slot = 1;
+    last_layout = -1;
+    changes_down = 0;
+    changes_up = 0;
+    clears_apart = 0;
+    most_in_buffer = '{default: 0};
+    chain_passes = 0;
+    chain_scene = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     repeat (3) @(negedge clk);
@@ -1248,6 +1494,8 @@ module tb_resolve;
         run_scenario(i == 11, 0, 0);
       end
       order_scene = 0;
+    end else if ($test$plusargs("chain")) begin
+      run_chains(12);
     end else if ($test$plusargs("handoff")) begin
       for (int i = 0; i < 12; i++) begin
         handoff_scene = (i % 3) + 1;
@@ -1266,8 +1514,10 @@ module tb_resolve;
       main_busy  = 1;
       for (int i = 0; i < 2; i++) run_scenario(0, 0, 0);
       main_busy = 0;
+      run_chains(6);
     end
-    if ((lines_read == 0 && handoff_passes == 0) || lines_written == 0) begin
+    if ((lines_read == 0 && handoff_passes == 0 && !$test$plusargs("chain")) || lines_written == 0)
+    begin
       fail("no load or no store seen");
     end
     if (order_passes != 0) begin
@@ -1289,11 +1539,28 @@ module tb_resolve;
       $display("resolve: %0d clears sent in the clock of a buffer's last release", timed_clears);
       if (early_tiles == 0) fail("no tile took its buffer before the previous store read it out");
     end else if (!rate_mode) begin
-      if (streamed_touched == 0 || streamed_loaded == 0) fail("no empty tile resolved from memory");
-      if (wide_passes == 0) fail("no 4x pass with more than four colour layers");
-      if (half_resolves == 0 || half_streams == 0) fail("no RGBA16F resolve stored or streamed");
-      if (scatter_held == 0 || reads_held == 0) fail("no scatter write or buffer read held back");
-      if (early_tiles == 0) fail("no tile took its buffer before the previous store read it out");
+      if (!$test$plusargs("chain")) begin
+        if (streamed_touched == 0 || streamed_loaded == 0) begin
+          fail("no empty tile resolved from memory");
+        end
+        if (wide_passes == 0) fail("no 4x pass with more than four colour layers");
+        if (half_resolves == 0 || half_streams == 0) begin
+          fail("no RGBA16F resolve stored or streamed");
+        end
+        if (scatter_held == 0 || reads_held == 0) fail("no scatter write or buffer read held back");
+        if (early_tiles == 0) fail("no tile took its slot before the previous store read it out");
+      end
+      if (most_in_buffer[TILE_16X16] < 3 || most_in_buffer[TILE_32X16] < 2) begin
+        fail("too few slots of one buffer held tiles at once");
+      end
+      if (changes_down == 0 || changes_up == 0) fail("no change of slot layout with tiles held");
+      if (clears_apart == 0) fail("no slots of one buffer with different clear values at once");
+      $display("resolve: at most %0d 16x16, %0d 32x16 and %0d 32x32 tiles in one buffer at once",
+               most_in_buffer[TILE_16X16], most_in_buffer[TILE_32X16], most_in_buffer[TILE_32X32]);
+      $display("resolve: %0d changes to fewer and %0d to more slots a buffer with tiles held",
+               changes_down, changes_up);
+      $display("resolve: %0d tiles sent with another pass's clear values in their buffer",
+               clears_apart);
     end
     $display("resolve: %0d lines read, %0d lines written", lines_read, lines_written);
     $display("resolve: empty tiles resolved from memory, %0d touched and %0d loaded",

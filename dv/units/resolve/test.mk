@@ -51,7 +51,7 @@ resolve_handoff_load_VFLAGS := $(resolve_VFLAGS)
 resolve_handoff_load_TIMEOUT := 300
 resolve_handoff_load_SHARE := resolve
 
-# Order scenes: passes of one to twenty-four tiles in two or three jobs behind a slow write path
+# Order scenes: passes of one to forty tiles in two or three jobs behind a slow write path
 UNIT_TESTS += resolve_order
 resolve_order_TOP := $(resolve_TOP)
 resolve_order_FILES := $(resolve_FILES)
