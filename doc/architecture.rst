@@ -261,27 +261,33 @@ render the resumed job starts again at the first tile of the pass, while the wri
 flight belong to the last tiles, so its first load goes out at once rather than about 500
 clocks later.
 
-The resolve unit keeps these stores in an order table of [SIZE] flop entries, one per command from
-the clock the command is taken until every write of its store has been acknowledged. An entry holds
-the tile coordinates, a two-bit job number and, once the store has pushed the tile's last line into
-the reader's write queue, the number of writes pushed by then. The queue issues writes in push order
+The resolve unit keeps these stores in an order table of 24 flop entries, one per command from the
+clock the command is taken until every write of its store has been acknowledged. An entry holds the
+tile coordinates, a two-bit job number and, once the store has pushed the tile's last line into the
+reader's write queue, the number of writes pushed by then. The queue issues writes in push order
 with consecutive tags, so we keep one bit per tag for its response and a pointer that steps over the
 acknowledged tags in issue order. The oldest entry retires once the pointer has reached its count,
 and the entry of a job's last command raises ``job_stored_o`` as it retires. The counts and the
 pointer are 10 bits wide, two more than a tag, and are compared by the sign of their difference. A
-4x tile stores up to 768 lines, more than the 256 store tags, but the reader keeps at most 128
-writes in flight and the pointer steps once a clock, so a tag is issued again only after the pointer
-has passed its previous use, which an assertion checks. A load is checked against the table when its
-walk would start, and a store, an empty tile's clear lines and its streamed resolve when the store
-stage takes the command. The command waits while an entry of the job before its own has the same
-tile, or, in the first job of a pass, while that job has any entry left. Only the previous job needs
-comparing, because a job is taken only after the job two before it has been stored.
+4x tile stores up to 1536 lines (four RGBA8 targets stored both ways and depth), more than the 256
+store tags, but the reader keeps at most 128 writes issued and not yet acknowledged and the pointer
+steps once a clock. A tag is therefore issued again only after the pointer has passed its previous
+use as long as no write response comes back more than about 500 clocks after the responses issued
+around it, which an assertion checks. The limit counts responses, not the pointer, so a slave that
+holds one response far longer could break it (design review S6). A load is checked against the table
+when its walk would start, and a store, an empty tile's clear lines and its streamed resolve when
+the store stage takes the command. The command waits while an entry of the job before its own has
+the same tile, or, in the first job of a pass, while that job has any entry left. Only the previous
+job needs comparing, because a job is taken only after the job two before it has been stored.
 
 The table is sized for the commands the unit holds with eight tiles in flight and for the tiles
-whose writes are in flight. The unit holds up to [SIZE] commands, about fourteen, which are [SIZE]
-in the input and hand-off queues and [SIZE] in the store queue. A write is answered about 200 clocks
+whose writes are in flight. The unit holds up to 16 commands, two in the input queue, four in the
+hand-off queue and ten in the store queue. The store queue takes a tile in each of the eight
+slots, a tile whose slot is free but whose last pairs are still being read, and an empty tile
+between them. The hand-off queue holds one tile walked ahead per slot that is loading. A write is answered about 200 clocks
 after it is issued, and the smallest common store, a 16x16 RGBA8 tile at 1x, takes 32 clocks at 32
-B/clk, so about seven tiles have writes in flight. When the table is full the unit takes no further
+B/clk, so about seven tiles have writes in flight. With the 16 commands held that makes 23, and we
+take 24 entries. When the table is full the unit takes no further
 command until the oldest entry retires, so no entry is lost and only later walks wait.
 
 A tile's lines are known to be in the write queue when the reader has completed as many stored

@@ -133,9 +133,8 @@ takes slot 0.
 
 Commands leave in tile order as soon as the resolve unit takes them, whether or not their slot is
 free, so that the resolve unit can issue a tile's load while the previous tile of its slot is still
-being rendered. The resolve unit holds up to [SIZE] commands (about fourteen, enough for a tile in
-every slot and the loads walked ahead of them), and it takes none while [SIZE] commands it has taken
-still have stores that are not acknowledged. It hands a slot to its next TCMD_RENDER once the slot
+being rendered. The resolve unit holds up to 16 commands (enough for a tile in every slot and the
+loads walked ahead of them), and it takes none while 24 commands it has taken still have stores that are not acknowledged. It hands a slot to its next TCMD_RENDER once the slot
 has been freed since its previous tile, which happens once the blocks of that tile have drained,
 while the store may still be reading them, but never before the slot's tile before that has been
 read out. A tile whose layout differs from that of the previous tile handed a slot of its buffer
