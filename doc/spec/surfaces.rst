@@ -140,9 +140,9 @@ Slot hand-off
 A slot is handed to its next tile before its store has finished. The blocks of a slot are the
 blocks of its buffer that its tile covers (see Tile buffer organisation in the pixel section). A
 tile has drained when ``tile_issued_i[slot]`` is high and ``block_busy_i`` of the slot's buffer is
-low for every block of the slot. The clock after the tile has drained,
-``tile_issued_clear_o[slot]`` and ``slot_free_o[slot]`` pulse once each from registers, and the
-slot may be handed to its next TCMD_RENDER. A block is read out when every surface line of its
+low for every block of the slot. The clock after a tile that the store has taken (below) has
+drained, ``tile_issued_clear_o[slot]`` and ``slot_free_o[slot]`` pulse once each from registers,
+and the slot may be handed to its next TCMD_RENDER. This is the only rule that frees a slot. A block is read out when every surface line of its
 pair has been read from the tile buffer, which happens before the lines are written to memory.
 Until then the block still holds the stored tile's samples.
 
@@ -163,8 +163,10 @@ line, and each is read out as soon as it has drained and the pairs taken before 
 The resolve unit hands a slot to its next TCMD_RENDER in command order, once the slot has been
 freed by a ``slot_free_o`` pulse since its previous tile was handed it. A tile whose slot layout
 differs from that of the previous tile handed a slot of the same buffer also waits until every
-block of the buffer is read out and every slot of the buffer that was handed a tile before it is
-free, because its words may overlap those of several older slots. After reset every slot is free.
+block of the buffer is read out, every slot of the buffer is free and no load line of the buffer
+is in flight, because its words may overlap those of several older slots. This wait is taken
+before the tile's load is walked, so its lines never share a block's load count with an older
+layout. After reset every slot is free.
 At the hand-off the tile's clear values are written (``clear_set_valid_o``, with the slot in
 ``clear_set_slot_o``), and the tile is then prepared as follows:
 
