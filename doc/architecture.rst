@@ -167,7 +167,9 @@ Clear values are kept per slot, two sets each, so that the next tile of a slot c
 while the store still reads the words its previous tile left at their clear value. Two sets per
 buffer would not be enough. With four slots a buffer can hold tiles of two passes with different
 clear values, and a tile handed out before an older tile of the previous pass had been read out
-would take over the set that the older tile still reads.
+would take over the set that the older tile still reads. The sets are 8,704 bits of flops, above
+the 4,096 bits from which arrays go through the RAM wrappers, because every bank's read and
+write merge picks a value from them in the same clock.
 
 A change of layout changes the words a slot covers, so a new slot can overlap several old ones.
 Going from four slots a buffer to one, new slot 0 covers the words of old slots 0, 2, 4 and 6. A

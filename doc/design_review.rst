@@ -480,3 +480,135 @@ passed on the job rule before the change and on the tile rule after it.
      - The surfaces section's sentence on a reset during a load now says that the reset also
        clears the order table.
      - ``top_reset_load`` and the reset scene of ``resolve_order`` pass
+
+Tile slot review
+----------------
+
+The two tile buffers became eight tile slots. The plan was first reviewed from the requirements
+and the plan alone (rows T1 to T5), and the change as written into this specification and the
+architecture was then reviewed again from the documents alone, without the RTL (rows S1 to S8).
+That second review also checked by a small script that the word addresses of every slot, block,
+quad and layer in all five layouts are disjoint per slot and fill each buffer exactly.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - T1
+     - Slots counted in bytes overlap. A 1x 32x32 tile with depth fills all 64 words of each
+       depth bank, so four 4 KB depth slots in a buffer shared words, and slot 2's early test
+       read slot 0's depth. A 16x16 tile at a 1 KB offset overlapped its neighbour's words.
+     - High
+     - The slot takes the block-index bits that the tile's quads and the pass's layers leave
+       free, so 32x32 keeps one slot a buffer, 32x16 two and 16x16 four (one fewer bit in a
+       deep pass).
+     - ``top_slot_layers`` (32x16 and 16x16, 1x and 4x, one to eight layers, memory image
+       against the model), and the bound check ``a_slot_words_disjoint`` in every top-level
+       test, which fails when a group touches a word last touched by another slot whose tile
+       has not been freed
+   * - T2
+     - With four slots in a buffer, tiles of two passes with different clear values share it.
+       With two clear sets a buffer, pass N+1's clear of depth to 0.0 overwrote the set that a
+       sparse tile of pass N still read, and that tile stored 0x000000 in its untouched samples.
+     - High
+     - Clear values are kept per slot, two sets each, and every fast-cleared word names its
+       slot and set.
+     - ``top_slot_clears`` (six back-to-back 16x16 passes with new colour and depth clears and
+       sparse tiles), the two-slot cases of ``tile_buffer`` and the chained passes of
+       ``resolve``
+   * - T3
+     - From 16x16 1x one RGBA8 target (four slots a buffer) to 16x16 4x three RGBA16F targets
+       (one slot), new slot 0 covers the words of old slots 0, 2, 4 and 6, and handed out when
+       old slot 0 was freed it was cleared over words that slot 6's store had not read.
+     - High
+     - A render of another layout waits, before its load is walked, until every block of its
+       buffer is read out, every slot of the buffer is free and no load line of the buffer is
+       in flight, and is then cleared whole.
+     - ``top_slot_layouts`` (eight passes that change tile size and layer count both ways with
+       sparse last tiles) and the layout chains of ``resolve``, where the assertion
+       ``a_change_read_out`` failed on a copy without the wait
+   * - T4
+     - The resolve unit held eight commands and stored one tile at a time, so at most three
+       tiles held slots, a tile every 93 cycles on 16x16 loading tiles against the 73 that a
+       16-cycle gap needs.
+     - Medium
+     - The unit holds 16 commands (ten in the store queue) and its order table 24 entries.
+     - ``top_load_gap_small`` at memory latencies 150 and 190
+   * - T5
+     - Reading at bank width alone does not shorten the read-out, because the next tile of a
+       slot waits until a block pair has left, and with small staging pairs leave at the memory
+       rate.
+     - Medium
+     - Part of the transfer at bank width, which is not built yet (see the architecture's next
+       steps).
+     - ``top_load_gap`` colour and depth at 14.4 pixels per clock; still listed as missed
+   * - S1
+     - A resumed last render whose empty tiles were all touched by the partial render sends a
+       TCMD_EMPTY for each, and each takes an order-table entry and a store-queue place. With
+       39 such tiles between two non-empty tiles the second waits for the first one's writes
+       to be acknowledged, about 640 cycles, before its load can start.
+     - Medium
+     - None in the RTL. The commands are needed where the tile has work, and the case is listed
+       as a known issue of the gap target.
+     - None; worked by hand only
+   * - S2
+     - The surfaces section gave three rules for when a slot is freed. Built as the first
+       (the clock after the tile drains, with no other condition), the next tile's clear takes
+       the set of a tile still being read out.
+     - Medium
+     - One rule, stated once: the slot is freed when a tile that the store has taken has
+       drained. The RTL frees it from the store stage, so it already kept this rule.
+     - ``top_slot_clears`` and ``top_handoff``
+   * - S3
+     - The layer count that decides a deep layout was not defined where the slot layout is.
+       Counted over the enabled targets alone, a 4x pass with a disabled RGBA16F target below
+       an RGBA8 one would be taken as shallow while its layers reach address bit 5.
+     - Medium
+     - The specification already rejects a pass whose enabled targets are not slots 0 to n-1
+       (``CFG_ERR_FORMAT``), so the count over the first n targets is exact. The pixel section
+       now says so beside the layout.
+     - ``top_err_config`` (the gapped-target case) and ``top_slot_layers``
+   * - S4
+     - The first job of a pass that loads waits until every store of the earlier passes has
+       been acknowledged, about 640 cycles after the previous pass's last tile on 16x16 tiles.
+       This rule predates the slots.
+     - Medium
+     - None. The gap target is measured within a pass and at partial-render resumes, and the
+       pass boundary is listed as a known issue.
+     - None; worked by hand only
+   * - S5
+     - Handing a slot over at the marker (the next step) loses a marker: the next tile's
+       marker can come while the previous tile's issued bit is still set. Its clear would
+       also take the set of a tile still being read out.
+     - Medium
+     - The hand-over at the marker consumes the issued bit when it hands the slot on and waits
+       until the slot's tile before that has been read out.
+     - Not built yet
+   * - S6
+     - The store's tag reuse argument holds only while responses come back within about 500
+       cycles of each other, because the writes in flight are counted by responses, not by the
+       order table's pointer.
+     - Medium
+     - None yet. The architecture states the limit, and an assertion fails if a tag is issued
+       again before the pointer has passed it.
+     - The order scenes at a 190-cycle memory; a slave that holds one response back is not
+       tested
+   * - S7
+     - The architecture said a 4x tile stores up to 768 lines; with four RGBA8 targets stored
+       both ways and depth it is 1536.
+     - Low
+     - Figure corrected. The 10-bit counts still hold because fewer than 512 writes are ever
+       pushed and not acknowledged.
+     - None needed
+   * - S8
+     - The clear values per slot are 8,704 bits of flops, above the 4,096-bit line for arrays
+       that the architecture sends through the RAM wrappers.
+     - Low
+     - Kept as flops, because every bank's read and write merge picks a value in the same
+       clock. The architecture states the exception.
+     - None needed

@@ -245,7 +245,10 @@ Tile size  Deep   Block of the buffer
 16x16      yes    {0, n[1], k[1:0]}
 ========== ====== =====================
 
-A layout is deep when the tile has more than four colour layers (below). For example, block 1 of a
+A layout is deep when the tile has more than four colour layers (below). Because the enabled
+targets of a pass are always slots 0 to n-1 (a pass that enables a target after a disabled one
+is rejected with ``CFG_ERR_FORMAT``), the layer count is n at 1x and the sum of the first n
+targets' layers at 4x. For example, block 1 of a
 tile in slot 5 of a 16x16 pass that is not deep is block 9 of buffer 1, and its quads have
 indices 36 to 39. Groups carry this block in ``block_in_tile``. A word holds the quad's four
 pixels in 32-bit lanes, lane ``4p + k``.

@@ -131,6 +131,11 @@ void test_config_errors(Context& c) {
          p.ring_size = 0x1000000;
        }},
       {"no target", dm::CFG_ERR_FORMAT, [](dm::PassState& p) { p.target[0].enable = false; }},
+      {"target after a disabled one", dm::CFG_ERR_FORMAT,
+       [](dm::PassState& p) {
+         p.target[2] = p.target[0];
+         p.target[1].enable = false;
+       }},
       {"format 3", dm::CFG_ERR_FORMAT, [](dm::PassState& p) { p.target[0].format = 3; }},
       {"tile order 3", dm::CFG_ERR_FORMAT, [](dm::PassState& p) { p.tile_order = 3; }},
       {"pitch not a multiple of 64", dm::CFG_ERR_FORMAT,
