@@ -569,35 +569,42 @@ module dm_tbr
   assign raster_ready = depth_grp_ready && raster_block_ready;
 
   dm_depth u_depth (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_n),
-      .grp_valid_i       (depth_grp_valid),
-      .grp_ready_o       (depth_grp_ready),
-      .grp_i             (raster_group),
-      .tag_avail_i       (tag_avail),
-      .tag_i             (tag_next),
-      .slots_free_i      (slots_free),
-      .tag_take_o        (tag_take),
-      .tag_take_targets_o(tag_take_targets),
-      .tag_free_valid_o  (tag_free_valid),
-      .tag_free_o        (tag_free),
-      .issue_valid_o     (issue_valid),
-      .issue_o           (issue_group),
-      .out_valid_o       (early_valid),
-      .out_ready_i       (early_ready),
-      .out_o             (early_group),
-      .late_valid_i      (retire_valid),
-      .late_ready_o      (retire_ready),
-      .late_i            (retire),
-      .blend_valid_o     (blend_valid),
-      .blend_ready_i     (blend_ready),
-      .blend_o           (blend_beat),
-      .tb_rd_valid_o     (dp_rd_valid),
-      .tb_rd_o           (dp_rd),
-      .tb_rd_data_i      (dp_rd_data),
-      .tb_wr_valid_o     (dp_wr_valid),
-      .tb_wr_o           (dp_wr),
-      .busy_o            (busy_depth)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .grp_valid_i        (depth_grp_valid),
+      .grp_ready_o        (depth_grp_ready),
+      .grp_i              (raster_group),
+      .tag_avail_i        (tag_avail),
+      .tag_i              (tag_next),
+      .slots_free_i       (slots_free),
+      .tag_take_o         (tag_take),
+      .tag_take_targets_o (tag_take_targets),
+      .tag_free_valid_o   (tag_free_valid),
+      .tag_free_o         (tag_free),
+      .issue_valid_o      (issue_valid),
+      .issue_o            (issue_group),
+      .out_valid_o        (early_valid),
+      .out_ready_i        (early_ready),
+      .out_o              (early_group),
+      .late_valid_i       (retire_valid),
+      .late_ready_o       (retire_ready),
+      .late_i             (retire),
+      .blend_valid_o      (blend_valid),
+      .blend_ready_i      (blend_ready),
+      .blend_o            (blend_beat),
+      .tb_rd_valid_o      (dp_rd_valid),
+      .tb_rd_o            (dp_rd),
+      .tb_rd_data_i       (dp_rd_data),
+      .tb_wr_valid_o      (dp_wr_valid),
+      .tb_wr_o            (dp_wr),
+      .clear_set_valid_i  (clear_set_valid),
+      .clear_set_slot_i   (clear_set_slot),
+      .clear_set_layout_i (clear_set.layout),
+      .clear_set_later_i  (clear_set.later_blocks),
+      .clear_mark_valid_i (clear_mark_valid),
+      .clear_mark_slot_i  (clear_mark_slot),
+      .clear_mark_blocks_i(clear_mark_blocks),
+      .busy_o             (busy_depth)
   );
 
   dm_interp u_interp (
@@ -918,9 +925,8 @@ module dm_tbr
                                       tile_loaded, slot_free, job_stored, clear_set_valid,
                                       clear_mark_valid})
 
-  // Slot hand-off. A slot is freed once its tile's marker has reached the scoreboard and every
-  // block of the slot has drained, the scoreboard's flag is dropped in the same clock, and the
-  // next tile is reported loaded only after that.
+  // Slot hand-off. A slot is freed at its tile's marker, the scoreboard's flag is dropped in the
+  // same clock, and the next tile is reported loaded only after that.
   for (genvar s = 0; s < NUM_TILE_SLOTS; s++) begin : gen_slot_checks
     `DM_ASSERT_IMPL(a_free_after_issue, slot_free[s], tile_issued[s] && tile_issued_clear[s])
     `DM_ASSERT_IMPL(a_issued_clear_with_free, tile_issued_clear[s], slot_free[s])

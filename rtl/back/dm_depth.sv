@@ -52,6 +52,15 @@ module dm_depth
     output logic       [TB_BANKS-1:0]                tb_wr_valid_o,
     output tb_wr_req_t [TB_BANKS-1:0]                tb_wr_o,
 
+    // Blocks cleared for their next tile
+    input logic                                   clear_set_valid_i,
+    input logic         [             SLOT_W-1:0] clear_set_slot_i,
+    input slot_layout_t                           clear_set_layout_i,
+    input logic         [BLOCKS_PER_TILE_MAX-1:0] clear_set_later_i,
+    input logic                                   clear_mark_valid_i,
+    input logic         [             SLOT_W-1:0] clear_mark_slot_i,
+    input logic         [BLOCKS_PER_TILE_MAX-1:0] clear_mark_blocks_i,
+
     output logic busy_o
 );
 
@@ -469,27 +478,32 @@ module dm_depth
 
   // Hierarchical Z checks items as they enter the test and follows the words they write
   dm_depth_hiz u_hiz (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .check_valid_i   (tested_valid),
-      .check_early_i   (evaluated.kind == KIND_EARLY),
-      .check_raster_i  (evaluated.kind == KIND_EARLY || evaluated.kind == KIND_LATE),
-      .check_marker_i  (evaluated.kind == KIND_MARKER),
-      .check_rmw_i     (tested_rmw),
-      .check_buffer_i  (evaluated.buffer),
-      .check_block_i   (evaluated.block),
-      .check_coverage_i(evaluated_coverage),
-      .check_depth_i   (eval_depth),
-      .check_state_i   (evaluated.state),
-      .reject_o        (hiz_reject),
-      .writer_o        (hiz_writer),
-      .write_done_i    (test_valid),
-      .write_writer_i  (done.hiz_writer),
-      .write_buffer_i  (done.buffer),
-      .write_block_i   (done.block),
-      .write_msaa4_i   (done.msaa4),
-      .write_valid_i   (tb_wr_valid_o),
-      .write_i         (tb_wr_o)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .check_valid_i      (tested_valid),
+      .check_early_i      (evaluated.kind == KIND_EARLY),
+      .check_rmw_i        (tested_rmw),
+      .check_buffer_i     (evaluated.buffer),
+      .check_block_i      (evaluated.block),
+      .check_coverage_i   (evaluated_coverage),
+      .check_depth_i      (eval_depth),
+      .check_state_i      (evaluated.state),
+      .reject_o           (hiz_reject),
+      .writer_o           (hiz_writer),
+      .write_done_i       (test_valid),
+      .write_writer_i     (done.hiz_writer),
+      .write_buffer_i     (done.buffer),
+      .write_block_i      (done.block),
+      .write_msaa4_i      (done.msaa4),
+      .write_valid_i      (tb_wr_valid_o),
+      .write_i            (tb_wr_o),
+      .clear_set_valid_i  (clear_set_valid_i),
+      .clear_set_slot_i   (clear_set_slot_i),
+      .clear_set_layout_i (clear_set_layout_i),
+      .clear_set_later_i  (clear_set_later_i),
+      .clear_mark_valid_i (clear_mark_valid_i),
+      .clear_mark_slot_i  (clear_mark_slot_i),
+      .clear_mark_blocks_i(clear_mark_blocks_i)
   );
   assign done_any = |test_coverage;
 

@@ -4,11 +4,11 @@
 // The range of a block is known once every one of its 16 quad words has been seen written; it
 // is then the union of the depth of every word written since the tile started. Written words
 // are reduced over a few stages after the write, so a block with a depth writer between the
-// check and the end of that reduction is never rejected. A marker makes the buffer's ranges
-// stale, and the buffer's next rasterized group clears them all. That group starts the next tile
-// in the buffer, whose slot has drained, so no write of the slot's old tile is left in flight.
-// Writes of the buffer's other slots may still land after the clear, but only on blocks whose
-// tile has no early group left to check, and the start of their slot's next tile clears them.
+// check and the end of that reduction is never rejected. A block's range is dropped when the
+// tile buffer clears the block for its next tile, at the slot's clear for the blocks cleared at
+// once and at a later mark for the others. A block is cleared only after the old tile's groups
+// in it have drained and it has been read out, so no old write lands after the reset, while the
+// old tile may still write the blocks that the new tile has not reached.
 
 `include "dm_assert.svh"
 
@@ -21,8 +21,6 @@ module dm_depth_hiz
     // Check, in the cycle an item enters the read-modify-write
     input  logic                                                               check_valid_i,
     input  logic                                                               check_early_i,
-    input  logic                                                               check_raster_i,
-    input  logic                                                               check_marker_i,
     input  logic                                                               check_rmw_i,
     input  logic                                                               check_buffer_i,
     input  logic      [BLOCK_IN_TILE_W-1:0]                                    check_block_i,
@@ -39,7 +37,16 @@ module dm_depth_hiz
     input logic       [BLOCK_IN_TILE_W-1:0] write_block_i,
     input logic                             write_msaa4_i,
     input logic       [       TB_BANKS-1:0] write_valid_i,
-    input tb_wr_req_t [       TB_BANKS-1:0] write_i
+    input tb_wr_req_t [       TB_BANKS-1:0] write_i,
+
+    // Blocks cleared for their next tile
+    input logic                                   clear_set_valid_i,
+    input logic         [             SLOT_W-1:0] clear_set_slot_i,
+    input slot_layout_t                           clear_set_layout_i,
+    input logic         [BLOCKS_PER_TILE_MAX-1:0] clear_set_later_i,
+    input logic                                   clear_mark_valid_i,
+    input logic         [             SLOT_W-1:0] clear_mark_slot_i,
+    input logic         [BLOCKS_PER_TILE_MAX-1:0] clear_mark_blocks_i
 );
 
   localparam int unsigned Blocks = BLOCKS_PER_TILE_MAX;
@@ -55,7 +62,8 @@ module dm_depth_hiz
   depth_t [NUM_TILE_BUFFERS-1:0][Blocks-1:0] low_q;
   depth_t [NUM_TILE_BUFFERS-1:0][Blocks-1:0] high_q;
   logic [NUM_TILE_BUFFERS-1:0][Blocks-1:0][PendingW-1:0] pending_q;
-  logic [NUM_TILE_BUFFERS-1:0] stale_q;
+  logic [NUM_TILE_BUFFERS-1:0][Blocks-1:0] cleared;
+  logic [NUM_TILE_BUFFERS-1:0][Blocks-1:0] cleared_q;
 
   // Check
   logic stencil_writes;
@@ -77,7 +85,7 @@ module dm_depth_hiz
   ) && keeps(
       check_state_i.stencil_back
   ));
-  assign known = !stale_q[check_buffer_i] && (&seen_q[check_buffer_i][check_block_i])
+  assign known = (&seen_q[check_buffer_i][check_block_i])
       && (pending_q[check_buffer_i][check_block_i] == '0);
   assign low = low_q[check_buffer_i][check_block_i];
   assign high = high_q[check_buffer_i][check_block_i];
@@ -220,21 +228,33 @@ module dm_depth_hiz
   logic update_buffer;
   logic [BLOCK_IN_TILE_W-1:0] update_block;
   logic update_any;
-  logic clear_stale;
 
   assign update = obs_valid_q[2];
   assign update_buffer = obs_buffer_q[2];
   assign update_block = obs_block_q[2];
   assign update_any = |obs_seen_q[2];
-  assign clear_stale = check_valid_i && check_raster_i && stale_q[check_buffer_i];
+
+  // Cleared blocks, registered once. A group of the new tile reaches the check many clocks after
+  // the rasterizer learns of the clear, so the extra clock costs nothing.
+  always_comb begin
+    cleared = '0;
+    if (clear_set_valid_i) begin
+      cleared[clear_set_slot_i[0]] =
+          slot_blocks(clear_set_layout_i, clear_set_slot_i) & ~clear_set_later_i;
+    end
+    if (clear_mark_valid_i) begin
+      cleared[clear_mark_slot_i[0]] = cleared[clear_mark_slot_i[0]] | clear_mark_blocks_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seen_q <= '0;
       ranged_q <= '0;
       pending_q <= '0;
-      stale_q <= '0;
+      cleared_q <= '0;
     end else begin
+      cleared_q <= cleared;
       for (int unsigned b = 0; b < NUM_TILE_BUFFERS; b++) begin
         for (int unsigned n = 0; n < Blocks; n++) begin
           logic up;
@@ -244,7 +264,7 @@ module dm_depth_hiz
               && update_block == BLOCK_IN_TILE_W'(n);
           if (up && !down) pending_q[b][n] <= pending_q[b][n] + 1'b1;
           else if (down && !up) pending_q[b][n] <= pending_q[b][n] - 1'b1;
-          if (clear_stale && check_buffer_i == 1'(b)) begin
+          if (cleared_q[b][n]) begin
             seen_q[b][n]   <= '0;
             ranged_q[b][n] <= 1'b0;
           end else if (update && update_any && update_buffer == 1'(b)
@@ -254,8 +274,6 @@ module dm_depth_hiz
           end
         end
       end
-      if (clear_stale) stale_q[check_buffer_i] <= 1'b0;
-      if (check_valid_i && check_marker_i) stale_q[check_buffer_i] <= 1'b1;
     end
   end
 
@@ -273,10 +291,11 @@ module dm_depth_hiz
     end
   end
 
-  // Only the depth and stencil fields of the state and the word positions are used
+  // Only the depth and stencil fields of the state, the word positions and a mark's buffer are
+  // used
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{check_state_i, write_i};
+  assign unused_inputs = ^{check_state_i, write_i, clear_mark_slot_i};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Checks
@@ -287,5 +306,13 @@ module dm_depth_hiz
   `DM_ASSERT_NEVER(a_reject_late, reject_o && !check_early_i)
   `DM_ASSERT_IMPL(a_writer_tests, writer_o, check_rmw_i && check_state_i.depth_write)
   `DM_ASSERT_IMPL(a_range_ordered, check_valid_i && known, low <= high)
+  for (genvar b = 0; b < NUM_TILE_BUFFERS; b++) begin : gen_clear_checks
+    for (genvar n = 0; n < Blocks; n++) begin : gen_block
+      `DM_ASSERT_IMPL(a_clear_drained, cleared_q[b][n], pending_q[b][n] == '0)
+      `DM_ASSERT_NEVER(a_clear_and_write,
+                       cleared_q[b][n] && update && update_any
+                       && update_buffer == 1'(b) && update_block == BLOCK_IN_TILE_W'(n))
+    end
+  end
 
 endmodule

@@ -98,6 +98,9 @@ module tb_depth;
   logic [SLOT_W-1:0] clear_slot;
   logic [MAX_TARGETS:0] clear_mask;
   tb_clear_t clear;
+  logic mark_valid;
+  logic [SLOT_W-1:0] mark_slot;
+  logic [BLOCKS_PER_TILE_MAX-1:0] mark_blocks;
   logic [TB_BANKS-1:0][TB_WORD_W-1:0] unused_color_data;
   logic [TB_BANKS-1:0][TB_WORD_W-1:0] unused_color_rs_data;
   logic [TB_BANKS-1:0] unused_color_gnt;
@@ -132,6 +135,13 @@ module tb_depth;
       .tb_rd_data_i      (dp_rd_data),
       .tb_wr_valid_o     (dp_wr_valid),
       .tb_wr_o           (dp_wr),
+      .clear_set_valid_i (clear_valid),
+      .clear_set_slot_i  (clear_slot),
+      .clear_set_layout_i(clear.layout),
+      .clear_set_later_i (clear.later_blocks),
+      .clear_mark_valid_i (mark_valid),
+      .clear_mark_slot_i  (mark_slot),
+      .clear_mark_blocks_i(mark_blocks),
       .busy_o            (busy)
   );
 
@@ -178,6 +188,7 @@ module tb_depth;
     bit writes_stencil;
     bit after_drain;
     bit drained_block;
+    bit clear_block;
   } item_t;
 
   item_t items[int];
@@ -337,6 +348,7 @@ module tb_depth;
     item.writes_stencil = 0;
     item.after_drain = 0;
     item.drained_block = 0;
+    item.clear_block = 0;
     enqueue(item);
   endtask
 
@@ -392,6 +404,7 @@ module tb_depth;
     item.writes_stencil = 0;
     item.after_drain = 0;
     item.drained_block = 0;
+    item.clear_block = 0;
     enqueue(item);
   endtask
 
@@ -430,6 +443,7 @@ module tb_depth;
     item.writes_stencil = 0;
     item.after_drain = 0;
     item.drained_block = 0;
+    item.clear_block = 0;
     return item;
   endfunction
 
@@ -537,8 +551,8 @@ module tb_depth;
 
     // One block covered whole by occluders in a new tile, then groups behind them. The first
     // occluder waits until the unit has drained, as it would behind the buffer's store in the
-    // block, because a write of the old tile that lands after the ranges are dropped widens the
-    // new range. The first group behind waits again, so the occluders are in the range.
+    // block, and the block is then marked cleared, which drops its range. The first group behind
+    // waits again, so the occluders are in the range.
     begin
       int block;
       block = $urandom_range(0, 3);
@@ -546,6 +560,7 @@ module tb_depth;
         item_t occluder;
         occluder = scene_group(buffer, block, part, 1, 0.2, CMP_ALWAYS, 1);
         occluder.after_drain = (part == 0);
+        occluder.clear_block = (part == 0);
         enqueue(occluder);
       end
       for (int i = 0; i < 8; i++) begin
@@ -814,9 +829,17 @@ module tb_depth;
 
   // New values driven at a falling edge
   task automatic drive();
+    mark_valid = 1'b0;
     if (!grp_valid || grp_taken) begin
       grp_valid = 1'b0;
       if (raster_queue.size() > 0 && !held(raster_queue[0])
+          && items[raster_queue[0]].clear_block) begin
+        // The block's mark comes a clock ahead of the new tile's first group
+        mark_valid = 1'b1;
+        mark_slot = items[raster_queue[0]].group.slot;
+        mark_blocks = BLOCKS_PER_TILE_MAX'(1) << items[raster_queue[0]].group.block_in_tile;
+        items[raster_queue[0]].clear_block = 0;
+      end else if (raster_queue.size() > 0 && !held(raster_queue[0])
           && $urandom_range(0, 99) >= gap_rate) begin
         grp_valid = 1'b1;
         grp = items[raster_queue[0]].group;
@@ -849,10 +872,12 @@ module tb_depth;
     next_outcome = 0;
     grp_valid = 1'b0;
     late_valid = 1'b0;
+    mark_valid = 1'b0;
   endtask
 
   // Depth words get known contents, some fast cleared
   task automatic initialize();
+    int cleared_buffer;
     for (int buffer = 0; buffer < NUM_TILE_BUFFERS; buffer++) begin
       for (int addr = 0; addr < 64; addr++) begin
         @(negedge clk);
@@ -872,22 +897,26 @@ module tb_depth;
     end
     @(negedge clk);
     rs_dwr_valid = '0;
-    if ($urandom_range(0, 1) == 0) begin
+    // Each buffer starts a tile, as after a clear or a load. Half the time one of them is fast
+    // cleared, and the other keeps the words just written.
+    cleared_buffer = ($urandom_range(0, 1) == 0) ? int'($urandom_range(0, 1)) : -1;
+    for (int buffer = 0; buffer < NUM_TILE_BUFFERS; buffer++) begin
       clear_valid = 1'b1;
-      clear_slot = {2'b00, 1'($urandom)};
-      clear_mask = 5'h10;
+      clear_slot = {2'b00, 1'(buffer)};
+      clear_mask = (buffer == cleared_buffer) ? 5'h10 : 5'h00;
       clear = '0;
       clear.depth = 24'($urandom_range(0, 24'hFFFFFF));
       clear.stencil = 8'($urandom_range(0, 2));
-      for (int bank = 0; bank < TB_BANKS; bank++) begin
-        for (int addr = 0; addr < 64; addr++) begin
-          depth_model_write(int'(clear_slot[0]), bank, addr,
-                            {TB_LANES{clear.stencil, clear.depth}});
+      if (buffer == cleared_buffer) begin
+        for (int bank = 0; bank < TB_BANKS; bank++) begin
+          for (int addr = 0; addr < 64; addr++) begin
+            depth_model_write(buffer, bank, addr, {TB_LANES{clear.stencil, clear.depth}});
+          end
         end
       end
       @(negedge clk);
-      clear_valid = 1'b0;
     end
+    clear_valid = 1'b0;
   endtask
 
   task automatic check_contents();
@@ -1038,6 +1067,7 @@ module tb_depth;
       fail("a case was never reached");
     end
     if (occluded_rejected == 0) fail("hierarchical Z rejected no occluded group");
+    if (drained_block_rejected == 0) fail("no group rejected behind a block cleared for its tile");
     $display(
         "depth: hierarchical Z rejected %0d groups, %0d of %0d occluded (%0d of %0d behind a drained block); %0d shadow-volume groups behind depth",
         hiz_rejected, occluded_rejected, occluded_count, drained_block_rejected,
