@@ -3,14 +3,14 @@
 //
 // Commands pass a load stage, which walks the tile's load while the previous tile of its slot
 // still renders, a prepare stage, which hands the tile its slot once the slot is free, clears it
-// and reports the tile loaded, and then the store stage, which waits for the tile's last group
-// and stores each pair of blocks once both have drained. A tile of the stored tile's slot layout
-// takes its slot while the previous tile's store still reads it: its clear marks each block once
-// the store has read the block out, its load lands there after that, and the rasterizer holds
-// the groups of blocks that are not ready. A tile of another layout waits until its buffer is
-// read out and every slot of it free, and is then cleared whole. Loads and stores of a job that
-// continues a pass wait only for the earlier job's stores of their own tile, and those of a job
-// that starts a pass for every store of the earlier jobs. The order table keeps each command
+// and reports the tile loaded, and then the store stage, which stores each pair of blocks once
+// both have drained. A slot is freed at its tile's marker, once the tile before it has been read
+// out, so the next tile takes the slot while the old one still drains: its clear marks each block
+// once the store has read the block out, its load lands there after that, and the rasterizer
+// holds the groups of blocks that are not ready. A tile of another layout waits until its buffer
+// is read out and every slot of it free, and is then cleared whole. Loads and stores of a job
+// that continues a pass wait only for the earlier job's stores of their own tile, and those of a
+// job that starts a pass for every store of the earlier jobs. The order table keeps each command
 // until its writes are acknowledged and reports a job stored as the job's last command leaves
 // it.
 
@@ -79,12 +79,12 @@ module dm_resolve
 );
 
   // Queues: two commands on entry, four walked ahead of their slot's hand-over, and in front of
-  // the store one per tile slot, one for the tile whose slot was freed while its last pairs are
-  // still walked, and one empty tile between them
+  // the store two per tile slot, the tile whose slot was freed at its marker and the one that
+  // took it, and two empty tiles between them
   localparam int unsigned SeqW = 2;
   localparam int unsigned CmdDepth = 2;
   localparam int unsigned PrepDepth = 4;
-  localparam int unsigned StoreDepth = NUM_TILE_SLOTS + 2;
+  localparam int unsigned StoreDepth = 2 * NUM_TILE_SLOTS + 2;
 
   logic front_valid;
   logic front_pop;
@@ -151,6 +151,8 @@ module dm_resolve
   logic [NUM_TILE_SLOTS-1:0] free_q;
   logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] held;
   logic [NUM_TILE_SLOTS-1:0][BLOCKS_PER_TILE_MAX-1:0] want_q;
+  logic [NUM_TILE_SLOTS-1:0][BLOCKS_PER_TILE_MAX-1:0] owner_blocks_q;
+  logic [NUM_TILE_SLOTS-1:0] settled;
 
   assign front_pass   = job_table_i[front.tile.job_slot].pass;
   assign front_render = (front.kind == TCMD_RENDER);
@@ -271,6 +273,7 @@ module dm_resolve
       prep_q <= PREP_IDLE;
       free_q <= '1;
       owner_gen_q <= '1;
+      owner_blocks_q <= '0;
       block_gen_q <= '1;
       clear_set_valid_o <= 1'b0;
       tile_loaded_o <= '0;
@@ -284,6 +287,7 @@ module dm_resolve
       end
       if (prep_go) begin
         owner_gen_q[cmd_slot] <= !owner_gen_q[cmd_slot];
+        owner_blocks_q[cmd_slot] <= cmd_blocks;
         for (int unsigned k = 0; k < BLOCKS_PER_TILE_MAX; k++) begin
           if (cmd_blocks[k]) block_gen_q[cmd_buffer][k] <= !owner_gen_q[cmd_slot];
         end
@@ -414,6 +418,15 @@ module dm_resolve
     assign block_ready_o[b] = prepared[b] & ~load_owed[b];
   end
 
+  // A slot's tile is settled, and may hand the slot on at its marker, once its clear has marked
+  // every block and its loads have landed. The load's counts follow the owner's generation, so
+  // they must be zero before the next tile takes the slot.
+  for (genvar s = 0; s < NUM_TILE_SLOTS; s++) begin : gen_settled
+    assign settled[s] = !free_q[s] && want_q[s] == '0
+        && !(clear_mark_valid_o && clear_mark_slot_o == SLOT_W'(s))
+        && (load_owed[s%NUM_TILE_BUFFERS] & owner_blocks_q[s]) == '0;
+  end
+
   // Loads
   logic stream_free;
   logic stream_issue;
@@ -479,7 +492,8 @@ module dm_resolve
       .job_table_i        (job_table_i),
       .block_busy_i       (block_busy_i),
       .tile_issued_i      (tile_issued_i),
-      .block_ready_i      (block_ready_o),
+      .settled_i          (settled),
+      .owner_blocks_i     (owner_blocks_q),
       .tile_issued_clear_o(tile_issued_clear_o),
       .slot_free_o        (slot_free_o),
       .head_key_o         (store_head_key),

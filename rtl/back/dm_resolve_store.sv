@@ -1,10 +1,11 @@
-// Store sequencing: takes each prepared tile command in order, waits for the tile's last group
-// and walks its block pairs in the order they drain, or walks the clear and streamed resolve
-// lines of an empty tile. The slot is handed on as soon as every block of it has drained, and
-// each pair is reported read out once the reader has completed every line walked for it, so the
-// next tile of the slot can use the pair's blocks. A command is reported done once every line of
-// it is in the reader's write queue, and the order table takes it from there. The queue in front
-// holds every tile that owns a slot, since the store takes one tile at a time.
+// Store sequencing: hands each slot on once its tile's marker is out, takes each prepared tile
+// command in order and walks its block pairs in the order they drain, or walks the clear and
+// streamed resolve lines of an empty tile. A slot goes to its next tile at the marker only once
+// the tile before the current one is read out, so a slot never holds more than two tiles. The
+// marker flag is taken over from the scoreboard at the hand-over, the handed tile's blocks are
+// held from then until their pair is read out, and the next tile of the slot waits block by
+// block. A command is reported done once every line of it is in the reader's write queue, and
+// the order table takes it from there.
 
 `include "dm_assert.svh"
 
@@ -27,7 +28,8 @@ module dm_resolve_store
     input  job_t [                 1:0]                          job_table_i,
     input  logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_busy_i,
     input  logic [  NUM_TILE_SLOTS-1:0]                          tile_issued_i,
-    input  logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_ready_i,
+    input  logic [  NUM_TILE_SLOTS-1:0]                          settled_i,
+    input  logic [  NUM_TILE_SLOTS-1:0][BLOCKS_PER_TILE_MAX-1:0] owner_blocks_i,
     output logic [  NUM_TILE_SLOTS-1:0]                          tile_issued_clear_o,
     output logic [  NUM_TILE_SLOTS-1:0]                          slot_free_o,
 
@@ -103,7 +105,6 @@ module dm_resolve_store
   logic [Pairs-1:0] tile_pairs;
   logic [Pairs-1:0] pair_drained;
   logic [Pairs-1:0] pair_ready;
-  logic drained_q;
   logic pair_any;
   logic [PairW-1:0] pair;
   logic [BLOCK_IN_TILE_W-1:0] pair_block;
@@ -143,7 +144,7 @@ module dm_resolve_store
         && !block_busy_i[store_buffer][{buffer_pair[p], 1'b1}];
   end
 
-  assign pair_ready = pending_q & (pair_drained | {Pairs{drained_q}});
+  assign pair_ready = pending_q & pair_drained;
 
   always_comb begin
     pair_any = 1'b0;
@@ -225,8 +226,9 @@ module dm_resolve_store
   logic [CountW-1:0] emitted_next;
   logic [CountW-1:0] completed_q;
   logic [CountW-1:0] completed_lag;
-  logic drained_now;
   logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] held_q;
+  logic [NUM_TILE_SLOTS-1:0] hand;
+  logic [NUM_TILE_SLOTS-1:0] issued_q;
 
   // A pair without lines waits for the walker to stop and for room among the releases, because
   // a tile that stores nothing can follow a stored tile whose releases still wait for the reader
@@ -235,7 +237,6 @@ module dm_resolve_store
   assign pair_go = (store_q == STORE_PAIRS) && pair_any
       && (walkless ? (!store_lines_busy && release_room) : walk_ready);
   assign final_pair = (pending_q == (Pairs'(1) << pair));
-  assign drained_now = (block_busy_i[store_buffer] & slot_mask) == '0;
 
   logic empty_cleared;
   assign empty_cleared = (store_q == STORE_EMPTY) && !store_lines_busy && reader_idle_i;
@@ -297,28 +298,39 @@ module dm_resolve_store
     end
   end
 
-  // A rendered tile's store is taken once its marker is out and every block of its slot is
-  // ready. Its blocks are held until their pair is read out. The blocks of other slots of the
-  // buffer may still be released meanwhile, so the held bits are set and cleared by block.
-  assign store_take = (store_q == STORE_IDLE || store_q == STORE_ISSUED) && store_valid
-      && store_cmd.kind == TCMD_RENDER && tile_issued_i[store_slot]
-      && (block_ready_i[store_buffer] & slot_mask) == slot_mask && !head_wait_i;
+  // Hand-over at the marker. A slot passes to its next tile once its tile's marker is out, its
+  // clear marks and loads have landed, and the tile before it has left every block. The flag is
+  // dropped in the scoreboard, since the next tile's marker may follow within a few clocks, and
+  // kept here until the store takes the tile.
+  for (genvar s = 0; s < NUM_TILE_SLOTS; s++) begin : gen_hand
+    assign hand[s] = settled_i[s] && tile_issued_i[s] && !slot_free_o[s]
+        && (held_q[s%NUM_TILE_BUFFERS] & owner_blocks_i[s]) == '0;
+  end
 
+  assign store_take = (store_q == STORE_IDLE || store_q == STORE_ISSUED) && store_valid
+      && store_cmd.kind == TCMD_RENDER && issued_q[store_slot] && !head_wait_i;
+
+  // The handed tile's blocks are held until their pair is read out. The blocks of other slots of
+  // the buffer may be released meanwhile, so the held bits are set and cleared by block.
   always_comb begin
     held_d = held_q;
     if (release_pop) begin
       held_d[release_head.buffer][{release_head.pair, 1'b0}] = 1'b0;
       held_d[release_head.buffer][{release_head.pair, 1'b1}] = 1'b0;
     end
-    if (store_take) held_d[store_buffer] = held_d[store_buffer] | slot_mask;
+    for (int unsigned s = 0; s < NUM_TILE_SLOTS; s++) begin
+      if (hand[s]) begin
+        held_d[s%NUM_TILE_BUFFERS] = held_d[s%NUM_TILE_BUFFERS] | owner_blocks_i[s];
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       store_q <= STORE_IDLE;
       pending_q <= '0;
-      drained_q <= 1'b0;
       held_q <= '0;
+      issued_q <= '0;
       head_seq_q <= '0;
       tile_issued_clear_o <= '0;
       slot_free_o <= '0;
@@ -328,20 +340,17 @@ module dm_resolve_store
       held_q <= held_d;
       if (store_pop && store_cmd.tile.last_of_job) head_seq_q <= head_seq_q + 1'b1;
 
-      // The slot goes to its next tile once every block of it has drained
-      if ((store_q == STORE_PAIRS || store_q == STORE_DRAIN) && !drained_q && drained_now) begin
-        drained_q <= 1'b1;
-        tile_issued_clear_o[store_slot] <= 1'b1;
-        slot_free_o[store_slot] <= 1'b1;
+      tile_issued_clear_o <= hand;
+      slot_free_o <= hand;
+      for (int unsigned s = 0; s < NUM_TILE_SLOTS; s++) begin
+        if (hand[s]) issued_q[s] <= 1'b1;
+        else if (store_take && store_slot == SLOT_W'(s)) issued_q[s] <= 1'b0;
       end
 
       unique case (store_q)
-        // A tile's store starts only once every block of its slot is ready, which means the
-        // previous tile of the slot is read out and this tile's clear has marked every block it
-        // owed. A mark waits a clock when a clear or another slot's mark takes its turn, and a
-        // store taken meanwhile would set the held bits again and hold the mark back behind its
-        // own read-out. A command also waits while the order table holds a store that it must
-        // follow.
+        // A tile's store starts once its slot has been handed on, which found the tile's
+        // blocks cleared and loaded. A command also waits while the order table holds a store
+        // that it must follow.
         STORE_IDLE, STORE_ISSUED: begin
           if (empty_go) begin
             store_q <= STORE_EMPTY;
@@ -349,7 +358,6 @@ module dm_resolve_store
             store_q <= STORE_IDLE;
           end else if (store_take) begin
             pending_q <= tile_pairs;
-            drained_q <= 1'b0;
             store_q   <= STORE_PAIRS;
           end else if (store_valid) begin
             store_q <= STORE_ISSUED;
@@ -362,9 +370,7 @@ module dm_resolve_store
           end
         end
         // The next tile may start its walks while the reader still holds lines of this one
-        STORE_DRAIN: begin
-          if (drained_q) store_q <= STORE_IDLE;
-        end
+        STORE_DRAIN: store_q <= STORE_IDLE;
         STORE_EMPTY: begin
           if (empty_cleared) store_q <= (store_slots != '0) ? STORE_STREAM : STORE_DONE;
         end
@@ -383,8 +389,7 @@ module dm_resolve_store
   // completed, which in a partial render's store order means written into the queue. An empty
   // tile is done once the reader is idle and the releases before it have gone, so that commands
   // are done in order.
-  assign store_pop = ((store_q == STORE_DONE) && !release_valid)
-      || ((store_q == STORE_DRAIN) && drained_q);
+  assign store_pop = ((store_q == STORE_DONE) && !release_valid) || (store_q == STORE_DRAIN);
   assign done_o = (release_pop && release_head.last) || ((store_q == STORE_DONE) && !release_valid);
 
   // The store counts its lines by pair and needs no copy of the emitted line
@@ -426,10 +431,13 @@ module dm_resolve_store
   `DM_ASSERT_IMPL(a_release_held, release_pop, held_q[release_head.buffer][{release_head.pair, 1'b0
                   }])
   `DM_ASSERT_IMPL(a_pair_held, pair_go, held_q[store_buffer][{buffer_pair[pair], 1'b0}])
-  `DM_ASSERT_IMPL(a_take_unheld, store_take, (held_q[store_buffer] & slot_mask) == '0)
+  `DM_ASSERT_IMPL(a_take_held, store_take, (held_q[store_buffer] & slot_mask) == slot_mask)
   `DM_ASSERT_IMPL(a_pair_in_slot, pair_go, slot_mask[{buffer_pair[pair], 1'b0}])
   `DM_ASSERT_NEVER(a_completed_ahead, line_done_i && completed_q == emitted_q)
   `DM_ASSERT_NEVER(a_pairs_outside_tile, (pending_q & ~tile_pairs) != '0)
   `DM_ASSERT_NEVER(a_release_twice, (last_step && store_walk_q) && (pair_go && walkless))
+  for (genvar s = 0; s < NUM_TILE_SLOTS; s++) begin : gen_slot_checks
+    `DM_ASSERT_NEVER(a_hand_untaken, hand[s] && issued_q[s])
+  end
 
 endmodule

@@ -876,7 +876,8 @@ module tb_resolve;
   endtask
 
   // -----------------------------------------------------------------------------------------
-  // Renderer: writes random samples into a loaded tile, then lets its blocks drain
+  // Renderer: writes random samples into a loaded tile, then lets its blocks drain while the next
+  // tile of the slot starts
   // -----------------------------------------------------------------------------------------
 
   typedef struct {
@@ -890,7 +891,7 @@ module tb_resolve;
   typedef enum {
     R_IDLE,
     R_WRITE,
-    R_DRAIN
+    R_ISSUED
   } render_e;
   render_e render_state[NUM_TILE_SLOTS];
   int render_entry[NUM_TILE_SLOTS];
@@ -900,6 +901,7 @@ module tb_resolve;
   bit fast_drain[NUM_TILE_SLOTS];
   sample_t render_samples[NUM_TILE_SLOTS][$];
   logic [NUM_TILE_SLOTS-1:0][BLOCKS_PER_TILE_MAX-1:0] slot_busy;
+  logic [NUM_TILE_SLOTS-1:0][BLOCKS_PER_TILE_MAX-1:0] drain_busy;
   bit in_flight[NUM_TILE_SLOTS];
 
   // Tile buffer position of a sample of attachment `att` (4 for depth) in tile slot `tile_slot`,
@@ -981,42 +983,56 @@ module tb_resolve;
       render_samples[b].push_back(smp);
       resolve_model_sample(e.model, smp.slot, smp.x, smp.y, smp.s, longint'(smp.value));
     end
-    slot_busy[b] = slot_mask(layout_key(info.pass), b, info.tile_w, info.tile_h);
+    slot_busy[b] = '0;
     render_state[b] = R_WRITE;
   endtask
 
   // One sample per cycle through the main ports. A sample may be written once the resolve unit
   // reports its block of the buffer ready, which a tile that takes its slot during the previous
-  // tile's store waits for.
-  function automatic bit sample_ready(int b, sample_t smp);
+  // tile's drain and store waits for. The block is busy from then until the tile drains.
+  function automatic int sample_block(int b, sample_t smp);
     int lx;
     int ly;
     int block;
     lx = smp.x - render_tx[b] * render_info[b].tile_w;
     ly = smp.y - render_ty[b] * render_info[b].tile_h;
     block = (ly / 8) * (render_info[b].tile_w / 8) + lx / 8;
-    block = buffer_block(layout_key(render_info[b].pass), b, render_info[b].tile_w,
-                         render_info[b].tile_h, block);
-    return block_ready[b%2][block];
+    return buffer_block(layout_key(render_info[b].pass), b, render_info[b].tile_w,
+                        render_info[b].tile_h, block);
   endfunction
 
   task automatic render_drive();
     bl_wr_valid = '0;
     dp_wr_valid = '0;
     for (int b = 0; b < NUM_TILE_SLOTS; b++) begin
+      // Old tiles drain after their marker, half of them at once
+      if (fast_drain[b] || rate_mode) drain_busy[b] = '0;
+      if (drain_busy[b] != '0 && $urandom_range(0, 3) == 0) begin
+        drain_busy[b][$urandom_range(0, BLOCKS_PER_TILE_MAX - 1)] = 1'b0;
+      end
       if (render_state[b] == R_WRITE) begin
+        logic [BLOCKS_PER_TILE_MAX-1:0] mask;
+        int k;
+        // Groups without samples make ready blocks busy as well
+        mask = slot_mask(layout_key(render_info[b].pass), b, render_info[b].tile_w,
+                         render_info[b].tile_h);
+        k = $urandom_range(0, BLOCKS_PER_TILE_MAX - 1);
+        if (mask[k] && block_ready[b%2][k] && $urandom_range(0, 3) == 0) slot_busy[b][k] = 1'b1;
         if (render_samples[b].size() == 0) begin
+          if (tile_issued[b]) fail("marker of a tile while the slot's last marker is still set");
           tile_issued[b]  = 1'b1;
-          render_state[b] = R_DRAIN;
-          if (rate_mode) slot_busy[b] = '0;
+          render_state[b] = R_ISSUED;
+          drain_busy[b]   = drain_busy[b] | slot_busy[b];
+          slot_busy[b]    = '0;
         end else if (!(bl_wr_valid != '0 || dp_wr_valid != '0) && $urandom_range(0, 1) == 0
-                     && sample_ready(b, render_samples[b][0])) begin
+                     && block_ready[b%2][sample_block(b, render_samples[b][0])]) begin
           sample_t smp;
           int bank;
           int addr;
           int lane;
           tb_wr_req_t w;
           smp = render_samples[b].pop_front();
+          slot_busy[b][sample_block(b, smp)] = 1'b1;
           w = '0;
           w.buffer = 1'(b % 2);
           for (int h = 0; h < 2; h++) begin
@@ -1035,20 +1051,14 @@ module tb_resolve;
             bl_wr[bank] = w;
           end
         end
-      end else if (render_state[b] == R_DRAIN) begin
-        // Half the tiles drain at once, so that the next tile of the slot arrives while most
-        // of the store is still to come
-        if (fast_drain[b]) slot_busy[b] = '0;
-        if (slot_busy[b] != '0 && $urandom_range(0, 3) == 0) begin
-          int k;
-          k = $urandom_range(0, BLOCKS_PER_TILE_MAX - 1);
-          slot_busy[b][k] = 1'b0;
-        end
-        if (slot_busy[b] == '0 && !tile_issued[b]) render_state[b] = R_IDLE;
+      end else if (render_state[b] == R_ISSUED) begin
+        if (!tile_issued[b]) render_state[b] = R_IDLE;
       end
     end
     block_busy = '0;
-    for (int b = 0; b < NUM_TILE_SLOTS; b++) block_busy[b%2] = block_busy[b%2] | slot_busy[b];
+    for (int b = 0; b < NUM_TILE_SLOTS; b++) begin
+      block_busy[b%2] = block_busy[b%2] | slot_busy[b] | drain_busy[b];
+    end
   endtask
 
   // Main port traffic of a busy scene: reads of either buffer and writes that enable no lane, in
@@ -1120,11 +1130,18 @@ module tb_resolve;
     if (dut.prep_go && dut.cmd_held != '0) early_tiles++;
     if (!dut.u_order.room_o) order_full++;
     if (cmd_taken) next_entry++;
+    // The store reads a block out only once every group of its tile has drained
+    for (int k = 0; k < TB_BANKS; k++) begin
+      if (drd_valid[k] && drd_gnt[k] && block_busy[drd[k].buffer][drd[k].addr[5:2]]) begin
+        fail("depth read out of a block still in flight");
+      end
+    end
     for (int b = 0; b < NUM_TILE_SLOTS; b++) begin
       logic [BLOCKS_PER_TILE_MAX-1:0] mask;
       if (tile_loaded[b]) begin
         if (rate_mode) landing[b] = 1;
         if (tile_issued[b]) fail("tile loaded while the slot's last marker is still issued");
+        if (render_state[b] != R_IDLE) fail("tile loaded while the slot's last tile renders");
         if (render_queue[b].size() == 0) fail("tile loaded without a command");
         else start_render(b);
         in_flight[b] = 1;
@@ -1146,7 +1163,6 @@ module tb_resolve;
         else renders_out[b]--;
       end
       if (tile_issued_clear[b]) begin
-        if (slot_busy[b] != '0) fail("store finished before the blocks of the slot drained");
         if (!slot_free[b]) fail("marker flag dropped without the slot's free");
         tile_issued[b] = 1'b0;
       end
@@ -1295,6 +1311,7 @@ module tb_resolve;
         tile_issued  = '0;
         block_busy   = '0;
         slot_busy    = '0;
+        drain_busy   = '0;
         in_flight    = '{default: 0};
         render_state = '{default: R_IDLE};
         sent_slot    = 1;
@@ -1463,6 +1480,7 @@ module tb_resolve;
     wr_rsp = '0;
     render_state = '{default: R_IDLE};
     slot_busy = '0;
+    drain_busy = '0;
     in_flight = '{default: 0};
     render_info = '{default: '{pass: '0, tile_w: 32, tile_h: 32}};
     sent_slot = 1;
