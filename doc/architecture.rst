@@ -111,7 +111,7 @@ geometry render in 57 clocks, and in ``top_load_gap_small`` they left the raster
 173 clocks between tiles, 82 on average. Slots are meant to close that gap. They are also the first
 step towards the second figure we miss, the raster rate of tiles that load and store colour and
 depth (12.11 pixels per clock in ``top_load_gap`` against 14.4). A 32x32 tile still fills its
-buffer, so slots alone do not raise that rate, and the steps that do are given under Next steps
+buffer, so slots alone do not raise that rate, and the step that does is given under Next steps
 below.
 
 Every tile size keeps the word layout given in the interface specification (Depth, stencil and
@@ -159,9 +159,9 @@ counts and hierarchical-Z ranges, and the resolve unit's ready flags, load-line 
 read-out marks. A buffer has 16 blocks in every layout and the slots of a layout share them out,
 so none of this state grows. What belongs to a tile rather than a block moves from the buffer
 to the slot. That is the scoreboard's tile-issued flag and, in the resolve unit, the waiting and
-free flags, the generation and owner generation and the clear and mark bookkeeping. The rule for
-handing a slot to its tile, freeing it and clearing it block by block is the old rule for a
-buffer, applied per slot.
+free flags, the generation and owner generation and the clear and mark bookkeeping. A slot is
+cleared block by block as the old rule cleared a buffer, and it is freed at its tile's marker as
+described below.
 
 Clear values are kept per slot, two sets each, so that the next tile of a slot can be cleared
 while the store still reads the words its previous tile left at their clear value. Two sets per
@@ -176,30 +176,57 @@ waits until every block of the buffer has been read out and every older slot of 
 free, and it is then cleared whole. Passes that keep their layout never pay this wait.
 
 The resolve unit's command queues, store queue and order table must hold a command for every tile in
-flight and for the loads that walk ahead of them, about fourteen commands, so that the slots and not
-the queues limit the tiles in flight. With the eight commands and the one-tile store queue that two
-buffers needed, at most three tiles would hold slots, and the 16x16 loading scene would get a tile
-every 93 clocks at best.
+flight and for the loads that walk ahead of them, so that the slots and not the queues limit the
+tiles in flight. With the eight commands and the one-tile store queue that two buffers needed, at
+most three tiles would hold slots, and the 16x16 loading scene would get a tile every 93 clocks at
+best.
 
-In that scene a slot is busy about 57 + 180 + 43 = 280 clocks per tile: the tile's raster time,
-the drain after its marker and the read-out that the next tile of the slot waits for. The
-rasterizer waits only when all eight slots are busy, so the slots allow a tile every 35 clocks,
-and the tile's own 57 clocks of raster set the rate. At the worst drain of 225 clocks the slots
-still allow a tile every 41 clocks. 32x32 tiles keep two slots and gain nothing from this
-part.
+Hand-over at the marker
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A slot goes to its next tile as soon as its tile's marker has been issued, and not once every
+block of the tile has drained. The new tile's groups wait in front of the depth unit, before they
+take a tag, until their own block has drained, been read out, cleared and, if the tile loads,
+loaded, which is the per-block wait that the slots already had. A block's in-flight count is
+raised by the new tile only once it has fallen to zero for the old one and the block has been read
+out, so the counts never mix two tiles. Blocks drain in raster order, so block k of a two-layer
+32x32 tile drains about 68 + 4k + 180 clocks into the tile and is read out about 10 clocks later,
+while the next tile of its slot reaches it at about 256 + 4k. That tile waits a few clocks at
+most, where it used to wait for the whole drain, and two slots keep the rasterizer busy.
+
+Three rules keep this safe:
+
+* The slot is freed only once the tile before the current one has been read out in every block,
+  the current tile's clear has marked every block and its load has landed. A slot then holds at
+  most two tiles, the one being read out and the one rendering, so two clear-value sets and one
+  load generation bit per slot remain enough.
+* The resolve unit drops the scoreboard's tile-issued flag at the hand-over and remembers the
+  marker itself until the store takes the tile. Otherwise a next tile without groups, whose marker
+  follows within a few clocks, would find the flag still set, its marker would be lost and its
+  slot would never drain.
+* The freed tile's blocks are held from the hand-over, not from the store's take, so the next
+  tile's clear marks each block only after the store has read it out, however far behind the
+  store is.
+
+For example, tile A's marker hands the slot to B while A still drains. B is empty and its marker
+is issued at once, but the slot waits for A's read-out before it goes to C. Handing it over
+earlier would let C's clear take the set that A's words still read as, and C's load would walk
+A's generation.
+
+Hierarchical Z resets a block's range when the block is cleared for its next tile, at the slot's
+clear for the blocks cleared at once and at the mark for each later block, rather than at the
+buffer's next group. The old tile may still write its late blocks after the new tile's first group
+has been tested, but it never writes a block after that block's clear.
+
+In the 16x16 loading scene a tile holds back only the tile two after it in its slot, until it has
+been read out about 57 + 180 + 43 = 280 clocks after it started (raster, drain and the read-out of
+its first pair). Eight slots then allow two tiles per slot every 280 clocks, one every 18 clocks,
+and the tile's own 57 clocks of raster set the rate.
 
 Next steps
 ~~~~~~~~~~
 
-Two steps are planned on top of the slots. Neither is in the RTL yet. The first hands a slot to
-its next tile as soon as its tile's marker has been issued. The new tile's groups then wait in
-front of the depth unit, before they take a tag, until their own block has drained, been read
-out, cleared and, if the tile loads, loaded. A block's count is raised by the new tile only once
-it has fallen to zero for the old one and the block has been read out, so the counts never mix
-two tiles, and the block's hierarchical-Z range and fast-clear bits are reset at its clear.
-Because blocks drain in raster order, multi-layer 32x32 tiles no longer wait for the whole drain.
-
-The second moves tiles at bank width. The store reads, and the load scatters, whole bank rows of
+The next step moves tiles at bank width. The store reads, and the load scatters, whole bank rows of
 2048 bits through staging buffers that turn rows into 64-byte lines and back, so 8 KB of colour and
 depth takes about 32 port cycles each way instead of 256, and depth and blend keep the rest. This
 alone does not shorten the read-out, since the next tile of a slot still waits for its block pair to
@@ -261,7 +288,7 @@ render the resumed job starts again at the first tile of the pass, while the wri
 flight belong to the last tiles, so its first load goes out at once rather than about 500
 clocks later.
 
-The resolve unit keeps these stores in an order table of [SIZE] flop entries, one per command from
+The resolve unit keeps these stores in an order table of 24 flop entries, one per command from
 the clock the command is taken until every write of its store has been acknowledged. An entry holds
 the tile coordinates, a two-bit job number and, once the store has pushed the tile's last line into
 the reader's write queue, the number of writes pushed by then. The queue issues writes in push order
@@ -278,8 +305,9 @@ tile, or, in the first job of a pass, while that job has any entry left. Only th
 comparing, because a job is taken only after the job two before it has been stored.
 
 The table is sized for the commands the unit holds with eight tiles in flight and for the tiles
-whose writes are in flight. The unit holds up to [SIZE] commands, about fourteen, which are [SIZE]
-in the input and hand-off queues and [SIZE] in the store queue. A write is answered about 200 clocks
+whose writes are in flight. The unit holds up to 24 commands, six in the input and hand-off queues
+and 18 in the store queue, which keeps two tiles for each slot (the freed one being read out and
+the one that took the slot) and two empty tiles. A write is answered about 200 clocks
 after it is issued, and the smallest common store, a 16x16 RGBA8 tile at 1x, takes 32 clocks at 32
 B/clk, so about seven tiles have writes in flight. When the table is full the unit takes no further
 command until the oldest entry retires, so no entry is lost and only later walks wait.

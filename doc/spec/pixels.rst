@@ -119,6 +119,12 @@ is enabled with a ``fail_op`` or ``zfail_op`` other than ``SOP_KEEP`` on either 
 therefore invisible in the stored values and in the coverage that the shader sees, except that a
 removed group, like any group that loses all coverage, does not reach the shader.
 
+A block's range covers the depth written since the block was last cleared for a tile. It is reset
+per block when the tile buffer clears the block for the slot's next tile, at the slot's clear for
+the blocks cleared at once (``clear_set_valid``) and at the mark for each later block
+(``clear_mark_valid``), whether or not the new tile loads its depth. Loaded depth never enters a
+range, which holds only what groups write.
+
 Blend
 ^^^^^
 

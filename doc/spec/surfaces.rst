@@ -137,21 +137,33 @@ A job is a partial render when ``partial`` is set in its ``job_t`` and the last 
 Slot hand-off
 ^^^^^^^^^^^^^
 
-A slot is handed to its next tile before its store has finished. The blocks of a slot are the
-blocks of its buffer that its tile covers (see Tile buffer organisation in the pixel section). A
-tile has drained when ``tile_issued_i[slot]`` is high and ``block_busy_i`` of the slot's buffer is
-low for every block of the slot. The clock after the tile has drained,
-``tile_issued_clear_o[slot]`` and ``slot_free_o[slot]`` pulse once each from registers, and the
-slot may be handed to its next TCMD_RENDER. A block is read out when every surface line of its
-pair has been read from the tile buffer, which happens before the lines are written to memory.
-Until then the block still holds the stored tile's samples.
+A slot is handed to its next tile at its tile's marker, while the tile still drains and long
+before its store has finished. The blocks of a slot are the blocks of its buffer that its tile
+covers (see Tile buffer organisation in the pixel section). A block is read out when every surface
+line of its pair has been read from the tile buffer, which happens before the lines are written to
+memory. Until then the block still holds the stored tile's samples.
 
-The store takes the next tile of a slot only when every block of the slot is ready, which means
-that the previous tile is read out and that the new tile's clear has reached every block. Only
-then does it wait for the tile to drain, read its pairs and free the slot. A store that has not
-taken its tile never frees the slot, so a slot holds at most two tiles, the one being read out and
-the one being rendered. Stores are taken in command order, so a slow write path holds back the
-next tiles of every slot.
+The slot is freed when all of the following hold:
+
+* ``tile_issued_i[slot]`` is high, so the marker of the slot's tile has been issued.
+* The tile before it in the slot has been read out in every block of the slot.
+* The tile's own clear has reached every block of the slot, and every line of its load has been
+  written.
+
+In the clock after that, ``tile_issued_clear_o[slot]`` and ``slot_free_o[slot]`` pulse once each
+from registers, and the slot may be handed to its next TCMD_RENDER. The resolve unit drops the
+scoreboard's flag at the hand-off and keeps the freed tile's marker itself until the store takes
+the tile. The next tile may have no group at all, and its marker can then be issued within a few
+clocks, so the scoreboard's flag must be free for it. The second condition keeps at most two tiles
+in a slot, the one being read out and the one being rendered, which is what the two clear-value
+sets and the one load generation bit of a slot allow. For example, tile A's marker hands its slot
+to B. If B is empty, B's marker follows at once, but the slot goes to C only once A has been read
+out, since C's clear would otherwise take the clear set that A's words still read as.
+
+From the hand-off until its pair is read out, every block of the freed tile counts as not read
+out, whether or not it has drained. The store takes a tile whose slot has been freed, in command
+order, waits for each pair of blocks to drain and reads it out, so a slow write path holds back
+the next tiles of every slot.
 
 Lines with no pixel inside the render area are skipped, and a line that reaches past its edge
 is written with strobes for the inside pixels only. A pair whose lines all lie outside the area,
@@ -192,9 +204,9 @@ previous tile may still be reading blocks 12 to 15 when the next tile's first gr
 During the overlap the store reader and the depth and blend of the tiles rendering in the
 buffer share the buffer's read and write ports. Depth and blend always win a port of the buffer
 they name, and the store reader is granted the port in clocks that they leave it free.
-Hierarchical Z uses no clear value. The ranges of a slot's blocks are dropped at the first group
-of the slot's next tile, which reaches the depth unit only in a ready block, and are rebuilt from
-that tile's own writes. The ranges of the other slots of the buffer are kept.
+Hierarchical Z uses no clear value. Its range of a block is reset when the block is cleared for
+its next tile (see Early and late tests in the pixel section), not at the new tile's first group,
+because the old tile may still write the slot's blocks that the new tile has not reached.
 
 After reset every block is read out and ready, no slot holds a stored tile and no mark is owed. A
 reset during a store drops the store, and the first tile after reset in each slot is prepared as a
@@ -207,8 +219,8 @@ The tile buffer keeps two sets of clear values per slot, colour and depth-stenci
 every fast-cleared word names its set. A clear writes the set that the slot's previous clear did
 not use, so the words that the stored tile left at its clear value still read as that value while
 the store reads them. Which set the first clear after reset uses is not visible outside the tile
-buffer. Two sets suffice, because the slot is freed for a third tile only after the store has
-taken the second, and so only after every block of the first has been read out. The sets are kept
+buffer. Two sets suffice, because the slot is freed for a third tile only after every block of
+the first has been read out. The sets are kept
 per slot and not per buffer because the slots of one buffer can hold tiles of passes with
 different clear values.
 
