@@ -537,7 +537,8 @@ quad and layer in all five layouts are disjoint per slot and fill each buffer ex
        tiles held slots, a tile every 93 cycles on 16x16 loading tiles against the 73 that a
        16-cycle gap needs.
      - Medium
-     - The unit holds 16 commands (ten in the store queue) and its order table 24 entries.
+     - The unit holds 24 commands (18 in the store queue, two tiles for each slot) and its
+       order table 24 entries.
      - ``top_load_gap_small`` at memory latencies 150 and 190
    * - T5
      - Reading at bank width alone does not shorten the read-out, because the next tile of a
@@ -561,9 +562,9 @@ quad and layer in all five layouts are disjoint per slot and fill each buffer ex
        (the clock after the tile drains, with no other condition), the next tile's clear takes
        the set of a tile still being read out.
      - Medium
-     - One rule, stated once: the slot is freed when a tile that the store has taken has
-       drained. The RTL frees it from the store stage, so it already kept this rule.
-     - ``top_slot_clears`` and ``top_handoff``
+     - One rule, stated once in the surfaces section's slot hand-off. With the hand-over at the
+       marker it is the marker of the slot's tile, with the slot's tile before it read out.
+     - ``top_slot_clears``, ``top_handoff`` and ``top_slot_two_layer``
    * - S3
      - The layer count that decides a deep layout was not defined where the slot layout is.
        Counted over the enabled targets alone, a 4x pass with a disabled RGBA16F target below
@@ -586,9 +587,12 @@ quad and layer in all five layouts are disjoint per slot and fill each buffer ex
        marker can come while the previous tile's issued bit is still set. Its clear would
        also take the set of a tile still being read out.
      - Medium
-     - The hand-over at the marker consumes the issued bit when it hands the slot on and waits
-       until the slot's tile before that has been read out.
-     - Not built yet
+     - The hand-over at the marker consumes the issued bit when it hands the slot on (the
+       store keeps its own issued bit per slot until it takes the tile) and waits until the
+       slot's tile before that has been read out. A block's hierarchical-Z range is reset when
+       the block is cleared for its next tile.
+     - ``top_slot_two_layer`` (every gap at most 16), ``top_handoff``, the hand-over cases of
+       ``resolve`` and the cleared-block rejection case of ``depth``
    * - S6
      - The store's tag reuse argument holds only while responses come back within about 500
        cycles of each other, because the writes in flight are counted by responses, not by the

@@ -133,16 +133,18 @@ takes slot 0.
 
 Commands leave in tile order as soon as the resolve unit takes them, whether or not their slot is
 free, so that the resolve unit can issue a tile's load while the previous tile of its slot is still
-being rendered. The resolve unit holds up to 16 commands (enough for a tile in every slot and the
-loads walked ahead of them), and it takes none while 24 commands it has taken still have stores that are not acknowledged. It hands a slot to its next TCMD_RENDER once the slot
-has been freed since its previous tile, which happens once the blocks of that tile have drained,
-while the store may still be reading them, but never before the slot's tile before that has been
-read out. A tile whose layout differs from that of the previous tile handed a slot of its buffer
-also waits for the rest of the buffer. The resolve unit prepares the next tile block by block as
-described for surfaces under slot hand-off and tile loads. The fetcher gets each non-empty tile's
-descriptor as soon as the tile is found. Up to sixteen commands wait in order in the scheduler, so
-the walk goes on meanwhile, and the fetcher follows the list chains of eight tiles at once and holds
-sixteen tiles in all. ``tile_started_o`` pulses one clock after each TCMD_RENDER is sent.
+being rendered. The resolve unit holds up to 24 commands (enough for two tiles in every slot and the
+loads walked ahead of them), and it takes none while 24 commands it has taken still have stores that
+are not acknowledged. It hands a slot to its next TCMD_RENDER once the slot has been freed since its
+previous tile, which happens once the marker of that tile has been issued, while its groups may
+still be at the shader, but never before the slot's tile before that has been read out (see Slot
+hand-off in the surfaces section). A tile whose layout differs from that of the previous tile handed
+a slot of its buffer also waits for the rest of the buffer. The resolve unit prepares the next tile
+block by block as described for surfaces under slot hand-off and tile loads. The fetcher gets each
+non-empty tile's descriptor as soon as the tile is found. Up to sixteen commands wait in order in
+the scheduler, so the walk goes on meanwhile, and the fetcher follows the list chains of eight tiles
+at once and holds sixteen tiles in all. ``tile_started_o`` pulses one clock after each TCMD_RENDER
+is sent.
 
 Jobs
 ~~~~
