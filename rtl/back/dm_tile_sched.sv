@@ -124,6 +124,7 @@ module dm_tile_sched
   job_info_t [1:0] info_q;
   logic      [1:0] slot_valid_q;
   logic      [1:0] order_q;
+  logic      [1:0] order_next;
   logic      [1:0] order_count_q;
   logic            job_take;
   logic            walk_pop;
@@ -135,6 +136,25 @@ module dm_tile_sched
   assign job_ready_o = !slot_valid_q[next_slot_q] && (order_count_q != 2'd2);
   assign job_take = job_valid_i && job_ready_o;
   assign job_table_o = table_q;
+
+  // Walk order after this clock's take and pop
+  always_comb begin
+    order_next = order_q;
+    unique case ({
+      job_take, walk_pop
+    })
+      2'b10: order_next[order_count_q[0]] = job_i.job_id[0];
+      2'b01: order_next[0] = order_q[1];
+      2'b11: begin
+        if (order_count_q == 2'd2) begin
+          order_next = {job_i.job_id[0], order_q[1]};
+        end else begin
+          order_next[0] = job_i.job_id[0];
+        end
+      end
+      default: ;
+    endcase
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -152,24 +172,12 @@ module dm_tile_sched
         slot_valid_q[job_stored_slot_i] <= 1'b0;
       end
       pass_done_q <= job_stored_i && table_q[job_stored_slot_i].last_of_pass;
+      order_q <= order_next;
       unique case ({
         job_take, walk_pop
       })
-        2'b10: begin
-          order_q[order_count_q[0]] <= job_i.job_id[0];
-          order_count_q <= order_count_q + 1'b1;
-        end
-        2'b01: begin
-          order_q[0]    <= order_q[1];
-          order_count_q <= order_count_q - 1'b1;
-        end
-        2'b11: begin
-          if (order_count_q == 2'd2) begin
-            order_q <= {job_i.job_id[0], order_q[1]};
-          end else begin
-            order_q[0] <= job_i.job_id[0];
-          end
-        end
+        2'b10:   order_count_q <= order_count_q + 1'b1;
+        2'b01:   order_count_q <= order_count_q - 1'b1;
         default: ;
       endcase
     end
@@ -193,7 +201,9 @@ module dm_tile_sched
   logic                          iss_pos;
   logic        [   HdrLineW-1:0] iss_line_q;
   hdr_slot_t                     iss_slot_q;
-  logic                          iss_job;
+  // Issuing job kept in a flop, because its select of the job table fans out to the header address
+  // adder and a select through the walk order was too slow
+  logic                          iss_job_q;
   logic                          iss_active;
   logic                          iss_go;
   logic                          iss_bad;
@@ -213,11 +223,10 @@ module dm_tile_sched
 
   // Reads go to the oldest job in walk order whose header lines are not all issued
   assign iss_pos = issued_q[0];
-  assign iss_job = order_q[iss_pos];
   assign iss_active = (order_count_q > {1'b0, iss_pos}) && !issued_q[iss_pos];
   assign iss_offset = {1'b0, RING_OFFSET_W'(iss_line_q) << LINE_SHIFT};
-  assign iss_bad = (iss_offset >= {1'b0, table_q[iss_job].pass.ring_size});
-  assign iss_last = (iss_line_q == info_q[iss_job].lines - 1'b1);
+  assign iss_bad = (iss_offset >= {1'b0, table_q[iss_job_q].pass.ring_size});
+  assign iss_last = (iss_line_q == info_q[iss_job_q].lines - 1'b1);
   assign iss_go = iss_active && (hdr_count_q != HdrCountW'(HdrSlots)) &&
       (iss_bad || !hreq_valid_q || hdr_req_ready_i);
 
@@ -234,11 +243,13 @@ module dm_tile_sched
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issued_q     <= '0;
+      iss_job_q    <= 1'b0;
       iss_line_q   <= '0;
       iss_slot_q   <= '0;
       hreq_valid_q <= 1'b0;
     end else begin
       issued_q <= issued_next;
+      iss_job_q <= order_next[issued_next[0]];
       if (iss_go && !iss_bad) begin
         hreq_valid_q <= 1'b1;
       end else if (hdr_req_ready_i) begin
@@ -253,7 +264,7 @@ module dm_tile_sched
 
   always_ff @(posedge clk_i) begin
     if (iss_go && !iss_bad) begin
-      hreq_q.line <= table_q[iss_job].pass.ring_base[ADDR_W-1:LINE_SHIFT]
+      hreq_q.line <= table_q[iss_job_q].pass.ring_base[ADDR_W-1:LINE_SHIFT]
           + LINE_ADDR_W'(iss_line_q);
       hreq_q.tag <= 8'(iss_slot_q);
     end
@@ -442,6 +453,9 @@ module dm_tile_sched
   logic        [TilesPerBinMax-1:0] b_sent_q;
   logic                             b_fwd_q;
   logic        [TilesPerBinMax-1:0] b_fwd_data_q;
+  // One-hot copy of b_bin_q[3:0] that picks the bin's touched bits. A decode of b_bin_q is shared
+  // with the write lanes and is too slow in front of the command decision.
+  logic        [              15:0] b_lane_q;
   logic        [      TouchedW-1:0] touched_rd_data;
   logic        [TilesPerBinMax-1:0] b_touched;
   logic        [TilesPerBinMax-1:0] b_inside;
@@ -475,7 +489,10 @@ module dm_tile_sched
 
   always_comb begin
     logic [3:0] nibble;
-    nibble = touched_rd_data[4*b_bin_q[3:0]+:4];
+    nibble = '0;
+    for (int unsigned l = 0; l < 16; l++) begin
+      nibble |= touched_rd_data[4*l+:4] & {4{b_lane_q[l]}};
+    end
     if (b_job.first_of_pass) begin
       b_touched = '0;
     end else if (!b_first_q) begin
@@ -612,6 +629,7 @@ module dm_tile_sched
       b_fwd_data_q  <= '0;
       b_header_q    <= '0;
       b_bin_q       <= '0;
+      b_lane_q      <= 16'd1;
       b_bx_q        <= '0;
       b_by_q        <= '0;
       b_job_q       <= 1'b0;
@@ -626,6 +644,7 @@ module dm_tile_sched
         b_sent_q     <= '0;
         b_header_q   <= a_header;
         b_bin_q      <= bin_q;
+        b_lane_q     <= 16'b1 << bin_q[3:0];
         b_bx_q       <= walk_bx;
         b_by_q       <= walk_by;
         b_job_q      <= walk_job;
@@ -731,6 +750,8 @@ module dm_tile_sched
   `DM_ASSERT_NEVER(a_hdr_rsp_unexpected, hdr_rsp_valid_i && (hdr_count_q == '0))
   `DM_ASSERT_NEVER(a_stored_idle, job_stored_i && !slot_valid_q[job_stored_slot_i])
   `DM_ASSERT_IMPL(a_walk_job, a_valid, slot_valid_q[walk_job])
+  `DM_ASSERT(a_iss_job, iss_job_q == order_q[iss_pos])
+  `DM_ASSERT(a_touched_lane, b_lane_q == (16'b1 << b_bin_q[3:0]))
   `DM_ASSERT_IMPL(a_slot_range, b_emit && b_nonempty, b_slot <= last_slot(b_info.layout))
   `DM_ASSERT_IMPL(a_empty_slot, tile_valid_o && (tile_o.entry_count == '0), tile_o.slot == '0)
 
