@@ -169,8 +169,13 @@ package dm_resolve_pkg;
   localparam int unsigned LOAD_TAGS = 192;
   localparam int unsigned LOAD_TAG_W = $clog2(LOAD_TAGS);
 
-  // Store assembly slots
-  localparam int unsigned ASSEMBLY_SLOTS = 6;
+  // Store assembly slots, enough for two bank-row reads of four lines each
+  localparam int unsigned ASSEMBLY_SLOTS = 8;
+
+  // Store lines held between the tile buffer and memory. The read-out runs at up to 64 B/clk
+  // while memory takes about 32 B/clk in a busy scene, so the staging holds what a tile's
+  // drained block pairs give beyond that.
+  localparam int unsigned STORE_STAGING_LINES = 40;
   localparam int unsigned ASSEMBLY_W = $clog2(ASSEMBLY_SLOTS);
 
   // RGBA16F resolve lanes and the tag that travels with their results

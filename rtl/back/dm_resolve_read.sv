@@ -54,7 +54,7 @@ module dm_resolve_read
     output logic writes_done_o
 );
 
-  localparam int unsigned WriteDepth = 6;
+  localparam int unsigned WriteDepth = STORE_STAGING_LINES;
   localparam int unsigned WriteCountW = $clog2(WriteDepth + 1);
   localparam int unsigned MaxWrites = 128;
   localparam int unsigned Assembly = ASSEMBLY_SLOTS;
@@ -84,6 +84,8 @@ module dm_resolve_read
   logic [AsmW-1:0] cur_slot_q;
   logic cur_twin_q;
   logic [AsmW-1:0] cur_twin_slot_q;
+  logic cur_quad_q;
+  logic [1:0][AsmW-1:0] cur_lower_slot_q;
   logic [3:0] cur_step_q;
   logic [TB_BANKS-1:0] cur_done_q;
   logic next_valid_q;
@@ -91,6 +93,8 @@ module dm_resolve_read
   logic [AsmW-1:0] next_slot_q;
   logic next_twin_q;
   logic [AsmW-1:0] next_twin_slot_q;
+  logic next_quad_q;
+  logic [1:0][AsmW-1:0] next_lower_slot_q;
   logic [Assembly-1:0] asm_valid_q;
   logic [Assembly-1:0] asm_issued_q;
   logic [Assembly-1:0] asm_open_q;
@@ -114,9 +118,11 @@ module dm_resolve_read
     end
   end
 
-  logic [1:0] free_count;
+  logic [2:0] free_count;
+  logic [3:0][AsmW-1:0] free_slots;
   logic [AsmW-1:0] free_slot;
   logic [AsmW-1:0] twin_slot;
+  logic [1:0][AsmW-1:0] lower_slot;
   logic clear_line;
   logic stream_line;
   logic accept_line;
@@ -124,29 +130,39 @@ module dm_resolve_read
   assign clear_line = line_i.kind == LINE_CLEAR;
   assign stream_line = line_i.kind == LINE_STREAM;
 
-  // The two lowest free slots
+  // The four lowest free slots
   always_comb begin
     free_count = '0;
-    free_slot  = '0;
-    twin_slot  = '0;
+    free_slots = '0;
     for (int signed z = Assembly - 1; z >= 0; z--) begin
       if (!asm_valid_q[z]) begin
-        twin_slot = free_slot;
-        free_slot = AsmW'(z);
-        if (free_count != 2'd2) free_count = free_count + 1'b1;
+        free_slots = {free_slots[2:0], AsmW'(z)};
+        if (free_count != 3'd4) free_count = free_count + 1'b1;
       end
     end
   end
 
+  assign free_slot = free_slots[0];
+  assign twin_slot = free_slots[1];
+  assign lower_slot = free_slots[3:2];
+
   // A word read for a line in the top row of a quad also holds the row below. When the line
   // spans the whole stored width, the walker's next line is that row, so we open a second slot
   // for it and fill both from the same reads. The opened slot waits for the walker's line, which
-  // claims it, and is closed unused when another line comes first.
+  // claims it, and is closed unused when a line that claims no slot comes first.
+  //
+  // A line on the first row of a bank row (y a multiple of four) also reads the other two banks
+  // at the same addresses, which hold the two rows below the quad pair, so one port cycle of each
+  // bank gives four lines. This keeps the read-out short while depth and blend hold the ports.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic twinnable(line_t line);
     return !line.half && !line.y[0]
         && (line.surface == SURF_COLOR || line.surface == SURF_RESOLVE
             || line.surface == SURF_DEPTH);
+  endfunction
+
+  function automatic logic quadable(line_t line);
+    return twinnable(line) && !line.y[1];
   endfunction
 
   function automatic logic same_place(line_t a, line_t b);
@@ -161,6 +177,7 @@ module dm_resolve_read
   logic [Assembly-1:0] close_open;
   logic take_read;
   logic take_twin;
+  logic take_quad;
   logic [Assembly-1:0] slot_done;
 
   assign read_line = !clear_line && !stream_line;
@@ -178,13 +195,13 @@ module dm_resolve_read
 
   for (genvar z = 0; z < Assembly; z++) begin : gen_close
     assign close_open[z] = asm_open_q[z] && slot_done[z]
-        && (line_valid_i ? !(read_line && same_place(asm_line_q[z], line_i))
-                             : !lines_busy_i);
+        && (line_valid_i ? !claim_any : !lines_busy_i);
   end
 
   assign take_read = read_line && !claim_any && (!cur_valid_q || !next_valid_q)
       && (free_count != '0);
-  assign take_twin = twinnable(line_i) && (free_count == 2'd2);
+  assign take_twin = twinnable(line_i) && (free_count >= 3'd2);
+  assign take_quad = quadable(line_i) && (free_count == 3'd4);
 
   // Slots with RGBA16F resolves in flight
   logic [Assembly-1:0] half_slot_busy;
@@ -261,7 +278,7 @@ module dm_resolve_read
     logic [LINE_LANES-1:0][3:0] word_lane;
   } place_t;
 
-  function automatic place_t place(line_t line, logic [3:0] step);
+  function automatic place_t place(line_t line, logic [3:0] step, logic quad);
     place_t result;
     result = '0;
     result.buffer = line.slot[0];
@@ -278,6 +295,12 @@ module dm_resolve_read
         result.banks[src.bank]  = 1'b1;
         result.addr[src.bank]   = src.addr;
         result.hit[src.bank][l] = !(line.surface == SURF_RESOLVE && line.half);
+        // The rows below the quad pair, in the other two banks
+        if (quad) begin
+          result.banks[src.bank ^ 2'd2]  = 1'b1;
+          result.addr[src.bank ^ 2'd2]   = src.addr;
+          result.hit[src.bank ^ 2'd2][l] = result.hit[src.bank][l];
+        end
       end
     end
     return result;
@@ -295,8 +318,8 @@ module dm_resolve_read
   logic [TB_BANKS-1:0][LINE_LANES-1:0] cur_hit_q;
   logic [LINE_LANES-1:0][3:0] cur_word_lane_q;
 
-  assign step_place = place(cur_line_q, cur_step_q + 1'b1);
-  assign new_place  = place(line_i, '0);
+  assign step_place = place(cur_line_q, cur_step_q + 1'b1, cur_quad_q);
+  assign new_place  = place(line_i, '0, take_quad);
 
   // The colour and depth ports each get their own copy of the bank addresses, which keeps the
   // fan-out of each copy to one set of RAMs. Synthesis must not join them.
@@ -312,6 +335,10 @@ module dm_resolve_read
   end
 
   assign cur_granted   = cur_gnt & (crd_valid_o | drd_valid_o);
+
+  // Banks whose words go to the line's own slot and its twin
+  logic [TB_BANKS-1:0] upper_banks;
+  assign upper_banks = cur_quad_q ? TB_BANKS'(4'b0011) : '1;
   assign cur_step_done = cur_valid_q && (((cur_done_q | cur_granted) & cur_banks_q) == cur_banks_q);
 
   // Returns two cycles after the grant
@@ -320,6 +347,8 @@ module dm_resolve_read
     logic [AsmW-1:0] slot;
     logic twin;
     logic [AsmW-1:0] twin_slot;
+    logic quad;
+    logic [1:0][AsmW-1:0] lower_slot;
     logic [3:0] step;
     logic depth;
     logic resolve;
@@ -339,6 +368,8 @@ module dm_resolve_read
         return_q[0][k].slot  <= cur_slot_q;
         return_q[0][k].twin  <= cur_twin_q;
         return_q[0][k].twin_slot <= cur_twin_slot_q;
+        return_q[0][k].quad  <= cur_quad_q;
+        return_q[0][k].lower_slot <= cur_lower_slot_q;
         return_q[0][k].step  <= cur_step_q;
         return_q[0][k].depth <= cur_depth;
         return_q[0][k].resolve <= (cur_line_q.surface == SURF_RESOLVE);
@@ -372,22 +403,28 @@ module dm_resolve_read
       return_t ret;
       /* verilator lint_on UNUSEDSIGNAL */
       logic [TB_WORD_W-1:0] word;
+      logic [AsmW-1:0] first;
+      logic [AsmW-1:0] second;
       ret  = return_q[TB_RD_LATENCY-1][k];
       word = ret.depth ? drd_data_i[k] : crd_data_i[k];
+
+      // Banks 2 and 3 of a bank row read hold the lower two rows
+      first  = (ret.quad && k[1]) ? ret.lower_slot[0] : ret.slot;
+      second = (ret.quad && k[1]) ? ret.lower_slot[1] : ret.twin_slot;
       for (int unsigned z = 0; z < Assembly; z++) begin
-        if (ret.valid && ret.slot == AsmW'(z)) asm_returns[z] = asm_returns[z] + 1'b1;
-        if (ret.valid && ret.twin && ret.twin_slot == AsmW'(z)) begin
+        if (ret.valid && first == AsmW'(z)) asm_returns[z] = asm_returns[z] + 1'b1;
+        if (ret.valid && ret.twin && second == AsmW'(z)) begin
           asm_returns[z] = asm_returns[z] + 1'b1;
         end
       end
       // The row below sits two pixels, eight word lanes, further on
       for (int unsigned l = 0; l < LINE_LANES; l++) begin
         if (ret.valid && ret.hit[l]) begin
-          asm_data_capture[ret.slot][TB_LANE_W*l+:TB_LANE_W] = capture_lane(
+          asm_data_capture[first][TB_LANE_W*l+:TB_LANE_W] = capture_lane(
               ret.resolve, ret.rgb10, word, ret.word_lane[l]
           );
           if (ret.twin) begin
-            asm_data_capture[ret.twin_slot][TB_LANE_W*l+:TB_LANE_W] = capture_lane(
+            asm_data_capture[second][TB_LANE_W*l+:TB_LANE_W] = capture_lane(
                 ret.resolve, ret.rgb10, word, ret.word_lane[l] + 4'd8
             );
           end
@@ -483,10 +520,12 @@ module dm_resolve_read
     if (!rst_ni) begin
       cur_valid_q <= 1'b0;
       cur_twin_q <= 1'b0;
+      cur_quad_q <= 1'b0;
       cur_step_q <= '0;
       cur_done_q <= '0;
       next_valid_q <= 1'b0;
       next_twin_q <= 1'b0;
+      next_quad_q <= 1'b0;
       asm_valid_q <= '0;
       asm_issued_q <= '0;
       asm_open_q <= '0;
@@ -502,7 +541,11 @@ module dm_resolve_read
         pending = asm_pending_q[z] - asm_returns[z];
         if (cur_valid_q && (cur_slot_q == AsmW'(z) || (cur_twin_q && cur_twin_slot_q == AsmW'(z))))
         begin
-          pending = pending + 6'($countones(cur_granted));
+          pending = pending + 6'($countones(cur_granted & upper_banks));
+        end
+        if (cur_valid_q && cur_quad_q && (cur_lower_slot_q[0] == AsmW'(z)
+                                          || cur_lower_slot_q[1] == AsmW'(z))) begin
+          pending = pending + 6'($countones(cur_granted & ~upper_banks));
         end
         asm_pending_q[z] <= pending;
       end
@@ -528,6 +571,10 @@ module dm_resolve_read
             cur_valid_q <= 1'b0;
             asm_issued_q[cur_slot_q] <= 1'b1;
             if (cur_twin_q) asm_issued_q[cur_twin_slot_q] <= 1'b1;
+            if (cur_quad_q) begin
+              asm_issued_q[cur_lower_slot_q[0]] <= 1'b1;
+              asm_issued_q[cur_lower_slot_q[1]] <= 1'b1;
+            end
           end else begin
             cur_step_q <= cur_step_q + 1'b1;
           end
@@ -540,6 +587,7 @@ module dm_resolve_read
       if (cur_load && next_valid_q) begin
         cur_valid_q <= 1'b1;
         cur_twin_q <= next_twin_q;
+        cur_quad_q <= next_quad_q;
         cur_step_q <= '0;
         cur_done_q <= '0;
         next_valid_q <= 1'b0;
@@ -548,16 +596,24 @@ module dm_resolve_read
         if (cur_load && !next_valid_q) begin
           cur_valid_q <= 1'b1;
           cur_twin_q <= take_twin;
+          cur_quad_q <= take_quad;
           cur_step_q <= '0;
           cur_done_q <= '0;
         end else begin
           next_valid_q <= 1'b1;
           next_twin_q  <= take_twin;
+          next_quad_q  <= take_quad;
         end
         asm_valid_q[free_slot] <= 1'b1;
         if (take_twin) begin
           asm_valid_q[twin_slot] <= 1'b1;
           asm_open_q[twin_slot]  <= 1'b1;
+        end
+        if (take_quad) begin
+          asm_valid_q[lower_slot[0]] <= 1'b1;
+          asm_valid_q[lower_slot[1]] <= 1'b1;
+          asm_open_q[lower_slot[0]]  <= 1'b1;
+          asm_open_q[lower_slot[1]]  <= 1'b1;
         end
       end
     end
@@ -565,26 +621,38 @@ module dm_resolve_read
 
   always_ff @(posedge clk_i) begin
     line_t below;
+    line_t lower[2];
     below   = line_i;
     below.y = line_i.y + 1'b1;
+    for (int unsigned r = 0; r < 2; r++) begin
+      lower[r]   = line_i;
+      lower[r].y = line_i.y + PIX_W'(2 + r);
+    end
     asm_data_q <= asm_data_next;
     if (cur_load && next_valid_q) begin
       cur_line_q <= next_line_q;
       cur_slot_q <= next_slot_q;
       cur_twin_slot_q <= next_twin_slot_q;
+      cur_lower_slot_q <= next_lower_slot_q;
     end
     if (accept_line && take_read) begin
       if (cur_load && !next_valid_q) begin
         cur_line_q <= line_i;
         cur_slot_q <= free_slot;
         cur_twin_slot_q <= twin_slot;
+        cur_lower_slot_q <= lower_slot;
       end else begin
         next_line_q <= line_i;
         next_slot_q <= free_slot;
         next_twin_slot_q <= twin_slot;
+        next_lower_slot_q <= lower_slot;
       end
       asm_line_q[free_slot] <= line_i;
       if (take_twin) asm_line_q[twin_slot] <= below;
+      if (take_quad) begin
+        asm_line_q[lower_slot[0]] <= lower[0];
+        asm_line_q[lower_slot[1]] <= lower[1];
+      end
     end
     if (accept_line && claim_any) asm_line_q[claim_slot] <= line_i;
   end
@@ -654,8 +722,8 @@ module dm_resolve_read
     end
   end
 
-  // Write queue and acknowledgements
-  dm_fifo #(
+  // Store staging and acknowledgements. The staging is deep enough to need a RAM.
+  dm_fifo_ram #(
       .T    (mem_wr_req_t),
       .DEPTH(WriteDepth)
   ) u_write_fifo (
@@ -705,10 +773,12 @@ module dm_resolve_read
   `DM_ASSERT_NEVER(a_wr_rsp_unexpected, wr_rsp_valid_i && writes_q == '0)
   `DM_ASSERT_NEVER(a_half_lanes_shared, store_half_valid != '0 && stream_half_valid_i != '0)
   `DM_ASSERT(a_half_lanes_in_step, half_result_valid == half_out.valid)
-  `DM_ASSERT_IMPL(a_complete_slot_range, complete_any, complete_slot < AsmW'(Assembly))
-  `DM_ASSERT_IMPL(a_cur_slot_range, cur_valid_q, cur_slot_q < AsmW'(Assembly))
-  `DM_ASSERT_IMPL(a_cur_twin_slot_range, cur_valid_q && cur_twin_q,
-                  cur_twin_slot_q < AsmW'(Assembly))
+  // Every slot number names a slot, so no range check is needed
+  `DM_STATIC_ASSERT(gen_assembly_check, Assembly == (1 << AsmW) && Assembly >= 8)
+  `DM_ASSERT_IMPL(a_quad_is_twin, cur_valid_q && cur_quad_q, cur_twin_q && !cur_line_q.y[1])
+  `DM_ASSERT_IMPL(a_quad_slots_free, accept_line && take_quad,
+                  !asm_valid_q[lower_slot[0]] && !asm_valid_q[lower_slot[1]]
+                  && lower_slot[0] != lower_slot[1])
   // A lane resolved on the return path takes the four samples of one pixel, so its word lane is
   // a multiple of four
   for (genvar l = 0; l < LINE_LANES; l++) begin : gen_lane_checks
