@@ -1,7 +1,9 @@
 // Tile loads: a line walker cuts the tile into surface lines, one row of blocks at a time, which
 // are read with tags, land in a line RAM and are scattered into the tile buffer a quad pair per
-// step, colour lines and depth lines by two engines at once through their own write ports. The
-// two rows of a quad are read as a pair of tags, so both are written in the same steps.
+// step. Colour and depth lines go through their own write ports, and each kind has two engines,
+// one for the rows on banks 0 and 1 and one for the rows on banks 2 and 3, so the four engines
+// together can write a whole bank row per clock. The two rows of a quad are read as a pair of
+// tags, so both are written in the same steps.
 // A load is walked while the previous tile of its slot still renders. Each line slot is taken
 // at issue and freed at scatter, each engine scatters in issue order, and a line waits until its
 // own tile owns the slot (the generation bit) and its block pair is prepared. A block is
@@ -160,6 +162,11 @@ module dm_resolve_load
     logic [ScatterSteps-1:0][TB_BANKS-1:0][TB_COLOR_ADDR_W-1:0] step_addr;
   } scatter_map_t;
 
+  // Engine {depth, row bit 1}: colour rows on banks 0 and 1, colour rows on banks 2 and 3, and
+  // the same for depth
+  localparam int unsigned Engines = 4;
+  localparam int unsigned ClassW = 2;
+
   logic [Pairs-1:0] pair_busy_q;
   logic [Pairs-1:0] pair_second_q;
   logic [Pairs-1:0][1:0] pair_arrived_q;
@@ -169,7 +176,7 @@ module dm_resolve_load
   assign pair_arrived_span = (2 * PairSpan)'(pair_arrived_q);
   logic [LoadTags-1:0] tag_half_q;
   logic open_q;
-  logic open_class_q;
+  logic [ClassW-1:0] open_class_q;
   logic [PairW-1:0] open_pair_q;
   logic [PairW-1:0] free_pair;
   logic pair_free_any;
@@ -177,7 +184,6 @@ module dm_resolve_load
   logic [LoadTagW-1:0] alloc_tag;
   logic end_close;
 
-  localparam int unsigned Engines = 2;
 
   logic [Engines-1:0] pair_release;
   logic [Engines-1:0][PairW-1:0] release_pair;
@@ -236,12 +242,13 @@ module dm_resolve_load
   assign load_rsp = rsp_valid_q;
   assign line_in  = load_rsp && rsp_last_q;
 
-  // Colour lines go to engine 0 and depth lines to engine 1, and the two lines of a tag pair
-  // always go to the same engine. A line of the other class closes the open pair first, which
-  // happens only where a walk leaves out the row below a line at the edge of the render area.
+  // Colour lines go to engines 0 and 1 and depth lines to engines 2 and 3, by the parity of the
+  // quad row, and the two lines of a tag pair always go to the same engine. A line of another
+  // class closes the open pair first, which happens only where a walk leaves out the row below a
+  // line at the edge of the render area.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic line_class(line_t line);
-    return (line.surface == SURF_DEPTH) || (line.surface == SURF_DEPTH_SAMPLES);
+  function automatic logic [ClassW-1:0] line_class(line_t line);
+    return {(line.surface == SURF_DEPTH) || (line.surface == SURF_DEPTH_SAMPLES), line.y[1]};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -275,7 +282,7 @@ module dm_resolve_load
       pair_arrived_q <= '0;
       tag_half_q <= '0;
       open_q <= 1'b0;
-      open_class_q <= 1'b0;
+      open_class_q <= '0;
       open_pair_q <= '0;
     end else begin
       if (tag_alloc || stream_issue_i) rd_req_valid_o <= 1'b1;
@@ -374,7 +381,7 @@ module dm_resolve_load
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .flush_i    (1'b0),
-        .in_valid_i (pair_close && open_class_q == 1'(e)),
+        .in_valid_i (pair_close && open_class_q == ClassW'(e)),
         .in_ready_o (done_in_ready[e]),
         .in_data_i  (close_entry),
         .out_valid_o(done_valid[e]),
@@ -389,12 +396,19 @@ module dm_resolve_load
     `DM_ASSERT_IMPL(a_head_pair_range, done_valid[e], head_pair < PairW'(Pairs))
   end
 
-  // The engines share the line RAMs' read port. The depth engine reads first, and neither reads
+  // The engines share the line RAMs' read port. The depth engines read first, and no engine reads
   // again before its waiting register has moved on, so each gets a read every few clocks.
-  assign engine_read[1] = done_valid[1] && done_landed[1] && done_ready[1];
-  assign engine_read[0] = done_valid[0] && done_landed[0] && done_ready[0] && !engine_read[1];
+  always_comb begin
+    engine_read = '0;
+    read_pair   = '0;
+    for (int signed e = Engines - 1; e >= 0; e--) begin
+      if (done_valid[e] && done_landed[e] && done_ready[e] && engine_read == '0) begin
+        engine_read[e] = 1'b1;
+        read_pair = done_entry[e][PairW:1];
+      end
+    end
+  end
   assign scatter_read = engine_read != '0;
-  assign read_pair = engine_read[1] ? done_entry[1][PairW:1] : done_entry[0][PairW:1];
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic pair_below(line_t top, line_t below);
@@ -485,12 +499,18 @@ module dm_resolve_load
   logic [Engines-1:0] line_end_gen;
   logic [Engines-1:0][BLOCKS_PER_TILE_MAX-1:0] line_end_blocks;
 
+  // The two engines of a kind write disjoint banks, so each port takes its request from the
+  // engine that drives that bank
   assign engine_gnt[0] = cwr_gnt_i;
-  assign engine_gnt[1] = dwr_gnt_i;
-  assign cwr_valid_o = engine_valid[0];
-  assign cwr_o = engine_wr[0];
-  assign dwr_valid_o = engine_valid[1];
-  assign dwr_o = engine_wr[1];
+  assign engine_gnt[1] = cwr_gnt_i;
+  assign engine_gnt[2] = dwr_gnt_i;
+  assign engine_gnt[3] = dwr_gnt_i;
+  assign cwr_valid_o   = engine_valid[0] | engine_valid[1];
+  assign dwr_valid_o   = engine_valid[2] | engine_valid[3];
+  for (genvar k = 0; k < TB_BANKS; k++) begin : gen_port_select
+    assign cwr_o[k] = engine_valid[1][k] ? engine_wr[1][k] : engine_wr[0][k];
+    assign dwr_o[k] = engine_valid[3][k] ? engine_wr[3][k] : engine_wr[2][k];
+  end
 
   for (genvar e = 0; e < Engines; e++) begin : gen_engine
     logic read_pending_q;
@@ -650,7 +670,10 @@ module dm_resolve_load
     assign line_end_gen[e] = scatter_gen_q;
     assign line_end_blocks[e] = block_mask(scatter_map_q.pair, scatter_map_q.halves);
 
-    `DM_ASSERT_IMPL(a_engine_class, scatter_valid_q, scatter_map_q.depth == 1'(e))
+    `DM_ASSERT_IMPL(a_engine_class, scatter_valid_q, scatter_map_q.depth == 1'(e >> 1))
+    `DM_ASSERT_IMPL(
+        a_engine_banks, scatter_valid_q,
+        (scatter_banks & ((e % 2 == 1) ? TB_BANKS'(4'b0011) : TB_BANKS'(4'b1100))) == '0)
   end
 
   assign load_idle = (pair_busy_q == '0) && !open_q && (engine_idle == '1) && !rd_req_valid_o;
@@ -755,7 +778,15 @@ module dm_resolve_load
   for (genvar e = 0; e < Engines; e++) begin : gen_release_checks
     `DM_ASSERT_IMPL(a_pair_release_busy, pair_release[e], pair_busy_q[release_pair[e]])
   end
-  `DM_ASSERT_NEVER(a_release_same_pair, pair_release == '1 && release_pair[0] == release_pair[1])
+  for (genvar e = 0; e < Engines; e++) begin : gen_release_pairs
+    for (genvar f = e + 1; f < Engines; f++) begin : gen_other
+      `DM_ASSERT_NEVER(a_release_same_pair,
+                       pair_release[e] && pair_release[f] && release_pair[e] == release_pair[f])
+    end
+  end
+  `DM_ASSERT_NEVER(
+      a_ports_shared,
+      (engine_valid[0] & engine_valid[1]) != '0 || (engine_valid[2] & engine_valid[3]) != '0)
   `DM_ASSERT_STABLE_HS(a_rd_stable, rd_req_valid_o, rd_req_ready_i, rd_req_o)
   `DM_ASSERT_NEVER(a_done_overflow, pair_close && !done_in_ready[open_class_q])
   `DM_ASSERT_IMPL(a_pair_class, tag_alloc && open_q, line_class(load_line) == open_class_q)

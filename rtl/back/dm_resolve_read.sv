@@ -1,7 +1,9 @@
 // Store reader: takes the store walker's lines and turns each into a write. A stored line is read
-// from the tile buffer into an assembly slot, a quad pair per step, and a read of a quad's top row
-// fills the slot of the row below as well. Clear lines are written directly and streamed resolve
-// lines are handed to the stream, which returns them resolved for the write queue.
+// from the tile buffer into an assembly slot, a quad pair per step, and where it can the step
+// reads the whole bank row, which fills the slots of the three rows below as well. Finished lines
+// wait in a staging RAM until memory takes them, so the read-out can run ahead of the writes.
+// Clear lines are written directly and streamed resolve lines are handed to the stream, which
+// returns them resolved for the write queue.
 
 `include "dm_assert.svh"
 
@@ -142,8 +144,8 @@ module dm_resolve_read
     end
   end
 
-  assign free_slot = free_slots[0];
-  assign twin_slot = free_slots[1];
+  assign free_slot  = free_slots[0];
+  assign twin_slot  = free_slots[1];
   assign lower_slot = free_slots[3:2];
 
   // A word read for a line in the top row of a quad also holds the row below. When the line
@@ -297,9 +299,9 @@ module dm_resolve_read
         result.hit[src.bank][l] = !(line.surface == SURF_RESOLVE && line.half);
         // The rows below the quad pair, in the other two banks
         if (quad) begin
-          result.banks[src.bank ^ 2'd2]  = 1'b1;
-          result.addr[src.bank ^ 2'd2]   = src.addr;
-          result.hit[src.bank ^ 2'd2][l] = result.hit[src.bank][l];
+          result.banks[src.bank^2'd2]  = 1'b1;
+          result.addr[src.bank^2'd2]   = src.addr;
+          result.hit[src.bank^2'd2][l] = result.hit[src.bank][l];
         end
       end
     end
@@ -368,7 +370,7 @@ module dm_resolve_read
         return_q[0][k].slot  <= cur_slot_q;
         return_q[0][k].twin  <= cur_twin_q;
         return_q[0][k].twin_slot <= cur_twin_slot_q;
-        return_q[0][k].quad  <= cur_quad_q;
+        return_q[0][k].quad <= cur_quad_q;
         return_q[0][k].lower_slot <= cur_lower_slot_q;
         return_q[0][k].step  <= cur_step_q;
         return_q[0][k].depth <= cur_depth;
@@ -409,7 +411,7 @@ module dm_resolve_read
       word = ret.depth ? drd_data_i[k] : crd_data_i[k];
 
       // Banks 2 and 3 of a bank row read hold the lower two rows
-      first  = (ret.quad && k[1]) ? ret.lower_slot[0] : ret.slot;
+      first = (ret.quad && k[1]) ? ret.lower_slot[0] : ret.slot;
       second = (ret.quad && k[1]) ? ret.lower_slot[1] : ret.twin_slot;
       for (int unsigned z = 0; z < Assembly; z++) begin
         if (ret.valid && first == AsmW'(z)) asm_returns[z] = asm_returns[z] + 1'b1;
@@ -621,7 +623,7 @@ module dm_resolve_read
 
   always_ff @(posedge clk_i) begin
     line_t below;
-    line_t lower[2];
+    line_t lower [2];
     below   = line_i;
     below.y = line_i.y + 1'b1;
     for (int unsigned r = 0; r < 2; r++) begin
@@ -776,9 +778,9 @@ module dm_resolve_read
   // Every slot number names a slot, so no range check is needed
   `DM_STATIC_ASSERT(gen_assembly_check, Assembly == (1 << AsmW) && Assembly >= 8)
   `DM_ASSERT_IMPL(a_quad_is_twin, cur_valid_q && cur_quad_q, cur_twin_q && !cur_line_q.y[1])
-  `DM_ASSERT_IMPL(a_quad_slots_free, accept_line && take_quad,
-                  !asm_valid_q[lower_slot[0]] && !asm_valid_q[lower_slot[1]]
-                  && lower_slot[0] != lower_slot[1])
+  `DM_ASSERT_IMPL(
+      a_quad_slots_free, accept_line && take_quad,
+      !asm_valid_q[lower_slot[0]] && !asm_valid_q[lower_slot[1]] && lower_slot[0] != lower_slot[1])
   // A lane resolved on the return path takes the four samples of one pixel, so its word lane is
   // a multiple of four
   for (genvar l = 0; l < LINE_LANES; l++) begin : gen_lane_checks

@@ -1317,8 +1317,10 @@ module tb_resolve;
   // state, from the first event of tile 1 to the last event of tile 3, so that a gap between
   // tiles counts: returned load beats, which stop when the unit runs out of tags, and store
   // requests. Loads must run at 32 B/clk at 1x and 4x, and stores of RGBA8 samples and of their
-  // resolve too. The clocks from a tile's first returned beat to the clock in which every block
+  // resolve at 44 B/clk. The clocks from a tile's first returned beat to the clock in which every block
   // of it is ready are printed as the load latency.
+  localparam real StoreRowRate = 44.0;
+
   task automatic run_rates();
     string names[5] = '{"", "1x RGBA8 load", "4x RGBA8 load", "1x RGBA8 store", "4x RGBA8 resolve store"};
     real rate[5];
@@ -1357,6 +1359,12 @@ module tb_resolve;
       end
       if (rate[rate_case] < 32.0) begin
         miss($sformatf("%s at %0.1f B/clk, below 32 B/clk", names[rate_case], rate[rate_case]));
+      end
+      // Stores read whole bank rows, four lines a port cycle, so with memory always ready they
+      // must beat the 32 B/clk of reading a quad pair per clock
+      if (rate_case >= 3 && rate[rate_case] < StoreRowRate) begin
+        miss($sformatf("%s at %0.1f B/clk, below the %0.1f B/clk of bank-row reads",
+                       names[rate_case], rate[rate_case], StoreRowRate));
       end
     end
   endtask
