@@ -2258,8 +2258,11 @@ constexpr unsigned kOrderMemoryLatency = 190;
 
 using OrderJudge =
     std::function<void(const SceneRun&, const LineOrder&, const ResolveTraffic&)>;
+// Chains further hooks onto the environment once the scene has started
+using OrderSetup = std::function<void(Env&, const dm::RunResult&)>;
 
-void run_ordered(Context& c, const TestScene& t, const OrderJudge& judge) {
+void run_ordered(Context& c, const TestScene& t, const OrderJudge& judge,
+                 const OrderSetup& setup = nullptr) {
   c.config.axi.latency = kOrderMemoryLatency;
   Env env(c.argc, c.argv, c.config);
   env.reset(8, true);
@@ -2277,6 +2280,7 @@ void run_ordered(Context& c, const TestScene& t, const OrderJudge& judge) {
   run.start();
   traffic.attach();
   order.attach(env);
+  if (setup) setup(env, run.expected());
   run.run_to_idle();
   run.check();
   print_stats(run);
@@ -2363,30 +2367,76 @@ unsigned peak_storing_tiles(const ResolveTraffic& traffic) {
   return peak;
 }
 
-// More tiles with store writes in flight than the resolve unit holds commands, so that what keeps
-// the earlier jobs' stores is filled by stores alone. The slow write path keeps the one-line
-// stores of the 512x1 pass waiting for their responses.
-constexpr unsigned kHeldCommands = 8;
+// As many tiles with store writes in flight as the order table has entries, so that the table is
+// filled by stores alone. One-line tiles of the 512x1 pass keep many stores short.
+constexpr unsigned kOrderEntries = 24;
+
+// Write path stalls from the first header read of every resumed job
+struct HeaderStalls {
+  unsigned first = 0;
+  unsigned gap = 0;
+  unsigned second = 0;
+};
+
+// W and B stall from the first header read of every resumed job, so that its headers land while
+// the last stores of the job before it wait for their responses. We do not stall on a fixed period
+// because, with eight slots, the earlier job's stores and the list writes of the resumed job are
+// then answered at the end of the same stall, before the resumed job's headers are read.
+//
+// The first stall only lets a few stores past AW. When it ends, the stores written before it are
+// answered at once and free their entries, while the held ones are written. The gap is shorter
+// than the write latency, so none of these is answered before the second stall, and the commands
+// taken into the freed entries load and reach AW behind it.
+void stall_at_headers(Env& env, const dm::RunResult& expected, const HeaderStalls& stalls) {
+  const uint64_t ring = expected.passes[0].state.ring_base;
+  auto first_read = std::make_shared<uint64_t>(kNever);
+  auto header_reads = std::make_shared<unsigned>(0);
+  auto inner_address = env.axi.on_address;
+  env.axi.on_address = [=](const AxiEvent& e) {
+    if (inner_address) inner_address(e);
+    if (e.write || e.client != dm::CLIENT_FETCH || e.addr != ring) return;
+    if (++*header_reads > 1) *first_read = e.cycle;
+  };
+
+  // A period of one with one stalled cycle holds the whole write path
+  auto inner_cycle = env.on_cycle;
+  env.on_cycle = [=, &env] {
+    if (inner_cycle) inner_cycle();
+    bool stalled = false;
+    if (*first_read != kNever) {
+      const uint64_t since = env.cycle() - *first_read;
+      const uint64_t reopened = stalls.first + stalls.gap;
+      stalled = since < stalls.first || (since >= reopened && since < reopened + stalls.second);
+    }
+    env.axi.config().write_stall_period = stalled ? 1 : 0;
+    env.axi.config().write_stall = stalled ? 1 : 0;
+  };
+}
 
 void test_order_small_tiles(Context& c) {
-  c.config.axi.write_stall_period = 4000;
-  c.config.axi.write_stall = 1500 + c.random.below(1000);
-  const AxiConfig& axi = c.config.axi;
-  const OrderJudge judge = [&axi](const SceneRun& run, const LineOrder& order,
-                                  const ResolveTraffic& traffic) {
+  HeaderStalls stalls;
+  stalls.first = 1500 + c.random.below(1000);
+  stalls.gap = 60 + c.random.below(40);
+  stalls.second = 900 + c.random.below(300);
+  const OrderJudge judge = [stalls](const SceneRun& run, const LineOrder& order,
+                                    const ResolveTraffic& traffic) {
     expect_counter(run, dm::CNT_PARTIAL, 2, "partial renders");
     expect_case(order.cases(0).resumed_loads, 0, "loads after a store of the pass");
     const unsigned peak = peak_storing_tiles(traffic);
-    Errors::note("order small tiles: W and B stall for %u of every %u cycles; at most %u tiles "
-                 "had store writes without a response at one time",
-                 axi.write_stall, axi.write_stall_period, peak);
-    if (peak <= kHeldCommands) {
+    Errors::note("order small tiles: W and B stall for %u cycles from the header read of each "
+                 "resumed job and again for %u cycles %u cycles later; at most %u tiles had store "
+                 "writes without a response at one time",
+                 stalls.first, stalls.second, stalls.gap, peak);
+    if (peak < kOrderEntries) {
       Errors::report("the scene does not reach its case: at most %u tiles had writes in flight "
-                     "at one time, more than %u were planned",
-                     peak, kHeldCommands);
+                     "at one time, the %u entries of the order table were planned",
+                     peak, kOrderEntries);
     }
   };
-  run_ordered(c, scene_resume_small_tiles(c.random), judge);
+  const OrderSetup setup = [stalls](Env& env, const dm::RunResult& expected) {
+    stall_at_headers(env, expected, stalls);
+  };
+  run_ordered(c, scene_resume_small_tiles(c.random), judge, setup);
 }
 
 // Random runs
