@@ -111,8 +111,8 @@ geometry render in 57 clocks, and in ``top_load_gap_small`` they left the raster
 173 clocks between tiles, 82 on average. Slots are meant to close that gap. They are also the first
 step towards the second figure we miss, the raster rate of tiles that load and store colour and
 depth (12.11 pixels per clock in ``top_load_gap`` against 14.4). A 32x32 tile still fills its
-buffer, so slots alone do not raise that rate, and the step that does is given under Next steps
-below.
+buffer, so slots alone do not raise that rate, and the transfer at bank width below is what
+shortens its read-out.
 
 Every tile size keeps the word layout given in the interface specification (Depth, stencil and
 blend, Tile buffer organisation), one word per quad and layer in each bank at any sample count.
@@ -225,17 +225,31 @@ been read out about 57 + 180 + 43 = 280 clocks after it started (raster, drain a
 its first pair). Eight slots then allow two tiles per slot every 280 clocks, one every 18 clocks,
 and the tile's own 57 clocks of raster set the rate.
 
-Next steps
-~~~~~~~~~~
+Tile transfer at bank width
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The next step moves tiles at bank width. The store reads, and the load scatters, whole bank rows of
-2048 bits through staging buffers that turn rows into 64-byte lines and back, so 8 KB of colour and
-depth takes about 32 port cycles each way instead of 256, and depth and blend keep the rest. This
-alone does not shorten the read-out, since the next tile of a slot still waits for its block pair to
-leave the buffer and pairs leave at the memory rate. The store staging will therefore be sized from
-the drain, about 0.7 KB a tile at a 180-clock drain and 2.1 KB at 225 in the four-layer
-colour-and-depth scene at 14.4 pixels per clock, or the store will write faster than 32 B/clk when
-both ports have room. The choice is left to measurement.
+A tile that loads and stores colour and depth moves 8 KB each way. At one bank port cycle per 32
+bytes the store's read-out and the load's scatter took the same port cycles that the depth tests
+and blends of the tile rendering in that buffer need, and every second tile's read-out stretched to
+about 400 clocks. The store and the load therefore move whole bank rows where they can. A word
+holds a 2x2 quad, and the four parity banks at one address hold a 4x4-pixel square, so one port
+cycle of each bank covers four rows of a line's 16 pixels.
+
+The store reads a line into an assembly slot, a quad pair per step. A line that starts on the first
+row of a bank row (y a multiple of four) also reads the other two banks at the same addresses, which
+hold the two rows below its quad pair, and so fills the slots of the three lines below it in the
+same port cycle. There are eight assembly slots of 64 bytes in flops (4,096 bits). Finished lines
+wait in a staging RAM of 40 lines (2,560 bytes) until memory takes them, so the read-out runs ahead
+of the writes and a block pair is read out, and free for the next tile of its slot, as soon as its
+lines are in the staging. The staging is sized from the rates of the four-layer colour-and-depth
+scene: the read-out runs at about 64 B/clk and memory takes 44.8 B/clk at 70% ready, so about
+8192 x (1 - 44.8 / 64) = 2,458 bytes of a tile must wait. That covers the 2.1 KB that a 225-clock
+drain needs. The store then writes up to 47 B/clk when both ports have room (``resolve_rate``).
+
+The load scatters with two engines per kind, one for the rows that land in banks 0 and 1 and one
+for banks 2 and 3, so the four engines together write a whole bank row per clock where the lines
+of a bank row are there. Their queues keep issue order per engine, so the rule that a later tile's
+line never stands in front of an earlier tile's line holds per engine.
 
 Tile loads
 ----------
@@ -274,12 +288,10 @@ covers.
 
 A store shares its buffer's bank RAMs with the next tile of its slot and with the tiles in the
 buffer's other slots. While these render over the store's tail, their depth tests and blends win the
-ports, so the store reader and the load scatter get only the clocks they leave. A tile that stores
-colour and depth reads 8 KB at 32 B/clk, which takes 256 clocks, as long as the tile's groups, so
-this overlap sets the raster rate on tiles that load colour and depth. In the four-layer scene of
-``top_load_gap`` every second tile's read-out took 380 to 425 clocks and its last block row waited
-about 150 clocks for its load. Slots leave this bound as it is, and the transfer at bank width under
-Next steps is meant to remove it.
+ports, so the store reader and the load scatter get only the clocks they leave. At 32 B per port
+cycle, every second tile's read-out in the four-layer scene of ``top_load_gap`` took 380 to 425
+clocks. With the transfer at bank width it takes 244.6 clocks on average, measured at the
+ports, and the scene runs at 13.46 pixels per clock against 14.4.
 
 Loads and stores of different jobs are ordered by tile within a pass. A job that continues a
 pass (``first_of_pass`` clear) has the surfaces and the tile grid of the job before it, and
@@ -360,6 +372,7 @@ Scoreboard holding buffer      128 beats of 128 bytes            1R1W
 Fetch reorder and records      about 20 KB                       1R1W
 Write-combining lines          128 x 64 bytes                    1R1W
 Resolve load lines             192 x 64 bytes                    1R1W
+Resolve store staging          40 x 64 bytes                     1R1W
 Touched bits                   32768 bits, one per tile          1R1W
 Small FIFOs and skid buffers   under 4096 bits each              flops
 ============================== ================================= =========================

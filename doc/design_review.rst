@@ -545,9 +545,11 @@ quad and layer in all five layouts are disjoint per slot and fill each buffer ex
        slot waits until a block pair has left, and with small staging pairs leave at the memory
        rate.
      - Medium
-     - Part of the transfer at bank width, which is not built yet (see the architecture's next
-       steps).
-     - ``top_load_gap`` colour and depth at 14.4 pixels per clock; still listed as missed
+     - The store stages its lines in a 40-line RAM (2,560 bytes), sized from the read-out and
+       memory rates of that scene, so a pair is read out as soon as its lines are staged, and
+       the store writes up to 47 B/clk when both ports have room.
+     - ``top_load_gap`` colour and depth at 14.4 pixels per clock (13.46, listed as missed),
+       and the store rate of ``resolve_rate``
    * - S1
      - A resumed last render whose empty tiles were all touched by the partial render sends a
        TCMD_EMPTY for each, and each takes an order-table entry and a store-queue place. With

@@ -37,8 +37,10 @@ See [Status](#status) for what runs end to end today.
 - Hierarchical Z, early and late depth and stencil in one read-modify-write pipeline.
 - FP32 perspective-correct barycentrics and depth for 16 pixels per clock.
 - 128-tag ordering scoreboard with a 16 KB holding buffer and per-location retire order.
-- Double-buffered tile buffer, blend for RGBA8, RGB10A2 and RGBA16F with every standard factor
-  and equation, write masks and fast clear; MSAA box resolve, tile load and store.
+- Two tile buffers shared out as eight tile slots (one, two or four a buffer by tile size and
+  layer count), each handed to its next tile at its tile's marker; blend for RGBA8, RGB10A2 and
+  RGBA16F with every standard factor and equation, write masks and fast clear with clear values
+  per slot; MSAA box resolve, tile load and store at bank width through a staging RAM.
 - Two AXI4 256-bit manager ports behind a weighted iSLIP switch; an APB4 register file with
   interrupts and counters. The register header is `sw/include/dm_tbr_regs.h`, and a test checks
   it against the specification's register tables.
@@ -92,8 +94,16 @@ strobe and the counters with the C++ reference model. The sign-off of the releas
 | Long random runs | on 82198d9, `top_long_random` seeds 11, 12 and 13 (up to 4.79 million cycles), `top_long_backpressure` 21 and `top_long_reorder` 31 and 32 match the model, and `top_long_backpressure` 22 matched five of its six scenes when it was stopped for time; 160 runs of extra seeds of the random, back-pressure, reorder and order scenes pass | `make test LONG=yes` |
 | CI | lint, tests, elaboration, mutants, formal and coverage pass (see Verification) | `.ci/run` |
 
+Since the release, the two tile buffers are shared out as eight tile slots, a slot goes to its
+next tile at the tile's marker, and the resolve unit reads and scatters whole bank rows (see the
+architecture's sections on tile slots). On that RTL (commit 92e1dc2, with later commits changing
+only the testbench and documents) every test of the release passes, `make synth` meets 3.125 ns
+with 41.7 ps to spare, and the figures below were measured. The layout, gate-level, long random
+and soak runs of the release have not been repeated on it, and the mutant table has no rows on
+the lines the change added, so these are not claimed for it.
+
 The release has every feature of the requirements and no known data corruption or hang. Three
-measured figures miss their targets, and each is a line in `dv/known_issues.txt` with what bounds
+measured figures of the release missed their targets, and each is a line in `dv/known_issues.txt` with what bounds
 it: the raster rate on tiles that load colour and depth (12.11 against 14.4 pixels per clock),
 the tile gap between 16x16 tiles that load (173 against 16 cycles) and the front end on
 scattered small triangles (0.193 against 0.5 per clock, bound by list write bandwidth). The
@@ -106,16 +116,19 @@ switch's read ports are busy 0.85 to 0.92 of the cycles on random lines, which i
 | Front end, triangles on up to four bins, AXI at 150 cycles and 70% ready | 0.5 triangles per clock | 0.547 | `make test TESTS=top_perf_front_bins` |
 | Front end, 1920x1080 mesh of 10-pixel cells, AXI at 150 cycles and 70% ready | 0.5 triangles per clock | 0.596 | `make test TESTS=top_perf_front_mesh` |
 | Raster, four opaque full-screen layers, shader latency 40 | 14.4 pixels per clock | 15.66 | `make test TESTS=top_perf_raster_40` |
-| Raster, four opaque full-screen layers loading colour, shader latency 40 | 14.4 pixels per clock | 15.39 | `make test TESTS=top_load_gap` |
-| Raster, four opaque full-screen layers loading colour and depth, shader latency 40 | 14.4 pixels per clock | 12.11 (missed) | `make test TESTS=top_load_gap` |
-| Small triangles | 0.5 per clock | 0.687 | `make test TESTS=top_perf_small` |
+| Raster, four opaque full-screen layers loading colour, shader latency 40 | 14.4 pixels per clock | 15.55 | `make test TESTS=top_load_gap` |
+| Raster, four opaque full-screen layers loading colour and depth, shader latency 40 | 14.4 pixels per clock | 13.46 (missed; 12.11 at release) | `make test TESTS=top_load_gap` |
+| Raster, two cleared opaque layers in 32x32 tiles, shader latency 40 | 14.4 pixels per clock | 14.97 | `make test TESTS=top_slot_two_layer` |
+| Small triangles | 0.5 per clock | 0.699 | `make test TESTS=top_perf_small` |
 | Gap between non-empty tiles, shader latency 40 | at most 16 cycles | at most 1 | `make test TESTS=top_perf_raster_40` |
 | Gap between non-empty tiles, shader latency 120 | at most 16 cycles | at most 8 | `make test TESTS=top_perf_raster_120` |
 | Gap between non-empty tiles that load colour and depth, shader latency 40 | at most 16 cycles | at most 1 (mean 1.0) | `make test TESTS=top_load_gap` |
-| Gap between non-empty tiles that load colour and depth, shader latency 120 | at most 16 cycles | at most 7 (mean 1.2) | `make test TESTS=top_load_gap` |
+| Gap between non-empty tiles that load colour and depth, shader latency 120 | at most 16 cycles | at most 5 (mean 1.2) | `make test TESTS=top_load_gap` |
 | Gap between non-empty tiles that load colour, shader latency 40 | at most 16 cycles | at most 1 (mean 1.0) | `make test TESTS=top_load_gap` |
 | Gap at the resume of a partial render, 32x32 tiles loading colour and depth, shader latency 40 | at most 16 cycles | 1 (mean 1.0 over 2 resumes) | `make test TESTS=top_load_gap_resume` |
-| Gap between 16x16 tiles loading RGBA8, shader latency 40, memory at 190 and at 150 cycles | at most 16 cycles | 173 (missed; mean 81.8) at both | `make test TESTS=top_load_gap_small` |
+| Gap between 16x16 tiles loading RGBA8, shader latency 40, memory at 190 cycles | at most 16 cycles | at most 7 (mean 1.1; 173 at release) | `make test TESTS=top_load_gap_small` |
+| Gap between 16x16 tiles loading RGBA8, shader latency 40, memory at 150 cycles | at most 16 cycles | 30 (missed; mean 1.5, 3 gaps above 16; 173 at release) | `make test TESTS=top_load_gap_small` |
+| Gap between 32x32 tiles of two cleared opaque layers, shader latency 40 | at most 16 cycles | 21 (missed; mean 1.8, 2 gaps above 16; 59 at release) | `make test TESTS=top_slot_two_layer` |
 | Barycentric error against double precision | 2^-14 | 2^-23.7 | `make test TESTS=top_perf_front_bins` and the other five `top_perf_*` tests |
 | Setup alone | 0.5 triangles per clock | 1.000 | `make test TESTS=setup` |
 | Binner walk | 4 bins per clock | 3.98 | `make test TESTS=binner` |
@@ -125,28 +138,25 @@ switch's read ports are busy 0.85 to 0.92 of the cycles on random lines, which i
 | Scoreboard issue | 1 group per clock | 1.000 | `make test TESTS=scoreboard` |
 | List writer, 10-pixel strip sweeping 1920 pixels | at most 89.6 bytes per triangle (44.8 B per clock at 0.5 triangles per clock) | 72.8 | `make test TESTS=list_writer_perf` |
 | Reads and writes in flight per AXI port | 80 | 80 and 80 | `make test TESTS=mem_switch` |
-| Tile store in steady state, 1x RGBA8 and 4x resolved | 32 bytes per clock | 32.2 and 32.2 | `make test TESTS=resolve_rate` |
+| Tile store in steady state, 1x RGBA8 and 4x resolved | 32 bytes per clock | 47.1 and 47.1 | `make test TESTS=resolve_rate` |
 | Tile load in steady state, 1x and 4x RGBA8 | 32 bytes per clock | 32.0 and 32.0 | `make test TESTS=resolve_rate` |
 
-The resolve unit stores a tile's blocks in the order they drain, at 32 bytes per clock over
-back-to-back tiles. A tile that loads nothing takes its buffer as soon as the previous tile has
-drained, and is cleared block by block as the store reads the old blocks out, so the raster
-waits only at a block that has not been read out yet. A tile that loads is walked ahead, while the
-previous tile of its buffer still renders. Its reads go out as soon as the 192-line load RAM has
-room, the lines wait there until their block pair is read out and cleared, and each block is
-ready as soon as its own lines are written. The gap between tiles that load colour and depth is
-then at most 7 cycles, and loads run at 32 B/clk at 1x and 4x. Groups still wait inside a
-tile that loads colour and depth (about 338 raster cycles per tile against 261 for cleared
-tiles, 12.11 pixels per clock), because the next tile of a buffer renders over the store's
-tail and takes the bank RAM ports that the store and the load scatter need. Within a pass,
-loads and stores are ordered by tile, so the first tile after a partial render starts 1 raster
-cycle after the last group of the job before, where it waited about 830 cycles while a job's
-loads waited for every store of the job before it. 16x16 tiles that load open gaps of up to
-173 cycles (mean 81.8) at both memory latencies. At shader latency 120 the raster rate falls to 10.66
-pixels per clock, because 128 groups in flight no longer cover the round trip (not a target). Scattered small
-triangles on 1920x1080 bin at 0.193 per clock against 0.5, because their 214 bytes of list
-writes per triangle exceed the two ports' write capacity (`make test TESTS=top_perf_front_scattered`). Each of
-these misses is listed as a known issue.
+The resolve unit stores a tile's blocks in the order they drain. The store reads whole bank rows
+into a 40-line staging RAM, so a block pair is read out long before memory has taken its lines, and
+writes up to 47 B/clk when both ports have room. Tiles take the eight slots in turn, a slot goes to
+its next tile at the tile's marker, and the next tile's groups wait per block until the block has
+drained, been read out, cleared and, where the tile loads, loaded. Loads are walked ahead and
+scattered a bank row per clock. With these, 16x16 tiles that load keep up to 23 tiles between their
+first load request and their last store response, and the gap between them fell from 173 cycles
+to 7 at a 190-cycle memory and 30 at 150. Tiles that load colour and depth rasterize at 13.46
+pixels per clock (12.11 at release), with a read-out of 244.6 cycles a tile at the ports, and the
+time is now lost to stalls inside the tiles. Within a pass, loads and stores are ordered by tile,
+so the first tile after a partial render starts 1 raster cycle after the last group of the job
+before. At shader latency 120 the raster rate falls to 10.66 pixels per clock, because 128 groups
+in flight no longer cover the round trip (not a target). Scattered small triangles on 1920x1080
+bin at 0.193 per clock against 0.5, because their 214 bytes of list writes per triangle exceed
+the two ports' write capacity (`make test TESTS=top_perf_front_scattered`). Each miss is listed
+as a known issue.
 
 ### Synthesis
 
@@ -154,8 +164,19 @@ Slack is at the slow corner and 3.125 ns, by ideal clocks with wires estimated f
 before any repair, and a negative figure fails the target. Synthesis also prints an estimate
 after buffering and placement, but the tables keep the stricter figure.
 
-The whole design (`make synth` at commit 82198d9) comes to 3.42 million cells, 651 thousand of
-them registers, area 715,887 um2, and meets 3.125 ns before repair with 41.9 ps to spare, in 929 s
+With the tile slots, the whole design (`make synth` at commit 92e1dc2) comes to 3.61 million
+cells, 671 thousand of them registers, area 743,792 um2, and meets 3.125 ns before repair with
+41.7 ps to spare. The worst endpoints are in the interpolator's depth stage. Two earlier runs on
+the change missed: 589.5 ps at 9e5e3b0, where every failing endpoint was in the tile scheduler
+(the bin's touched-bit select shared a 55-load decode with the RAM's write lanes, and the emit
+decision drove the descriptor FIFO's write enables), fixed by registered copies of the lane and
+the header job; and 278.6 ps at 4ee8336, in the tile fetcher's record responses and the
+interpolator's depth stage. Neither of those was changed before the run at 92e1dc2 met, and the
+fetcher alone gives +96.6 ps (`make synth SYNTH_TOP=dm_tile_fetch`), so that miss is the spread
+between whole-design runs that earlier releases also saw.
+
+At the release, the whole design (`make synth` at commit 82198d9) came to 3.42 million cells, 651 thousand of
+them registers, area 715,887 um2, and met 3.125 ns before repair with 41.9 ps to spare, in 929 s
 of CPU and 10.7 GB. The worst endpoints are the tile fetcher's list base registers. Earlier runs
 missed by 284.0 ps (2afb334, the list writer's tail table address pins), 48.7 ps (8f1f5ec, the
 binner's corner register and the fetcher's slot count) and 85.0 ps (3e8adb5, the rasterizer's
@@ -176,19 +197,23 @@ given:
 | dm_setup | +216 ps | 320 k | 73fb2ca |
 | dm_binner | +863 ps | 46 k | 05edbc5 |
 | dm_list_writer | +61 ps (-661 ps at b6c1789) | 126 k | 5aef16a |
-| dm_tile_sched | +392 ps | 22 k | 4e44dd5 |
-| dm_tile_fetch | +149 ps (-81 ps at b6c1789) | 105 k | 73fb2ca |
-| dm_raster | +572 ps | 142 k | 5dd0f46 |
-| dm_depth | +133 ps | 272 k | d3a2bdf |
+| dm_tile_sched | +580 ps (-562 ps at 9e5e3b0) | 22 k | 4ee8336 |
+| dm_tile_fetch | +97 ps | 105 k | 92e1dc2 |
+| dm_raster | +579 ps | 143 k | 3dfac46 |
+| dm_depth | +171 ps (before the hierarchical-Z reset at clear) | 316 k | 9e5e3b0 |
 | dm_interp | +92 ps | 525 k | 08503c6 |
-| dm_scoreboard | +84 ps | 114 k | 32ea1d7 |
-| dm_tile_buffer | +877 ps | not recorded | 88cb44c |
+| dm_scoreboard | +281 ps | 115 k | 9e5e3b0 |
+| dm_tile_buffer | +426 ps | 250 k | 3dfac46 |
 | dm_blend | +171 ps | 968 k | 090b26e |
-| dm_resolve | +163 ps (-159 ps at 73fb2ca) | 287 k | 0c1cdf2 |
+| dm_resolve | +161 ps (slots only, before the hand-over at the marker and the transfer at bank width) | 295 k | 9e5e3b0 |
 | dm_mem_switch | +1211 ps | 86 k | 73fb2ca |
 | dm_regs | +1242 ps | 3 k | 73fb2ca |
 
 ### Layout
+
+The rows below are the release's. The units whose RTL the tile slots changed (the tile
+scheduler, tile fetcher, rasterizer, depth unit, scoreboard, tile buffer, blend, resolve unit and
+memory switch) have not been laid out or proved equal again since.
 
 Each unit is laid out alone from `syn/config.mk` and `syn/constraints.sdc` (`make pnr
 PNR_TOP=dm_<unit>`), at WC and BC, and its routed netlist is proved equal to its RTL (`make
@@ -288,10 +313,12 @@ and one tag changed).
 Each line of `dv/known_issues.txt` is a failing test, a missed target, a missing feature or a
 weakness of the testbench, with its reason. The main ones:
 
-- Tiles that load colour and depth rasterize at 12.11 pixels per clock against 14.4, because
-  the next tile of a buffer takes the bank RAM ports that the store still needs.
-- 16x16 tiles that load open gaps of up to 173 cycles, against 16, because two buffers do not
-  cover a small tile's drain through the shader and blend.
+- Tiles that load colour and depth rasterize at 13.46 pixels per clock against 14.4, with the
+  time lost to stalls inside the tiles, which were not traced.
+- 16x16 tiles that load open up to three gaps above 16 cycles (at most 30) with memory at 150
+  cycles, and 32x32 tiles of two layers two gaps (at most 21).
+- The layout, gate-level and long random runs and a mutant draw over the tile-slot lines have
+  not been repeated since the release.
 - Scattered small triangles on 1920x1080 bin at 0.193 per clock against 0.5, bound by list
   write bandwidth.
 - The scoreboard's wait bound is checked only in simulation, and blended passes to one word run at
