@@ -75,9 +75,44 @@ module dm_resolve_order
     return (entry == ORDER_W'(ORDER_ENTRIES - 1)) ? '0 : entry + 1'b1;
   endfunction
 
+  // Head entry, read through a span because the entry count need not be a power of two
+  typedef struct packed {
+    logic valid;
+    logic finished;
+    logic last;
+    logic slot;
+    logic [CountW-1:0] write_end;
+  } head_view_t;
+
+  head_view_t entry_view[ORDER_ENTRIES];
+  head_view_t head;
+
+  for (genvar e = 0; e < ORDER_ENTRIES; e++) begin : gen_view
+    assign entry_view[e] = '{
+        valid: valid_q[e],
+        finished: finished_q[e],
+        last: last_q[e],
+        slot: slot_q[e],
+        write_end: end_q[e]
+    };
+  end
+
+  dm_span_read #(
+      .T          (head_view_t),
+      .ENTRIES    (ORDER_ENTRIES),
+      .INDEX_WIDTH(ORDER_W)
+  ) u_head_read (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .read_i   (1'b1),
+      .entries_i(entry_view),
+      .index_i  (head_q),
+      .entry_o  (head)
+  );
+
   assign step_acked = answered_q[acked_q[MEM_TAG_W-1:0]];
-  assign head_margin = acked_q - end_q[head_q];
-  assign retire = valid_q[head_q] && finished_q[head_q] && !head_margin[CountW-1];
+  assign head_margin = acked_q - head.write_end;
+  assign retire = head.valid && head.finished && !head_margin[CountW-1];
   assign room_o = (level_q != LevelW'(ORDER_ENTRIES));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -127,8 +162,8 @@ module dm_resolve_order
         valid_q[head_q] <= 1'b0;
         finished_q[head_q] <= 1'b0;
         head_q <= next_entry(head_q);
-        job_stored_o <= last_q[head_q];
-        job_stored_slot_o <= slot_q[head_q];
+        job_stored_o <= head.last;
+        job_stored_slot_o <= head.slot;
       end
     end
   end

@@ -66,11 +66,6 @@ module dm_tile_buffer_bank
     return PartW'(addr >> (WORD_ADDR_W - PartW));
   endfunction
 
-  function automatic logic [TB_WORD_W-1:0] fill_word(logic buffer, word_set_t word_set,
-                                                     part_t part);
-    return {FillRepeat{fill_i[{word_set[SLOT_W-1:1], buffer}][word_set[0]][part]}};
-  endfunction
-
   function automatic logic addr_fits(logic [TB_COLOR_ADDR_W-1:0] addr);
     return (32'(addr) >> WORD_ADDR_W) == 0;
   endfunction
@@ -186,7 +181,9 @@ module dm_tile_buffer_bank
     // RAM write with the clear value merged into the lanes left out
     assign wr_en[b]   = wr_valid_q[b];
     assign wr_addr[b] = wr_addr_q[b];
-    assign wr_fill    = fill_word(1'(b), wr_set_q[b], part_of(wr_addr_q[b]));
+    assign wr_fill    = {
+      FillRepeat{fill_i[{wr_set_q[b][SLOT_W-1:1], 1'(b)}][wr_set_q[b][0]][part_of(wr_addr_q[b])]}
+    };
 
     always_comb begin
       wr_lanes[b] = wr_lanes_q[b];
@@ -327,7 +324,9 @@ module dm_tile_buffer_bank
     end
     if (main_valid_q) begin
       if (main_marked_q) begin
-        main_data_q <= fill_word(main_buffer_q, main_set_q, main_part_q);
+        main_data_q <= {
+          FillRepeat{fill_i[{main_set_q[SLOT_W-1:1], main_buffer_q}][main_set_q[0]][main_part_q]}
+        };
       end else if (main_forward_q) begin
         main_data_q <= main_merged;
       end else begin
@@ -336,7 +335,9 @@ module dm_tile_buffer_bank
     end
     if (side_valid_q) begin
       if (side_marked_q) begin
-        side_data_q <= fill_word(side_buffer_q, side_set_q, side_part_q);
+        side_data_q <= {
+          FillRepeat{fill_i[{side_set_q[SLOT_W-1:1], side_buffer_q}][side_set_q[0]][side_part_q]}
+        };
       end else if (side_forward_q) begin
         side_data_q <= side_merged;
       end else begin
