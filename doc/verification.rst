@@ -25,8 +25,10 @@ its ``test.mk`` (see ``dv/units/README``). A run passes when the simulator exits
 ends in ``PASS`` and no line holds ``FAIL`` or ``%Error``.
 
 The top-level harness (``dv/tb``) instantiates ``dm_tbr`` with ``dm_tbr_sva`` bound to it. The
-port checker holds the AXI, APB, vertex and group handshake rules and the reset behaviour. The
-C++ side models the two AXI slaves (150-cycle latency with jitter, so responses come out of
+port checker holds the AXI, APB, vertex and group handshake rules and the reset behaviour. A
+second bound checker, ``dm_slot_words_sva``, records the slot that last touched every depth and
+colour word of both buffers and fails when a group touches a word that another slot's tile, not
+yet freed, still holds. The C++ side models the two AXI slaves (150-cycle latency with jitter, so responses come out of
 order, and random ready), the vertex source and the shader. The shader answers each group after
 a random latency with its beats in random target order, and in some scenes holds groups back
 and returns overlapping ones newest first. Some scenes give the memory a slow write path, in
@@ -331,8 +333,36 @@ surfaces of valid passes, and list writes only their rings.
        a slow write path, with an RGBA8 and then an RGBA16F target. It fails unless streamed
        reads and next-pass loads meet stores in flight
    * - ``order_small_tiles``
-     - A 512x1 pass of 16x16 tiles of one line each, in three jobs behind a slow write path. It
-       fails unless more than eight tiles have writes in flight at one time
+     - A 512x1 pass of 16x16 tiles of one line each, in three jobs. Writes stall from the header
+       read of each resumed job, reopen briefly and stall again. It fails unless 24 tiles, as many
+       as the order table has entries, have writes in flight at one time, and unless a resumed
+       job loads a line whose store was still in flight when its headers landed
+   * - ``slot_layers``
+     - 32x16 and 16x16 passes of one to eight layers at 1x and 4x with colour and depth, loads
+       and clears mixed, reaching one, two and four slots a buffer. It fails unless every tile
+       size, sample count and layer count of the plan is reached and every tile loads
+   * - ``slot_clears``
+     - Six back-to-back 16x16 passes of one slot layout with new colour, depth and stencil clear
+       values each and sparse tiles. It fails unless the layouts match, the clears differ and
+       enough tiles are empty or sparse
+   * - ``slot_layouts``
+     - Eight passes that change tile size and layer count in both directions with sparse last
+       tiles, with the gap at each change printed. It fails unless changes to fewer slots, to
+       more slots and of tile size are each reached twice
+   * - ``slot_resume``
+     - Partial renders of 16x16 passes that load colour and depth, at 1x and 4x. It fails unless
+       a resumed job loads lines after their store was acknowledged
+   * - ``slot_reset``
+     - A reset with the AXI fabric, shader and vertex source while six or seven 16x16 tiles are
+       open at the ports and groups are at the shader, then a full frame with an APB and vertex
+       access in the first cycle after reset
+   * - ``slot_two_layer``
+     - Two cleared opaque layers in 32x32 tiles at shader latency 40, every gap judged against 16
+       cycles and the raster rate printed
+   * - ``slot_store_bound``
+     - One small triangle per 32x32 tile over 1920x1080, and one cleared layer over 256x256, with
+       their gaps and the store-bound arithmetic printed. It fails only on a model mismatch or
+       when the tile count at the ports differs from the model's
    * - ``long_random``, ``long_backpressure``, ``long_reorder``
      - Long random runs, declared only with ``LONG=yes``
 
