@@ -96,9 +96,10 @@ strobe and the counters with the C++ reference model. The sign-off of the releas
 
 Since the release, the two tile buffers are shared out as eight tile slots, a slot goes to its
 next tile at the tile's marker, and the resolve unit reads and scatters whole bank rows (see the
-architecture's sections on tile slots). On that RTL (commit 92e1dc2, with later commits changing
-only the testbench and documents) every test of the release passes, `make synth` meets 3.125 ns
-with 41.7 ps to spare, and the figures below were measured. The layout, gate-level, long random
+architecture's sections on tile slots). The figures below were measured on commit 92e1dc2; the
+later commits change the testbench, the documents, the order table's head read and the tile
+buffer's fill select. On 92e1dc2 `make synth` met 3.125 ns with 41.7 ps to spare, and on the
+final RTL it misses by 1.5 ps in the interpolator (see Synthesis). The layout, gate-level, long random
 and soak runs of the release have not been repeated on it, and the mutant table has no rows on
 the lines the change added, so these are not claimed for it.
 
@@ -166,7 +167,11 @@ after buffering and placement, but the tables keep the stricter figure.
 
 With the tile slots, the whole design (`make synth` at commit 92e1dc2) comes to 3.61 million
 cells, 671 thousand of them registers, area 743,792 um2, and meets 3.125 ns before repair with
-41.7 ps to spare. The worst endpoints are in the interpolator's depth stage. Two earlier runs on
+41.7 ps to spare. The worst endpoints are in the interpolator's depth stage. The final RTL
+(e1ee4d0, which reads the order table's head through the span module and selects the tile
+buffer's fill values in place) misses by 1.5 ps, at 12 endpoints of that same depth stage
+(s1_dx_q to s2_px_q, a carry chain in one clock), which the change did not touch and which met in
+the run before. That miss is listed as a known issue. Two earlier runs on
 the change missed: 589.5 ps at 9e5e3b0, where every failing endpoint was in the tile scheduler
 (the bin's touched-bit select shared a 55-load decode with the RAM's write lanes, and the emit
 decision drove the descriptor FIFO's write enables), fixed by registered copies of the lane and
