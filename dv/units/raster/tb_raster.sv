@@ -94,6 +94,7 @@ module tb_raster;
   );
 
   localparam int unsigned Watchdog = 2000000;
+  localparam int unsigned ErrorLimit = 20;
   localparam real LargeTarget = 0.9 * 16.0;
   localparam real SmallTarget = 2.0;
   localparam int StartTarget = 4;
@@ -1077,6 +1078,14 @@ module tb_raster;
     repeat (Watchdog) @(posedge clk);
     $display("tb_raster: watchdog expired FAIL");
     $fatal(1);
+  end
+
+  // A run with this many mismatches has failed, so it stops rather than checking on
+  always @(posedge clk) begin
+    if (errors >= ErrorLimit) begin
+      $display("tb_raster: %0d errors FAIL", errors);
+      $fatal(1);
+    end
   end
 
 endmodule
