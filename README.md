@@ -295,21 +295,22 @@ the same commit.
 
 ### Verification
 
-The figures below are from one run of `.ci/run` on a clean clone of commit 4a8eeb5 (the release
-RTL of 82198d9 with its documents) with an empty home folder. Every step passed. The run took
-65 minutes, 55 of them in the tests, because the 8 cores were shared with layout runs and three
-long random simulations. Most of the test phase is building, and no test ran longer than 175 s.
-The commits after it change only documents and the known-issues list (two target lines removed
-and one tag changed).
+The figures below are from one run of `.ci/run` on a clean clone of commit e1ee4d0 (the
+tile-slot RTL) with an empty home folder, on a machine shared with a whole-design synthesis.
+Lint, the tests and elaboration passed. In `make mutants`, row M023 timed out: the rasterizer
+testbench reported the mutant's mismatches but checked on past the row's time limit. The
+testbench now stops at its twentieth mismatch (6835b1e), and `make mutants MUTANT_ROWS=M023`
+then killed the row in 9 s. Every other step of that run passed, in 64 minutes (tests 2210 s, mutants 1405 s). The whole
+`.ci/run` was not repeated after 6835b1e.
 
 | Check | Result | Make target |
 |---|---|---|
-| Lint | every file list clean with Verilator and slang (158 s) | `make lint` |
-| Tests | 84 unit and top-level tests pass, and `top_load_gap` and `top_load_gap_small` fail as listed (3273 s, longest test `top_perf_front_scattered` at 174 s) | `make test` |
-| Elaboration | no latch, loop, undriven or multiply driven net, and no index past an array's end | `make elab` |
-| Mutants | 25 killed, 3 proved equivalent by SymbiYosys miters, 2 waived, of 30 (410 s) | `make mutants` |
-| Formal | scoreboard order and free list proved unbounded, whole scoreboard to depth 15, switch bounded wait proved unbounded; each property also runs in simulation, in Verilator and in four states (71 s) | `make formal` |
-| Coverage | 97.9% of lines, 97.3% of branches, 40 of 40 cover points | `make test COVERAGE=yes`, `make coverage-report` |
+| Lint | every file list clean with Verilator and slang (124 s) | `make lint` |
+| Tests | 90 unit and top-level tests pass, and `top_load_gap`, `top_load_gap_small` and `top_slot_two_layer` fail as listed (2210 s) | `make test` |
+| Elaboration | no latch, loop, undriven or multiply driven net, and no index past an array's end (4 s) | `make elab` |
+| Mutants | 24 killed, 3 proved equivalent by SymbiYosys miters, 2 waived, M023 timed out (killed in 9 s after 6835b1e) (1405 s) | `make mutants` |
+| Formal | scoreboard order and free list proved unbounded, whole scoreboard to depth 15, switch bounded wait proved unbounded; each property also runs in simulation, in Verilator and in four states (78 s) | `make formal` |
+| Coverage | 98.1% of lines, 97.4% of branches, 46 of 46 cover points | `make test COVERAGE=yes`, `make coverage-report` |
 
 `doc/verification.rst` is the test plan.
 
