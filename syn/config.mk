@@ -43,9 +43,9 @@ export MACRO_PLACEMENT_TCL = $(SYN_DIR)/depth_macros.tcl
 export MACRO_ROWS_HALO_X   = 5
 endif
 
-# Timing steps. The repair after the clock tree runs in input_hold.tcl, once
-# the input ports count from the tree.
+# Timing steps. The repair after the clock tree runs in port_timing.tcl, once
+# the ports count from the tree.
 export PRE_CTS_TCL            = $(SYN_DIR)/time_resets.tcl
 export SKIP_CTS_REPAIR_TIMING = 1
-export POST_CTS_TCL           = $(SYN_DIR)/input_hold.tcl
+export POST_CTS_TCL           = $(SYN_DIR)/port_timing.tcl
 export POST_FINAL_REPORT_TCL  = $(SYN_DIR)/corner_report.tcl

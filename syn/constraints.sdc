@@ -4,11 +4,12 @@ set clock_period 3125
 set input_delay_max 625
 set input_delay_min 50
 set output_delay_max 625
-set output_delay_min -50
+set output_delay_min -75
 
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
 
-# Port delays
+# Port delays. From the clock tree on they count from the unit's earliest
+# register leaf (syn/port_timing.tcl).
 set timed_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
 set_input_delay -clock clk_i -max $input_delay_max $timed_inputs
 set_input_delay -clock clk_i -min $input_delay_min $timed_inputs

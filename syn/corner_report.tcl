@@ -8,6 +8,11 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Leaves of each corner's tree, for the top's clock tree
+foreach corner $::env(CORNERS) {
+  report_clock_latency -scenes $corner -digits 1
+}
+
 # Nets left without wires
 set unrouted 0
 set signal_nets 0
