@@ -4,7 +4,7 @@ set clock_period 3125
 set input_delay_max 625
 set input_delay_min 50
 set output_delay_max 625
-set output_delay_min -75
+set output_delay_min -50
 
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
 

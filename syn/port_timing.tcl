@@ -4,12 +4,12 @@
 # unit to one latency, so once our own tree is built the ports are timed from
 # our earliest leaf and not from the edge at clk_i. The values are those of
 # constraints.sdc, which hold with ideal clocks. Inputs may change 50 ps after
-# the leaf and outputs must hold until 75 ps after it, which leaves 25 ps for
-# the skew between the units' earliest leaves at the top.
+# the leaf and outputs hold until 50 ps after it, so no skew is left for the
+# top's tree between the units' earliest leaves.
 set input_delay_max 625
 set input_delay_min 50
 set output_delay_max 625
-set output_delay_min -75
+set output_delay_min -50
 
 # Earliest leaf
 set earliest_pin ""
