@@ -764,8 +764,16 @@ module dm_list_writer
     end
   end
 
-  assign busy_o = (phase_q != PhIdle) || in_pass_q || !buf_empty || beat_v || pass_v || state_v ||
-                  (job_count != '0) || !out_idle || !rec_data_empty || (|comb_open);
+  // Busy only with work that goes on without further input. An open pass that waits for beats,
+  // with nothing in its pipeline and its combining lines still open, is not busy, so that the
+  // block can be idle at a stop inside a pass.
+  logic phase_busy;
+  logic pipe_busy;
+
+  assign phase_busy = !(phase_q inside {PhIdle, PhRun}) || !clean_q[SweepWidth];
+  assign pipe_busy  = beat_v || pass_v || state_v || !buf_empty || hits_busy || (|comb_out_valid);
+  assign busy_o = phase_busy || pipe_busy || !(&out_fifo_empty) || !rec_idle || !rec_data_empty ||
+                  !out_idle || (job_count != '0);
 
   // Checks
   `DM_ASSERT_STABLE_HS(a_beat_stable, beat_valid_i, beat_ready_o, beat_i)
@@ -788,6 +796,8 @@ module dm_list_writer
   `DM_ASSERT_NEVER(a_dump_clean, dump_rd_next && ({1'b0, dump_rd_addr_next} >= clean_q))
   `DM_ASSERT_NEVER(a_sweep_range, sweep_q && clean_q[SweepWidth])
   `DM_ASSERT_NEVER(a_issue_clean, issue_dirty)
+  `DM_ASSERT_IMPL(a_lines_closed_out_of_pass, (phase_q == PhIdle) && !in_pass_q, comb_open == '0)
   `DM_COVER(c_partial_push, job_push && partial_q)
+  `DM_COVER(c_idle_in_pass, in_pass_q && (|comb_open) && !busy_o)
 
 endmodule

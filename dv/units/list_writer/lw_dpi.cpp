@@ -18,7 +18,15 @@ using namespace lw;
 
 namespace {
 
-enum Scenario { kRandom = 0, kPartial = 1, kReset = 2, kPerf = 3, kErrors = 4, kStartup = 5 };
+enum Scenario {
+  kRandom = 0,
+  kPartial = 1,
+  kReset = 2,
+  kPerf = 3,
+  kErrors = 4,
+  kStartup = 5,
+  kPause = 6
+};
 
 struct TriTruth {
   std::array<uint32_t, kRecordWords> record{};
@@ -62,6 +70,9 @@ struct Bench {
   std::deque<Item> beats;
   std::deque<Pass> passes;
   std::deque<std::array<uint32_t, kStateWords>> states;
+  std::deque<uint64_t> state_seqs;
+  std::deque<uint64_t> pause_seqs;
+  uint64_t next_seq = 0;
   std::array<uint32_t, kStateWords> gen_state{};
   int passes_planned = 0;
   int passes_made = 0;
@@ -107,8 +118,12 @@ struct Bench {
     it.first = it.last = true;
     gen_state = random_state();
     it.state = gen_state;
+    it.seq = next_seq++;
+    it.pause = scenario == kPause && chance(10);
+    if (it.pause) pause_seqs.push_back(it.seq);
     beats.push_back(it);
     states.push_back(gen_state);
+    state_seqs.push_back(it.seq);
   }
 
   // Beats of one primitive from its bin set, walked in 2x2 steps from the box's top-left bin
@@ -149,6 +164,9 @@ struct Bench {
       it.record = t.record;
       it.hit = steps[i];
       it.uid = uid;
+      it.seq = next_seq++;
+      it.pause = scenario == kPause && i == 0 && rand(150) == 0;
+      if (it.pause) pause_seqs.push_back(it.seq);
       beats.push_back(it);
     }
     pt.tris++;
@@ -239,6 +257,12 @@ struct Bench {
         tri_count = 60 + int(rand(200));
         name = "startup";
         break;
+      case kPause:
+        // Every third pass renders partially, so a pause can also follow a partial render
+        ring_mode = (idx % 3) == 1 ? 1 : 0;
+        tri_count = ring_mode ? 150 + int(rand(250)) : int(rand(large ? 400 : 120));
+        name = "pause";
+        break;
       default:
         tri_count = int(rand(large ? 400 : 120));
         break;
@@ -285,6 +309,7 @@ struct Bench {
     Item begin;
     begin.kind = kPassBegin;
     begin.first = begin.last = true;
+    begin.seq = next_seq++;
     beats.push_back(begin);
     size_t begin_index = beats.size() - 1;
     push_state();
@@ -358,6 +383,9 @@ struct Bench {
     Item end;
     end.kind = kPassEnd;
     end.first = end.last = true;
+    end.seq = next_seq++;
+    end.pause = scenario == kPause;
+    if (end.pause) pause_seqs.push_back(end.seq);
     beats.push_back(end);
 
     // Ring size from the content
@@ -392,7 +420,13 @@ struct Bench {
     next_ring += (uint64_t(p.ring_size) + 0x10000) & ~0xffffull;
   }
 
+  // A paused stream makes its next pass only once the last one has gone, so that no pass or
+  // state of a later packet waits at a side port during a pause
   void refill() {
+    if (scenario == kPause) {
+      if (beats.empty() && passes_made < passes_planned) make_pass();
+      return;
+    }
     while (beats.size() < 64 && passes_made < passes_planned) make_pass();
   }
 
@@ -653,11 +687,27 @@ void lw_pop_pass() { g->passes.pop_front(); }
 int lw_peek_state(svBitVecVal *state) {
   g->refill();
   if (g->states.empty()) return 0;
+  // The state of a packet behind a pause is not parsed yet
+  if (!g->pause_seqs.empty() && g->state_seqs.front() >= g->pause_seqs.front()) return 0;
   for (int i = 0; i < kStateWords; i++) state[i] = g->states.front()[size_t(i)];
   return 1;
 }
 
-void lw_pop_state() { g->states.pop_front(); }
+void lw_pop_state() {
+  g->states.pop_front();
+  g->state_seqs.pop_front();
+}
+
+// Whether the source holds the next beat back, and the end of that hold
+int lw_beat_paused() {
+  g->refill();
+  return !g->beats.empty() && g->beats.front().pause;
+}
+
+void lw_resume() {
+  g->beats.front().pause = false;
+  g->pause_seqs.pop_front();
+}
 
 void lw_mem_write(long long line, int tag, const svBitVecVal *data, const svBitVecVal *strb) {
   PendingWrite w;
@@ -724,6 +774,8 @@ void lw_reset() {
   g->beats.clear();
   g->passes.clear();
   g->states.clear();
+  g->state_seqs.clear();
+  g->pause_seqs.clear();
   g->gen_state.fill(0);
   g->model->reset();
   g->pending.clear();

@@ -49,6 +49,9 @@ struct Item {
   std::array<uint32_t, kStateWords> state{};
   Pass pass;
   uint32_t uid = 0;
+  // Stream position, and whether the source stops in front of this beat for a while
+  uint64_t seq = 0;
+  bool pause = false;
 };
 
 using Line = std::array<uint8_t, 64>;

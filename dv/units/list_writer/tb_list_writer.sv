@@ -1,7 +1,7 @@
 // List writer testbench: generated beat streams, a memory model behind client 1, ring checks
 // against the reference model at every job. Without +scenario the seed picks the scenario:
-// (seed - 1) mod 5 gives random, partial, reset, perf, errors. Scenario 5 (startup) is only
-// chosen by +scenario.
+// (seed - 1) mod 5 gives random, partial, reset, perf, errors. Scenarios 5 (startup) and
+// 6 (pause) are only chosen by +scenario.
 
 module tb_list_writer;
   import dm_tbr_pkg::*;
@@ -36,6 +36,8 @@ module tb_list_writer;
   import "DPI-C" function void lw_pop_pass();
   import "DPI-C" function int lw_peek_state(output bit [319:0] state);
   import "DPI-C" function void lw_pop_state();
+  import "DPI-C" function int lw_beat_paused();
+  import "DPI-C" function void lw_resume();
   import "DPI-C" function void lw_mem_write(
     longint line,
     int tag,
@@ -70,6 +72,8 @@ module tb_list_writer;
 
   // A beat offered after reset must be taken by this clock
   localparam longint StartCycles = 3;
+  // A writer that gets no input finishes its work within this many clocks
+  localparam int PauseLimit = 10000;
 
   logic clk;
   // The testbench counts reset cycles on the clock that the design resets asynchronously
@@ -153,6 +157,10 @@ module tb_list_writer;
   int partials = 0;
   int partial_irqs = 0;
   int ring_errors = 0;
+  int pauses = 0;
+  int pause_cycles = 0;
+  int quiet_cycles = 0;
+  int pause_hold = 100;
   int tb_errors = 0;
   logic job_valid_q;
   longint reads_due[$];
@@ -244,7 +252,7 @@ module tb_list_writer;
     bit [319:0] state_bits;
     longint base;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic beat_free, pass_free, state_free;
+    logic beat_free, pass_free, state_free, handed;
 
     cycle++;
     if (reset_hold > 0) begin
@@ -266,6 +274,13 @@ module tb_list_writer;
     end else if (!finished) begin
       since_reset++;
 
+      // Work that keeps the writer busy
+      if (!busy && (lw_outstanding() != 0 || job_valid)) begin
+        $display("ERROR: busy low with %0d writes in flight and job_valid %0b", lw_outstanding(),
+                 job_valid);
+        tb_errors++;
+      end
+
       // Input right after reset
       if (!taken_since_reset && since_reset >= StartCycles && !beat_ready) begin
         $display("ERROR: beat_ready low %0d cycles after reset with no beat taken", since_reset);
@@ -273,6 +288,8 @@ module tb_list_writer;
       end
 
       // Beats
+      handed = (beat_valid && beat_ready) || (pass_valid && pass_ready) ||
+               (state_valid && state_ready);
       beat_free = !beat_valid;
       if (beat_valid && beat_ready) begin
         if (!taken_since_reset && gap_pct == 0 && since_reset > StartCycles) begin
@@ -284,7 +301,34 @@ module tb_list_writer;
         beat_free = 1'b1;
         last_progress = cycle;
       end
-      if (beat_free) begin
+      // A pause holds the next beat back, as a stopped command processor would. The writer must
+      // then finish its work and stay idle with the pass open until the stream resumes.
+      if (beat_free && lw_beat_paused() != 0) begin
+        beat_valid <= 1'b0;
+        pause_cycles++;
+        if (handed) begin
+          quiet_cycles = 0;
+        end else if (!busy) begin
+          quiet_cycles++;
+        end else if (quiet_cycles != 0) begin
+          $display("ERROR: busy rose %0d cycles into a pause with no input", quiet_cycles);
+          tb_errors++;
+          quiet_cycles = 0;
+        end
+        if (quiet_cycles >= pause_hold || pause_cycles > PauseLimit) begin
+          if (quiet_cycles == 0) begin
+            $display("ERROR: busy still high %0d cycles into pause %0d with no input",
+                     pause_cycles, pauses);
+            tb_errors++;
+          end
+          pauses++;
+          pause_cycles = 0;
+          quiet_cycles = 0;
+          pause_hold = $urandom_range(1, 300);
+          last_progress = cycle;
+          lw_resume();
+        end
+      end else if (beat_free) begin
         if (chance(
                 gap_pct
             ) == 0 && lw_peek_beat(
@@ -410,6 +454,13 @@ module tb_list_writer;
         if (resets_done < reset_count) begin
           $display("ERROR: %0d of %0d resets happened in traffic", resets_done, reset_count);
           errors++;
+        end
+        if (scenario == 6) begin
+          $display("%0d pauses in open passes", pauses);
+          if (pauses < passes) begin
+            $display("ERROR: %0d pauses for %0d passes", pauses, passes);
+            errors++;
+          end
         end
         if (errors == 0) begin
           $display("list writer scenario %0d seed %0d: %0d cycles PASS", scenario, seed, cycle);

@@ -53,3 +53,14 @@ list_writer_slow_ARGS   := $(list_writer_ARGS) +scenario=5 +lat_min=800 +lat_max
 list_writer_slow_SEEDS  := 4
 list_writer_slow_VFLAGS := $(list_writer_VFLAGS)
 list_writer_slow_SHARE  := list_writer
+
+# The source stops in front of random packets of a pass and before every pass end, and the
+# writer must become idle with the pass open and resume it
+UNIT_TESTS += list_writer_pause
+list_writer_pause_TOP    := $(list_writer_TOP)
+list_writer_pause_FILES  := $(list_writer_FILES)
+list_writer_pause_CPP    := $(list_writer_CPP)
+list_writer_pause_ARGS   := $(list_writer_ARGS) +scenario=6
+list_writer_pause_SEEDS  := 1 2 3
+list_writer_pause_VFLAGS := $(list_writer_VFLAGS)
+list_writer_pause_SHARE  := list_writer
