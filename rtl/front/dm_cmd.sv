@@ -2,8 +2,8 @@
 // clock and issues passes, draw state and draws to the front end.
 //
 // The fetcher keeps up to sixteen line reads in flight, the parser checks packet headers and
-// halts on the first command error, and the pass stage validates each pass and drops the
-// draws of an invalid one.
+// halts on the first command error, ending an open pass there, and the pass stage validates
+// each pass and drops the draws of an invalid one.
 
 `include "dm_assert.svh"
 

@@ -3,7 +3,8 @@
 //
 // A header is taken only while no stop is requested, so a stop always lands on a packet
 // boundary. The first command error halts the parser until reset and leaves the read pointer
-// at the start of the failing packet.
+// at the start of the failing packet. An error inside a pass also ends the pass there: the
+// parser sends a PASS_END packet of its own in place of the failing one.
 
 `include "dm_assert.svh"
 
@@ -144,6 +145,10 @@ module dm_cmd_parse
     emit = finish && (finish_opcode != OP_NOP);
   end
 
+  // A failing PASS_BEGIN payload has not opened its pass, so only an earlier pass is ended
+  logic end_pass;
+  assign end_pass = fail && in_pass_q && !(in_packet_q && (opcode_q == OP_PASS_BEGIN));
+
   // Payload gathering
   logic [PayloadW-1:0] payload_next;
 
@@ -173,7 +178,8 @@ module dm_cmd_parse
       rptr_q      <= '0;
     end else if (take) begin
       if (fail) begin
-        halted_q <= 1'b1;
+        halted_q  <= 1'b1;
+        in_pass_q <= 1'b0;
       end else if (!in_packet_q) begin
         opcode_q    <= header.opcode;
         remaining_q <= header.length;
@@ -206,9 +212,11 @@ module dm_cmd_parse
       pkt_valid_q  <= 1'b0;
       pkt_opcode_q <= OP_NOP;
     end else if (out_free) begin
-      pkt_valid_q <= emit;
+      pkt_valid_q <= emit || end_pass;
       if (emit) begin
         pkt_opcode_q <= finish_opcode;
+      end else if (end_pass) begin
+        pkt_opcode_q <= OP_PASS_END;
       end
     end
   end
@@ -248,6 +256,8 @@ module dm_cmd_parse
   `DM_ASSERT_NEVER(a_take_after_halt, halted_q && take)
   `DM_ASSERT_IMPL(a_error_once, error_valid_q, halted_q)
   `DM_ASSERT_IMPL(a_nop_never_out, pkt_valid_q, pkt_opcode_q != OP_NOP)
+  `DM_ASSERT_NEVER(a_end_and_emit, end_pass && emit)
+  `DM_COVER(c_error_ends_pass, end_pass)
   `DM_COVER(c_long_nop,
             in_packet_q && (opcode_q == OP_NOP) && (remaining_q > LengthW'(PASS_DWORDS)))
 

@@ -129,6 +129,16 @@ class cmd_model;
     if (error.code != CMD_ERR_NONE) begin
       cmd_errors.push_back(error);
       halted = 1;
+      // The error ends an open pass as its PASS_END would
+      if (pass_open) begin
+        token = '0;
+        token.kind = FE_PASS_END;
+        token.fe = fe;
+        token.area = area;
+        pa.push_back(token);
+      end
+      in_pass = 0;
+      pass_open = 0;
       return;
     end
 

@@ -1,6 +1,7 @@
 // Command processor test: random packet streams written into the ring by a software model,
 // a memory with random latency and out-of-order responses, output backpressure, stops,
-// disables, every command error, reset in traffic and the parse rate at 150-cycle latency
+// disables, every command error, errors inside passes, reset in traffic and the parse rate at
+// 150-cycle latency
 
 module tb_cmd;
   import dm_tbr_pkg::*;
@@ -397,6 +398,7 @@ module tb_cmd;
   int cmd_errors_checked;
   int drops_seen;
   int started_seen;
+  int pass_ends_seen;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -414,6 +416,7 @@ module tb_cmd;
                  expected.drop
                  ));
           if (pa.drop) drops_seen++;
+          if (pa.kind == FE_PASS_END) pass_ends_seen++;
           tokens_checked++;
         end
       end
@@ -642,6 +645,57 @@ module tb_cmd;
     if (model.pa.size() != 0 || busy) fail($sformatf("error case %0d left work", kind));
   endtask
 
+  // A command error of each kind after a draw inside a valid or an invalid pass. The error
+  // ends a valid pass with one PASS_END token behind the draw, and an invalid pass yields none.
+  task automatic error_in_pass(int kind, bit valid);
+    bit [PASS_DWORDS*32-1:0] payload;
+    pass_state_t p;
+    int ends_before;
+    int pad;
+    int waited;
+    do_reset(2);
+    configure(4096);
+    packets_left = 0;
+    for (int k = 0; k < PASS_DWORDS; k++) payload[32*k+:32] = $urandom;
+    do p = random_pass(); while (cmd_model::check_pass(p) != CFG_ERR_NONE);
+    if (!valid) p = faulty_pass(CFG_ERR_AREA);
+    ends_before = pass_ends_seen;
+    emit_packet(OP_PASS_BEGIN, PASS_DWORDS, pass_payload(p), $bits(pass_state_t));
+    generator_in_pass = 1;
+    emit_packet(OP_DRAW_STATE, DRAW_STATE_DWORDS, payload, $bits(draw_state_t));
+    emit_packet(OP_DRAW, DRAW_DWORDS, payload, $bits(draw_cmd_t));
+    case (kind)
+      0: emit_packet(8'hEE, 0, payload, 0);
+      1: emit_packet(OP_DRAW, DRAW_DWORDS + 1, payload, $bits(draw_cmd_t));
+      2: emit_packet(OP_PASS_BEGIN, PASS_DWORDS, pass_payload(p), $bits(pass_state_t));
+      default: begin
+        // A DRAW on a line of its own whose read fails
+        pad = (16 - int'(gen_offset / 4) % 16) % 16;
+        if (pad != 0) emit_packet(OP_NOP, pad - 1, payload, 0);
+        bad_line[34'((cfg.cmd_ring_base+40'(gen_offset))>>6)] = 1;
+        emit_packet(OP_DRAW, DRAW_DWORDS, payload, $bits(draw_cmd_t));
+      end
+    endcase
+    emit_packet(OP_PASS_END, 0, payload, 0);
+    generator_in_pass = 0;
+    waited = 0;
+    while (!drained()) begin
+      @(negedge clk);
+      if (++waited > 20000) begin
+        fail($sformatf("error %0d in a pass (valid %0b) left work: tokens %0d busy %0b", kind,
+                       valid, model.pa.size(), busy));
+        break;
+      end
+    end
+    if (!model.halted) fail($sformatf("error %0d in a pass did not halt the model", kind));
+    if (rptr != model.next_packet)
+      fail($sformatf("error %0d in a pass left rptr %0x, expected %0x", kind, rptr,
+                     model.next_packet));
+    if (pass_ends_seen - ends_before != int'(valid))
+      fail($sformatf("error %0d in a pass (valid %0b) gave %0d PASS_END tokens", kind, valid,
+                     pass_ends_seen - ends_before));
+  endtask
+
   int unsigned seed;
   real rate;
 
@@ -680,6 +734,10 @@ module tb_cmd;
 
     // Every command error
     for (int kind = 0; kind <= 7; kind++) error_case(kind);
+    for (int kind = 0; kind <= 3; kind++) begin
+      error_in_pass(kind, 1'b1);
+      error_in_pass(kind, 1'b0);
+    end
 
     // Reset in traffic, then a fresh stream
     do_reset(2);
