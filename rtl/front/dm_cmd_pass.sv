@@ -296,7 +296,12 @@ module dm_cmd_pass
             area_q <= pass_area;
           end
         end
-        OP_DRAW_STATE: fe_q <= draw_state.fe;
+        // Draw state of an invalid pass is dropped with the rest of the pass
+        OP_DRAW_STATE: begin
+          if (pass_open_q) begin
+            fe_q <= draw_state.fe;
+          end
+        end
         OP_PASS_END: pass_open_q <= 1'b0;
         default: ;
       endcase

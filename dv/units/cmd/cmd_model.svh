@@ -173,8 +173,8 @@ class cmd_model;
       end
       OP_DRAW_STATE: begin
         ds = draw_state_t'(payload[$bits(draw_state_t)-1:0]);
-        fe = ds.fe;
         if (pass_open) begin
+          fe = ds.fe;
           token.kind = FE_STATE;
           token.fe   = fe;
           pa.push_back(token);

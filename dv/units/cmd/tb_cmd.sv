@@ -399,6 +399,7 @@ module tb_cmd;
   int drops_seen;
   int started_seen;
   int pass_ends_seen;
+  fe_state_t last_draw_fe;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -409,14 +410,17 @@ module tb_cmd;
           expected = model.pa.pop_front();
           if (pa !== expected)
             fail($sformatf(
-                 "token kind %0d drop %0b, expected kind %0d drop %0b",
+                 "token kind %0d drop %0b fe %h, expected kind %0d drop %0b fe %h",
                  pa.kind,
                  pa.drop,
+                 pa.fe,
                  expected.kind,
-                 expected.drop
+                 expected.drop,
+                 expected.fe
                  ));
           if (pa.drop) drops_seen++;
           if (pa.kind == FE_PASS_END) pass_ends_seen++;
+          if (pa.kind == FE_TRI && !pa.drop) last_draw_fe = pa.fe;
           tokens_checked++;
         end
       end
@@ -696,6 +700,52 @@ module tb_cmd;
                      pass_ends_seen - ends_before));
   endtask
 
+  // A DRAW_STATE inside an invalid pass changes nothing: the draw of the next valid pass that
+  // sets no state of its own carries the front-end state of the last valid pass
+  task automatic invalid_pass_state();
+    bit [PASS_DWORDS*32-1:0] payload;
+    pass_state_t valid_pass;
+    draw_state_t first_state;
+    draw_state_t second_state;
+    int waited;
+    do_reset(2);
+    configure(4096);
+    packets_left = 0;
+    for (int k = 0; k < PASS_DWORDS; k++) payload[32*k+:32] = $urandom;
+    first_state = draw_state_t'(payload[$bits(draw_state_t)-1:0]);
+    second_state = first_state;
+    second_state.fe.front_face = front_face_e'(!first_state.fe.front_face);
+    second_state.fe.cull_mode = cull_mode_e'(first_state.fe.cull_mode + 2'd1);
+    second_state.fe.vp_x_scale = ~first_state.fe.vp_x_scale;
+    second_state.be.draw_id = ~first_state.be.draw_id;
+    do valid_pass = random_pass(); while (cmd_model::check_pass(valid_pass) != CFG_ERR_NONE);
+    emit_packet(OP_PASS_BEGIN, PASS_DWORDS, pass_payload(valid_pass), $bits(pass_state_t));
+    emit_packet(OP_DRAW_STATE, DRAW_STATE_DWORDS, (PASS_DWORDS * 32)'(first_state),
+                $bits(draw_state_t));
+    emit_packet(OP_DRAW, DRAW_DWORDS, payload, $bits(draw_cmd_t));
+    emit_packet(OP_PASS_END, 0, payload, 0);
+    emit_packet(OP_PASS_BEGIN, PASS_DWORDS, pass_payload(faulty_pass(CFG_ERR_AREA)),
+                $bits(pass_state_t));
+    emit_packet(OP_DRAW_STATE, DRAW_STATE_DWORDS, (PASS_DWORDS * 32)'(second_state),
+                $bits(draw_state_t));
+    emit_packet(OP_DRAW, DRAW_DWORDS, payload, $bits(draw_cmd_t));
+    emit_packet(OP_PASS_END, 0, payload, 0);
+    emit_packet(OP_PASS_BEGIN, PASS_DWORDS, pass_payload(valid_pass), $bits(pass_state_t));
+    emit_packet(OP_DRAW, DRAW_DWORDS, payload, $bits(draw_cmd_t));
+    emit_packet(OP_PASS_END, 0, payload, 0);
+    waited = 0;
+    while (!drained()) begin
+      @(negedge clk);
+      if (++waited > 20000) begin
+        fail("the invalid pass case did not drain");
+        break;
+      end
+    end
+    if (last_draw_fe !== first_state.fe)
+      fail($sformatf("a draw after an invalid pass carries front-end state %h, expected %h",
+                     last_draw_fe, first_state.fe));
+  endtask
+
   int unsigned seed;
   real rate;
 
@@ -738,6 +788,7 @@ module tb_cmd;
       error_in_pass(kind, 1'b1);
       error_in_pass(kind, 1'b0);
     end
+    invalid_pass_state();
 
     // Reset in traffic, then a fresh stream
     do_reset(2);
