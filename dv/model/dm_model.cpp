@@ -79,6 +79,7 @@ class Run {
   bool dword_read_fails(size_t dword);
   void pass_begin(size_t at, const uint32_t* payload);
   void draw(const uint32_t* payload);
+  void end_pass();
   void job_done(JobLists& job);
   void count(Counter counter, uint32_t n = 1) { result_.counters[counter] += n; }
 
@@ -112,6 +113,19 @@ void Run::fail(uint8_t code, size_t dword, size_t packet) {
   result_.cmd_rptr = scene_.ring_offset(packet);
   result_.halted = true;
   result_.irq_status |= 1u << IRQ_CMD_ERROR;
+
+  // The error ends an open pass at the failing packet, so its draws are rendered as its last job
+  if (in_pass_) end_pass();
+}
+
+void Run::end_pass() {
+  result_.passes.back().ended = true;
+  if (pass_valid_) {
+    writer_.end_pass();
+    result_.passes.back().partial_renders = writer_.partial_renders() - partials_at_begin_;
+  }
+  in_pass_ = false;
+  pass_valid_ = false;
 }
 
 void Run::execute() {
@@ -146,21 +160,17 @@ void Run::execute() {
         pass_begin(at, payload);
         break;
       case OP_DRAW_STATE:
-        // The state is kept for later draws even when it arrives in a dropped pass
-        state_ = DrawState::unpack(payload);
-        writer_.state_change(state_.be);
+        // A dropped pass leaves the state of the last valid pass for the draws after it
+        if (pass_valid_) {
+          state_ = DrawState::unpack(payload);
+          writer_.state_change(state_.be);
+        }
         break;
       case OP_DRAW:
         draw(payload);
         break;
       case OP_PASS_END:
-        result_.passes.back().ended = true;
-        if (pass_valid_) {
-          writer_.end_pass();
-          result_.passes.back().partial_renders = writer_.partial_renders() - partials_at_begin_;
-        }
-        in_pass_ = false;
-        pass_valid_ = false;
+        end_pass();
         break;
       default:
         break;
@@ -330,9 +340,9 @@ bool RunResult::expected_register(uint32_t offset, uint32_t* value) const {
     case 0x000: *value = 0x444D5442; return true;
     case 0x004: *value = 0x00010000; return true;
     case 0x00C:
-      // A pass left open by a halt keeps the list writer's lines open
+      // A packet that the write pointer does not cover keeps the command processor busy. A pass
+      // left open at a packet boundary waits for more input and is idle.
       if (waiting_for_packet) return false;
-      if (!passes.empty() && passes.back().valid && !passes.back().ended) return false;
       *value = halted ? 0x3 : 0x1;
       return true;
     case 0x020: *value = cmd_rptr; return true;

@@ -134,7 +134,7 @@ struct PassResult {
   uint32_t ring_offset = 0;  // of the PASS_BEGIN header
   bool valid = false;
   uint8_t cfg_error = CFG_ERR_NONE;
-  bool ended = false;  // PASS_END parsed
+  bool ended = false;  // by its PASS_END or a command error
   uint32_t draws = 0;
   uint32_t partial_renders = 0;
   std::vector<JobLists> jobs;

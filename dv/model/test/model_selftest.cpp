@@ -816,6 +816,87 @@ static void test_errors() {
           "rejection counters %u %u %u %u %u", r.counters[CNT_TRI_IN], r.counters[CNT_TRI_NAN],
           r.counters[CNT_TRI_FRUSTUM], r.counters[CNT_TRI_ZERO_AREA], r.counters[CNT_TRI_CULLED]);
   }
+  {
+    // A command error inside a pass ends it there: the same image as with a PASS_END
+    const uint32_t size = 32;
+    const std::vector<Vertex> triangle = {at_pixel(0, 2, 2, size, size),
+                                          at_pixel(1, 30, 4, size, size),
+                                          at_pixel(2, 6, 28, size, size)};
+    Memory images[2];
+    RunResult results[2];
+    for (unsigned with_error = 0; with_error < 2; with_error++) {
+      Scene scene;
+      SceneBuilder b(scene);
+      b.pass_begin(basic_pass(size, size));
+      b.draw_state(basic_state(size, size, 1));
+      b.draw(TOPO_TRI_LIST, triangle);
+      if (with_error) {
+        b.raw({0xEE000000});
+      } else {
+        b.pass_end();
+      }
+      Model model(images[with_error]);
+      results[with_error] = model.run(scene);
+    }
+    const RunResult& r = results[1];
+    CHECK(r.cmd_error == CMD_ERR_OPCODE && r.halted && r.cmd_rptr == 4 * (1 + 30 + 1 + 14 + 1 + 3),
+          "opcode error after the draw: code %u rptr %u", r.cmd_error, r.cmd_rptr);
+    CHECK(r.passes.size() == 1 && r.passes[0].ended && r.passes[0].jobs.size() == 1 &&
+              r.passes[0].jobs[0].last_of_pass,
+          "the error ends the pass with its last job");
+    CHECK(r.irq_status == ((1u << IRQ_CMD_ERROR) | (1u << IRQ_PASS_DONE)),
+          "command error and pass done: 0x%x", r.irq_status);
+    const PassState pass = basic_pass(size, size);
+    const uint64_t bytes = uint64_t(pass.target[0].pitch) * size;
+    CHECK(images[0].equal_range(images[1], pass.target[0].base, bytes, nullptr) &&
+              images[1].read32(pass.target[0].base + 8 * pass.target[0].pitch + 4 * 8) !=
+                  pass.target[0].clear_color,
+          "the pass ended by the error is rendered as with its PASS_END");
+    uint32_t status = 0;
+    CHECK(r.expected_register(0x00C, &status) && status == 0x3, "STATUS 0x%x after the error",
+          status);
+  }
+  {
+    // DRAW_STATE in a dropped pass: the draws of a later pass keep the last valid state
+    const uint32_t size = 32;
+    const std::vector<Vertex> triangle = {at_pixel(0, 2, 2, size, size),
+                                          at_pixel(1, 30, 4, size, size),
+                                          at_pixel(2, 6, 28, size, size)};
+    DrawState first = basic_state(size, size, 11);
+    first.fe.front_face = FRONT_CW;
+    DrawState dropped = basic_state(size, size, 22);
+    dropped.fe.front_face = FRONT_CCW;
+    dropped.fe.cull_mode = CULL_FRONT;
+    RunResult results[2];
+    for (unsigned with_dropped = 0; with_dropped < 2; with_dropped++) {
+      Scene scene;
+      SceneBuilder b(scene);
+      b.pass_begin(basic_pass(size, size));
+      b.draw_state(first);
+      b.draw(TOPO_TRI_LIST, triangle);
+      b.pass_end();
+      if (with_dropped) {
+        PassState invalid = basic_pass(size, size);
+        invalid.width = 0;
+        b.pass_begin(invalid, false);
+        b.draw_state(dropped);
+        b.draw(TOPO_TRI_LIST, triangle);
+        b.pass_end();
+      }
+      b.pass_begin(basic_pass(size, size));
+      b.draw(TOPO_TRI_LIST, triangle);
+      b.pass_end();
+      Memory mem;
+      Model model(mem);
+      results[with_dropped] = model.run(scene);
+    }
+    const RunResult& r = results[1];
+    CHECK(r.cfg_error == CFG_ERR_AREA && r.vertices_consumed == 9, "dropped pass takes its vertices");
+    CHECK(r.triangles.size() == 2 && results[0].triangles.size() == 2 &&
+              r.triangles[1].id.draw_id == 11 &&
+              r.triangles[1].geometry.front_facing == results[0].triangles[1].geometry.front_facing,
+          "the last pass draws with the first pass's state: %zu triangles", r.triangles.size());
+  }
 }
 
 // Strips, fans and restart
