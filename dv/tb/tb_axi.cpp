@@ -53,6 +53,40 @@ void AxiMemory::reset(AxiSubordinatePins subordinate[kAxiPorts]) {
   }
   lines_reading_.clear();
   lines_writing_.clear();
+  hold_count_ = 0;
+  hold_ = AxiHold();
+}
+
+bool AxiMemory::take_hold(unsigned port, bool write, uint16_t id, uint64_t addr, uint64_t cycle,
+                          bool* after_hold) {
+  *after_hold = false;
+  if (config_.hold_client < 0 || write != config_.hold_write ||
+      unsigned(id >> 8) != unsigned(config_.hold_client)) {
+    return false;
+  }
+  if (hold_count_++ != config_.hold_index) {
+    if (hold_.issued) {
+      *after_hold = true;
+      hold_.issued_after++;
+      if (!hold_.answered) hold_.later_issued++;
+    }
+    return false;
+  }
+  hold_.issued = true;
+  hold_.port = port;
+  hold_.id = id;
+  hold_.addr = addr;
+  hold_.issue_cycle = cycle;
+  return true;
+}
+
+void AxiMemory::answered(bool held, bool after_hold, uint64_t cycle) {
+  if (held) {
+    hold_.answered = true;
+    hold_.answer_cycle = cycle;
+  } else if (after_hold && !hold_.answered) {
+    hold_.later_answered++;
+  }
 }
 
 void AxiMemory::check_address(unsigned port, bool write, uint16_t id, uint64_t addr, uint8_t len,
@@ -84,8 +118,13 @@ void AxiMemory::check_address(unsigned port, bool write, uint16_t id, uint64_t a
     Errors::report("axi m%u %s id 0x%03x: cache %u prot %u, AXI_ATTR gives cache %u prot %u",
                    port, channel, id, cache, prot, expected_cache, config_.prot);
   }
-  if (ports_[port].id_busy[id & 0x7FF]) {
-    Errors::report("axi m%u %s id 0x%03x is already in flight on this port", port, channel, id);
+  // An ID is issued again only after its previous transaction has been answered, on either port
+  for (unsigned other = 0; other < kAxiPorts; other++) {
+    if (ports_[other].id_busy[id & 0x7FF]) {
+      Errors::report("axi m%u %s id 0x%03x is issued while a transaction with that ID is still "
+                     "unanswered on m%u",
+                     port, channel, id, other);
+    }
   }
 }
 
@@ -113,6 +152,7 @@ void AxiMemory::clock(uint64_t cycle, const AxiManagerPins manager[kAxiPorts],
       if (done.resp != dm::AXI_OKAY) error_responses++;
       port.awaiting_response.erase(port.awaiting_response.begin() + port.offered_b);
       port.offered_b = -1;
+      answered(done.held, done.after_hold, cycle);
       commit(done);
       port.id_busy[done.id] = false;
       auto& writers = lines_writing_[done.addr];
@@ -128,6 +168,7 @@ void AxiMemory::clock(uint64_t cycle, const AxiManagerPins manager[kAxiPorts],
       if (read.resp != dm::AXI_OKAY) error_responses++;
       read.beat++;
       if (read.beat == 2) {
+        answered(read.held, read.after_hold, cycle);
         port.id_busy[read.id] = false;
         if (--lines_reading_[read.addr] == 0) lines_reading_.erase(read.addr);
         port.reads.erase(port.reads.begin() + port.offered_r);
@@ -135,6 +176,14 @@ void AxiMemory::clock(uint64_t cycle, const AxiManagerPins manager[kAxiPorts],
       }
       port.offered_r = -1;
     }
+  }
+
+  // Requests after the responses of both ports, so an ID answered on one port in this cycle may
+  // be issued on the other
+  for (unsigned p = 0; p < kAxiPorts; p++) {
+    const AxiManagerPins& in = manager[p];
+    AxiSubordinatePins& out = subordinate[p];
+    Port& port = ports_[p];
 
     // Read address
     if (in.arvalid && out.arready) {
@@ -151,6 +200,8 @@ void AxiMemory::clock(uint64_t cycle, const AxiManagerPins manager[kAxiPorts],
       read.id = in.arid & 0x7FF;
       read.addr = addr;
       read.due = cycle + config_.latency + random_.below(config_.jitter + 1);
+      read.held = take_hold(p, false, read.id, addr, cycle, &read.after_hold);
+      if (read.held) read.due += config_.hold_cycles;
       read.resp = fault_resp(addr, false);
       memory_.read(addr, read.data, 64);
       port.reads.push_back(read);
@@ -177,6 +228,7 @@ void AxiMemory::clock(uint64_t cycle, const AxiManagerPins manager[kAxiPorts],
       write.id = in.awid & 0x7FF;
       write.addr = addr;
       write.resp = fault_resp(addr, true);
+      write.held = take_hold(p, true, write.id, addr, cycle, &write.after_hold);
       port.awaiting_data.push_back(write);
       port.id_busy[write.id] = true;
       lines_writing_[addr].push_back({(p << 11) | write.id, 0});
@@ -200,7 +252,10 @@ void AxiMemory::clock(uint64_t cycle, const AxiManagerPins manager[kAxiPorts],
         write.strb |= uint64_t(in.wstrb) << (32 * write.beats);
         write.beats++;
         if (write.beats == 2) {
+          // The draw is made with a fixed write latency too, so the sequence stays the same
           write.due = cycle + config_.latency + random_.below(config_.jitter + 1);
+          if (config_.write_latency >= 0) write.due = cycle + unsigned(config_.write_latency);
+          if (write.held) write.due += config_.hold_cycles;
           // Two writes of one line in flight with common bytes leave memory undefined
           const uint32_t key = (p << 11) | write.id;
           for (LineWrite& other : lines_writing_[write.addr]) {

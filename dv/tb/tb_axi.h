@@ -23,10 +23,35 @@ struct AxiConfig {
   // cycles of every write_stall_period
   unsigned write_stall = 0;
   unsigned write_stall_period = 0;
+  // Every write answered exactly this many cycles after its last W beat, when not negative
+  int write_latency = -1;
+  // One response held back: transaction hold_index (from zero, in address order) of client
+  // hold_client, a write or a read as hold_write says, is answered hold_cycles late
+  int hold_client = -1;
+  bool hold_write = true;
+  unsigned hold_index = 0;
+  unsigned hold_cycles = 0;
   // Expected AXI_ATTR fields on every transaction
   uint8_t arcache = 0;
   uint8_t awcache = 0;
   uint8_t prot = 0;
+};
+
+// The held transaction and the traffic of its client around it
+struct AxiHold {
+  bool issued = false;
+  bool answered = false;
+  unsigned port = 0;
+  uint16_t id = 0;
+  uint64_t addr = 0;
+  uint64_t issue_cycle = 0;
+  uint64_t answer_cycle = 0;
+  // Transactions of the same client and direction issued after it, and those of them answered,
+  // while it was held
+  uint64_t later_issued = 0;
+  uint64_t later_answered = 0;
+  // Of the client and direction, issued after it in all
+  uint64_t issued_after = 0;
 };
 
 // One address handshake as seen by the memory, for measurements
@@ -59,6 +84,7 @@ class AxiMemory {
   // Transactions of one client (client_e) between address handshake and response
   size_t in_flight_of(uint8_t client) const;
   uint64_t handshakes() const { return handshakes_; }
+  const AxiHold& hold() const { return hold_; }
 
   // R and B must be accepted in every cycle out of reset
   bool check_ready = true;
@@ -84,6 +110,8 @@ class AxiMemory {
     uint64_t due = 0;
     uint8_t resp = 0;
     unsigned beat = 0;
+    bool held = false;
+    bool after_hold = false;
     uint8_t data[64] = {};
   };
   struct Write {
@@ -93,6 +121,8 @@ class AxiMemory {
     uint8_t resp = 0;
     unsigned beats = 0;
     uint64_t strb = 0;
+    bool held = false;
+    bool after_hold = false;
     uint8_t data[64] = {};
   };
   struct Port {
@@ -106,6 +136,10 @@ class AxiMemory {
   };
 
   uint8_t fault_resp(uint64_t addr, bool write) const;
+  // Takes the next transaction of a client into the hold count; true for the one held
+  bool take_hold(unsigned port, bool write, uint16_t id, uint64_t addr, uint64_t cycle,
+                 bool* after_hold);
+  void answered(bool held, bool after_hold, uint64_t cycle);
   void check_address(unsigned port, bool write, uint16_t id, uint64_t addr, uint8_t len,
                      uint8_t size, uint8_t burst, uint8_t cache, uint8_t prot);
   void commit(const Write& write);
@@ -124,6 +158,8 @@ class AxiMemory {
   };
   std::unordered_map<uint64_t, std::vector<LineWrite>> lines_writing_;
   uint64_t handshakes_ = 0;
+  uint64_t hold_count_ = 0;
+  AxiHold hold_;
 };
 
 }  // namespace tb
