@@ -178,14 +178,14 @@ void SceneRun::prepare() {
   prepared_ = true;
 }
 
-void SceneRun::start() {
+void SceneRun::start(int64_t wptr) {
   write_shares(env_, scene_.share);
   env_.write_reg(reg::kAxiAttr, scene_.axi_attr);
   env_.write_reg(reg::kCmdRingBaseLo, uint32_t(scene_.cmd_ring_base) & ~63u);
   env_.write_reg(reg::kCmdRingBaseHi, uint32_t(scene_.cmd_ring_base >> 32) & 0xFF);
   env_.write_reg(reg::kCmdRingSize, scene_.cmd_ring_size);
   env_.enable_irq_service(scene_.irq_enable);
-  env_.write_reg(reg::kCmdWptr, scene_.cmd_wptr());
+  env_.write_reg(reg::kCmdWptr, wptr < 0 ? scene_.cmd_wptr() : uint32_t(wptr));
   env_.write_reg(reg::kCtrl, reg::kCtrlEnable);
   start_cycle = env_.cycle();
   groups_at_start_ = env_.shader.groups;

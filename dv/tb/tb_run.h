@@ -58,8 +58,8 @@ class SceneRun {
 
   // Runs the model and loads memory and vertices (call before the block starts)
   void prepare();
-  // Registers and CTRL.ENABLE
-  void start();
+  // Registers and CTRL.ENABLE, with CMD_WPTR past the whole stream or at wptr when given
+  void start(int64_t wptr = -1);
   // Runs until the block is idle with the command ring consumed; false on a time-out
   bool run_to_idle();
   // Every end check
