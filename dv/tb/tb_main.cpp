@@ -14,6 +14,7 @@
 #include "dm_shader.h"
 #include "dm_stages.h"
 #include "sw/include/dm_tbr_regs.h"
+#include "tb_control.h"
 #include "tb_env.h"
 #include "tb_run.h"
 #include "tb_scenes.h"
@@ -2649,6 +2650,11 @@ int main(int argc, char** argv) {
        }},
       {"err_memory", test_memory_errors},
       {"err_tag", test_tag_error},
+      {"err_in_pass", test_err_in_pass},
+      {"stop_in_pass", test_stop_in_pass},
+      {"invalid_pass_state", test_invalid_pass_state},
+      {"store_tag_held", test_store_tag_held},
+      {"read_tag_held", test_read_tag_held},
       {"registers", test_registers},
       {"ring_exhausted",
        [](Context& c) {

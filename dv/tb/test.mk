@@ -49,6 +49,14 @@ $(eval $(call top_test,err_memory,1 2))
 $(eval $(call top_test,err_tag,1))
 $(eval $(call top_test,registers,1))
 
+# Stops and command errors inside a pass, draw state across a dropped pass, and AXI IDs while
+# one store, list, load or fetch response is held back 8000 cycles
+$(eval $(call top_test,stop_in_pass,1 2))
+$(eval $(call top_test,err_in_pass,1 2))
+$(eval $(call top_test,invalid_pass_state,1 2))
+$(eval $(call top_test,store_tag_held,1 2))
+$(eval $(call top_test,read_tag_held,1 2))
+
 # Reset in traffic, random initial state, back-pressure and shader returns youngest first
 $(eval $(call top_test,reset_together,1 2))
 $(eval $(call top_test,reset_quiesce,1 2))
