@@ -19,6 +19,7 @@
 #include "tb_scenes.h"
 #include "tb_slot_rates.h"
 #include "tb_slots.h"
+#include "tb_small_rates.h"
 #include "tb_tests.h"
 #include "verilated.h"
 
@@ -999,44 +1000,6 @@ void test_perf_raster(Context& c, unsigned shader_latency) {
   if (g.max_tile_gap > 16 || g.tile_changes == 0) {
     targets.miss(strprintf("tile gap at shader latency %u", shader_latency));
   }
-  targets.bary(g.max_bary_error, g.bary_pixels);
-  targets.finish();
-}
-
-// Raster: small triangles, one pixel centre each
-void test_perf_small(Context& c) {
-  PerfTargets targets;
-  EnvConfig config = c.config;
-  config.shader.ready = 1.0;
-  config.shader.mean_latency = kRasterShaderLatency;
-  Env env(c.argc, c.argv, config);
-  env.reset(8, true);
-  TestScene t;
-  t.scene.name = "small triangle rate";
-  t.scene.memory = dm::Memory(c.random.next() | 1);
-  dm::SceneBuilder b(t.scene);
-  const uint32_t w = 128, h = 128;
-  b.pass_begin(rgba8_pass(c.random, 0, w, h));
-  b.draw_state(plain_state(w, h, 1));
-  std::vector<dm::Vertex> list;
-  const unsigned count = 2400;
-  for (unsigned k = 0; k < count; k++) {
-    const double x = c.random.below(w - 1), y = c.random.below(h - 1);
-    list.push_back(vertex_at(3 * k, x + 0.1, y + 0.1, w, h));
-    list.push_back(vertex_at(3 * k + 1, x + 1.4, y + 0.2, w, h));
-    list.push_back(vertex_at(3 * k + 2, x + 0.2, y + 1.4, w, h));
-  }
-  b.draw(dm::TOPO_TRI_LIST, list);
-  b.pass_end();
-  SceneRun run(env, t.scene, t.options);
-  run.run();
-  const GroupStats& g = run.groups();
-  const double cycles = double(g.last_cycle - g.first_cycle + 1);
-  const double rate = double(g.triangles) / cycles;
-  Errors::note("perf: raster %.3f small triangles per clock (%llu triangles in %.0f cycles), "
-               "target 0.5",
-               rate, (unsigned long long)g.triangles, cycles);
-  if (rate < 0.5) targets.miss("small triangle rate");
   targets.bary(g.max_bary_error, g.bary_pixels);
   targets.finish();
 }

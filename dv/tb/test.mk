@@ -65,9 +65,13 @@ $(eval $(call top_test,perf_front_mesh,1))
 $(eval $(call top_test,perf_front_scattered,1))
 $(eval $(call top_test,perf_raster_40,1))
 $(eval $(call top_test,perf_raster_120,1))
-$(eval $(call top_test,perf_small,1))
 top_perf_front_mesh_TIMEOUT := 900
 top_perf_front_scattered_TIMEOUT := 1200
+
+# Small triangles against one triangle per two clocks and their tile gaps against 16 cycles:
+# one-pixel triangles, and triangles of one 8x8 block each drawn opaque, blended and with a
+# partial write mask
+$(eval $(call top_test,perf_small,1 2 3))
 
 # The tile gap and raster rate again with the colour target, and with colour and depth, loaded in
 # every tile, the gap at the resumes of a partial render, and the gap on 16x16 tiles that load

@@ -1,0 +1,321 @@
+// Small-triangle rate and tile gap scenes
+#include "tb_small_rates.h"
+
+#include <algorithm>
+#include <cmath>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "tb_scenes.h"
+
+namespace tb {
+
+namespace {
+
+constexpr unsigned kShaderLatency = 40;
+constexpr double kRateTarget = 0.5;
+constexpr uint64_t kGapTarget = 16;
+constexpr unsigned kTags = 128;
+constexpr unsigned kTileBlocks = 4;  // 8x8 blocks across a 32x32 tile
+
+// Idle clocks at the group port from the last group of one non-empty tile to the first group of
+// the next. A clock that starts with every tag in flight is left out, because the block cannot
+// issue a group in it. A tag is in flight from its group's handshake to its last return beat.
+class GapMeter {
+ public:
+  struct Gap {
+    uint64_t tx = 0;
+    uint64_t ty = 0;
+    uint64_t cycles = 0;
+  };
+
+  explicit GapMeter(Env& env) : env_(env) {}
+
+  void attach() {
+    inner_ = env_.on_cycle;
+    env_.on_cycle = [this] {
+      if (inner_) inner_();
+      clock();
+    };
+  }
+  void detach() { env_.on_cycle = inner_; }
+
+  uint64_t groups = 0;
+  uint64_t changes = 0;
+  uint64_t max = 0;
+  uint64_t sum = 0;
+  uint64_t over = 0;
+  uint64_t left_out = 0;  // clocks between tiles with every tag in flight
+  std::vector<Gap> long_gaps;
+  unsigned in_flight() const { return in_flight_; }
+
+ private:
+  void clock() {
+    const bool starved = in_flight_ == kTags;
+
+    // Return beats
+    const ReturnPins& beat = env_.shader_in.ret;
+    if (beat.valid && env_.ret_ready) {
+      uint8_t& left = beats_left_[beat.tag & 127];
+      if (left > 0 && --left == 0) in_flight_--;
+    }
+
+    // Groups and the clocks between them
+    const GroupPins& group = env_.group_out;
+    if (!group.valid || !env_.shader_in.grp_ready) {
+      if (groups == 0) return;
+      if (starved) {
+        starved_ += 1;
+      } else {
+        idle_ += 1;
+      }
+      return;
+    }
+    groups++;
+    const uint8_t tag = group.tag & 127;
+    if (beats_left_[tag] == 0) in_flight_++;
+    beats_left_[tag] = group.targets;
+    const uint64_t tile =
+        (uint64_t(group.block_y / kTileBlocks) << 16) | (group.block_x / kTileBlocks);
+    if (groups > 1 && tile != tile_) {
+      changes++;
+      sum += idle_;
+      max = std::max(max, idle_);
+      left_out += starved_;
+      if (idle_ > kGapTarget) {
+        over++;
+        long_gaps.push_back({tile & 0xFFFF, tile >> 16, idle_});
+      }
+    }
+    tile_ = tile;
+    idle_ = 0;
+    starved_ = 0;
+  }
+
+  Env& env_;
+  std::function<void()> inner_;
+  uint8_t beats_left_[kTags] = {};
+  unsigned in_flight_ = 0;
+  uint64_t tile_ = 0;
+  uint64_t idle_ = 0;
+  uint64_t starved_ = 0;
+};
+
+// Figures of one scene at the group port
+struct Figure {
+  std::string what;
+  double rate = 0.0;
+  uint64_t changes = 0;
+  uint64_t max_gap = 0;
+  double mean_gap = 0.0;
+  uint64_t over = 0;
+  double max_bary = 0.0;
+  uint64_t bary_pixels = 0;
+};
+
+// The shader takes every group at once, so the figures are those of the block
+EnvConfig pixel_config(const EnvConfig& base) {
+  EnvConfig config = base;
+  config.shader.ready = 1.0;
+  config.shader.mean_latency = kShaderLatency;
+  return config;
+}
+
+// Memory at 150 cycles with ready high and a vertex source that never pauses
+EnvConfig block_config(const EnvConfig& base) {
+  EnvConfig config = pixel_config(base);
+  config.axi.latency = 150;
+  config.axi.ready = 1.0;
+  config.axi.response = 1.0;
+  config.vertex_gap = 0.0;
+  return config;
+}
+
+// 2400 triangles around one pixel centre each, at random over 128x128
+TestScene pixel_scene(Random& random) {
+  TestScene t;
+  t.scene.name = "small triangle rate";
+  t.scene.memory = dm::Memory(random.next() | 1);
+  dm::SceneBuilder b(t.scene);
+  const uint32_t w = 128, h = 128;
+  b.pass_begin(rgba8_pass(random, 0, w, h));
+  b.draw_state(plain_state(w, h, 1));
+  std::vector<dm::Vertex> list;
+  const unsigned count = 2400;
+  for (unsigned k = 0; k < count; k++) {
+    const double x = random.below(w - 1), y = random.below(h - 1);
+    list.push_back(vertex_at(3 * k, x + 0.1, y + 0.1, w, h));
+    list.push_back(vertex_at(3 * k + 1, x + 1.4, y + 0.2, w, h));
+    list.push_back(vertex_at(3 * k + 2, x + 0.2, y + 1.4, w, h));
+  }
+  b.draw(dm::TOPO_TRI_LIST, list);
+  b.pass_end();
+  return t;
+}
+
+// 1200 triangles about three pixels across over 128x64, each inside an 8x8 block chosen at
+// random, so each is one group and a 32x32 tile gets about 150. The target is cleared and its
+// samples stored.
+constexpr uint32_t kBlockWidth = 128;
+constexpr uint32_t kBlockHeight = 64;
+constexpr unsigned kBlockTriangles = 1200;
+
+TestScene block_scene(Random& random, const char* name,
+                      const std::function<void(dm::BlendTarget&)>& edit_blend) {
+  TestScene t;
+  t.scene.name = name;
+  t.scene.memory = dm::Memory(random.next() | 1);
+  dm::SceneBuilder b(t.scene);
+  const uint32_t w = kBlockWidth, h = kBlockHeight;
+  dm::PassState pass = rgba8_pass(random, 0, w, h);
+  pass.target[0].store_op = dm::STORE_SAMPLES;
+  b.pass_begin(pass);
+  dm::DrawState state = plain_state(w, h, 1);
+  edit_blend(state.be.blend[0]);
+  b.draw_state(state);
+  std::vector<dm::Vertex> list;
+  for (unsigned k = 0; k < kBlockTriangles; k++) {
+    const uint32_t bx = random.below(w / 8), by = random.below(h / 8);
+    const double x = 8.0 * bx + 0.5 + 4.0 * random.uniform();
+    const double y = 8.0 * by + 0.5 + 4.0 * random.uniform();
+    list.push_back(vertex_at(3 * k, x, y, w, h));
+    list.push_back(vertex_at(3 * k + 1, x + 3.0, y + 0.5 * random.uniform(), w, h));
+    list.push_back(vertex_at(3 * k + 2, x + 0.5 * random.uniform(), y + 3.0, w, h));
+  }
+  b.draw(dm::TOPO_TRI_LIST, list);
+  b.pass_end();
+  return t;
+}
+
+void blend_off(dm::BlendTarget&) {}
+
+void blend_over(dm::BlendTarget& blend) {
+  blend.enable = true;
+  blend.src_rgb = blend.src_alpha = dm::BF_SRC_ALPHA;
+  blend.dst_rgb = blend.dst_alpha = dm::BF_ONE_MINUS_SRC_ALPHA;
+}
+
+void write_rgb(dm::BlendTarget& blend) { blend.write_mask = 0x7; }
+
+// One scene out of reset to its end checks, with the gap meter on the ports
+Figure measure(Context& c, const EnvConfig& config, const TestScene& t, const std::string& what,
+               uint64_t triangles) {
+  Env env(c.argc, c.argv, config);
+  env.reset(8, true);
+  SceneRun run(env, t.scene, t.options);
+  run.prepare();
+  run.start();
+  GapMeter meter(env);
+  meter.attach();
+  run.run_to_idle();
+  meter.detach();
+  run.check();
+
+  Figure f;
+  f.what = what;
+  const GroupStats& g = run.groups();
+  const double tiles = double(run.expected().counters[dm::CNT_TILES]);
+  const double cycles = g.groups ? double(g.last_cycle - g.first_cycle + 1) : 0.0;
+  f.rate = g.groups ? double(g.triangles) / cycles : 0.0;
+  f.changes = meter.changes;
+  f.max_gap = meter.max;
+  f.mean_gap = meter.changes ? double(meter.sum) / double(meter.changes) : 0.0;
+  f.over = meter.over;
+  f.max_bary = g.max_bary_error;
+  f.bary_pixels = g.bary_pixels;
+
+  Errors::note("perf: small triangles, %s: %.3f triangles per clock (%llu triangles in %.0f "
+               "cycles), target %.1f",
+               what.c_str(), f.rate, (unsigned long long)g.triangles, cycles, kRateTarget);
+  Errors::note("perf: small triangles, %s: at most %llu idle cycles between non-empty tiles, "
+               "mean %.1f over %llu changes, %llu above %llu, %llu clocks with every tag in "
+               "flight left out",
+               what.c_str(), (unsigned long long)f.max_gap, f.mean_gap,
+               (unsigned long long)f.changes, (unsigned long long)f.over,
+               (unsigned long long)kGapTarget, (unsigned long long)meter.left_out);
+  std::string listed;
+  for (const GapMeter::Gap& gap : meter.long_gaps) {
+    listed += strprintf(" (%llu,%llu) %llu,", (unsigned long long)gap.tx,
+                        (unsigned long long)gap.ty, (unsigned long long)gap.cycles);
+  }
+  if (!listed.empty()) {
+    listed.pop_back();
+    Errors::note("perf: small triangles, %s: gaps above %llu cycles, by the tile after the gap:%s",
+                 what.c_str(), (unsigned long long)kGapTarget, listed.c_str());
+  }
+
+  // The meter must see the groups that the run matched, and the scene must reach its case
+  if (meter.groups != g.groups || meter.in_flight() != 0) {
+    Errors::report("small triangles, %s: the gap meter took %llu groups and left %u tags in "
+                   "flight, the port check %llu groups",
+                   what.c_str(), (unsigned long long)meter.groups, meter.in_flight(),
+                   (unsigned long long)g.groups);
+  }
+  if (tiles < 2 || double(f.changes) + 1 < tiles || g.triangles != triangles) {
+    Errors::report("the scene does not reach its case: %.0f tiles, %llu tile changes and %llu of "
+                   "%llu triangles at the port",
+                   tiles, (unsigned long long)f.changes, (unsigned long long)g.triangles,
+                   (unsigned long long)triangles);
+  }
+  return f;
+}
+
+// Rate, gap and barycentric bound of every scene of one test, printed and judged
+void judge(const std::vector<Figure>& figures) {
+  std::string summary;
+  std::string missed;
+  auto miss = [&](const std::string& what) { missed += (missed.empty() ? "" : ", ") + what; };
+  double max_bary = 0.0;
+  uint64_t bary_pixels = 0;
+  for (const Figure& f : figures) {
+    const bool rate_met = f.rate >= kRateTarget;
+    const bool gap_met = f.changes > 0 && f.max_gap <= kGapTarget;
+    summary += strprintf("\n  %-32s %.3f triangles per clock, %-6s gaps max %4llu, mean %6.1f, "
+                         "%llu of %llu above %llu, %s",
+                         (f.what + ":").c_str(), f.rate, rate_met ? "met;" : "missed;",
+                         (unsigned long long)f.max_gap, f.mean_gap, (unsigned long long)f.over,
+                         (unsigned long long)f.changes, (unsigned long long)kGapTarget,
+                         gap_met ? "met" : "missed");
+    if (!rate_met) miss("small triangle rate, " + f.what);
+    if (!gap_met) miss("tile gap on small triangles, " + f.what);
+    max_bary = std::max(max_bary, f.max_bary);
+    bary_pixels += f.bary_pixels;
+  }
+  Errors::note("perf: small triangles at shader latency %u, targets at least %.1f triangles per "
+               "clock and at most %llu cycles between non-empty tiles:%s",
+               kShaderLatency, kRateTarget, (unsigned long long)kGapTarget, summary.c_str());
+
+  const double bound = std::ldexp(1.0, -14);
+  Errors::note("perf: barycentric error at most %.3g (2^%.2f), bound 2^-14", max_bary,
+               max_bary > 0 ? std::log2(max_bary) : -INFINITY);
+  if (max_bary > bound) miss("barycentric error");
+  if (bary_pixels == 0) Errors::report("perf: no rendered pixel was held to the barycentric bound");
+  if (!missed.empty()) Errors::report("perf: targets missed: %s", missed.c_str());
+}
+
+}  // namespace
+
+void test_perf_small(Context& c) {
+  std::vector<Figure> figures;
+  const TestScene pixels = pixel_scene(c.random);
+  figures.push_back(measure(c, pixel_config(c.config), pixels, "2400 one-pixel, 128x128", 2400));
+
+  // The 128x64 block scene opaque, blended and with the alpha channel masked
+  struct Setting {
+    const char* name;
+    const char* what;
+    void (*edit)(dm::BlendTarget&);
+  };
+  const Setting settings[] = {{"small triangles opaque", "1200 in blocks, opaque", blend_off},
+                              {"small triangles blended", "1200 in blocks, blended", blend_over},
+                              {"small triangles write mask", "1200 in blocks, write mask 0x7",
+                               write_rgb}};
+  for (const Setting& setting : settings) {
+    const TestScene t = block_scene(c.random, setting.name, setting.edit);
+    figures.push_back(measure(c, block_config(c.config), t, setting.what, kBlockTriangles));
+  }
+  judge(figures);
+}
+
+}  // namespace tb
