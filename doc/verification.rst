@@ -260,10 +260,17 @@ surfaces of valid passes, and list writes only their rings.
        on up to four bins over 256x256 and a 1920x1080 mesh of 10-pixel cells, each judged
        against 0.5 triangles per clock, and scattered triangles on 1920x1080 (printed). Each
        renders its scene to the end and judges the barycentric bound over every pixel
-   * - ``perf_raster_40``, ``perf_raster_120``, ``perf_small``
+   * - ``perf_raster_40``, ``perf_raster_120``
      - Raster rate and tile gap on four opaque full-screen layers at shader latency 40 (rate
        judged against 14.4 pixels per clock) and 120 (rate printed), both gaps judged against
-       16 cycles, and 2400 small triangles judged against 0.5 per clock
+       16 cycles
+   * - ``perf_small``
+     - Small triangles at shader latency 40, each scene judged against 0.5 triangles per clock
+       and every gap between non-empty tiles against 16 cycles. The gap counts the idle clocks
+       at the group port and leaves out clocks that start with every tag in flight. The scenes
+       are 2400 one-pixel triangles over 128x128, and 1200 triangles over 128x64, each inside
+       one 8x8 block, with memory at 150 cycles and ready high, drawn opaque, blended (source
+       alpha, one minus source alpha) and with write mask 0x7
    * - ``load_gap``
      - The tile gap of the ``perf_raster_40`` scene with every 32x32 tile loading colour and
        depth, and colour alone, each at shader latencies 40 and 120, and every one of the four
