@@ -1,7 +1,7 @@
 // Command processor test: random packet streams written into the ring by a software model,
 // a memory with random latency and out-of-order responses, output backpressure, stops,
-// disables, every command error, errors inside passes, reset in traffic and the parse rate at
-// 150-cycle latency
+// disables, every command error, errors inside passes, reset in traffic, the parse rate at
+// 150-cycle latency and reads held back for a long time
 
 module tb_cmd;
   import dm_tbr_pkg::*;
@@ -97,6 +97,8 @@ module tb_cmd;
   int latency_max;
   int req_ready_pct;
   int bp_pct;
+  int hold_pct;
+  int reads_held;
   longint requests;
 
   function automatic bit [511:0] read_line(bit [33:0] line);
@@ -119,6 +121,10 @@ module tb_cmd;
       r.error = bad_line.exists(rd_req.line);
       r.due   = cycle + $urandom_range(latency_min, latency_max);
       r.beat  = 0;
+      if (hold_pct != 0 && $urandom_range(99) < hold_pct) begin
+        r.due += 8000;
+        reads_held++;
+      end
       reads.push_back(r);
       requests++;
     end
@@ -763,6 +769,8 @@ module tb_cmd;
     latency_max = 300;
     req_ready_pct = 70;
     bp_pct = 30;
+    hold_pct = 0;
+    reads_held = 0;
     write_pct = 60;
     publish_pct = 30;
     packets_left = 0;
@@ -844,6 +852,21 @@ module tb_cmd;
       run_until_drained("rate", 20000, 0);
     end
 
+    // Now and then a read held back 8000 clocks while the others return in any order, so the
+    // tags come round to the held one
+    do_reset(2);
+    write_pct = 60;
+    latency_min = 1;
+    latency_max = 300;
+    req_ready_pct = 70;
+    bp_pct = 30;
+    hold_pct = 5;
+    configure(4096);
+    packets_left = 300;
+    run_until_drained("held reads", 400000, 0);
+    hold_pct = 0;
+    if (reads_held == 0) fail("no read was held back");
+
     if (cfg_codes_seen[5:1] != 5'b11111)
       fail($sformatf("configuration error codes seen: %b", cfg_codes_seen[5:1]));
     if (tokens_checked < 1000 || drops_seen == 0 || cfg_errors_checked == 0 || cmd_errors_checked < 8)
@@ -855,9 +878,9 @@ module tb_cmd;
            cmd_errors_checked
            ));
     $display(
-        "tb_cmd: %0d tokens, %0d passes, %0d states, %0d drops, %0d config errors, %0d command errors, %0d reads",
+        "tb_cmd: %0d tokens, %0d passes, %0d states, %0d drops, %0d config errors, %0d command errors, %0d reads, %0d held",
         tokens_checked, passes_checked, states_checked, drops_seen, cfg_errors_checked,
-        cmd_errors_checked, requests);
+        cmd_errors_checked, requests, reads_held);
     if (errors == 0) $display("tb_cmd PASS");
     else $display("tb_cmd FAIL");
     $finish(errors != 0);

@@ -4,6 +4,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <cstring>
 #include <deque>
 #include <map>
 #include <random>
@@ -89,6 +90,11 @@ struct Bench {
   uint64_t cycle = 0;
   int lat_min = 1;
   int lat_max = 200;
+  // Every hold_every-th write has its response held back hold_cycles clocks longer
+  uint64_t hold_every = 0;
+  uint64_t hold_cycles = 0;
+  uint64_t writes_seen = 0;
+  uint64_t writes_held = 0;
   int errors = 0;
   int jobs_checked = 0;
   double strip_bytes = -1;
@@ -619,6 +625,12 @@ void lw_init(int seed, int scenario, int passes, int state_bits, int lat_min, in
   g->state_bits = state_bits;
   g->lat_min = lat_min;
   g->lat_max = lat_max;
+  auto plusarg = [](const char *prefix) -> uint64_t {
+    const std::string match = Verilated::commandArgsPlusMatch(prefix);
+    return match.empty() ? 0 : std::stoull(match.substr(std::strlen(prefix) + 1));
+  };
+  g->hold_every = plusarg("hold_every=");
+  g->hold_cycles = plusarg("hold_cycles=");
   g->model = new Model(state_bits);
   if (screen_lsb != kScreenStateLineLsb || homog_lsb != kHomogStateLineLsb) {
     g->error("record layout differs from the model's");
@@ -717,6 +729,10 @@ void lw_mem_write(long long line, int tag, const svBitVecVal *data, const svBitV
   w.strb = uint64_t(strb[0]) | uint64_t(strb[1]) << 32;
   w.due = g->cycle + uint64_t(g->lat_min) + g->rand(uint64_t(g->lat_max - g->lat_min + 1));
   w.resp = 0;
+  if (g->hold_every != 0 && ++g->writes_seen % g->hold_every == 0) {
+    w.due += g->hold_cycles;
+    g->writes_held++;
+  }
   if (g->tags_in_flight.count(tag)) g->error("write tag " + std::to_string(tag) + " reused in flight");
   g->tags_in_flight.insert(tag);
   PassTruth *pt = g->ring_of(w.line);
@@ -808,6 +824,11 @@ int lw_final(int partials, int partial_irqs, int ring_errors, int resets) {
     }
   }
   if (g->jobs_checked == 0) g->error("no job was checked");
+  if (g->hold_every != 0) {
+    printf("%llu write responses held back %llu clocks\n", (unsigned long long)g->writes_held,
+           (unsigned long long)g->hold_cycles);
+    if (g->writes_held == 0) g->error("no write response was held back");
+  }
   // With +lines_only the strip is judged by its line writes against the ring layout alone
   const bool lines_only = Verilated::commandArgsPlusMatch("lines_only")[0] != '\0';
   if (g->scenario == kPerf) {

@@ -64,3 +64,14 @@ list_writer_pause_ARGS   := $(list_writer_ARGS) +scenario=6
 list_writer_pause_SEEDS  := 1 2 3
 list_writer_pause_VFLAGS := $(list_writer_VFLAGS)
 list_writer_pause_SHARE  := list_writer
+
+# Every 400th write response comes 8000 clocks late while the others return in any order, so
+# the write tags come round to the held one
+UNIT_TESTS += list_writer_hold
+list_writer_hold_TOP    := $(list_writer_TOP)
+list_writer_hold_FILES  := $(list_writer_FILES)
+list_writer_hold_CPP    := $(list_writer_CPP)
+list_writer_hold_ARGS   := $(list_writer_ARGS) +scenario=0 +hold_every=400 +hold_cycles=8000
+list_writer_hold_SEEDS  := 1 2
+list_writer_hold_VFLAGS := $(list_writer_VFLAGS)
+list_writer_hold_SHARE  := list_writer
