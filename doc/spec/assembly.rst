@@ -110,7 +110,7 @@ triangle's fate and the one counter that counts it.
 ===== ===================================================================== =====================
 Order Case                                                                  Outcome and counter
 ===== ===================================================================== =====================
-1     Any of the nine values x, y, z, w of the three vertices is NaN or      Rejected,
+1     Any of the twelve values x, y, z, w of the three vertices is NaN or    Rejected,
       infinite                                                               ``CNT_TRI_NAN``
 2     All three vertices are beyond one clip plane                          Rejected,
                                                                              ``CNT_TRI_FRUSTUM``

@@ -141,21 +141,22 @@ Command errors
 
 A packet is checked when its header is parsed. The first rule that applies gives the error code.
 
-===== ==================== =========================================================
-Order Code                 Case
-===== ==================== =========================================================
-1     ``CMD_ERR_READ``     The read that brought the dword back had ``SLVERR`` or
-                           ``DECERR`` on either beat
-2     ``CMD_ERR_OPCODE``   The opcode is not one of the five above
-3     ``CMD_ERR_LENGTH``   A known opcode other than ``NOP`` with a length other than
-                           the one in the table
-4     ``CMD_ERR_SEQUENCE`` ``DRAW_STATE``, ``DRAW`` or ``PASS_END`` outside a pass, or
-                           ``PASS_BEGIN`` inside a pass
-===== ==================== =========================================================
+===== ==================== ===== =========================================================
+Order Code                 Value Case
+===== ==================== ===== =========================================================
+1     ``CMD_ERR_READ``     4     The read that brought the dword back had ``SLVERR`` or
+                                 ``DECERR`` on either beat
+2     ``CMD_ERR_OPCODE``   1     The opcode is not one of the five above
+3     ``CMD_ERR_LENGTH``   2     A known opcode other than ``NOP`` with a length other
+                                 than the one in the table
+4     ``CMD_ERR_SEQUENCE`` 3     ``DRAW_STATE``, ``DRAW`` or ``PASS_END`` outside a pass,
+                                 or ``PASS_BEGIN`` inside a pass
+===== ==================== ===== =========================================================
 
 A read error is also found on a payload dword. A pass starts at its ``PASS_BEGIN`` and ends
 at its ``PASS_END``, whether or not the pass is valid. On the first command error the processor
-records the code and the ring offset of the dword that failed (the header for codes 2 to 4),
+records the code and the ring offset of the dword that failed (the header for
+``CMD_ERR_OPCODE``, ``CMD_ERR_LENGTH`` and ``CMD_ERR_SEQUENCE``),
 raises ``IRQ_CMD_ERROR`` and halts. It parses and fetches nothing more until reset, and
 ``CMD_RPTR`` stays at the start of the failing packet. Packets parsed before the error are
 carried out normally.
@@ -167,25 +168,25 @@ With Bx = ceil(width / 32) and By = ceil(height / 32), a pass is checked against
 below when its ``PASS_BEGIN`` is parsed. The first rule that fails gives the code, and a pass
 gets at most one code.
 
-===== ======================== ==============================================================
-Order Code                     The pass is invalid when
-===== ======================== ==============================================================
-1     ``CFG_ERR_AREA``         width or height is 0 or above 4096
-2     ``CFG_ERR_BIN_BANKS``    ceil(Bx / 2) x ceil(By / 2) > 2048
-3     ``CFG_ERR_FORMAT``       no target is enabled, or an enabled target follows a disabled
-                               slot (the enabled targets must be slots 0 to n-1), or
-                               tile_size or tile_order is 3, or an
-                               enabled target has format 3 or load_op 3, or its base, pitch
-                               or (with msaa4) ms_base is not a multiple of 64, or the depth
-                               surface is enabled and has load_op 3, store_op above 1, or a
-                               base, pitch or (with msaa4) ms_base not a multiple of 64
-4     ``CFG_ERR_TILE_BYTES``   samples x (sum of the enabled targets' sizes) is above 64 for
-                               32x32 tiles, 128 for 32x16 or 256 for 16x16. A target takes
-                               4 bytes in ``FMT_RGBA8`` and ``FMT_RGB10A2`` and 8 bytes in
-                               ``FMT_RGBA16F``. Samples is 4 with msaa4 and 1 otherwise
-5     ``CFG_ERR_RING``         ring_base or ring_size is not a multiple of 64, or ring_size is
-                               below ceil(Bx x By / 8) x 64 + 192 + 64 x Bx x By
-===== ======================== ==============================================================
+===== ======================== ===== ==============================================================
+Order Code                     Value The pass is invalid when
+===== ======================== ===== ==============================================================
+1     ``CFG_ERR_AREA``         1     width or height is 0 or above 4096
+2     ``CFG_ERR_BIN_BANKS``    2     ceil(Bx / 2) x ceil(By / 2) > 2048
+3     ``CFG_ERR_FORMAT``       5     no target is enabled, or an enabled target follows a disabled
+                                     slot (the enabled targets must be slots 0 to n-1), or
+                                     tile_size or tile_order is 3, or an
+                                     enabled target has format 3 or load_op 3, or its base, pitch
+                                     or (with msaa4) ms_base is not a multiple of 64, or the depth
+                                     surface is enabled and has load_op 3, store_op above 1, or a
+                                     base, pitch or (with msaa4) ms_base not a multiple of 64
+4     ``CFG_ERR_TILE_BYTES``   3     samples x (sum of the enabled targets' sizes) is above 64 for
+                                     32x32 tiles, 128 for 32x16 or 256 for 16x16. A target takes
+                                     4 bytes in ``FMT_RGBA8`` and ``FMT_RGB10A2`` and 8 bytes in
+                                     ``FMT_RGBA16F``. Samples is 4 with msaa4 and 1 otherwise
+5     ``CFG_ERR_RING``         4     ring_base or ring_size is not a multiple of 64, or ring_size is
+                                     below ceil(Bx x By / 8) x 64 + 192 + 64 x Bx x By
+===== ======================== ===== ==============================================================
 
 The ring limit is the bin header array, one state record, one 128-byte primitive record and one
 64-byte list chunk for every bin. For example a 1920x1080 pass has 60x34 bins and needs a ring of

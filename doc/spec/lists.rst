@@ -41,7 +41,8 @@ so no two of them share a bin parity (bx bit 0, by bit 0), and a primitive hits 
 once. Within a beat that needs allocations, the order is:
 
 #. the state record, when the primitive needs its records and the current state has no state
-   record in this job;
+   record in this job. It fits or fails together with the parameter record that follows it, as
+   one item of 128 or 192 bytes;
 #. the parameter record, when this is the primitive's first beat with a valid hit in this job;
 #. one chunk for each valid hit, in hit index order (``hit[0]`` first), whose bin has no chunk yet
    in this job (chunk 0) or whose current chunk is full (the next chunk).

@@ -147,7 +147,7 @@ arrival order. The tile fetcher never makes a port wait. Both beats of a read ar
 lane, since a line always uses the same port, and in the same cycle its two lanes may carry beats
 of two different reads, one from each port. Read beats of different transactions may interleave as the AXI slave interleaves them. A
 read beat whose ID names no read client, or a write response whose ID names no write client, is
-taken and dropped, and it ends no read or write in flight.
+outside the AXI protocol like any response with nothing in flight, and its outcome is undefined.
 
 A port has at most 80 reads and 80 writes in flight. A read counts from its match until its
 second beat has been handed to the client, and a write until its response has. The 80 reads
