@@ -187,7 +187,8 @@ Shaded return port
 
 The shader returns one beat per render target of a group, ``grp_targets_o`` beats per tag. Beats
 of one tag come back to back, but tags come back in any order. The discard mask of a tag's first
-beat applies to all of its beats.
+beat applies to all of its beats. For a group with ``grp_may_discard_o`` clear, the shader must
+return a discard mask of zero.
 
 ================== ===== ========== =====================================================
 Port               Dir   Width      Description

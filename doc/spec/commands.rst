@@ -133,6 +133,44 @@ reserved (3), write_mask (4), eq_alpha (3), dst_alpha (4), src_alpha (4), eq_rgb
 ``draw_cmd_t`` has reserved bits 28:0, restart_enable in bit 29, topology in bits 31:30,
 vertex_count in bits 63:32 and restart_index in bits 95:64.
 
+The enumerated fields take these values.
+
+================== ================================= =============================================
+Enum               Fields                            Values
+================== ================================= =============================================
+``topology_e``     draw topology                     ``TOPO_TRI_LIST`` 0, ``TOPO_TRI_STRIP`` 1,
+                                                     ``TOPO_TRI_FAN`` 2
+``cull_mode_e``    fe.cull_mode                      ``CULL_NONE`` 0, ``CULL_FRONT`` 1,
+                                                     ``CULL_BACK`` 2
+``front_face_e``   fe.front_face                     ``FRONT_CW`` 0, ``FRONT_CCW`` 1
+``tile_size_e``    pass.tile_size                    ``TILE_32X32`` 0, ``TILE_32X16`` 1,
+                                                     ``TILE_16X16`` 2
+``tile_order_e``   pass.tile_order                   ``ORDER_ROW_MAJOR`` 0, ``ORDER_SERPENTINE`` 1,
+                                                     ``ORDER_MORTON`` 2
+``color_format_e`` target format                     ``FMT_RGBA8`` 0, ``FMT_RGB10A2`` 1,
+                                                     ``FMT_RGBA16F`` 2
+``load_op_e``      target and depth load_op          ``LOAD_DONT_CARE`` 0, ``LOAD_LOAD`` 1,
+                                                     ``LOAD_CLEAR`` 2
+``store_op_e``     target store_op                   ``STORE_NONE`` 0, ``STORE_RESOLVE`` 1,
+                                                     ``STORE_SAMPLES`` 2, ``STORE_BOTH`` 3
+``depth_store_e``  depth store_op                    ``DEPTH_STORE_STORE`` 0,
+                                                     ``DEPTH_STORE_DISCARD`` 1
+``compare_e``      be.depth_func, stencil func       ``CMP_NEVER`` 0, ``CMP_LESS`` 1,
+                                                     ``CMP_EQUAL`` 2, ``CMP_LEQUAL`` 3,
+                                                     ``CMP_GREATER`` 4, ``CMP_NOTEQUAL`` 5,
+                                                     ``CMP_GEQUAL`` 6, ``CMP_ALWAYS`` 7
+``stencil_op_e``   stencil fail_op, zfail_op,        ``SOP_KEEP`` 0, ``SOP_ZERO`` 1,
+                   zpass_op                          ``SOP_REPLACE`` 2, ``SOP_INCR_SAT`` 3,
+                                                     ``SOP_DECR_SAT`` 4, ``SOP_INVERT`` 5,
+                                                     ``SOP_INCR_WRAP`` 6, ``SOP_DECR_WRAP`` 7
+``blend_factor_e`` blend src_rgb, dst_rgb,           0 to 14 in the order of the factor table
+                   src_alpha, dst_alpha              of the blend section, from ``BF_ZERO`` 0
+                                                     to ``BF_SRC_ALPHA_SATURATE`` 14
+``blend_eq_e``     blend eq_rgb, eq_alpha            ``BEQ_ADD`` 0, ``BEQ_SUBTRACT`` 1,
+                                                     ``BEQ_REVERSE_SUBTRACT`` 2, ``BEQ_MIN`` 3,
+                                                     ``BEQ_MAX`` 4
+================== ================================= =============================================
+
 A ``DRAW`` uses the front-end and back-end state of the latest ``DRAW_STATE`` before it. That
 state is kept from one pass to the next and is zero after reset.
 

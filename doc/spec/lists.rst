@@ -51,10 +51,12 @@ For example, a screen-path triangle right after a state change, with two hits in
 on bins that are both empty, allocates the state record at A, the record at A + 64, and chunks at
 A + 128 and A + 192.
 
-A state change is an ``FE_STATE`` beat. After reset, at the start of every pass and at the start
-of every job, no state record is present, so the first primitive with a hit writes one. The
-state record holds the state most recently received on the state port before the primitive's
-first beat (all zero after reset if none was received).
+A state change is an ``FE_STATE`` beat. Every ``DRAW_STATE`` of a valid pass is a state change,
+so the next primitive with a hit writes a new state record, even when the state is unchanged.
+After reset, at the start of every pass and at the start of every job, no state record is
+present, so the first primitive with a hit writes one. The state record holds the state most
+recently received on the state port before the primitive's first beat (all zero after reset if
+none was received).
 
 Records
 ^^^^^^^
@@ -85,7 +87,8 @@ A list entry is a ``list_entry_t``:
 Bits  Field       Value
 ===== =========== ==============================================
 25:0  record_line Ring line of the primitive's parameter record
-26    kind        ``record_kind_e`` of the record
+26    kind        ``record_kind_e`` of the record (``REC_SCREEN`` 0,
+                  ``REC_HOMOGENEOUS`` 1)
 31:27 reserved    Zero
 ===== =========== ==============================================
 

@@ -127,8 +127,10 @@ configuration error, until reset.
 
 ``AXI_ERROR`` records the first memory error, from an AXI response or from a list pointer outside
 its ring, together with its address. It keeps it until software writes one to
-``IRQ_STATUS`` bit 2, and the next error after that is recorded again. An error arriving in
-the cycle of that write is recorded. When both kinds arrive in one cycle the AXI response wins.
+``IRQ_STATUS`` bit 2. That write clears ``AXI_ERROR``, ``AXI_ERROR_ADDR_LO`` and
+``AXI_ERROR_ADDR_HI`` to zero unless an error arrives in its cycle, which is then recorded.
+Otherwise the next error after the write is recorded. When both kinds arrive in one cycle the
+AXI response wins.
 
 ===== =============== =======================================================
 Bits  AXI_ERROR field Meaning

@@ -105,21 +105,23 @@ Parameter record
 
 Setup fills ``screen_record_t`` as follows. The list writer fills ``state_line``.
 
-================= ===============================================================
-Field             Value
-================= ===============================================================
-vx[i], vy[i]      X_i and Y_i (24-bit signed)
-clamp             Clamp bit above
-z_ref             d0
-dzdx, dzdy        Plane slopes above, per 1/256 pixel
-bary_scale[i]     r_i
-index[i]          Vertex index of vertex i
-state_line        Zero (written by the list writer)
-det_positive      From assembly
-front_facing      From assembly
-kind              REC_SCREEN
-reserved          Zero
-================= ===============================================================
+================= ================= ===================================================
+Field             Bits              Value
+================= ================= ===================================================
+vx[i]             23+24i:24i        X_i (24-bit signed)
+vy[i]             95+24i:72+24i     Y_i (24-bit signed)
+clamp             144               Clamp bit above
+z_ref             176:145           d0
+dzdx              208:177           Plane slope above, per 1/256 pixel
+dzdy              240:209           Plane slope above, per 1/256 pixel
+bary_scale[i]     272+32i:241+32i   r_i
+index[i]          368+32i:337+32i   Vertex index of vertex i
+state_line        458:433           Zero (written by the list writer)
+det_positive      459               From assembly
+front_facing      460               From assembly
+kind              461               ``REC_SCREEN`` (0)
+reserved          511:462           Zero
+================= ================= ===================================================
 
 The record occupies ``record[511:0]`` of ``setup_tri_t`` and of the binner's beats, and
 ``record[1023:512]`` is zero.
@@ -219,21 +221,32 @@ Homogeneous record
 Setup fills ``homog_record_t`` as follows and places it in all 1024 bits of ``record``. The list
 writer fills ``state_line``.
 
-================= ===============================================================
-Field             Value
-================= ===============================================================
-edges[i]          Reduced, normalized a_i, b_i, c_i and tie_i (as ``edges`` of the
-                  setup output)
-bbox              The render area, or the empty encoding
-plane             z_ref, dzdx, dzdy, x_ref, y_ref and clamp from above
-bary_scale[i]     Scales from the perspective weights above
-index[i]          Vertex index of vertex i
-state_line        Zero (written by the list writer)
-det_positive      From assembly
-front_facing      From assembly
-kind              REC_HOMOGENEOUS
-reserved          Zero
-================= ===============================================================
+================= ================= ===================================================
+Field             Bits              Value
+================= ================= ===================================================
+edges[i]          120+121i:121i     Reduced, normalized a_i, b_i, c_i and tie_i (as
+                                    ``edges`` of the setup output)
+bbox.y1           375:363           The render area, or the empty encoding
+bbox.x1           388:376
+bbox.y0           401:389
+bbox.x0           414:402
+plane.clamp       415               Clamp bit above
+plane.y_ref       439:416           y_ref above (24-bit signed)
+plane.x_ref       463:440           x_ref above (24-bit signed)
+plane.dzdy        495:464           dzdy above
+plane.dzdx        527:496           dzdx above
+plane.z_ref       559:528           z_ref above
+bary_scale[i]     591+32i:560+32i   Scales from the perspective weights above
+index[i]          687+32i:656+32i   Vertex index of vertex i
+state_line        777:752           Zero (written by the list writer)
+det_positive      778               From assembly
+front_facing      779               From assembly
+kind              780               ``REC_HOMOGENEOUS`` (1)
+reserved          1023:781          Zero
+================= ================= ===================================================
+
+An ``edge_t`` holds from its bit 0: tie (1 bit), c (56 bits, signed), b (32 bits, signed) and
+a (32 bits, signed).
 
 Setup output
 ^^^^^^^^^^^^

@@ -112,6 +112,11 @@ switch's read ports are busy 0.85 to 0.92 of the cycles on random lines, which i
 
 ### Measured rates
 
+The tile gap is the number of idle clocks at the group port between the last group of one
+non-empty tile and the first group of the next, with the shader always ready. The front-end rate
+runs from the first vertex taken to the last write of the pass's records and list chunks, and the
+raster rates from the first to the last group at the group port.
+
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Front end, triangles on up to four bins, AXI at 150 cycles and 70% ready | 0.5 triangles per clock | 0.547 | `make test TESTS=top_perf_front_bins` |
