@@ -27,10 +27,10 @@ block depends on the contents of its RAMs at power-up.
 
 Because reset abandons transfers, the block may only be reset in traffic in one of two ways.
 
-* Quiesce first. Software sets ``CTRL.STOP``. The command processor finishes every draw it has
-  started and then stops at a packet boundary. Software waits until ``STATUS.IDLE`` reads one,
-  which means that every AXI transaction has completed, no group is with the fragment shader
-  and no started draw has vertices left to take. The block can then be reset alone.
+* Quiesce first. Software sets ``CTRL.STOP``, which stops the command processor before its next
+  packet header, inside a pass or not, and waits until ``STATUS.IDLE`` reads one (see Control
+  and status). No AXI transaction, shader group or vertex of a started draw is then
+  outstanding, and the block can be reset alone. A pass that is still open is abandoned.
 * Reset together. The SoC resets the AXI fabric, the vertex source and the fragment shader
   together with the block, so that no response to an abandoned transfer can arrive later.
 
@@ -79,7 +79,9 @@ There are two identical AXI4 manager ports, ``m0_axi_*`` and ``m1_axi_*``, with 
 40-bit addresses. Every transaction is one 64-byte aligned line: an INCR burst of two beats
 (``len`` = 1, ``size`` = 5). Reads always fetch whole lines. Writes may leave bytes out through
 ``wstrb``. The ID is 11 bits: the memory client in bits 10:8 (``client_e``) and a tag of that
-client in bits 7:0. A port has at most one AXI transaction per client and tag in flight.
+client in bits 7:0. A client uses a tag again only after the transaction that last used it has
+been answered, whatever the latency of other responses, so each ID has at most one transaction
+in flight over both ports.
 
 ====================== ===== ===== ===============================================
 Port (m0 and m1)       Dir   Width Description
@@ -233,7 +235,9 @@ No error hangs the block, and every error leaves the current job able to finish.
 ================================== ==============================================================
 Case                               Outcome
 ================================== ==============================================================
-Unknown opcode or malformed packet Command error recorded with its ring offset, interrupt, the
+Unknown opcode or malformed packet Command error recorded with its ring offset, interrupt. A
+                                   valid pass open at the error ends at the failing packet, and
+                                   its draws parsed before it are rendered and stored. The
                                    command processor halts until reset
 Invalid pass configuration         Configuration error recorded, interrupt, the pass's draws are
                                    consumed with their vertices and dropped, nothing is written

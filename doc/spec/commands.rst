@@ -32,14 +32,14 @@ dwords are valid. It then uses only the dwords below ``CMD_WPTR`` and reads the 
 past it. Each read is one line at address base + (offset rounded down to 64).
 
 Clearing ``CTRL.ENABLE`` stops new reads. Dwords that have already been fetched are still
-parsed. Setting ``CTRL.STOP`` stops the parser before the next packet header, so every packet
-that has been started is finished, draws included. A draw counts as started once the parser
-has taken its DRAW packet whole, and the vertex port then takes every vertex the draw declares.
-Reads go on until the packet under way has
-been fetched and then stop. A packet that ``CMD_WPTR`` does not yet cover completely keeps the
-processor busy until software moves the pointer past its end. With ``CTRL.STOP`` set, the
-parser at a packet boundary and every read returned, the processor is idle and ``STATUS`` no
-longer shows it busy. Clearing ``CTRL.STOP`` resumes from ``CMD_RPTR``.
+parsed. Setting ``CTRL.STOP`` stops the parser before the next packet header, inside a pass or
+not, so every packet that has been started is finished, draws included. A draw counts as started
+once the parser has taken its DRAW packet whole, and the vertex port then takes every vertex the
+draw declares. Reads go on until the packet under way has been fetched and then stop. A packet
+that ``CMD_WPTR`` does not yet cover completely keeps the processor busy until software moves the
+pointer past its end. With ``CTRL.STOP`` set, the parser at a packet boundary and every read
+returned, the processor is idle and ``STATUS`` no longer shows it busy. Clearing ``CTRL.STOP``
+resumes from ``CMD_RPTR``, in the open pass if the parser stopped inside one.
 
 Packets
 ^^^^^^^
@@ -171,8 +171,8 @@ Enum               Fields                            Values
                                                      ``BEQ_MAX`` 4
 ================== ================================= =============================================
 
-A ``DRAW`` uses the front-end and back-end state of the latest ``DRAW_STATE`` before it. That
-state is kept from one pass to the next and is zero after reset.
+A ``DRAW`` uses the front-end and back-end state of the latest ``DRAW_STATE`` before it that is
+not inside an invalid pass. That state is kept from one pass to the next and is zero after reset.
 
 Command errors
 ^^^^^^^^^^^^^^
@@ -192,12 +192,13 @@ Order Code                 Value Case
 ===== ==================== ===== =========================================================
 
 A read error is also found on a payload dword. A pass starts at its ``PASS_BEGIN`` and ends
-at its ``PASS_END``, whether or not the pass is valid. On the first command error the processor
-records the code and the ring offset of the dword that failed (the header for
-``CMD_ERR_OPCODE``, ``CMD_ERR_LENGTH`` and ``CMD_ERR_SEQUENCE``),
-raises ``IRQ_CMD_ERROR`` and halts. It parses and fetches nothing more until reset, and
+at its ``PASS_END`` or at a command error, whether or not the pass is valid. On the first
+command error the processor records the code and the ring offset of the dword that failed (the
+header for ``CMD_ERR_OPCODE``, ``CMD_ERR_LENGTH`` and ``CMD_ERR_SEQUENCE``), raises
+``IRQ_CMD_ERROR`` and halts. It parses and fetches nothing more until reset, and
 ``CMD_RPTR`` stays at the start of the failing packet. Packets parsed before the error are
-carried out normally.
+carried out normally. A command error inside a valid pass ends the pass at the failing packet,
+and the draws parsed before it are rendered and stored as the pass's last job.
 
 Pass validation
 ^^^^^^^^^^^^^^^
@@ -233,5 +234,6 @@ at least 255 x 64 + 192 + 130560 = 147072 bytes.
 A valid pass pulses the pass counter and goes down the pipeline with its draws. An invalid pass
 records its code in ``CFG_ERROR`` (the first one since reset is kept) and raises
 ``IRQ_CONFIG_ERROR``. Its draws still take exactly their vertices from the vertex port, but
-nothing else of the pass has any effect. No triangle is counted, nothing is written to memory and
-no tile is rendered. The processor then carries on with the next packet.
+nothing else of the pass has any effect. A ``DRAW_STATE`` inside an invalid pass has no effect.
+No triangle is counted, nothing is written to memory and no tile is rendered. The processor then
+carries on with the next packet.

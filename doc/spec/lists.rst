@@ -168,9 +168,9 @@ be reading the lists of earlier passes. Passes that can be in flight together mu
 use rings that do not overlap. Software may reuse a ring, or any part of one, for a later pass
 only once every earlier pass that used it is done. It moves ``CMD_WPTR`` past the later pass's
 ``PASS_BEGIN`` only after it has seen ``IRQ_PASS_DONE`` for the earlier pass, or after
-``CMD_RPTR`` has reached ``CMD_WPTR`` with ``STATUS.IDLE`` reading one. Two rings used in turn
-are not enough, because the writer's queue and the tile scheduler hold up to four jobs between
-them.
+``CMD_RPTR`` has passed the earlier pass's ``PASS_END`` and ``STATUS.IDLE`` then reads one. Two
+rings used in turn are not enough, because the writer's queue and the tile scheduler hold up to
+four jobs between them.
 
 Partial render
 ^^^^^^^^^^^^^^
@@ -250,5 +250,5 @@ job_reads_done_i   in     Pulse per job, in job order, once the back end has all
 partial_o          out    Pulse per partial render
 partial_irq_o      out    Pulse per partial render when ``partial_irq_en`` is set
 ring_error_o       out    Pulse per ring error
-busy_o             out    High while the writer holds a beat, a write, an open line or a job
+busy_o             out    ``STATUS.BUSY_LIST``, as defined with the register
 ================== ====== ==================================================================

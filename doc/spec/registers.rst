@@ -52,7 +52,7 @@ ID                   31:0   VALUE      "DMTB" in ASCII
 VERSION              31:16  MAJOR      Major version
 VERSION              15:0   MINOR      Minor version
 CTRL                 0      ENABLE     Let the command processor fetch from the ring
-CTRL                 1      STOP       Stop at the next packet boundary outside a draw
+CTRL                 1      STOP       Stop the parser before the next packet header
 CMD_RING_BASE_LO     31:6   ADDR       Ring base address bits 31:6
 CMD_RING_BASE_HI     7:0    ADDR       Ring base address bits 39:32
 CMD_RING_SIZE        31:6   SIZE       Ring size in bytes, bits 31:6
@@ -78,8 +78,8 @@ Bits not named in a register read as zero and are ignored on write, so the low b
 Control and status
 ^^^^^^^^^^^^^^^^^^
 
-``CTRL.ENABLE`` lets the command processor fetch from the ring and ``CTRL.STOP`` asks it to stop
-at the next packet boundary outside a draw (see the command processor section).
+``CTRL.ENABLE`` lets the command processor fetch from the ring and ``CTRL.STOP`` stops its
+parser before the next packet header, inside a pass or not (see the command processor section).
 
 ===== ============= ===========================================================================
 Bit   STATUS field  Meaning
@@ -88,16 +88,20 @@ Bit   STATUS field  Meaning
 1     HALTED        The command processor has halted on a command error (``CMD_ERROR`` is not 0)
 8     BUSY_CMD      Command processor has reads in flight or packets in its pipeline
 9     BUSY_FRONT    Assembly, setup or binner holds work, or a started draw has vertices left
-10    BUSY_LIST     List writer holds work, writes in flight or a job in its queue
+10    BUSY_LIST     List writer holds work it can carry on with without more input:
+                    primitives in its pipeline, records, a flush or header dump, a partial
+                    render waiting for its reads, writes in flight, a job in its queue, or
+                    the table sweep after reset. An open pass waiting for more primitives
+                    is not busy
 11    BUSY_BACK     Tile scheduler, fetcher, raster, depth, interpolator, blend or resolve
                     holds work
 12    BUSY_SHADER   At least one group is with the fragment shader
 13    BUSY_MEMORY   The memory switch holds a request or a response is outstanding
 ===== ============= ===========================================================================
 
-After a stop request, ``STATUS.IDLE`` reading one means that no group is in the shader, no
-started draw has vertices left and every AXI transaction has completed. Software must wait for
-it before it resets the block alone.
+After a stop request, ``STATUS.IDLE`` reads one once the parser has stopped, every started draw
+has its vertices, no group is with the fragment shader and no AXI transaction is open, also while
+a pass is open. Software waits for it before it resets the block alone.
 
 Interrupts
 ^^^^^^^^^^
