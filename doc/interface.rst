@@ -30,7 +30,11 @@ Because reset abandons transfers, the block may only be reset in traffic in one 
 * Quiesce first. Software sets ``CTRL.STOP``, which stops the command processor before its next
   packet header, inside a pass or not, and waits until ``STATUS.IDLE`` reads one (see Control
   and status). No AXI transaction, shader group or vertex of a started draw is then
-  outstanding, and the block can be reset alone. A pass that is still open is abandoned.
+  outstanding, and the block can be reset alone. A pass that is still open is abandoned. The
+  vertex port has no signal that tells the vertex source which draws have started, so before
+  such a reset the vertex source must also drop the vertices of every draw that has not started,
+  or be reset with the block. A draw has not started when its ``DRAW`` packet was not taken
+  whole, for example behind the stop or failing with a command error.
 * Reset together. The SoC resets the AXI fabric, the vertex source and the fragment shader
   together with the block, so that no response to an abandoned transfer can arrive later.
 
@@ -235,10 +239,11 @@ No error hangs the block, and every error leaves the current job able to finish.
 ================================== ==============================================================
 Case                               Outcome
 ================================== ==============================================================
-Unknown opcode or malformed packet Command error recorded with its ring offset, interrupt. A
-                                   valid pass open at the error ends at the failing packet, and
-                                   its draws parsed before it are rendered and stored. The
-                                   command processor halts until reset
+Command error in a packet          Code and ring offset recorded, interrupt, and the command
+                                   processor halts until reset. A valid pass open at the error
+                                   ends at the failing packet, and its draws parsed before it
+                                   are rendered and stored. A failing ``PASS_BEGIN`` opens no
+                                   pass and sends nothing down the pipeline
 Invalid pass configuration         Configuration error recorded, interrupt, the pass's draws are
                                    consumed with their vertices and dropped, nothing is written
 Vertex with NaN or Inf             The triangle is rejected and counted

@@ -20,10 +20,16 @@ two pointers are equal, so software can fill at most size - 4 bytes.
 ``CMD_RPTR`` is the offset of the first packet that has not been fully parsed. It moves past a
 packet once the packet's last dword has been parsed, and software may then reuse the space
 behind it. A packet must therefore fit in the ring (at most size - 4 bytes with its header),
-or software could never write its end. Both pointers are zero after reset. Base and size may only be changed while
-``CTRL.ENABLE`` is zero and ``STATUS.IDLE`` reads one. The pointers are kept across such a
-change, so software normally sets ``CMD_WPTR`` to ``CMD_RPTR`` before it starts writing into the
-new ring.
+or software could never write its end. Both pointers are zero after reset.
+
+Base and size may only be changed while ``CTRL.ENABLE`` is zero, ``STATUS.IDLE`` reads one and
+no pass is open, that is once ``CMD_RPTR`` has passed the ``PASS_END`` of the last pass begun.
+Software knows where its packets are, so it can tell this from ``CMD_RPTR``. To quiesce, it sets
+``CTRL.STOP``, waits for ``STATUS.IDLE`` and then clears ``CTRL.ENABLE`` if it wants to. A
+packet that ``CMD_WPTR`` does not cover completely keeps the processor busy (below), so software
+first moves ``CMD_WPTR`` past the end of every packet it has begun. The pointers are kept across
+the change, so software normally sets ``CMD_WPTR`` to ``CMD_RPTR`` before it starts writing into
+the new ring.
 
 While ``CTRL.ENABLE`` is one and ``CTRL.STOP`` is zero, the processor fetches every line that
 holds valid dwords, up to 16 lines ahead of the parser. It may fetch a line before all of its
@@ -199,6 +205,11 @@ header for ``CMD_ERR_OPCODE``, ``CMD_ERR_LENGTH`` and ``CMD_ERR_SEQUENCE``), rai
 ``CMD_RPTR`` stays at the start of the failing packet. Packets parsed before the error are
 carried out normally. A command error inside a valid pass ends the pass at the failing packet,
 and the draws parsed before it are rendered and stored as the pass's last job.
+
+A ``PASS_BEGIN`` with a command error, in its header or as a read error on a payload dword,
+opens no pass. It is neither validated nor counted and sends nothing down the pipeline. When a
+pass is already open, the ``PASS_BEGIN`` is a sequence error and ends that pass at the failing
+packet like any other command error inside a pass.
 
 Pass validation
 ^^^^^^^^^^^^^^^

@@ -164,13 +164,13 @@ A pass always ends with one job, also when it has no draws (its headers are then
 
 The writer waits for the back end only before it restarts a ring inside a pass (below). It does
 not wait at the start of a pass, so it writes the lists of a pass while the back end may still
-be reading the lists of earlier passes. Passes that can be in flight together must therefore
-use rings that do not overlap. Software may reuse a ring, or any part of one, for a later pass
-only once every earlier pass that used it is done. It moves ``CMD_WPTR`` past the later pass's
+be reading the lists of earlier passes. Passes that can be in flight together must therefore use
+rings that do not overlap. Software may reuse a ring, or any part of one, for a later pass only
+once every earlier pass that used it is done. It moves ``CMD_WPTR`` past the later pass's
 ``PASS_BEGIN`` only after it has seen ``IRQ_PASS_DONE`` for the earlier pass, or after
-``CMD_RPTR`` has passed the earlier pass's ``PASS_END`` and ``STATUS.IDLE`` then reads one. Two
-rings used in turn are not enough, because the writer's queue and the tile scheduler hold up to
-four jobs between them.
+``CMD_RPTR`` has passed the earlier pass's ``PASS_END`` and ``STATUS.IDLE`` then reads one. A
+reset also ends every pass, so any ring may be reused after it. Two rings used in turn are not
+enough, because the writer's queue and the tile scheduler hold up to four jobs between them.
 
 Partial render
 ^^^^^^^^^^^^^^

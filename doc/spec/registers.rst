@@ -88,20 +88,20 @@ Bit   STATUS field  Meaning
 1     HALTED        The command processor has halted on a command error (``CMD_ERROR`` is not 0)
 8     BUSY_CMD      Command processor has reads in flight or packets in its pipeline
 9     BUSY_FRONT    Assembly, setup or binner holds work, or a started draw has vertices left
-10    BUSY_LIST     List writer holds work it can carry on with without more input:
-                    primitives in its pipeline, records, a flush or header dump, a partial
-                    render waiting for its reads, writes in flight, a job in its queue, or
-                    the table sweep after reset. An open pass waiting for more primitives
-                    is not busy
+10    BUSY_LIST     List writer holds work that needs no further input: tokens or
+                    primitives in its pipeline (a pass end included), records to write, a
+                    flush, header dump or job push under way, a partial render waiting for
+                    its reads, writes in flight, a job in its queue, or the table sweep after
+                    reset. An open pass waiting for more primitives is not busy
 11    BUSY_BACK     Tile scheduler, fetcher, raster, depth, interpolator, blend or resolve
                     holds work
 12    BUSY_SHADER   At least one group is with the fragment shader
 13    BUSY_MEMORY   The memory switch holds a request or a response is outstanding
 ===== ============= ===========================================================================
 
-After a stop request, ``STATUS.IDLE`` reads one once the parser has stopped, every started draw
-has its vertices, no group is with the fragment shader and no AXI transaction is open, also while
-a pass is open. Software waits for it before it resets the block alone.
+``STATUS.IDLE`` reads one once every busy bit is zero. After a stop request this comes once the
+work already started has drained, and a pass may still be open. Software waits for it before it
+resets the block alone.
 
 Interrupts
 ^^^^^^^^^^
