@@ -76,14 +76,14 @@ non-triangle tokens through unchanged, so pass N+1 can follow pass N through the
 without a drain.
 
 A stop request holds the parser before the next packet header, inside a pass or not. The list
-writer reports itself busy only while it holds work that needs no further input: tokens or hits
-in its pipeline, records to write, a flush, header dump or job push under way, a partial render
-waiting for its reads, writes in flight or a job in its queue. An open pass waiting for more
-primitives, with combining lines open on chip, is not busy, so the block reads idle after a stop
-inside a pass and resumes that pass when the stop is cleared. A command error inside a valid pass
-makes the command processor send the pass end token before it halts, so the pass is ended at the
-failing packet and its draws so far are rendered as its last job. A packet of an invalid pass
-changes no state at all, the front-end draw state included.
+writer reports itself busy only while it holds work that needs no further input, as listed for
+``STATUS.BUSY_LIST`` in the register section. An open pass waiting for more primitives, with
+combining lines open on chip, is not busy, so the block reads idle after a stop inside a pass
+and resumes that pass when the stop is cleared. A command error inside a valid pass makes the
+command processor send the pass end token before it halts, so the pass is ended at the failing
+packet and its draws so far are rendered as its last job. A packet of an invalid pass changes no
+draw state, counter or memory. Its draws still take their vertices, its ``PASS_END`` closes it,
+``CMD_RPTR`` moves past it and a command error in it is recorded.
 
 The binner hands the list writer one beat per clock with up to four bins of one triangle. The
 first beat carries the parameter record. A triangle that lists no bin still sends one empty beat.

@@ -399,10 +399,18 @@ set). In ``cmd`` the second half of the random rounds forces a pass for every co
 error code that has not come up yet. The hierarchical Z scene of ``depth`` ends with a block
 that occluders cover whole in a new tile, followed by groups behind them. The first occluder and
 the first group behind wait until the unit has drained, so no write of the old tile widens the
-block's range and the occluders are in it. The phase of ``mem_switch`` with stray responses
-opens with lines of port 0 only and then of port 1 only, because a port takes the last reads of
-its limit only from matches in consecutive cycles, which lines that alternate between the ports
-never give.
+block's range and the occluders are in it.
+
+The phase of ``mem_switch`` with stray responses sends R and B responses whose IDs name no
+client of their kind, with random response codes, while reads and writes sit at their limits.
+The specification leaves the outcome of such a response undefined, so the phase checks this
+design beyond it: a stray response reaches no client, reports no error and retires nothing,
+every port still reaches exactly 80 reads and 80 writes in flight, and every transaction
+completes. A stray beat holds a place in its port's response queue until the router drops it,
+so this holds only within the room of that queue, and the switch's assertions on the R and B
+queues check in every run that the room was there. The phase opens with lines of port 0 only
+and then of port 1 only, because a port takes the last reads of its limit only from matches in
+consecutive cycles, which lines that alternate between the ports never give.
 
 Corner cases
 ------------
@@ -599,7 +607,7 @@ The cover points of the RTL are these.
    * - ``dm_cmd_parse.c_long_nop``
      - A NOP packet longer than a pass packet
    * - ``dm_cmd_pass.c_drop_draw``
-     - A draw outside an open pass, dropped
+     - A draw inside an invalid pass, sent to assembly to be dropped
    * - ``dm_cmd_pass.c_pass_rejected``
      - A pass refused by configuration checks
    * - ``dm_pa.c_drop_beat``
