@@ -27,10 +27,14 @@ block depends on the contents of its RAMs at power-up.
 
 Because reset abandons transfers, the block may only be reset in traffic in one of two ways.
 
-* Quiesce first. Software sets ``CTRL.STOP``. The command processor finishes every draw it has
-  started and then stops at a packet boundary. Software waits until ``STATUS.IDLE`` reads one,
-  which means that every AXI transaction has completed, no group is with the fragment shader
-  and no started draw has vertices left to take. The block can then be reset alone.
+* Quiesce first. Software sets ``CTRL.STOP``, which stops the command processor before its next
+  packet header, inside a pass or not, and waits until ``STATUS.IDLE`` reads one (see Control
+  and status). No AXI transaction, shader group or vertex of a started draw is then
+  outstanding, and the block can be reset alone. A pass that is still open is abandoned. The
+  vertex port has no signal that tells the vertex source which draws have started, so before
+  such a reset the vertex source must also drop the vertices of every draw that has not started,
+  or be reset with the block. A draw has not started when its ``DRAW`` packet was not taken
+  whole, for example behind the stop or failing with a command error.
 * Reset together. The SoC resets the AXI fabric, the vertex source and the fragment shader
   together with the block, so that no response to an abandoned transfer can arrive later.
 
@@ -79,7 +83,9 @@ There are two identical AXI4 manager ports, ``m0_axi_*`` and ``m1_axi_*``, with 
 40-bit addresses. Every transaction is one 64-byte aligned line: an INCR burst of two beats
 (``len`` = 1, ``size`` = 5). Reads always fetch whole lines. Writes may leave bytes out through
 ``wstrb``. The ID is 11 bits: the memory client in bits 10:8 (``client_e``) and a tag of that
-client in bits 7:0. A port has at most one AXI transaction per client and tag in flight.
+client in bits 7:0. A client uses a tag again only after the transaction that last used it has
+been answered, whatever the latency of other responses, so each ID has at most one transaction
+in flight over both ports.
 
 ====================== ===== ===== ===============================================
 Port (m0 and m1)       Dir   Width Description
@@ -187,7 +193,8 @@ Shaded return port
 
 The shader returns one beat per render target of a group, ``grp_targets_o`` beats per tag. Beats
 of one tag come back to back, but tags come back in any order. The discard mask of a tag's first
-beat applies to all of its beats.
+beat applies to all of its beats. For a group with ``grp_may_discard_o`` clear, the shader must
+return a discard mask of zero.
 
 ================== ===== ========== =====================================================
 Port               Dir   Width      Description
@@ -232,8 +239,11 @@ No error hangs the block, and every error leaves the current job able to finish.
 ================================== ==============================================================
 Case                               Outcome
 ================================== ==============================================================
-Unknown opcode or malformed packet Command error recorded with its ring offset, interrupt, the
-                                   command processor halts until reset
+Command error in a packet          Code and ring offset recorded, interrupt, and the command
+                                   processor halts until reset. A valid pass open at the error
+                                   ends at the failing packet, and its draws parsed before it
+                                   are rendered and stored. A failing ``PASS_BEGIN`` opens no
+                                   pass and sends nothing down the pipeline
 Invalid pass configuration         Configuration error recorded, interrupt, the pass's draws are
                                    consumed with their vertices and dropped, nothing is written
 Vertex with NaN or Inf             The triangle is rejected and counted

@@ -41,7 +41,8 @@ so no two of them share a bin parity (bx bit 0, by bit 0), and a primitive hits 
 once. Within a beat that needs allocations, the order is:
 
 #. the state record, when the primitive needs its records and the current state has no state
-   record in this job;
+   record in this job. It fits or fails together with the parameter record that follows it, as
+   one item of 128 or 192 bytes;
 #. the parameter record, when this is the primitive's first beat with a valid hit in this job;
 #. one chunk for each valid hit, in hit index order (``hit[0]`` first), whose bin has no chunk yet
    in this job (chunk 0) or whose current chunk is full (the next chunk).
@@ -50,10 +51,12 @@ For example, a screen-path triangle right after a state change, with two hits in
 on bins that are both empty, allocates the state record at A, the record at A + 64, and chunks at
 A + 128 and A + 192.
 
-A state change is an ``FE_STATE`` beat. After reset, at the start of every pass and at the start
-of every job, no state record is present, so the first primitive with a hit writes one. The
-state record holds the state most recently received on the state port before the primitive's
-first beat (all zero after reset if none was received).
+A state change is an ``FE_STATE`` beat. Every ``DRAW_STATE`` of a valid pass is a state change,
+so the next primitive with a hit writes a new state record, even when the state is unchanged.
+After reset, at the start of every pass and at the start of every job, no state record is
+present, so the first primitive with a hit writes one. The state record holds the state most
+recently received on the state port before the primitive's first beat (all zero after reset if
+none was received).
 
 Records
 ^^^^^^^
@@ -84,7 +87,8 @@ A list entry is a ``list_entry_t``:
 Bits  Field       Value
 ===== =========== ==============================================
 25:0  record_line Ring line of the primitive's parameter record
-26    kind        ``record_kind_e`` of the record
+26    kind        ``record_kind_e`` of the record (``REC_SCREEN`` 0,
+                  ``REC_HOMOGENEOUS`` 1)
 31:27 reserved    Zero
 ===== =========== ==============================================
 
@@ -160,13 +164,13 @@ A pass always ends with one job, also when it has no draws (its headers are then
 
 The writer waits for the back end only before it restarts a ring inside a pass (below). It does
 not wait at the start of a pass, so it writes the lists of a pass while the back end may still
-be reading the lists of earlier passes. Passes that can be in flight together must therefore
-use rings that do not overlap. Software may reuse a ring, or any part of one, for a later pass
-only once every earlier pass that used it is done. It moves ``CMD_WPTR`` past the later pass's
+be reading the lists of earlier passes. Passes that can be in flight together must therefore use
+rings that do not overlap. Software may reuse a ring, or any part of one, for a later pass only
+once every earlier pass that used it is done. It moves ``CMD_WPTR`` past the later pass's
 ``PASS_BEGIN`` only after it has seen ``IRQ_PASS_DONE`` for the earlier pass, or after
-``CMD_RPTR`` has reached ``CMD_WPTR`` with ``STATUS.IDLE`` reading one. Two rings used in turn
-are not enough, because the writer's queue and the tile scheduler hold up to four jobs between
-them.
+``CMD_RPTR`` has passed the earlier pass's ``PASS_END`` and ``STATUS.IDLE`` then reads one. A
+reset also ends every pass, so any ring may be reused after it. Two rings used in turn are not
+enough, because the writer's queue and the tile scheduler hold up to four jobs between them.
 
 Partial render
 ^^^^^^^^^^^^^^
@@ -246,5 +250,5 @@ job_reads_done_i   in     Pulse per job, in job order, once the back end has all
 partial_o          out    Pulse per partial render
 partial_irq_o      out    Pulse per partial render when ``partial_irq_en`` is set
 ring_error_o       out    Pulse per ring error
-busy_o             out    High while the writer holds a beat, a write, an open line or a job
+busy_o             out    ``STATUS.BUSY_LIST``, as defined with the register
 ================== ====== ==================================================================
