@@ -618,3 +618,81 @@ quad and layer in all five layouts are disjoint per slot and fill each buffer ex
      - Kept as flops, because every bank's read and write merge picks a value in the same
        clock. The architecture states the exception.
      - None needed
+
+Stop, command error and tag review
+----------------------------------
+
+A stop inside a pass now leaves the block idle, a command error inside a valid pass ends the pass
+at the failing packet, a packet of an invalid pass changes no draw state, and a client uses an
+AXI tag again only once its previous transaction has been answered. The change was written into
+this specification and the architecture first and then reviewed from the documents alone,
+without the RTL, by a reviewer who had no part in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - C1
+     - The tag rule of the AXI ports contradicted the store. The slave holds the write response
+       of store tag 5 and answers the others at once, and after 128 further writes tag 5 is
+       issued again with the first write still open.
+     - High
+     - The store issues a tag only when the order table has passed the tag's previous use (row
+       S6 of the tile slot review).
+     - ``top_store_tag_held``, ``top_read_tag_held`` and the held-response case of ``resolve``
+   * - C2
+     - A PASS_BEGIN that fails on a payload read error was undefined: nothing said whether it
+       opened, validated or counted its pass.
+     - Medium
+     - A failing PASS_BEGIN opens no pass, is neither validated nor counted and sends nothing
+       down the pipeline. A pass already open is ended at it as at any command error.
+     - ``top_err_in_pass`` (PASS_BEGIN inside a pass) and the read error cases of ``cmd``
+   * - C3
+     - With IDLE reading one inside a pass, software could move the command ring with a pass
+       open, and the new ring's PASS_BEGIN would be a sequence error.
+     - Medium
+     - Base and size may be changed only with ENABLE zero, IDLE one and no pass open, and the
+       quiesce order (STOP, IDLE, then ENABLE) is stated.
+     - None needed
+   * - C4
+     - After a stop or a command error, the vertex source still holds the vertices of draws
+       that never started, and after a reset alone the next stream's first draw would take
+       them.
+     - Medium
+     - Before a reset of the block alone the vertex source drops the vertices of draws that
+       have not started, or it is reset with the block.
+     - ``top_stop_in_pass`` (reset alone after a stop inside a pass)
+   * - C5
+     - A list ring abandoned by a reset alone could never be reused under the reuse rule.
+     - Low
+     - A reset ends every pass, so any ring may be reused after it.
+     - None needed
+   * - C6
+     - The IDLE sentence listed four conditions, but BUSY_FRONT can be set with all four true.
+     - Low
+     - IDLE reads one once every busy bit is zero.
+     - None needed
+   * - C7
+     - The architecture and the register table gave different lists of what keeps the list
+       writer busy, and a pass end inside the writer must count.
+     - Low
+     - One list, in the STATUS table, with tokens, the job push and the table sweep.
+     - ``top_stop_in_pass``
+   * - C8
+     - Responses whose ID names no client became undefined, while the switch test still sends
+       them.
+     - Low
+     - The rule stays undefined. The test plan says that the switch phase checks this design's
+       drop within the room of its response queue, beyond the specification.
+     - ``mem_switch``
+   * - C9
+     - "A packet of an invalid pass changes no state at all" is too broad, since its draws take
+       vertices and its PASS_END closes it.
+     - Low
+     - It changes no draw state, counter or memory.
+     - ``top_invalid_pass_state``
