@@ -474,6 +474,7 @@ module dm_resolve
   logic reader_idle;
   logic line_done;
   logic writes_done;
+  logic [MEM_TAG_W-1:0] oldest_tag;
   tile_key_t store_head_key;
   logic store_head_slot;
   logic [SeqW-1:0] store_head_seq;
@@ -557,6 +558,7 @@ module dm_resolve
       .wr_req_o             (wr_req_o),
       .wr_rsp_valid_i       (wr_rsp_valid_i),
       .wr_rsp_i             (wr_rsp_i),
+      .oldest_tag_i         (oldest_tag),
       .idle_o               (reader_idle),
       .line_done_o          (line_done),
       .writes_done_o        (writes_done)
@@ -630,6 +632,7 @@ module dm_resolve
       .issue_tag_i      (wr_req_o.tag),
       .ack_i            (wr_rsp_valid_i),
       .ack_tag_i        (wr_rsp_i.tag),
+      .oldest_tag_o     (oldest_tag),
       .job_stored_o     (job_stored_o),
       .job_stored_slot_o(job_stored_slot_o),
       .busy_o           (order_busy)

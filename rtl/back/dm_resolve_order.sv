@@ -31,12 +31,13 @@ module dm_resolve_order
     output logic      [QUERIES-1:0]            query_wait_o,
 
     // Store progress and the write path
-    input logic                 done_i,
-    input logic                 push_i,
-    input logic                 issue_i,
-    input logic [MEM_TAG_W-1:0] issue_tag_i,
-    input logic                 ack_i,
-    input logic [MEM_TAG_W-1:0] ack_tag_i,
+    input  logic                 done_i,
+    input  logic                 push_i,
+    input  logic                 issue_i,
+    input  logic [MEM_TAG_W-1:0] issue_tag_i,
+    input  logic                 ack_i,
+    input  logic [MEM_TAG_W-1:0] ack_tag_i,
+    output logic [MEM_TAG_W-1:0] oldest_tag_o,
 
     output logic job_stored_o,
     output logic job_stored_slot_o,
@@ -189,6 +190,7 @@ module dm_resolve_order
   end
 
   assign busy_o = (level_q != '0) || (issued_q != acked_q);
+  assign oldest_tag_o = acked_q[MEM_TAG_W-1:0];
 
   // Checks
   logic [CountW-1:0] in_flight;

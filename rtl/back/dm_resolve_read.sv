@@ -45,11 +45,12 @@ module dm_resolve_read
     output logic                                         half_stream_busy_o,
 
     // Memory client 4
-    output logic        wr_req_valid_o,
-    input  logic        wr_req_ready_i,
-    output mem_wr_req_t wr_req_o,
-    input  logic        wr_rsp_valid_i,
-    input  mem_wr_rsp_t wr_rsp_i,
+    output logic                        wr_req_valid_o,
+    input  logic                        wr_req_ready_i,
+    output mem_wr_req_t                 wr_req_o,
+    input  logic                        wr_rsp_valid_i,
+    input  mem_wr_rsp_t                 wr_rsp_i,
+    input  logic        [MEM_TAG_W-1:0] oldest_tag_i,
 
     output logic idle_o,
     output logic line_done_o,
@@ -58,7 +59,7 @@ module dm_resolve_read
 
   localparam int unsigned WriteDepth = STORE_STAGING_LINES;
   localparam int unsigned WriteCountW = $clog2(WriteDepth + 1);
-  localparam int unsigned MaxWrites = 128;
+  localparam int unsigned MaxWrites = (1 << MEM_TAG_W) - 1;
   localparam int unsigned Assembly = ASSEMBLY_SLOTS;
   localparam int unsigned AsmW = ASSEMBLY_W;
   localparam int unsigned HalfLanes = HALF_LANES;
@@ -724,6 +725,10 @@ module dm_resolve_read
     end
   end
 
+  logic [MEM_TAG_W-1:0] write_tag_q;
+  logic [MEM_TAG_W-1:0] write_span;
+  logic write_room_q;
+
   // Store staging and acknowledgements. The staging is deep enough to need a RAM.
   dm_fifo_ram #(
       .T    (mem_wr_req_t),
@@ -736,14 +741,17 @@ module dm_resolve_read
       .in_ready_o (write_in_ready),
       .in_data_i  (write_in),
       .out_valid_o(write_out_valid),
-      .out_ready_i(wr_req_ready_i && writes_q < 8'(MaxWrites)),
+      .out_ready_i(wr_req_ready_i && write_room_q),
       .out_data_o (write_out),
       .count_o    (write_count)
   );
 
-  logic [MEM_TAG_W-1:0] write_tag_q;
-
-  assign wr_req_valid_o = write_out_valid && (writes_q < 8'(MaxWrites));
+  // Tags go out in sequence and come back in any order, so a write takes its tag only while the
+  // tag is less than MaxWrites past the order table's oldest unanswered one, and the span fits in
+  // a tag. The room is judged a clock ahead and leaves one place for the write that may go in
+  // that clock.
+  assign write_span = write_tag_q - oldest_tag_i;
+  assign wr_req_valid_o = write_out_valid && write_room_q;
   always_comb begin
     wr_req_o = write_out;
     wr_req_o.tag = write_tag_q;
@@ -754,7 +762,9 @@ module dm_resolve_read
     if (!rst_ni) begin
       writes_q <= '0;
       write_tag_q <= '0;
+      write_room_q <= 1'b0;
     end else begin
+      write_room_q <= write_span < MEM_TAG_W'(MaxWrites - 1);
       writes_q <= writes_q + 8'(wr_req_valid_o && wr_req_ready_i) - 8'(wr_rsp_valid_i);
       if (wr_req_valid_o && wr_req_ready_i) write_tag_q <= write_tag_q + 1'b1;
     end
@@ -773,6 +783,7 @@ module dm_resolve_read
   `DM_ASSERT_STABLE_HS(a_wr_stable, wr_req_valid_o, wr_req_ready_i, wr_req_o)
   `DM_ASSERT_NEVER(a_write_overflow, write_push && !write_in_ready)
   `DM_ASSERT_NEVER(a_wr_rsp_unexpected, wr_rsp_valid_i && writes_q == '0)
+  `DM_ASSERT(a_writes_in_span, writes_q <= write_span)
   `DM_ASSERT_NEVER(a_half_lanes_shared, store_half_valid != '0 && stream_half_valid_i != '0)
   `DM_ASSERT(a_half_lanes_in_step, half_result_valid == half_out.valid)
   // Every slot number names a slot, so no range check is needed
