@@ -321,11 +321,9 @@ acknowledged tags in issue order. The oldest entry retires once the pointer has 
 and the entry of a job's last command raises ``job_stored_o`` as it retires. The counts and the
 pointer are 10 bits wide, two more than a tag, and are compared by the sign of their difference. A
 4x tile stores up to 1536 lines (four RGBA8 targets stored both ways and depth), more than the 256
-store tags, but the reader keeps at most 128 writes issued and not yet acknowledged and the pointer
-steps once a clock. A tag is therefore issued again only after the pointer has passed its previous
-use as long as no write response comes back more than about 500 clocks after the responses issued
-around it, which an assertion checks. The limit counts responses, not the pointer, so a slave that
-holds one response far longer could break it (design review S6). A load is checked against the table
+store tags, so the reader lets a write take its tag only while the tag is fewer than 254 past the
+pointer. The reader judges that room a clock ahead from the pointer's register, so a tag is issued again only after its previous write has been answered, whatever the latency of
+the responses around it. An assertion checks it. A load is checked against the table
 when its walk would start, and a store, an empty tile's clear lines and its streamed resolve when
 the store stage takes the command. The command waits while an entry of the job before its own has
 the same tile, or, in the first job of a pass, while that job has any entry left. Only the previous

@@ -600,10 +600,11 @@ quad and layer in all five layouts are disjoint per slot and fill each buffer ex
        cycles of each other, because the writes in flight are counted by responses, not by the
        order table's pointer.
      - Medium
-     - None yet. The architecture states the limit, and an assertion fails if a tag is issued
-       again before the pointer has passed it.
-     - The order scenes at a 190-cycle memory; a slave that holds one response back is not
-       tested
+     - A write takes its tag only while the tag is fewer than 254 past the order table's
+       pointer over the answered tags, so a tag is reused only after its previous write was
+       answered, at any latency.
+     - ``top_store_tag_held`` (one store response held 8000 cycles) and the held-response case
+       of ``resolve``
    * - S7
      - The architecture said a 4x tile stores up to 768 lines; with four RGBA8 targets stored
        both ways and depth it is 1536.
