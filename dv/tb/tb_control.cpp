@@ -295,6 +295,8 @@ void test_stop_in_pass(Context& c) {
 
 void test_err_in_pass(Context& c) {
   c.config.vertex_gap = 0.7;
+  // A block that never reaches IDLE is stopped by the watchdog, sooner than by its default
+  c.config.idle_limit = 10000;
   run_error_scene(c, opcode_in_pass(c.random), dm::CMD_ERR_OPCODE,
                   "unknown opcode 0xEE after the draw of an open pass");
   run_error_scene(c,
