@@ -33,7 +33,9 @@ order, and random ready), the vertex source and the shader. The shader answers e
 a random latency with its beats in random target order, and in some scenes holds groups back
 and returns overlapping ones newest first. Some scenes give the memory a slow write path, in
 which WREADY is low and no B response is offered for the first part of every period (for
-example 2000 of every 4000 cycles). One binary holds every scene, and ``+test=NAME`` picks one.
+example 2000 of every 4000 cycles). The slaves fail a test when an AR or AW ID is issued while
+a transaction with that ID is still unanswered on either port. One binary holds every scene, and
+``+test=NAME`` picks one.
 
 The load scenes also record the resolve unit's traffic at the ports. Each load read (client 3)
 and store write (client 4) is placed in its pass, tile and block pair by its address, with the
@@ -242,6 +244,18 @@ surfaces of valid passes, and list writes only their rings.
    * - ``err_opcode``, ``err_length``, ``err_sequence``, ``err_config``, ``err_nan``,
        ``err_memory``, ``err_tag``
      - Each error report, its register and interrupt, and the halt that follows
+   * - ``stop_in_pass``, ``err_in_pass``, ``invalid_pass_state``
+     - ``CTRL.STOP`` after a draw of an open pass, where ``STATUS.IDLE`` must rise within 2000
+       cycles of the last vertex, followed by the rest of the pass or by a reset of the block
+       alone and a whole frame. An unknown opcode, a wrong length, a ``PASS_BEGIN`` and a ring
+       read error inside a pass, each ending the pass with its draws rendered and the block
+       idle. A valid pass without a ``DRAW_STATE`` after a dropped pass whose ``DRAW_STATE``
+       differs in every field, once with front faces culled
+   * - ``store_tag_held``, ``read_tag_held``
+     - One response held back 8000 cycles while every other write is answered 10 cycles after
+       its last beat: the first store write and the first list write of 128x96 passes of
+       cleared and stored tiles, and a tile load read and a tile fetch read. Each fails unless
+       more lines than a client has tags follow the held one
    * - ``registers``
      - The register map through the APB port with every offset, field mask and reset value
        taken from the register header, every unmapped dword up to the counters, unaligned
