@@ -75,11 +75,11 @@ TestScene open_pass_scene(Random& random, unsigned draws, size_t* pass_end) {
 }
 
 // CMD_WPTR at the PASS_END, so the pass stays open, and CTRL.STOP 500 clocks after CTRL.ENABLE.
-// Returns true when STATUS.IDLE rose within its bound with nothing in flight.
-bool stop_in_open_pass(Env& env, SceneRun& run, const dm::Scene& scene, size_t pass_end) {
+// STATUS.IDLE must then rise within its bound, with nothing in flight.
+void stop_in_open_pass(Env& env, SceneRun& run, const dm::Scene& scene, size_t pass_end) {
   const uint32_t stop_at = scene.ring_offset(pass_end);
-  const dm::PassResult& pass = run.expected().passes.front();
-  if (!pass.valid || run.expected().vertices_consumed == 0) {
+  const std::vector<dm::PassResult>& passes = run.expected().passes;
+  if (passes.empty() || !passes.front().valid || run.expected().vertices_consumed == 0) {
     Errors::report("the scene does not reach its case: the model has no valid pass with a draw");
   }
 
@@ -120,7 +120,7 @@ bool stop_in_open_pass(Env& env, SceneRun& run, const dm::Scene& scene, size_t p
                    "flight; IDLE must rise within %llu cycles",
                    status, (unsigned long long)kStopIdleBound, later, env.axi.in_flight(),
                    env.shader.pending(), (unsigned long long)kStopIdleBound);
-    return false;
+    return;
   }
   if (status != reg::kStatusIdle) {
     Errors::report("STATUS reads 0x%08x when stopped inside a pass, expected 0x%08x", status,
@@ -129,9 +129,7 @@ bool stop_in_open_pass(Env& env, SceneRun& run, const dm::Scene& scene, size_t p
   if (!env.axi.idle() || !env.shader.idle()) {
     Errors::report("STATUS.IDLE reads one with %zu AXI transactions and %zu groups in flight",
                    env.axi.in_flight(), env.shader.pending());
-    return false;
   }
-  return true;
 }
 
 // Stop, then the rest of the ring after STOP is cleared: the frame of the scene without a stop
@@ -181,10 +179,10 @@ void stop_and_reset(Context& c) {
 
 // The pass that the error ends must be valid, rendered as its last job and hold triangles
 void expect_ended_by_error(const dm::RunResult& r, uint8_t code) {
-  if (r.cmd_error != code) {
+  if (r.cmd_error != code || r.passes.empty()) {
     Errors::report("the scene does not reach its case: the model records command error %u, not "
-                   "%u",
-                   r.cmd_error, code);
+                   "%u, after %zu passes",
+                   r.cmd_error, code, r.passes.size());
     return;
   }
   const size_t last = r.passes.size() - 1;
