@@ -3,11 +3,12 @@
 // A beat takes one pass per colour word of its quads, and RGBA16F at 4x takes each word in two
 // passes of two banks, so sixteen FP16 blends serve both sample counts. A pass reads a word from
 // each of its banks, blends every enabled lane and writes the lanes back. A pass that reads a
-// word waits in the input stage until every earlier pass writing that word is at most three
-// clocks from its write. Writes that land from the clock of the read up to the clock the word
-// returns are merged into it by lane, the last of them straight from the write stage, so a chain
-// of blends on one word runs at one pass per ten clocks. A pass whose result does not depend on
-// the stored word (blending off, every channel written) neither reads nor waits.
+// word waits in the input stage until every earlier pass writing one of its lanes of that word is
+// at most three clocks from its write. Writes that land from the clock of the read up to the
+// clock the word returns are merged into it by lane, the last of them straight from the write
+// stage, so a chain of blends on the same lanes runs at one pass per ten clocks. A pass whose
+// result does not depend on the stored word (blending off, every channel written) neither reads
+// nor waits.
 
 `include "dm_assert.svh"
 
@@ -152,9 +153,11 @@ module dm_blend
   assign s0_operands.constant = s0_q.group.state.blend_constant;
   assign s0_operands.color = s0_q.color;
 
-  // Passes in flight. A reading pass waits while an earlier writer of its word is more than three
-  // stages short of the write stage. The three stages closest to it write between the read and
-  // the return of the word, and those writes reach the pass through the merge below.
+  // Passes in flight. A reading pass waits while an earlier writer of one of its lanes is more
+  // than three stages short of the write stage. The three stages closest to it write between the
+  // read and the return of the word, and those writes reach the pass through the merge below. A
+  // writer of other lanes of the word is no hazard, because a pass writes back only its own lanes
+  // and takes no value from the others.
   pass_t [Flight-1:0] flight_q;
 
   always_comb begin
@@ -162,8 +165,8 @@ module dm_blend
     for (int unsigned f = 0; f < Flight - 1 - Forwarded; f++) begin
       for (int unsigned k = 0; k < TB_BANKS; k++) begin
         if (flight_q[f].valid && flight_q[f].bank_en[k] && s0_work.reads && s0_work.bank_en[k]
-            && flight_q[f].buffer == s0_work.buffer && flight_q[f].addr[k] == s0_work.addr[k])
-        begin
+            && flight_q[f].buffer == s0_work.buffer && flight_q[f].addr[k] == s0_work.addr[k]
+            && (flight_q[f].lanes[k] & s0_work.lanes[k]) != '0) begin
           s0_hazard = 1'b1;
         end
       end
@@ -451,7 +454,7 @@ module dm_blend
   assign unused_fields = ^{math_in, write_pass, merge_pass, next_write, s0_q};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // A word being written was read by no younger pass past the reach of the merge
+  // Lanes being written were read past the reach of the merge by no younger pass that writes them
   logic stale_read;
 
   always_comb begin
@@ -460,7 +463,8 @@ module dm_blend
       for (int unsigned k = 0; k < TB_BANKS; k++) begin
         if (write_pass.valid && write_pass.bank_en[k] && flight_q[f].valid && flight_q[f].reads
             && flight_q[f].bank_en[k] && flight_q[f].buffer == write_pass.buffer
-            && flight_q[f].addr[k] == write_pass.addr[k]) begin
+            && flight_q[f].addr[k] == write_pass.addr[k]
+            && (flight_q[f].lanes[k] & write_pass.lanes[k]) != '0) begin
           stale_read = 1'b1;
         end
       end

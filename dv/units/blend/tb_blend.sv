@@ -9,7 +9,8 @@ module tb_blend;
   localparam int unsigned WordBeats = 600;
 
   // A pass that reads a word starts no sooner than ten clocks after the last earlier pass that
-  // writes it; a pass that does not read starts in the clock after the pass before it
+  // writes one of its lanes there; a pass that does not read starts in the clock after the pass
+  // before it
   localparam int unsigned ChainInterval = 10;
 
   import "DPI-C" function void blend_model_write(
@@ -357,9 +358,10 @@ module tb_blend;
     retire_t beats[$];
     retire_t beat;
     logic [TB_BANKS-1:0] bank_en;
-    logic [TB_BANKS-1:0] written;
+    logic [TB_BANKS-1:0][PIXELS_PER_QUAD-1:0] pixel_en;
+    logic [TB_BANKS-1:0][PIXELS_PER_QUAD-1:0] written;
     logic reads;
-    int unsigned last_write[TB_BANKS];
+    int unsigned last_write[TB_BANKS][PIXELS_PER_QUAD];
     int unsigned start[WordBeats];
     int unsigned previous_cycle;
     int unsigned blended;
@@ -398,9 +400,11 @@ module tb_blend;
       for (int k = 0; k < TB_BANKS; k++) begin
         bank_en[k] = 1'b0;
         for (int p = 0; p < PIXELS_PER_QUAD; p++) begin
+          pixel_en[k][p] = 1'b0;
           if (beat.group.quad[k].valid && !beat.discard[4*k+p]
               && beat.group.quad[k].coverage[4*p]) begin
             bank_en[k] = beat.group.state.blend[0].write_mask != '0;
+            pixel_en[k][p] = bank_en[k];
           end
         end
       end
@@ -408,14 +412,19 @@ module tb_blend;
       // Start clock of the pass in the rate model
       start[i] = (i == 0) ? 0 : start[i-1] + 1;
       for (int k = 0; k < TB_BANKS; k++) begin
-        if (reads && bank_en[k] && written[k] && last_write[k] + ChainInterval > start[i]) begin
-          start[i] = last_write[k] + ChainInterval;
+        for (int p = 0; p < PIXELS_PER_QUAD; p++) begin
+          if (reads && pixel_en[k][p] && written[k][p]
+              && last_write[k][p] + ChainInterval > start[i]) begin
+            start[i] = last_write[k][p] + ChainInterval;
+          end
         end
       end
       for (int k = 0; k < TB_BANKS; k++) begin
-        if (bank_en[k]) begin
-          written[k] = 1'b1;
-          last_write[k] = start[i];
+        for (int p = 0; p < PIXELS_PER_QUAD; p++) begin
+          if (pixel_en[k][p]) begin
+            written[k][p] = 1'b1;
+            last_write[k][p] = start[i];
+          end
         end
       end
       if (reads && bank_en != '0) blended++;

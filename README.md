@@ -327,7 +327,7 @@ weakness of the testbench, with its reason. The main ones:
   not been repeated since the release.
 - Scattered small triangles on 1920x1080 bin at 0.193 per clock against 0.5, bound by list
   write bandwidth.
-- The scoreboard's wait bound is checked only in simulation, and blended passes to one word run at
-  one per 10 clocks.
+- The scoreboard's wait bound is checked only in simulation, and blended passes to the same samples
+  of one word run at one per 10 clocks.
 - No mutant breaks the resolve unit's order table, so its top-level checks have not been seen to
   fail.
