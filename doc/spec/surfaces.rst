@@ -113,9 +113,13 @@ Once the tile's last group has been issued (``tile_issued_i[slot]``), the tile i
 horizontally adjacent 8x8 blocks, block ``2k`` with block ``2k + 1`` of the tile's row-major block
 order (tiles are 16 or 32 pixels wide, so every block has a partner). A pair may be stored once
 ``block_busy_i`` of the slot's buffer is low for both of its blocks, which means every group in them
-has committed its colour. Among the pairs that may be stored, the lowest goes first, so pairs leave
-in the order they drain. The line requests of a pair follow those of the pair before it without a
-gap, so a tile whose blocks have drained is stored at 32 B/clk. What is stored depends on the job:
+has committed its colour. Among the pairs that may be stored, the pair that holds the block the
+rasterizer's next group waits for goes first, and otherwise the lowest, so pairs leave in the order
+they drain and the next tile of the slot gets the block it needs first. The wait comes in on
+``gate_wait_i``, with the buffer on ``gate_buffer_i`` and the buffer's pair (``block_in_tile``
+without its low bit) on ``gate_pair_i``, and is registered in the unit. The line requests of a pair
+follow those of the pair before it without a gap, so a tile whose blocks have drained is stored at
+32 B/clk. What is stored depends on the job:
 
 ==================================== ===========================================================
 Job and attachment                   Stored to

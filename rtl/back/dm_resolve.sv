@@ -32,6 +32,11 @@ module dm_resolve
     input  logic      [  NUM_TILE_SLOTS-1:0]                          tile_issued_i,
     output logic      [  NUM_TILE_SLOTS-1:0]                          tile_issued_clear_o,
 
+    // The pair of blocks of its buffer that the rasterizer's next group waits for
+    input logic                       gate_wait_i,
+    input logic                       gate_buffer_i,
+    input logic [BLOCK_IN_TILE_W-2:0] gate_pair_i,
+
     // Tile buffer side ports
     output logic       [TB_BANKS-1:0]                crd_valid_o,
     input  logic       [TB_BANKS-1:0]                crd_gnt_i,
@@ -465,6 +470,23 @@ module dm_resolve
       .rd_rsp_i      (rd_rsp_i)
   );
 
+  // The rasterizer's wait is registered before it steers the store's choice of pair
+  logic gate_wait_q;
+  logic gate_buffer_q;
+  logic [BLOCK_IN_TILE_W-2:0] gate_pair_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gate_wait_q   <= 1'b0;
+      gate_buffer_q <= 1'b0;
+      gate_pair_q   <= '0;
+    end else begin
+      gate_wait_q   <= gate_wait_i;
+      gate_buffer_q <= gate_buffer_i;
+      gate_pair_q   <= gate_pair_i;
+    end
+  end
+
   // Store sequencing
   logic store_busy;
   logic store_line_valid;
@@ -508,6 +530,9 @@ module dm_resolve
       .reader_idle_i      (reader_idle),
       .line_done_i        (line_done),
       .held_o             (held),
+      .wait_valid_i       (gate_wait_q),
+      .wait_buffer_i      (gate_buffer_q),
+      .wait_pair_i        (gate_pair_q),
       .busy_o             (store_busy)
   );
 

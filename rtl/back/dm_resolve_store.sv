@@ -48,8 +48,12 @@ module dm_resolve_store
     input  logic  reader_idle_i,
     input  logic  line_done_i,
 
-    // Blocks of each buffer that still hold a stored tile's data
+    // Blocks of each buffer that still hold a stored tile's data, and the pair of the block that
+    // the rasterizer waits for
     output logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] held_o,
+    input  logic                                                 wait_valid_i,
+    input  logic                                                 wait_buffer_i,
+    input  logic [ BLOCK_IN_TILE_W-2:0]                          wait_pair_i,
 
     output logic busy_o
 );
@@ -134,14 +138,18 @@ module dm_resolve_store
     endcase
   end
 
-  // Pairs of the tile go in drain order: the lowest pending pair whose two blocks of the buffer
-  // have drained
+  // Pairs of the tile go in drain order: the pair the rasterizer waits for once it has drained,
+  // or else the lowest pending pair whose two blocks of the buffer have drained
+  logic [Pairs-1:0] pair_waited;
+
   for (genvar p = 0; p < Pairs; p++) begin : gen_pair_drained
     assign buffer_pair[p] = PairW'(slot_block(
         store_layout, store_slot, BLOCK_IN_TILE_W'(2 * p)
     ) >> 1);
     assign pair_drained[p] = !block_busy_i[store_buffer][{buffer_pair[p], 1'b0}]
         && !block_busy_i[store_buffer][{buffer_pair[p], 1'b1}];
+    assign pair_waited[p] = wait_valid_i && wait_buffer_i == store_buffer
+        && wait_pair_i == buffer_pair[p];
   end
 
   assign pair_ready = pending_q & pair_drained;
@@ -154,6 +162,9 @@ module dm_resolve_store
         pair_any = 1'b1;
         pair = PairW'(p);
       end
+    end
+    for (int unsigned p = 0; p < Pairs; p++) begin
+      if (pair_ready[p] && pair_waited[p]) pair = PairW'(p);
     end
   end
 

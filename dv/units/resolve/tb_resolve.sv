@@ -94,6 +94,23 @@ module tb_resolve;
   logic [TB_BANKS-1:0][TB_WORD_W-1:0] unused_bl_data;
   logic [TB_BANKS-1:0][TB_WORD_W-1:0] unused_dp_data;
 
+  // A renderer's group waiting at the block gate, so that the store's choice of pair follows the
+  // wait. The block steps through both buffers every eight clocks from a counter rather than from
+  // the random stream, which the scenes' own choices draw on.
+  logic [7:0] gate_count;
+  logic gate_wait;
+  logic gate_buffer;
+  logic [BLOCK_IN_TILE_W-1:0] gate_block;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) gate_count <= '0;
+    else gate_count <= gate_count + 1'b1;
+  end
+
+  assign gate_buffer = gate_count[3];
+  assign gate_block  = gate_count[7:4];
+  assign gate_wait   = !block_ready[gate_buffer][gate_block];
+
   dm_resolve dut (
       .clk_i              (clk),
       .rst_ni             (rst_n),
@@ -104,6 +121,9 @@ module tb_resolve;
       .block_busy_i       (block_busy),
       .tile_issued_i      (tile_issued),
       .tile_issued_clear_o(tile_issued_clear),
+      .gate_wait_i        (gate_wait),
+      .gate_buffer_i      (gate_buffer),
+      .gate_pair_i        (gate_block[BLOCK_IN_TILE_W-1:1]),
       .crd_valid_o        (crd_valid),
       .crd_gnt_i          (crd_gnt),
       .crd_o              (crd),
