@@ -6,9 +6,10 @@
 // word waits in the input stage until every earlier pass writing one of its lanes of that word is
 // at most three clocks from its write. Writes that land from the clock of the read up to the
 // clock the word returns are merged into it by lane, the last of them straight from the write
-// stage, so a chain of blends on the same lanes runs at one pass per ten clocks. A pass whose
-// result does not depend on the stored word (blending off, every channel written) neither reads
-// nor waits.
+// stage. The normalized formats write as their seven stages of arithmetic end and RGBA16F after
+// its ten, so a chain of blends on the same lanes runs at one pass per seven clocks, or ten in
+// RGBA16F. A pass whose result does not depend on the stored word (blending off, every channel
+// written) neither reads nor waits.
 
 `include "dm_assert.svh"
 
@@ -38,12 +39,14 @@ module dm_blend
     output logic busy_o
 );
 
-  // Read request, two cycles of read latency, ten of FP16 arithmetic; the normalized formats
-  // take seven and wait for the rest
+  // Read request, two cycles of read latency, ten of FP16 arithmetic or seven of the normalized
+  // formats
   localparam int unsigned ReadStages = 1 + TB_RD_LATENCY;
   localparam int unsigned MathStages = 10;
   localparam int unsigned UnormStages = 7;
   localparam int unsigned Flight = ReadStages + MathStages;
+  localparam int unsigned UnormWrite = ReadStages + UnormStages - 1;
+  localparam int unsigned HalfWrite = Flight - 1;
   localparam int unsigned Forwarded = 3;
   localparam int unsigned HalfLanes = TB_LANES / 2;
   localparam int unsigned HalfUnits = 16;
@@ -57,6 +60,7 @@ module dm_blend
     logic write;
     logic reads;
     logic commit;
+    logic half;
     logic [BLOCK_IN_TILE_W-1:0] block;
   } pass_t;
 
@@ -115,6 +119,7 @@ module dm_blend
     s0_work.write = (s0_state.write_mask != '0);
     s0_work.reads = s0_state.enable || s0_state.write_mask != '1;
     s0_work.commit = s0_q.last && s0_last_pass;
+    s0_work.half = (s0_format == FMT_RGBA16F);
     s0_work.block = s0_q.group.block_in_tile;
     for (int unsigned k = 0; k < TB_BANKS; k++) begin
       quad_t quad;
@@ -154,26 +159,38 @@ module dm_blend
   assign s0_operands.color = s0_q.color;
 
   // Passes in flight. A reading pass waits while an earlier writer of one of its lanes is more
-  // than three stages short of the write stage. The three stages closest to it write between the
+  // than three stages short of its write stage. The three stages closest to it write between the
   // read and the return of the word, and those writes reach the pass through the merge below. A
   // writer of other lanes of the word is no hazard, because a pass writes back only its own lanes
   // and takes no value from the others.
   pass_t [Flight-1:0] flight_q;
+  logic s0_clash;
 
   always_comb begin
     s0_hazard = 1'b0;
-    for (int unsigned f = 0; f < Flight - 1 - Forwarded; f++) begin
+    for (int unsigned f = 0; f < HalfWrite - Forwarded; f++) begin
       for (int unsigned k = 0; k < TB_BANKS; k++) begin
         if (flight_q[f].valid && flight_q[f].bank_en[k] && s0_work.reads && s0_work.bank_en[k]
             && flight_q[f].buffer == s0_work.buffer && flight_q[f].addr[k] == s0_work.addr[k]
-            && (flight_q[f].lanes[k] & s0_work.lanes[k]) != '0) begin
+            && (flight_q[f].lanes[k] & s0_work.lanes[k]) != '0
+            && (flight_q[f].half || f < UnormWrite - Forwarded)) begin
           s0_hazard = 1'b1;
         end
       end
     end
   end
 
-  assign s0_advance = s0_valid_q && !s0_hazard;
+  // A normalized pass waits until every RGBA16F pass ahead of it is as far from its write as the
+  // normalized pass will be. Passes then write and commit in issue order, so a group's commit
+  // never overtakes a write of its other targets, and no two passes write in one clock.
+  always_comb begin
+    s0_clash = 1'b0;
+    for (int unsigned f = 0; f < HalfWrite - UnormWrite; f++) begin
+      if (!s0_work.half && flight_q[f].valid && flight_q[f].half) s0_clash = 1'b1;
+    end
+  end
+
+  assign s0_advance = s0_valid_q && !s0_hazard && !s0_clash;
   assign in_ready_o = !s0_valid_q || (s0_advance && s0_last_pass);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -244,9 +261,24 @@ module dm_blend
   logic [TB_BANKS-1:0][TB_LANES-1:0] take_before_q;
   pass_t merge_pass;
   pass_t next_write;
+  pass_t write_pass;
+
+  // The pass writing in this clock and the one writing in the next, each from the stage its
+  // format writes at
+  always_comb begin
+    write_pass = '0;
+    if (flight_q[UnormWrite].valid && !flight_q[UnormWrite].half) write_pass = flight_q[UnormWrite];
+    if (flight_q[HalfWrite].valid && flight_q[HalfWrite].half) write_pass = flight_q[HalfWrite];
+    next_write = '0;
+    if (flight_q[UnormWrite-1].valid && !flight_q[UnormWrite-1].half) begin
+      next_write = flight_q[UnormWrite-1];
+    end
+    if (flight_q[HalfWrite-1].valid && flight_q[HalfWrite-1].half) begin
+      next_write = flight_q[HalfWrite-1];
+    end
+  end
 
   assign merge_pass = flight_q[ReadStages-2];
-  assign next_write = flight_q[Flight-2];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -341,30 +373,8 @@ module dm_blend
     end
   end
 
-  // Normalized results wait for the FP16 latency
-  logic [MathStages-1:UnormStages][TB_BANKS-1:0][TB_WORD_W-1:0] unorm_delay_q;
-  logic [MathStages-1:0] unorm_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      unorm_valid_q <= '0;
-    end else begin
-      unorm_valid_q <= {unorm_valid_q[MathStages-2:0], math_in.valid && !math_ops.half};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (unorm_valid_q[UnormStages-1]) begin
-      unorm_delay_q[UnormStages] <= unorm_result;
-    end
-    for (int unsigned f = UnormStages + 1; f < MathStages; f++) begin
-      if (unorm_valid_q[f-1]) begin
-        unorm_delay_q[f] <= unorm_delay_q[f-1];
-      end
-    end
-  end
-
-  assign result = unorm_delay_q[MathStages-1];
+  // Normalized results are written from the last stage of their arithmetic
+  assign result = unorm_result;
 
   // FP16 blends: at 1x unit u takes pixel u (the even half lanes of bank u / 4), at 4x it takes
   // half lane u mod 8 of bank u / 8 of the pass's bank pair
@@ -392,14 +402,11 @@ module dm_blend
     end
   end
 
-  // Format of each pass at the write
-  logic [MathStages-1:0] half_q;
+  // Width of each RGBA16F pass at the write
   logic [MathStages-1:0] wide_q;
   always_ff @(posedge clk_i) begin
-    half_q[0] <= math_ops.half;
     wide_q[0] <= math_ops.wide;
     for (int unsigned f = 1; f < MathStages; f++) begin
-      half_q[f] <= half_q[f-1];
       wide_q[f] <= wide_q[f-1];
     end
   end
@@ -416,17 +423,14 @@ module dm_blend
   end
 
   // Write stage
-  pass_t write_pass;
-  assign write_pass = flight_q[Flight-1];
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       commit_valid_o <= 1'b0;
       commit_o <= '0;
     end else begin
-      commit_valid_o <= flight_q[Flight-2].valid && flight_q[Flight-2].commit;
-      commit_o.buffer <= flight_q[Flight-2].buffer;
-      commit_o.block_in_tile <= flight_q[Flight-2].block;
+      commit_valid_o <= next_write.valid && next_write.commit;
+      commit_o.buffer <= next_write.buffer;
+      commit_o.block_in_tile <= next_write.block;
     end
   end
 
@@ -437,7 +441,7 @@ module dm_blend
     assign tb_wr_o[k].lane_en = write_pass.lanes[k];
     for (genvar l = 0; l < TB_LANES; l++) begin : gen_lane
       if (l < Lanes) begin : gen_computed
-        assign tb_wr_o[k].data[TB_LANE_W*l+:TB_LANE_W] = half_q[MathStages-1]
+        assign tb_wr_o[k].data[TB_LANE_W*l+:TB_LANE_W] = write_pass.half
             ? half_result[k][TB_LANE_W*l+:TB_LANE_W] : result[k][TB_LANE_W*l+:TB_LANE_W];
       end else begin : gen_absent
         assign tb_wr_o[k].data[TB_LANE_W*l+:TB_LANE_W] = '0;
@@ -459,9 +463,10 @@ module dm_blend
 
   always_comb begin
     stale_read = 1'b0;
-    for (int unsigned f = Forwarded; f < Flight - 1; f++) begin
+    for (int unsigned f = Forwarded; f < HalfWrite; f++) begin
       for (int unsigned k = 0; k < TB_BANKS; k++) begin
-        if (write_pass.valid && write_pass.bank_en[k] && flight_q[f].valid && flight_q[f].reads
+        if (write_pass.valid && write_pass.bank_en[k] && (write_pass.half || f < UnormWrite)
+            && flight_q[f].valid && flight_q[f].reads
             && flight_q[f].bank_en[k] && flight_q[f].buffer == write_pass.buffer
             && flight_q[f].addr[k] == write_pass.addr[k]
             && (flight_q[f].lanes[k] & write_pass.lanes[k]) != '0) begin
@@ -474,6 +479,8 @@ module dm_blend
   // Checks
   `DM_STATIC_ASSERT(gen_lanes_check, Lanes >= 2 && Lanes <= TB_LANES && Lanes % 2 == 0)
   `DM_ASSERT_NEVER(a_no_stale_read, stale_read)
+  `DM_ASSERT_NEVER(a_one_write, flight_q[UnormWrite].valid && !flight_q[UnormWrite].half
+                   && flight_q[HalfWrite].valid && flight_q[HalfWrite].half)
   `DM_ASSERT_KNOWN(a_in_valid_known, in_valid_i)
   `DM_ASSERT_STABLE_HS(a_in_stable, in_valid_i, in_ready_o, in_i)
   `DM_ASSERT_IMPL(a_layer_range, s0_valid_q && s0_q.group.msaa4, 32'(s0_layer) < 16)

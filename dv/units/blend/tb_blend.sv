@@ -8,10 +8,11 @@ module tb_blend;
   localparam int unsigned Phases = 5;
   localparam int unsigned WordBeats = 600;
 
-  // A pass that reads a word starts no sooner than ten clocks after the last earlier pass that
-  // writes one of its lanes there; a pass that does not read starts in the clock after the pass
-  // before it
-  localparam int unsigned ChainInterval = 10;
+  // A pass that reads a word starts no sooner than seven clocks (ten in RGBA16F) after the last
+  // earlier pass that writes one of its lanes there; a pass that does not read starts in the
+  // clock after the pass before it
+  localparam int unsigned ChainInterval = 7;
+  localparam int unsigned HalfChainInterval = 10;
 
   import "DPI-C" function void blend_model_write(
     int buffer,
@@ -366,7 +367,9 @@ module tb_blend;
     int unsigned previous_cycle;
     int unsigned blended;
     int unsigned late;
+    int unsigned interval;
 
+    interval = (format == FMT_RGBA16F) ? HalfChainInterval : ChainInterval;
     written = '0;
     blended = 0;
     late = 0;
@@ -414,8 +417,8 @@ module tb_blend;
       for (int k = 0; k < TB_BANKS; k++) begin
         for (int p = 0; p < PIXELS_PER_QUAD; p++) begin
           if (reads && pixel_en[k][p] && written[k][p]
-              && last_write[k][p] + ChainInterval > start[i]) begin
-            start[i] = last_write[k][p] + ChainInterval;
+              && last_write[k][p] + interval > start[i]) begin
+            start[i] = last_write[k][p] + interval;
           end
         end
       end

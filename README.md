@@ -328,6 +328,6 @@ weakness of the testbench, with its reason. The main ones:
 - Scattered small triangles on 1920x1080 bin at 0.193 per clock against 0.5, bound by list
   write bandwidth.
 - The scoreboard's wait bound is checked only in simulation, and blended passes to the same samples
-  of one word run at one per 10 clocks.
+  of one word run at one per 7 clocks (10 in RGBA16F).
 - No mutant breaks the resolve unit's order table, so its top-level checks have not been seen to
   fail.
