@@ -98,8 +98,11 @@ Since the release, the two tile buffers are shared out as eight tile slots, a sl
 next tile at the tile's marker, and the resolve unit reads and scatters whole bank rows (see the
 architecture's sections on tile slots). The figures below were measured on commit 92e1dc2; the
 later commits change the testbench, the documents, the order table's head read and the tile
-buffer's fill select. On 92e1dc2 `make synth` met 3.125 ns with 41.7 ps to spare, and on the
-final RTL it misses by 1.5 ps in the interpolator (see Synthesis). The layout, gate-level, long random
+buffer's fill select. The rows of `top_load_gap`, `top_load_gap_small`, `top_slot_two_layer` and
+`top_perf_small` were measured again on 55948d9, where blend waits only for writers of its own
+lanes and writes the normalized formats as their arithmetic ends, and the store reads first the
+pair that the rasterizer waits for; synthesis has not been run on it. On 92e1dc2 `make synth` met
+3.125 ns with 41.7 ps to spare, and on the final RTL before 55948d9 it misses by 1.5 ps in the interpolator (see Synthesis). The layout, gate-level, long random
 and soak runs of the release have not been repeated on it, and the mutant table has no rows on
 the lines the change added, so these are not claimed for it.
 
@@ -117,19 +120,19 @@ switch's read ports are busy 0.85 to 0.92 of the cycles on random lines, which i
 | Front end, triangles on up to four bins, AXI at 150 cycles and 70% ready | 0.5 triangles per clock | 0.547 | `make test TESTS=top_perf_front_bins` |
 | Front end, 1920x1080 mesh of 10-pixel cells, AXI at 150 cycles and 70% ready | 0.5 triangles per clock | 0.596 | `make test TESTS=top_perf_front_mesh` |
 | Raster, four opaque full-screen layers, shader latency 40 | 14.4 pixels per clock | 15.66 | `make test TESTS=top_perf_raster_40` |
-| Raster, four opaque full-screen layers loading colour, shader latency 40 | 14.4 pixels per clock | 15.55 | `make test TESTS=top_load_gap` |
-| Raster, four opaque full-screen layers loading colour and depth, shader latency 40 | 14.4 pixels per clock | 13.46 (missed; 12.11 at release) | `make test TESTS=top_load_gap` |
-| Raster, two cleared opaque layers in 32x32 tiles, shader latency 40 | 14.4 pixels per clock | 14.97 | `make test TESTS=top_slot_two_layer` |
-| Small triangles | 0.5 per clock | 0.699 | `make test TESTS=top_perf_small` |
+| Raster, four opaque full-screen layers loading colour, shader latency 40 | 14.4 pixels per clock | 15.66 | `make test TESTS=top_load_gap` |
+| Raster, four opaque full-screen layers loading colour and depth, shader latency 40 | 14.4 pixels per clock | 13.54 (missed; 12.11 at release) | `make test TESTS=top_load_gap` |
+| Raster, two cleared opaque layers in 32x32 tiles, shader latency 40 | 14.4 pixels per clock | 15.13 | `make test TESTS=top_slot_two_layer` |
+| Small triangles | 0.5 per clock | 0.698 | `make test TESTS=top_perf_small` |
 | Gap between non-empty tiles, shader latency 40 | at most 16 cycles | at most 1 | `make test TESTS=top_perf_raster_40` |
 | Gap between non-empty tiles, shader latency 120 | at most 16 cycles | at most 8 | `make test TESTS=top_perf_raster_120` |
 | Gap between non-empty tiles that load colour and depth, shader latency 40 | at most 16 cycles | at most 1 (mean 1.0) | `make test TESTS=top_load_gap` |
-| Gap between non-empty tiles that load colour and depth, shader latency 120 | at most 16 cycles | at most 5 (mean 1.2) | `make test TESTS=top_load_gap` |
+| Gap between non-empty tiles that load colour and depth, shader latency 120 | at most 16 cycles | at most 6 (mean 1.2) | `make test TESTS=top_load_gap` |
 | Gap between non-empty tiles that load colour, shader latency 40 | at most 16 cycles | at most 1 (mean 1.0) | `make test TESTS=top_load_gap` |
 | Gap at the resume of a partial render, 32x32 tiles loading colour and depth, shader latency 40 | at most 16 cycles | 1 (mean 1.0 over 2 resumes) | `make test TESTS=top_load_gap_resume` |
-| Gap between 16x16 tiles loading RGBA8, shader latency 40, memory at 190 cycles | at most 16 cycles | at most 7 (mean 1.1; 173 at release) | `make test TESTS=top_load_gap_small` |
-| Gap between 16x16 tiles loading RGBA8, shader latency 40, memory at 150 cycles | at most 16 cycles | 30 (missed; mean 1.5, 3 gaps above 16; 173 at release) | `make test TESTS=top_load_gap_small` |
-| Gap between 32x32 tiles of two cleared opaque layers, shader latency 40 | at most 16 cycles | 21 (missed; mean 1.8, 2 gaps above 16; 59 at release) | `make test TESTS=top_slot_two_layer` |
+| Gap between 16x16 tiles loading RGBA8, shader latency 40, memory at 190 cycles | at most 16 cycles | at most 5 (mean 1.1; 173 at release) | `make test TESTS=top_load_gap_small` |
+| Gap between 16x16 tiles loading RGBA8, shader latency 40, memory at 150 cycles | at most 16 cycles | at most 4 (mean 1.1; 173 at release) | `make test TESTS=top_load_gap_small` |
+| Gap between 32x32 tiles of two cleared opaque layers, shader latency 40 | at most 16 cycles | at most 13 (mean 1.5; 59 at release) | `make test TESTS=top_slot_two_layer` |
 | Barycentric error against double precision | 2^-14 | 2^-23.7 | `make test TESTS=top_perf_front_bins` and the other five `top_perf_*` tests |
 | Setup alone | 0.5 triangles per clock | 1.000 | `make test TESTS=setup` |
 | Binner walk | 4 bins per clock | 3.98 | `make test TESTS=binner` |
@@ -149,8 +152,8 @@ its next tile at the tile's marker, and the next tile's groups wait per block un
 drained, been read out, cleared and, where the tile loads, loaded. Loads are walked ahead and
 scattered a bank row per clock. With these, 16x16 tiles that load keep up to 23 tiles between their
 first load request and their last store response, and the gap between them fell from 173 cycles
-to 7 at a 190-cycle memory and 30 at 150. Tiles that load colour and depth rasterize at 13.46
-pixels per clock (12.11 at release), with a read-out of 244.6 cycles a tile at the ports, and the
+to 5 at a 190-cycle memory and 4 at 150. Tiles that load colour and depth rasterize at 13.54
+pixels per clock (12.11 at release), with a read-out of 246.8 cycles a tile at the ports, and the
 time is now lost to stalls inside the tiles. Within a pass, loads and stores are ordered by tile,
 so the first tile after a partial render starts 1 raster cycle after the last group of the job
 before. At shader latency 120 the raster rate falls to 10.66 pixels per clock, because 128 groups
@@ -319,10 +322,10 @@ then killed the row in 9 s. Every other step of that run passed, in 64 minutes (
 Each line of `dv/known_issues.txt` is a failing test, a missed target, a missing feature or a
 weakness of the testbench, with its reason. The main ones:
 
-- Tiles that load colour and depth rasterize at 13.46 pixels per clock against 14.4, with the
+- Tiles that load colour and depth rasterize at 13.54 pixels per clock against 14.4, with the
   time lost to stalls inside the tiles, which were not traced.
-- 16x16 tiles that load open up to three gaps above 16 cycles (at most 30) with memory at 150
-  cycles, and 32x32 tiles of two layers two gaps (at most 21).
+- Small triangles in one-layer 32x32 tiles open gaps of up to 38 cycles between tiles, and up to
+  71 when they blend or keep a channel, against 16.
 - The layout, gate-level and long random runs and a mutant draw over the tile-slot lines have
   not been repeated since the release.
 - Scattered small triangles on 1920x1080 bin at 0.193 per clock against 0.5, bound by list
