@@ -226,10 +226,12 @@ module tb_resolve;
     logic [LINE_W-1:0] data;
     bit second;
     int tile;
+    bit held;
   } read_t;
   typedef struct {
     int due;
     mem_wr_req_t req;
+    bit held;
   } write_t;
   // Rate measurement per tile of a rate pass: its returned load beats and its store requests
   bit rate_mode;
@@ -268,6 +270,16 @@ module tb_resolve;
   int unsigned last_answer[int];
   int handoff_passes;
   int timed_clears;
+
+  // Held scenes: twelve 32x32 RGBA8 tiles cleared (scene 1) or loaded (scene 2) and stored, with
+  // memory answering in 10 clocks except for the scene's first write (scene 1) or first read
+  // (scene 2), which is answered HeldClocks after it was taken. A tag must not be issued again
+  // while that response is outstanding, however many others come back meanwhile.
+  localparam int unsigned HeldClocks = 8000;
+  int held_scene;
+  bit held_taken;
+  bit held_out;
+  int unsigned held_passed;
 
   // Chain scenes: passes of different slot layouts and clear values sent back to back, one job
   // each, with few samples a tile, so that the tiles of two passes share a buffer
@@ -362,6 +374,14 @@ module tb_resolve;
       base = longint'(rd_req.line) << LINE_SHIFT;
       r.due = cycle + Latency + $urandom_range(0, 40);
       if (fast_reads) r.due = cycle + 1 + $urandom_range(0, 4);
+      r.held = 0;
+      if (held_scene != 0) r.due = cycle + 10;
+      if (held_scene == 2 && !held_taken) begin
+        r.due = cycle + HeldClocks;
+        r.held = 1;
+        held_taken = 1;
+        held_out = 1;
+      end
       r.tag = rd_req.tag;
       r.second = 0;
       for (int b = 0; b < LINE_BYTES; b++) r.data[8*b+:8] = memory_byte(base + b);
@@ -389,9 +409,20 @@ module tb_resolve;
       if (handoff_scene != 0) w.due += 400;
       w.req = wr_req;
       if (order_scene != 0) w.due += (order_scene == 5) ? 1400 : 400;
+      w.held = 0;
+      if (held_scene != 0) w.due = cycle + 10;
+      if (held_scene == 1 && !held_taken) begin
+        w.due = cycle + HeldClocks;
+        w.held = 1;
+        held_taken = 1;
+        held_out = 1;
+      end
       foreach (writes[i]) begin
         if (writes[i].req.line == wr_req.line) begin
           fail("line written again before its write was acknowledged");
+        end
+        if (writes[i].req.tag == wr_req.tag) begin
+          fail($sformatf("write tag %0d reused while in flight", wr_req.tag));
         end
       end
       begin
@@ -429,6 +460,8 @@ module tb_resolve;
           beat_last[reads[i].tile] = cycle;
           beats[reads[i].tile]++;
         end
+        if (reads[i].second && reads[i].held) held_out = 0;
+        else if (reads[i].second && held_out && held_scene == 2) held_passed++;
         if (reads[i].second) reads.delete(i);
         else reads[i].second = 1;
         break;
@@ -444,6 +477,8 @@ module tb_resolve;
         wr_rsp_valid = 1'b1;
         wr_rsp.tag   = writes[i].req.tag;
         wr_rsp.resp  = AXI_OKAY;
+        if (writes[i].held) held_out = 0;
+        else if (held_out && held_scene == 1) held_passed++;
         begin
           int where;
           where = surface_tile(base);
@@ -640,6 +675,22 @@ module tb_resolve;
                               : (pass.msaa4 ? STORE_RESOLVE : STORE_SAMPLES);
       pass.target[0].pitch = 20'(256);
     end
+    // A held pass has one RGBA8 target in 32x32 tiles, so that every tile has many short lines
+    if (held_scene != 0) begin
+      pass.msaa4 = 1'b0;
+      pass.tile_size = TILE_32X32;
+      pass.width = 13'(128);
+      pass.height = 13'(96);
+      tile_w = 32;
+      tile_h = 32;
+      tiles_x = 4;
+      tiles_y = 3;
+      for (int t = 0; t < MAX_TARGETS; t++) pass.target[t].enable = (t == 0);
+      pass.target[0].format = FMT_RGBA8;
+      pass.target[0].load_op = (held_scene == 1) ? LOAD_CLEAR : LOAD_LOAD;
+      pass.target[0].store_op = STORE_SAMPLES;
+      pass.target[0].pitch = 20'(512);
+    end
     // A busy scene loads and stores every target, so that scatter steps and store reads meet the
     // main port
     if (main_busy) begin
@@ -702,6 +753,8 @@ module tb_resolve;
     writes_to.delete();
     last_answer.delete();
     first_read_seen = 0;
+    held_taken = 0;
+    held_out = 0;
     if (wide && layers_used() > 4) wide_passes++;
     if (streamed) streamed_passes++;
     for (int t = 0; t < MAX_TARGETS; t++) begin
@@ -713,7 +766,7 @@ module tb_resolve;
       end
     end
     pass.depth.enable = (rate_case == 0) && (handoff_scene != 3) && (order_scene != 5)
-        && 1'($urandom);
+        && (held_scene == 0) && 1'($urandom);
     pass.depth.load_op = main_busy ? LOAD_LOAD : load_op_e'($urandom_range(0, 2));
     pass.depth.store_op = depth_store_e'($urandom_range(0, 1));
     if (handoff_scene != 0) begin
@@ -816,8 +869,8 @@ module tb_resolve;
     int count;
     int pass_jobs;
     int last_layers;
-    pass_jobs = streamed ? 2 : ((rate_mode || handoff_scene != 0 || early_scene || chain_scene)
-                                ? 1 : $urandom_range(1, 3));
+    pass_jobs = streamed ? 2 : ((rate_mode || handoff_scene != 0 || early_scene || chain_scene
+                                 || held_scene != 0) ? 1 : $urandom_range(1, 3));
     if (handoff_scene == 4) pass_jobs = $urandom_range(1, 2);
     if (order_scene == 1) pass_jobs = 3;
     else if (order_scene == 4) pass_jobs = $urandom_range(2, 3);
@@ -838,7 +891,7 @@ module tb_resolve;
         tx = n % tiles_x;
         ty = n / tiles_x;
         render = (n == last_tile) || rate_mode || (handoff_scene != 0) || early_scene
-            || ($urandom_range(0, streamed ? 1 : 2) != 0);
+            || (held_scene != 0) || ($urandom_range(0, streamed ? 1 : 2) != 0);
         if (order_scene == 2 && j == 0) render = 1;
         tile_touched = touched.exists(n);
         if (order_scene == 3 && !partial && n == 0) tile_touched = 0;
@@ -1499,6 +1552,7 @@ module tb_resolve;
     most_in_buffer = '{default: 0};
     chain_passes = 0;
     chain_scene = 0;
+    held_scene = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     repeat (3) @(negedge clk);
@@ -1541,6 +1595,28 @@ module tb_resolve;
       for (int i = 0; i < 2; i++) run_scenario(0, 0, 0);
       main_busy = 0;
       run_chains(6);
+      // Past the held response, more stores must come back than half the tag range and more
+      // loads than there are load tags, so that tags handed out by a count would come round
+      for (int i = 1; i <= 2; i++) begin
+        string name;
+        int unsigned reach;
+        if (i == 1) begin
+          name  = "store write";
+          reach = (1 << MEM_TAG_W) / 2;
+        end else begin
+          name  = "load read";
+          reach = dm_resolve_pkg::LOAD_TAGS;
+        end
+        held_scene = i;
+        held_passed = 0;
+        run_scenario(0, 0, 0);
+        if (held_passed <= reach) begin
+          fail($sformatf("held %s: %0d responses came back past it, want more than %0d", name,
+                         held_passed, reach));
+        end
+        $display("resolve: held %s, %0d responses came back past it", name, held_passed);
+      end
+      held_scene = 0;
     end
     if ((lines_read == 0 && handoff_passes == 0 && !$test$plusargs("chain")) || lines_written == 0)
     begin
