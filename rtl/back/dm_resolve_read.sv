@@ -748,8 +748,8 @@ module dm_resolve_read
 
   // Tags go out in sequence and come back in any order, so a write takes its tag only while the
   // tag is less than MaxWrites past the order table's oldest unanswered one, and the span fits in
-  // a tag. The room is judged a clock ahead and leaves one place for the write that may go in
-  // that clock.
+  // a tag. The room is judged a clock ahead, one tag short when a write goes in that clock, so
+  // that a write waiting for ready is not withdrawn.
   assign write_span = write_tag_q - oldest_tag_i;
   assign wr_req_valid_o = write_out_valid && write_room_q;
   always_comb begin
@@ -764,7 +764,8 @@ module dm_resolve_read
       write_tag_q <= '0;
       write_room_q <= 1'b0;
     end else begin
-      write_room_q <= write_span < MEM_TAG_W'(MaxWrites - 1);
+      write_room_q <= (wr_req_valid_o && wr_req_ready_i) ? (write_span < MEM_TAG_W'(MaxWrites - 1))
+          : (write_span < MEM_TAG_W'(MaxWrites));
       writes_q <= writes_q + 8'(wr_req_valid_o && wr_req_ready_i) - 8'(wr_rsp_valid_i);
       if (wr_req_valid_o && wr_req_ready_i) write_tag_q <= write_tag_q + 1'b1;
     end
