@@ -321,7 +321,7 @@ acknowledged tags in issue order. The oldest entry retires once the pointer has 
 and the entry of a job's last command raises ``job_stored_o`` as it retires. The counts and the
 pointer are 10 bits wide, two more than a tag, and are compared by the sign of their difference. A
 4x tile stores up to 1536 lines (four RGBA8 targets stored both ways and depth), more than the 256
-store tags, so the reader lets a write take its tag only while the tag is fewer than 254 past the
+store tags, so the reader lets a write take its tag only while the tag is at most 254 past the
 pointer. The reader judges that room a clock ahead from the pointer's register, so a tag is issued again only after its previous write has been answered, whatever the latency of
 the responses around it. An assertion checks it. A load is checked against the table
 when its walk would start, and a store, an empty tile's clear lines and its streamed resolve when

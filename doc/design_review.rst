@@ -600,7 +600,7 @@ quad and layer in all five layouts are disjoint per slot and fill each buffer ex
        cycles of each other, because the writes in flight are counted by responses, not by the
        order table's pointer.
      - Medium
-     - A write takes its tag only while the tag is fewer than 254 past the order table's
+     - A write takes its tag only while the tag is at most 254 past the order table's
        pointer over the answered tags, so a tag is reused only after its previous write was
        answered, at any latency.
      - ``top_store_tag_held`` (one store response held 8000 cycles) and the held-response case
