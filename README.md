@@ -101,7 +101,10 @@ later commits change the testbench, the documents, the order table's head read a
 buffer's fill select. The rows of `top_load_gap`, `top_load_gap_small`, `top_slot_two_layer` and
 `top_perf_small` were measured again on 55948d9, where blend waits only for writers of its own
 lanes and writes the normalized formats as their arithmetic ends, and the store reads first the
-pair that the rasterizer waits for; synthesis has not been run on it. On 92e1dc2 `make synth` met
+pair that the rasterizer waits for. The whole design has not been synthesized at 55948d9. There
+`make synth SYNTH_TOP=dm_blend` meets 3.125 ns with 109.0 ps to spare, and dm_resolve alone misses
+by 297.2 ps from the load engines' done queue to the tag line RAM's read enables, a path the
+change does not touch, which misses by 202.5 ps at 1213deb too. On 92e1dc2 `make synth` met
 3.125 ns with 41.7 ps to spare, and on the final RTL before 55948d9 it misses by 1.5 ps in the interpolator (see Synthesis). The layout, gate-level, long random
 and soak runs of the release have not been repeated on it, and the mutant table has no rows on
 the lines the change added, so these are not claimed for it.
