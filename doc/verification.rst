@@ -106,8 +106,9 @@ Unit tests
    * - ``cmd``
      - 1 to 6
      - Random packet streams in the ring behind a memory with random latency and out-of-order
-       responses, stops, disables, every command error, reset in traffic, parse rate at
-       150-cycle latency
+       responses, one read in twenty answered 8000 cycles late, stops, disables, every command
+       error in a valid pass, an invalid pass and outside a pass, draw state after an invalid
+       pass, reset in traffic, parse rate at 150-cycle latency
    * - ``pa``
      - 1 2 3
      - Every topology and cull mode with NaN, Inf, w <= 0, guard-band edges and restarts
@@ -130,6 +131,11 @@ Unit tests
      - 1 2 3, 4
      - Passes right after each reset over alternating table areas, input taken from the first
        clock, and the same with slow write responses that run the writer out of write tags
+   * - ``list_writer_pause``, ``list_writer_hold``
+     - 1 2 3, 1 2
+     - Beats held back before random packets and every pass end, where the writer must go idle
+       with its pass open and resume it; every 400th write response held for 8000 cycles, with
+       no write tag issued again while it is in flight
    * - ``list_writer_perf``
      - 4 9
      - Bytes per triangle on the bus against the write capacity of the two ports at 70%

@@ -96,42 +96,43 @@ strobe and the counters with the C++ reference model. The sign-off of the releas
 
 Since the release, the two tile buffers are shared out as eight tile slots, a slot goes to its
 next tile at the tile's marker, and the resolve unit reads and scatters whole bank rows (see the
-architecture's sections on tile slots). The figures below were measured on commit 92e1dc2; the
-later commits change the testbench, the documents, the order table's head read and the tile
-buffer's fill select. The rows of `top_load_gap`, `top_load_gap_small`, `top_slot_two_layer` and
-`top_perf_small` were measured again on 55948d9, where blend waits only for writers of its own
-lanes and writes the normalized formats as their arithmetic ends, and the store reads first the
-pair that the rasterizer waits for. The whole design has not been synthesized at 55948d9. There
-`make synth SYNTH_TOP=dm_blend` meets 3.125 ns with 109.0 ps to spare, and dm_resolve alone misses
-by 297.2 ps from the load engines' done queue to the tag line RAM's read enables, a path the
-change does not touch, which misses by 202.5 ps at 1213deb too. On 92e1dc2 `make synth` met
-3.125 ns with 41.7 ps to spare, and on the final RTL before 55948d9 it misses by 1.5 ps in the interpolator (see Synthesis). The layout, gate-level, long random
-and soak runs of the release have not been repeated on it, and the mutant table has no rows on
-the lines the change added, so these are not claimed for it.
+architecture's sections on tile slots). Later changes: a stop inside a pass leaves the block idle
+and the pass resumes when the stop is cleared, a command error inside a valid pass ends the pass
+at the failing packet and renders its draws, a DRAW_STATE of an invalid pass has no effect, a
+store tag is issued only after its previous write has been answered, blend waits only for
+earlier writers of its own lanes and writes the normalized formats after their seven stages, and
+the store reads first the block pair that the rasterizer waits for. The rates below were measured
+by `make test` on 45ca2f8, where whole-design synthesis misses by 47.3 ps (see Synthesis). The layout (but for the three rows at 18f9107),
+gate-level, long random and soak runs of the release have not been repeated since, and the
+mutant table has no rows on the lines added since the release, so these are not claimed for the
+current RTL.
 
-The release has every feature of the requirements and no known data corruption or hang. Three
-measured figures of the release missed their targets, and each is a line in `dv/known_issues.txt` with what bounds
-it: the raster rate on tiles that load colour and depth (12.11 against 14.4 pixels per clock),
-the tile gap between 16x16 tiles that load (173 against 16 cycles) and the front end on
-scattered small triangles (0.193 against 0.5 per clock, bound by list write bandwidth). The
-switch's read ports are busy 0.85 to 0.92 of the cycles on random lines, which is listed too.
+The current RTL has every feature of the requirements and no known data corruption or hang.
+Three measured figures miss their targets, and each is a line in `dv/known_issues.txt` with what
+bounds it: the raster rate on tiles that load colour and depth (13.54 against 14.4 pixels per
+clock, 12.11 at release), the tile gap on small triangles (up to 80 against 16 cycles when they
+blend) and the front end on scattered small triangles (0.193 against 0.5 per clock, bound by list
+write bandwidth). The switch's read ports are busy 0.85 to 0.92 of the cycles on random lines,
+which is listed too.
 
 ### Measured rates
 
 The tile gap is the number of idle clocks at the group port between the last group of one
 non-empty tile and the first group of the next, with the shader always ready. The front-end rate
 runs from the first vertex taken to the last write of the pass's records and list chunks, and the
-raster rates from the first to the last group at the group port.
+raster rates from the first to the last group at the group port. The small-triangle scenes
+also leave out clocks that start with all 128 tags in flight (none occurred).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Front end, triangles on up to four bins, AXI at 150 cycles and 70% ready | 0.5 triangles per clock | 0.547 | `make test TESTS=top_perf_front_bins` |
-| Front end, 1920x1080 mesh of 10-pixel cells, AXI at 150 cycles and 70% ready | 0.5 triangles per clock | 0.596 | `make test TESTS=top_perf_front_mesh` |
+| Front end, 1920x1080 mesh of 10-pixel cells, AXI at 150 cycles and 70% ready | 0.5 triangles per clock | 0.594 | `make test TESTS=top_perf_front_mesh` |
 | Raster, four opaque full-screen layers, shader latency 40 | 14.4 pixels per clock | 15.66 | `make test TESTS=top_perf_raster_40` |
 | Raster, four opaque full-screen layers loading colour, shader latency 40 | 14.4 pixels per clock | 15.66 | `make test TESTS=top_load_gap` |
 | Raster, four opaque full-screen layers loading colour and depth, shader latency 40 | 14.4 pixels per clock | 13.54 (missed; 12.11 at release) | `make test TESTS=top_load_gap` |
 | Raster, two cleared opaque layers in 32x32 tiles, shader latency 40 | 14.4 pixels per clock | 15.13 | `make test TESTS=top_slot_two_layer` |
-| Small triangles | 0.5 per clock | 0.698 | `make test TESTS=top_perf_small` |
+| Small triangles, one pixel each over 128x128 | 0.5 per clock | 0.698 to 0.716 (seeds 1 to 3) | `make test TESTS=top_perf_small` |
+| Small triangles inside 8x8 blocks, one-layer 32x32 tiles, opaque, blended or write-masked | 0.5 per clock | at least 0.596 (0.466 blended at release) | `make test TESTS=top_perf_small` |
 | Gap between non-empty tiles, shader latency 40 | at most 16 cycles | at most 1 | `make test TESTS=top_perf_raster_40` |
 | Gap between non-empty tiles, shader latency 120 | at most 16 cycles | at most 8 | `make test TESTS=top_perf_raster_120` |
 | Gap between non-empty tiles that load colour and depth, shader latency 40 | at most 16 cycles | at most 1 (mean 1.0) | `make test TESTS=top_load_gap` |
@@ -141,6 +142,9 @@ raster rates from the first to the last group at the group port.
 | Gap between 16x16 tiles loading RGBA8, shader latency 40, memory at 190 cycles | at most 16 cycles | at most 5 (mean 1.1; 173 at release) | `make test TESTS=top_load_gap_small` |
 | Gap between 16x16 tiles loading RGBA8, shader latency 40, memory at 150 cycles | at most 16 cycles | at most 4 (mean 1.1; 173 at release) | `make test TESTS=top_load_gap_small` |
 | Gap between 32x32 tiles of two cleared opaque layers, shader latency 40 | at most 16 cycles | at most 13 (mean 1.5; 59 at release) | `make test TESTS=top_slot_two_layer` |
+| Gap between 32x32 tiles of small one-pixel triangles, shader latency 40 | at most 16 cycles | 31 (missed; 1 to 3 gaps above 16 of 15) | `make test TESTS=top_perf_small` |
+| Gap between 32x32 tiles of small triangles inside 8x8 blocks, opaque | at most 16 cycles | 30 (missed; 0 to 2 gaps above 16 of 7) | `make test TESTS=top_perf_small` |
+| Gap between 32x32 tiles of small triangles inside 8x8 blocks, blended or write-masked | at most 16 cycles | 80 (missed; 3 to 5 gaps above 16 of 7; 271 at release) | `make test TESTS=top_perf_small` |
 | Barycentric error against double precision | 2^-14 | 2^-23.7 | `make test TESTS=top_perf_front_bins` and the other five `top_perf_*` tests |
 | Setup alone | 0.5 triangles per clock | 1.000 | `make test TESTS=setup` |
 | Binner walk | 4 bins per clock | 3.98 | `make test TESTS=binner` |
@@ -175,6 +179,14 @@ as a known issue.
 Slack is at the slow corner and 3.125 ns, by ideal clocks with wires estimated from fan-out
 before any repair, and a negative figure fails the target. Synthesis also prints an estimate
 after buffering and placement, but the tables keep the stricter figure.
+
+The current RTL (`make synth` at commit 45ca2f8) comes to 3.59 million cells, 666 thousand of
+them registers, area 740,863 um2, in under seven minutes, and misses 3.125 ns before repair by
+47.3 ps (total negative slack 149.5 ps). The four worst endpoints are in the interpolator's depth
+stage (s1_dy_q to s2_py_q, a 25-bit by 10-bit partial product in one clock) and the others in one
+tile buffer bank's merge register (last_data_q, up to 3.5 ps). Neither unit changed since e1ee4d0,
+where the same depth stage missed by 1.5 ps, so both misses are the spread between whole-design
+runs on paths without margin. They are listed as a known issue.
 
 With the tile slots, the whole design (`make synth` at commit 92e1dc2) comes to 3.61 million
 cells, 671 thousand of them registers, area 743,792 um2, and meets 3.125 ns before repair with
@@ -220,16 +232,17 @@ given:
 | dm_interp | +92 ps | 525 k | 08503c6 |
 | dm_scoreboard | +281 ps | 115 k | 9e5e3b0 |
 | dm_tile_buffer | +426 ps | 250 k | 3dfac46 |
-| dm_blend | +171 ps | 968 k | 090b26e |
-| dm_resolve | +161 ps (slots only, before the hand-over at the marker and the transfer at bank width) | 295 k | 9e5e3b0 |
+| dm_blend | +109 ps | 959 k | 55948d9 |
+| dm_resolve | -297 ps (-203 ps at 1213deb), from the load engines' done queue to the tag line RAM's read enables | 389 k | 55948d9 |
 | dm_mem_switch | +1211 ps | 86 k | 73fb2ca |
 | dm_regs | +1242 ps | 3 k | 73fb2ca |
 
 ### Layout
 
-The rows below are the release's. The units whose RTL the tile slots changed (the tile
-scheduler, tile fetcher, rasterizer, depth unit, scoreboard, tile buffer, blend, resolve unit and
-memory switch) have not been laid out or proved equal again since.
+The rows at 18f9107 (the register file, binner and tile scheduler) were laid out under the port
+timing described below, and the others are the release's. The units whose RTL changed since the
+release (the command processor, list writer, tile fetcher, rasterizer, depth unit, scoreboard,
+tile buffer, blend, resolve unit and memory switch) have not been laid out or proved equal again.
 
 Each unit is laid out alone from `syn/config.mk` and `syn/constraints.sdc` (`make pnr
 PNR_TOP=dm_<unit>`), at WC and BC, and its routed netlist is proved equal to its RTL (`make
@@ -242,13 +255,13 @@ macros). Slacks are in ps.
 
 | Unit | Size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Equivalence | Commit |
 |---|---|---|---|---|---|---|---|---|---|---|
-| dm_regs | full | 3,846 | 537 | +1468.5 | +55.1 | +1699.7 | +36.9 | 0 | equal | f0437f3 |
+| dm_regs | full | 3,913 | 542 | +1381.3 | +55.5 | +1682.9 | +15.0 | 0 | equal | 18f9107 |
 | dm_cmd | full | 24,664 | 4,039 | +1116.9 | +55.5 | +1660.5 | +24.9 | 0 | equal | 82198d9 |
-| dm_binner | full | 52,862 | 8,131 | +1269.6 | +42.7 | +1801.0 | +23.3 | 0 | equal | 5dd0f46 |
+| dm_binner | full | 53,386 | 8,174 | +1267.4 | +25.0 | +1784.4 | +10.5 | 0 | equal | 18f9107 |
 | dm_pa | full | 271,794 | 38,215 | +1140.9 | +39.2 | +2019.1 | +18.2 | 0 | equal | 82198d9 |
 | dm_setup | full | 353,676 | 51,239 | +1057.1 | +46.4 | +1966.7 | +19.3 | 0 | equal | f0437f3 |
 | dm_interp | `Pixels=4` | 170,225 | 27,978 | +846.6 | +27.3 | +1785.0 | +17.7 | 0 | equal | 82198d9 |
-| dm_tile_sched | full | 30,538 | 6,900 | +1295.5 | +32.3 | +1947.3 | +18.9 | 0 | equal | 82198d9 |
+| dm_tile_sched | full | 29,154 | 6,896 | +1019.5 | +41.8 | +1650.7 | +15.4 | 0 | equal | 18f9107 |
 | dm_mem_switch | full | 109,659 | 26,152 | +1455.6 | +41.3 | +1669.9 | +23.2 | 0 | equal | f0437f3 |
 | dm_scoreboard | full | 142,183 | 34,730 | +1372.9 | +48.5 | +1824.2 | +10.2 | 0 | equal | 82198d9 |
 | dm_tile_fetch | full | 136,784 | 44,665 | +1030.9 | +35.2 | +1847.2 | +14.4 | 0 | equal | f0437f3 |
@@ -261,14 +274,20 @@ macros). Slacks are in ps.
 
 Every net was routed in each unit of the table. The RAM wrapper tiles arrays from
 fakeregfile_64x64 and fakeregfile_32x46 only, because the router left spacing faults on M4
-beside every fakeregfile_128x64, whose power straps end 0.024 um from its pin ends. Input ports
-count their minimum delay from the unit's earliest register leaf after the clock tree is built
-(`syn/input_hold.tcl`), because in the chip they are driven by registers of neighbouring units
-on the same tree; timed from the ideal edge, hold repair ran out of buffers.
+beside every fakeregfile_128x64, whose power straps end 0.024 um from its pin ends. Once a unit's clock tree is built, its ports are timed from the unit's own earliest register
+leaf (`syn/port_timing.tcl`). Inputs may change from 50 ps after that leaf, outputs hold until
+50 ps after it, and the 625 ps setup delays at the ports count from the same leaf, so every unit's
+outputs promise the hold that its neighbours' inputs assume. This holds only if the chip's clock
+tree brings the earliest register leaf of every unit to one latency, at least the largest
+earliest leaf of any unit. No skew between the units' earliest leaves is budgeted and no run
+times a path across two units, so hold at a unit boundary is claimed only under that alignment.
+One fixed reference for all units was tried on the register file at 467 ps (the depth unit's
+earliest leaf): it took 1,688 hold buffers and still failed hold by 268 ps at BC. The rows before
+18f9107 were laid out with outputs held only 50 ps past the ideal edge, so the hold of those
+units' outputs toward a neighbour is not claimed until they are laid out again.
 
-Every row is on the final RTL. The rows at 82198d9 were laid out from the final RTL itself, and
-those at 5dd0f46 and f0437f3 from commits whose RTL and layout settings for that unit are the final
-ones. The list writer's row is the first layout of its tail table groups. The equivalence job names
+The rows at 82198d9 were laid out from the release RTL itself, and those at 5dd0f46 and f0437f3
+from commits whose RTL and layout settings for that unit are the release's. The list writer's row is the first layout of its tail table groups. The equivalence job names
 the reset (rst_ni held low for two clocks), because without it the checker found no relation
 between the registers of the two netlists. It runs first with x of the reference free and takes x
 as don't-care only when that run gives no proof. Every row was proved equal in the first run. The
@@ -332,8 +351,8 @@ weakness of the testbench, with its reason. The main ones:
 
 - Tiles that load colour and depth rasterize at 13.54 pixels per clock against 14.4, with the
   time lost to stalls inside the tiles, which were not traced.
-- Small triangles in one-layer 32x32 tiles open gaps of up to 38 cycles between tiles, and up to
-  71 when they blend or keep a channel, against 16.
+- Small triangles in one-layer 32x32 tiles open gaps of up to 31 cycles between tiles, and up to
+  80 when they blend or keep a channel, against 16.
 - The layout, gate-level and long random runs and a mutant draw over the tile-slot lines have
   not been repeated since the release.
 - Scattered small triangles on 1920x1080 bin at 0.193 per clock against 0.5, bound by list
