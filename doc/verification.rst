@@ -633,6 +633,8 @@ The cover points of the RTL are these.
      - A read that ends at the write pointer inside a line
    * - ``dm_cmd_parse.c_long_nop``
      - A NOP packet longer than a pass packet
+   * - ``dm_cmd_parse.c_error_ends_pass``
+     - A command error inside a pass, which ends the pass with a PASS_END of the parser's own
    * - ``dm_cmd_pass.c_drop_draw``
      - A draw inside an invalid pass, sent to assembly to be dropped
    * - ``dm_cmd_pass.c_pass_rejected``
@@ -659,6 +661,8 @@ The cover points of the RTL are these.
      - The last step of a walk that hits no bin
    * - ``dm_list_writer.c_partial_push``
      - A job pushed by a partial render
+   * - ``dm_list_writer.c_idle_in_pass``
+     - The writer not busy with a pass open and combining lines open, as at a stop inside a pass
    * - ``dm_lw_combine.c_link_merged``
      - A chunk link merged into an open line
    * - ``dm_lw_combine.c_link_direct``

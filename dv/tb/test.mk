@@ -123,6 +123,10 @@ $(eval $(call top_test,slot_clears,1 2))
 $(eval $(call top_test,slot_layouts,1 2))
 $(eval $(call top_test,slot_resume,1 2))
 $(eval $(call top_test,slot_reset,1 2))
+# The layer and layout scenes run close to five minutes with the coverage counters on a loaded
+# machine, so they get longer wall-clock limits
+top_slot_layers_TIMEOUT := 900
+top_slot_layouts_TIMEOUT := 900
 
 # Long runs, declared only with LONG=yes because make test runs every declared test: a 3840x2160
 # pass, partial renders at 4x and the long random scenes, one set with back-pressure and the

@@ -239,10 +239,13 @@ given:
 
 ### Layout
 
-The rows at 18f9107 (the register file, binner and tile scheduler) were laid out under the port
-timing described below, and the others are the release's. The units whose RTL changed since the
-release (the command processor, list writer, tile fetcher, rasterizer, depth unit, scoreboard,
-tile buffer, blend, resolve unit and memory switch) have not been laid out or proved equal again.
+The rows at 18f9107 (the register file, binner and tile scheduler) and at e0a51bd, whose RTL
+and layout settings are those of the current commit, were laid out under the port timing
+described below, and the others are the release's. At e0a51bd the scoreboard fails hold at BC by
+0.2 ps at one RAM macro data pin, the resolve unit stopped in global routing on congestion beside
+its load line RAMs, and the depth unit was routed with no DRC violation but its flow stopped at
+fill when the disk filled, so those two keep the release's rows and are not claimed for the
+current RTL.
 
 Each unit is laid out alone from `syn/config.mk` and `syn/constraints.sdc` (`make pnr
 PNR_TOP=dm_<unit>`), at WC and BC, and its routed netlist is proved equal to its RTL (`make
@@ -256,19 +259,19 @@ macros). Slacks are in ps.
 | Unit | Size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Equivalence | Commit |
 |---|---|---|---|---|---|---|---|---|---|---|
 | dm_regs | full | 3,913 | 542 | +1381.3 | +55.5 | +1682.9 | +15.0 | 0 | equal | 18f9107 |
-| dm_cmd | full | 24,664 | 4,039 | +1116.9 | +55.5 | +1660.5 | +24.9 | 0 | equal | 82198d9 |
+| dm_cmd | full | 24,603 | 4,054 | +813.7 | +52.6 | +1646.8 | +1.0 | 0 | equal | e0a51bd |
 | dm_binner | full | 53,386 | 8,174 | +1267.4 | +25.0 | +1784.4 | +10.5 | 0 | equal | 18f9107 |
 | dm_pa | full | 271,794 | 38,215 | +1140.9 | +39.2 | +2019.1 | +18.2 | 0 | equal | 82198d9 |
 | dm_setup | full | 353,676 | 51,239 | +1057.1 | +46.4 | +1966.7 | +19.3 | 0 | equal | f0437f3 |
 | dm_interp | `Pixels=4` | 170,225 | 27,978 | +846.6 | +27.3 | +1785.0 | +17.7 | 0 | equal | 82198d9 |
 | dm_tile_sched | full | 29,154 | 6,896 | +1019.5 | +41.8 | +1650.7 | +15.4 | 0 | equal | 18f9107 |
-| dm_mem_switch | full | 109,659 | 26,152 | +1455.6 | +41.3 | +1669.9 | +23.2 | 0 | equal | f0437f3 |
-| dm_scoreboard | full | 142,183 | 34,730 | +1372.9 | +48.5 | +1824.2 | +10.2 | 0 | equal | 82198d9 |
-| dm_tile_fetch | full | 136,784 | 44,665 | +1030.9 | +35.2 | +1847.2 | +14.4 | 0 | equal | f0437f3 |
-| dm_tile_buffer | `Banks=1` | 75,212 | 27,322 | +1610.1 | +29.6 | +1729.5 | +30.6 | 0 | equal | 82198d9 |
-| dm_list_writer | `TableWords=128` | 149,600 | 36,538 | +1367.1 | +47.5 | +2010.3 | +9.1 | 0 | equal | f0437f3 |
-| dm_raster | full | 164,447 | 26,815 | +992.8 | +38.8 | +1985.4 | +3.3 | 0 | equal | 5dd0f46 |
-| dm_blend | `Lanes=4` | 349,176 | 44,678 | +752.3 | +43.5 | +1692.0 | +19.7 | 0 | equal | 82198d9 |
+| dm_mem_switch | full | 108,938 | 26,143 | +1483.3 | +17.0 | +1680.7 | +14.7 | 0 | equal | e0a51bd |
+| dm_scoreboard | full | 146,324 | 34,939 | +1388.8 | +29.8 | +2068.6 | -0.2 (fails) | 0 | equal | e0a51bd |
+| dm_tile_fetch | full | 136,820 | 44,727 | +663.8 | +33.9 | +1626.5 | +16.4 | 0 | equal | e0a51bd |
+| dm_tile_buffer | `Banks=1` | 121,545 | 33,977 | +1602.5 | +27.5 | +1736.4 | +18.1 | 0 | equal | e0a51bd |
+| dm_list_writer | `TableWords=128` | 148,449 | 36,519 | +1322.5 | +35.8 | +2075.4 | +1.6 | 0 | equal | e0a51bd |
+| dm_raster | full | 163,983 | 26,805 | +967.5 | +38.8 | +2037.6 | +2.4 | 0 | equal | e0a51bd |
+| dm_blend | `Lanes=4` | 342,392 | 43,885 | +647.5 | +39.6 | +1596.1 | +18.8 | 0 | equal | e0a51bd |
 | dm_resolve | full | 365,981 | 58,097 | +365.7 | +31.1 | +1171.7 | +15.2 | 0 | equal | 82198d9 |
 | dm_depth | full | 387,069 | 66,083 | +598.7 | +5.0 | +1497.5 | +1.0 | 0 | equal | f0437f3 |
 
@@ -317,30 +320,35 @@ cuts the netlist by unit into four parts, builds each on plain cell models writt
 Liberty functions, and joins them in a generated C++ model behind the block's ports.
 `make gate-cells` checks every plain cell model against the kit's model, and `make
 gate-split-check` checks the join against one build of the whole binner netlist.
-`make gate-reset` and `make gate-triangle` passed on the netlist of `make synth` at commit
-82198d9, the final RTL (reset checked after 220 cycles, 144 groups in 3288 cycles), as they did on
+On the netlist of `make synth` at 45ca2f8, the current RTL, `make gate-reset` passed (reset
+checked after 220 cycles) and `make gate-triangle` ran the scene like the RTL (144 groups in 3032
+cycles); `make gate-cells` and `make gate-split-check` were not run on it. `make gate-reset` and
+`make gate-triangle` passed on the netlist of `make synth` at commit
+82198d9, the release RTL (reset checked after 220 cycles, 144 groups in 3288 cycles), as they did on
 those of 8f1f5ec and 3e8adb5. `make gate-cells` (134,952 outputs compared, no error) and `make
 gate-split-check` (2000 cycles against one build of the whole binner netlist, no error) passed on
 the same commit.
 
 ### Verification
 
-The figures below are from one run of `.ci/run` on a clean clone of commit e1ee4d0 (the
-tile-slot RTL) with an empty home folder, on a machine shared with a whole-design synthesis.
-Lint, the tests and elaboration passed. In `make mutants`, row M023 timed out: the rasterizer
-testbench reported the mutant's mismatches but checked on past the row's time limit. The
-testbench now stops at its twentieth mismatch (6835b1e), and `make mutants MUTANT_ROWS=M023`
-then killed the row in 9 s. Every other step of that run passed, in 64 minutes (tests 2210 s, mutants 1405 s). The whole
-`.ci/run` was not repeated after 6835b1e.
+The figures below are from one run of `.ci/run` on a clean clone of commit 6c0043c with an empty
+home folder, on a machine shared with layout runs, in 55 minutes. Lint, elaboration, mutants and
+formal passed. In `make test`, `top_slot_layers` reached the 300 s wall-clock limit in both seeds
+without a mismatch (it had finished three of its four scenes), so `make coverage-report` did not
+count it and also refused two new cover points that the test plan did not list yet. The limit of
+`top_slot_layers` and `top_slot_layouts` (250 s in that run) is now 900 s and the plan lists both
+cover points. In that clone with those two files changed, `make test COVERAGE=yes
+TESTS='top_slot_layers top_slot_layouts'` then passed in 4 min 49 s, and `make coverage-report` was not run again because the disk had filled.
+The whole `.ci/run` was not repeated after that change.
 
 | Check | Result | Make target |
 |---|---|---|
-| Lint | every file list clean with Verilator and slang (124 s) | `make lint` |
-| Tests | 90 unit and top-level tests pass, and `top_load_gap`, `top_load_gap_small` and `top_slot_two_layer` fail as listed (2210 s) | `make test` |
+| Lint | every file list clean with Verilator and slang (99 s) | `make lint` |
+| Tests | 97 unit and top-level tests pass, `top_load_gap` and `top_perf_small` fail as listed, and `top_slot_layers` timed out as above (1632 s) | `make test` |
 | Elaboration | no latch, loop, undriven or multiply driven net, and no index past an array's end (4 s) | `make elab` |
-| Mutants | 24 killed, 3 proved equivalent by SymbiYosys miters, 2 waived, M023 timed out (killed in 9 s after 6835b1e) (1405 s) | `make mutants` |
-| Formal | scoreboard order and free list proved unbounded, whole scoreboard to depth 15, switch bounded wait proved unbounded; each property also runs in simulation, in Verilator and in four states (78 s) | `make formal` |
-| Coverage | 98.1% of lines, 97.4% of branches, 46 of 46 cover points | `make test COVERAGE=yes`, `make coverage-report` |
+| Mutants | 25 killed, 3 proved equivalent by SymbiYosys miters, 2 waived (1494 s) | `make mutants` |
+| Formal | scoreboard order and free list proved unbounded, whole scoreboard to depth 15, switch bounded wait proved unbounded; each property also runs in simulation, in Verilator and in four states (81 s) | `make formal` |
+| Coverage | 98.1% of lines, 97.4% of branches, 48 of 48 cover points reached (without `top_slot_layers`), and the report failed as above | `make test COVERAGE=yes`, `make coverage-report` |
 
 `doc/verification.rst` is the test plan.
 
