@@ -43,6 +43,12 @@ export MACRO_PLACEMENT_TCL = $(SYN_DIR)/depth_macros.tcl
 export MACRO_ROWS_HALO_X   = 5
 endif
 
+# The scoreboard's metadata RAM data pins come within a fraction of a ps of
+# their hold limit at BC after routing, so its repairs keep 10 ps of hold margin.
+ifeq ($(PNR_TOP),dm_scoreboard)
+export HOLD_SLACK_MARGIN = 10
+endif
+
 # Timing steps. The repair after the clock tree runs in port_timing.tcl, once
 # the ports count from the tree.
 export PRE_CTS_TCL            = $(SYN_DIR)/time_resets.tcl
