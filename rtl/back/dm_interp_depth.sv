@@ -33,14 +33,24 @@ module dm_interp_depth
   localparam int unsigned ProdLowW = 26;
   localparam int unsigned ProdHighW = ProdW - ProdLowW;
   localparam int unsigned Quads = QUADS_PER_GROUP;
-  localparam int unsigned PieceW = 9;
 
   typedef logic signed [FixW-1:0] fix_t;
   typedef logic signed [OffW-1:0] off_t;
   typedef logic signed [SigW-1:0] sig_t;
-  typedef logic signed [SigW+PieceW:0] part_t;
   typedef logic signed [SigW+3:0] mult_t;
   typedef logic signed [ProdW-1:0] prod_t;
+
+  typedef struct packed {
+    prod_t sum;
+    prod_t cry;
+  } pair_t;
+
+  function automatic pair_t compress(prod_t a, prod_t b, prod_t c);
+    pair_t result;
+    result.sum = a ^ b ^ c;
+    result.cry = ((a & b) | (a & c) | (b & c)) <<< 1;
+    return result;
+  endfunction
 
   // Coefficient as sig * 2^(shift - 72), or saturated
   typedef struct packed {
@@ -99,26 +109,49 @@ module dm_interp_depth
     end
   end
 
-  // Stage 2: partial products of the slopes and the base offsets, and the column and row
+  // Stage 2: each slope times its base offset as a carry-save pair, and the column and row
   // multiples of the slopes. Every term is kept per quad and half (column 2 * qx + k, row
   // 2 * qy + k), so the pixel sums later need no selection.
+  //
+  // The product is one row of the significand per offset bit. The offset's sign bit weighs
+  // -2^25, so its row is the complement plus a separate one. Rows are taken three at a time in
+  // the order they come, which gives a tree about seven adders deep. We leave the carry to
+  // stage 3 on purpose: synthesis builds a product's final add as a ripple chain, and that chain
+  // missed the clock in the whole design.
+  localparam int unsigned Rows = OffW + 1;
+  localparam int unsigned Terms = 3 * Rows - 4;
+
   coef_t s2_x_q;
   coef_t s2_y_q;
   coef_t s2_z_q;
   logic s2_clamp_q;
-  part_t s2_px_q[3];
-  part_t s2_py_q[3];
+  pair_t s2_px_q;
+  pair_t s2_py_q;
   mult_t s2_mx_q[Quads][2];
   mult_t s2_my_q[Quads][2];
   off_t s2_dx_q[Quads][2];
   off_t s2_dy_q[Quads][2];
 
-  function automatic part_t mul_piece(sig_t s, logic [PieceW-1:0] d);
-    return part_t'(s) * part_t'({1'b0, d});
-  endfunction
+  function automatic pair_t base_product(sig_t s, off_t d);
+    prod_t wide;
+    prod_t term [Terms];
+    pair_t pair;
+    wide = prod_t'(s);
 
-  function automatic part_t mul_top(sig_t s, logic signed [OffW-2*PieceW-1:0] d);
-    return part_t'(s) * part_t'(d);
+    // Rows
+    for (int j = 0; j < OffW - 1; j++) begin
+      term[j] = d[j] ? wide <<< j : '0;
+    end
+    term[OffW-1] = d[OffW-1] ? ~(wide <<< (OffW - 1)) : '0;
+    term[OffW]   = prod_t'(d[OffW-1]);
+
+    // Compression
+    for (int k = 0; k < Rows - 2; k++) begin
+      pair = compress(term[3*k], term[3*k+1], term[3*k+2]);
+      term[Rows+2*k] = pair.sum;
+      term[Rows+2*k+1] = pair.cry;
+    end
+    return pair;
   endfunction
 
   function automatic mult_t mul_index(sig_t s, logic [2:0] index);
@@ -131,12 +164,8 @@ module dm_interp_depth
       s2_y_q <= s1_y_q;
       s2_z_q <= s1_z_q;
       s2_clamp_q <= s1_clamp_q;
-      s2_px_q[0] <= mul_piece(s1_x_q.sig, s1_dx_q[PieceW-1:0]);
-      s2_px_q[1] <= mul_piece(s1_x_q.sig, s1_dx_q[2*PieceW-1:PieceW]);
-      s2_px_q[2] <= mul_top(s1_x_q.sig, s1_dx_q[OffW-1:2*PieceW]);
-      s2_py_q[0] <= mul_piece(s1_y_q.sig, s1_dy_q[PieceW-1:0]);
-      s2_py_q[1] <= mul_piece(s1_y_q.sig, s1_dy_q[2*PieceW-1:PieceW]);
-      s2_py_q[2] <= mul_top(s1_y_q.sig, s1_dy_q[OffW-1:2*PieceW]);
+      s2_px_q <= base_product(s1_x_q.sig, s1_dx_q);
+      s2_py_q <= base_product(s1_y_q.sig, s1_dy_q);
       for (int q = 0; q < Quads; q++) begin
         for (int k = 0; k < 2; k++) begin
           s2_mx_q[q][k] <= mul_index(s1_x_q.sig, {s1_qx_q[q], 1'(k)});
@@ -148,8 +177,8 @@ module dm_interp_depth
     end
   end
 
-  // Stage 3: the four terms of slope * (base offset + 256 * index), compressed to two, and the
-  // low part of their sum. The high part is added in the next stage, ahead of the shift.
+  // Stage 3: the product pair plus 256 times the index multiple, compressed to two, and the low
+  // part of their sum. The high part is added in the next stage, ahead of the shift.
   typedef struct packed {
     logic [ProdHighW-1:0] sum;
     logic [ProdHighW-1:0] cry;
@@ -157,26 +186,15 @@ module dm_interp_depth
     logic [ProdLowW-1:0] low;
   } split_t;
 
-  function automatic split_t slope_product(part_t low, part_t middle, part_t top,
-                                           mult_t index_term);
-    prod_t term[4];
+  function automatic split_t slope_product(pair_t base, mult_t index_term);
     logic [ProdW-1:0] sum;
     logic [ProdW-1:0] cry;
-    logic [ProdW-1:0] sum2;
-    logic [ProdW-1:0] cry2;
     logic [ProdLowW:0] low_sum;
     split_t split;
-    term[0] = prod_t'(top) <<< (2 * PieceW);
-    term[1] = prod_t'(middle) <<< PieceW;
-    term[2] = prod_t'(low);
-    term[3] = prod_t'(index_term) <<< 8;
-    sum = term[0] ^ term[1] ^ term[2];
-    cry = ((term[0] & term[1]) | (term[0] & term[2]) | (term[1] & term[2])) << 1;
-    sum2 = sum ^ cry ^ term[3];
-    cry2 = ((sum & cry) | (sum & term[3]) | (cry & term[3])) << 1;
-    low_sum = (ProdLowW + 1)'(sum2[ProdLowW-1:0]) + (ProdLowW + 1)'(cry2[ProdLowW-1:0]);
-    split.sum = sum2[ProdW-1:ProdLowW];
-    split.cry = cry2[ProdW-1:ProdLowW];
+    {sum, cry} = compress(base.sum, base.cry, prod_t'(index_term) <<< 8);
+    low_sum = (ProdLowW + 1)'(sum[ProdLowW-1:0]) + (ProdLowW + 1)'(cry[ProdLowW-1:0]);
+    split.sum = sum[ProdW-1:ProdLowW];
+    split.cry = cry[ProdW-1:ProdLowW];
     split.carry = low_sum[ProdLowW];
     split.low = low_sum[ProdLowW-1:0];
     return split;
@@ -204,8 +222,8 @@ module dm_interp_depth
         for (int k = 0; k < 2; k++) begin
           s3_dx_q[q][k] <= s2_dx_q[q][k];
           s3_dy_q[q][k] <= s2_dy_q[q][k];
-          s3_px_q[q][k] <= slope_product(s2_px_q[0], s2_px_q[1], s2_px_q[2], s2_mx_q[q][k]);
-          s3_py_q[q][k] <= slope_product(s2_py_q[0], s2_py_q[1], s2_py_q[2], s2_my_q[q][k]);
+          s3_px_q[q][k] <= slope_product(s2_px_q, s2_mx_q[q][k]);
+          s3_py_q[q][k] <= slope_product(s2_py_q, s2_my_q[q][k]);
         end
       end
     end
