@@ -60,6 +60,18 @@ module dm_interp_depth
     logic [6:0] shift;
   } coef_t;
 
+  // Two's complement of a magnitude: a bit flips when any bit below it is set. The prefix OR is
+  // written out in log depth, because synthesis builds a negation as a ripple chain and this one
+  // follows the exponent's shift in stage 1.
+  function automatic sig_t negate(logic [SigW-1:0] magnitude);
+    logic [SigW-1:0] below;
+    below = magnitude << 1;
+    for (int span = 1; span < SigW; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return magnitude ^ below;
+  endfunction
+
   function automatic coef_t decode(logic [FP32_W-1:0] c);
     coef_t d;
     logic [7:0] exp;
@@ -76,7 +88,7 @@ module dm_interp_depth
     end else if (k < 0) begin
       mant = (k <= -24) ? '0 : mant >> (-k);
     end
-    d.sig = c[31] ? -sig_t'({1'b0, mant}) : sig_t'({1'b0, mant});
+    d.sig = c[31] ? negate({1'b0, mant}) : sig_t'({1'b0, mant});
     return d;
   endfunction
 
