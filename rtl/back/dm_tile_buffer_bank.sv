@@ -92,7 +92,6 @@ module dm_tile_buffer_bank
   logic [NUM_TILE_BUFFERS-1:0][WORD_ADDR_W-1:0] rd_addr;
   logic [NUM_TILE_BUFFERS-1:0][TB_WORD_W-1:0] rd_data;
   logic [NUM_TILE_BUFFERS-1:0] wr_en;
-  logic [NUM_TILE_BUFFERS-1:0][WORD_ADDR_W-1:0] wr_addr;
   logic [NUM_TILE_BUFFERS-1:0][TB_LANES-1:0] wr_lanes;
   logic [NUM_TILE_BUFFERS-1:0][TB_WORD_W-1:0] wr_data;
 
@@ -179,9 +178,8 @@ module dm_tile_buffer_bank
     end
 
     // RAM write with the clear value merged into the lanes left out
-    assign wr_en[b]   = wr_valid_q[b];
-    assign wr_addr[b] = wr_addr_q[b];
-    assign wr_fill    = {
+    assign wr_en[b] = wr_valid_q[b];
+    assign wr_fill  = {
       FillRepeat{fill_i[{wr_set_q[b][SLOT_W-1:1], 1'(b)}][wr_set_q[b][0]][part_of(wr_addr_q[b])]}
     };
 
@@ -232,12 +230,21 @@ module dm_tile_buffer_bank
       end
     end
 
-    // The port select is repeated for every column group, so that each gate drives the address
-    // pins of a few macros only. Synthesis must not join the copies.
+    // The read port select and the write address register are repeated for every column group,
+    // so that each drives the address pins of a few macros only. The write address register
+    // above then drives no macro pin, which keeps the macros' load off the fill value select.
+    // Synthesis must not join the copies.
     for (genvar g = 0; g < READ_GROUPS; g++) begin : gen_group
       (* dont_touch = "true" *) logic [WORD_ADDR_W-1:0] group_rd_addr;
+      (* dont_touch = "true" *) logic [WORD_ADDR_W-1:0] group_wr_addr_q;
 
       assign group_rd_addr = main_rd_here ? main_rd_addr : side_rd_addr;
+
+      always_ff @(posedge clk_i) begin
+        if (req_en) begin
+          group_wr_addr_q <= req_addr;
+        end
+      end
 
       dm_ram_1r1w #(
           .DEPTH(Words),
@@ -247,7 +254,7 @@ module dm_tile_buffer_bank
           .clk_i       (clk_i),
           .rst_ni      (rst_ni),
           .wr_en_i     (wr_en[b]),
-          .wr_addr_i   (wr_addr[b]),
+          .wr_addr_i   (group_wr_addr_q),
           .wr_lane_en_i(wr_lanes[b][g*GroupLanes+:GroupLanes]),
           .wr_data_i   (wr_data[b][g*GroupWidth+:GroupWidth]),
           .rd_en_i     (rd_en[b]),
