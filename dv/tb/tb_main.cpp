@@ -15,6 +15,7 @@
 #include "dm_stages.h"
 #include "sw/include/dm_tbr_regs.h"
 #include "tb_control.h"
+#include "tb_depth_cases.h"
 #include "tb_env.h"
 #include "tb_run.h"
 #include "tb_scenes.h"
@@ -2626,6 +2627,7 @@ int main(int argc, char** argv) {
          });
        }},
       {"msaa", [](Context& c) { run_scene(c, scene_msaa(c.random)); }},
+      {"depth_extremes", test_depth_extremes},
       {"ring_exhausted_msaa",
        [](Context& c) {
          run_scene(c, scene_ring_exhausted(c.random, true), [](SceneRun& run) {
