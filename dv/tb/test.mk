@@ -34,6 +34,12 @@ $(eval $(call top_test,behind_eye,1))
 $(eval $(call top_test,ring_exhausted,1))
 $(eval $(call top_test,msaa,1))
 
+# Depth planes at the ends of both fixed-point frames, at 4x sample positions and from the guard
+# band to the far corners of 4096x2048 and 2048x4096, with depth tests that one D24 step decides.
+# The far-corner passes load and store several hundred tiles, so the test gets a longer limit.
+$(eval $(call top_test,depth_extremes,1 2))
+top_depth_extremes_TIMEOUT := 600
+
 # Every tile size with loads, clears and two to four targets, and the next tile of a buffer reaching
 # block 0 while its previous tile's groups there are still at the shader
 $(eval $(call top_test,tile_targets,1 2))
