@@ -75,11 +75,15 @@ module dm_tile_fetch_state
   localparam int unsigned StateHighW = StateW - AXI_DATA_W;
   localparam int unsigned RefW = SlotW + 1;
   localparam int unsigned GenW = 2;
+  localparam int unsigned LowW = RING_LINE_W / 2;
+  localparam int unsigned HighW = RING_LINE_W - LowW;
+  localparam int unsigned TopW = LINE_ADDR_W - RING_LINE_W;
   localparam logic [7:0] TagStateBase = 8'(TAG_STATE_BASE);
 
   typedef logic [SlotW-1:0] slot_t;
   typedef logic [LineW-1:0] line_idx_t;
   typedef logic [RING_LINE_W-1:0] ring_line_t;
+  typedef logic [LINE_ADDR_W-1:0] line_addr_t;
 
   `DM_STATIC_ASSERT(gen_state_fit, StateW > AXI_DATA_W && StateW <= LINE_W)
 
@@ -136,6 +140,7 @@ module dm_tile_fetch_state
   logic                                              s1_lookup;
   logic                                              s1_bad;
   logic           [RING_OFFSET_W:0]                  s1_offset;
+  line_addr_t                                        s1_line;
   // Only some fields are used here
   /* verilator lint_off UNUSEDSIGNAL */
   pass_state_t                                       s1_pass;
@@ -184,6 +189,29 @@ module dm_tile_fetch_state
   assign s1_offset = {1'b0, s1_sl, LINE_SHIFT'(0)};
   assign s1_lookup = s1_valid_q && (s1_meta_q.kind == ITEM_PRIM) && !s1_rec_err_q;
   assign s1_bad = s1_lookup && (s1_offset >= {1'b0, s1_pass.ring_size});
+
+  // Synthesis builds ripple-carry adders, and the state line comes late out of the side RAM. We
+  // add the line number to the ring base in two halves, the high half for either carry, and the
+  // base bits above the line number only take the carry out.
+  always_comb begin
+    line_addr_t base;
+    logic [LowW:0] low;
+    logic [HighW:0] high_carry0;
+    logic [HighW:0] high_carry1;
+    logic [HighW:0] high;
+    logic [TopW-1:0] top_next;
+
+    base = s1_pass.ring_base[ADDR_W-1:LINE_SHIFT];
+    low = (LowW + 1)'(base[LowW-1:0]) + (LowW + 1)'(s1_sl[LowW-1:0]);
+    high_carry0 = (HighW + 1)'(base[RING_LINE_W-1:LowW]) + (HighW + 1)'(s1_sl[RING_LINE_W-1:LowW]);
+    high_carry1 = (HighW + 1)'(base[RING_LINE_W-1:LowW]) + (HighW + 1)'(s1_sl[RING_LINE_W-1:LowW]) +
+        1'b1;
+    high = low[LowW] ? high_carry1 : high_carry0;
+    top_next = base[LINE_ADDR_W-1:RING_LINE_W] + 1'b1;
+    s1_line = {
+      high[HighW] ? top_next : base[LINE_ADDR_W-1:RING_LINE_W], high[HighW-1:0], low[LowW-1:0]
+    };
+  end
 
   always_comb begin
     for (int unsigned l = 0; l < Lines; l++) begin
@@ -297,13 +325,13 @@ module dm_tile_fetch_state
 
   always_ff @(posedge clk_i) begin
     if (s1_miss_go) begin
-      sreq_q.line <= s1_pass.ring_base[ADDR_W-1:LINE_SHIFT] + LINE_ADDR_W'(s1_sl);
+      sreq_q.line <= s1_line;
       sreq_q.tag  <= TagStateBase + 8'(s1_victim);
       sreq_job_q  <= s1_tile.job_slot;
     end
     if (s1_bad && s1_done) begin
       sperr_q.tile <= s1_meta_q.tile;
-      sperr_q.addr <= s1_pass.ring_base + ADDR_W'(s1_offset);
+      sperr_q.addr <= {s1_line, s1_pass.ring_base[LINE_SHIFT-1:0]};
     end
   end
 
