@@ -124,40 +124,40 @@ module dm_tile_fetch_state
   // S0: side RAM read of the item's state line
   // ---------------------------------------------------------------------------------------------
 
-  logic                                              s1_valid_q;
-  slot_t                                             s1_slot_q;
+  logic                                            s1_valid_q;
+  slot_t                                           s1_slot_q;
   // Only some fields are used here
   /* verilator lint_off UNUSEDSIGNAL */
-  rec_meta_t                                         s1_meta_q;
+  rec_meta_t                                       s1_meta_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                              s1_rec_err_q;
-  logic                                              s1_first_q;
-  ring_line_t                                        s1_sl_q;
-  ring_line_t                                        s1_sl;
-  logic           [  AXI_PORTS-1:0][RING_LINE_W-1:0] side_rd_data;
-  logic                                              s1_side_lane_q;
-  logic                                              s1_done;
-  logic                                              s1_lookup;
-  logic                                              s1_bad;
-  logic           [RING_OFFSET_W:0]                  s1_offset;
-  line_addr_t                                        s1_line;
+  logic                                            s1_rec_err_q;
+  logic                                            s1_first_q;
+  ring_line_t                                      s1_sl_q;
+  ring_line_t                                      s1_sl;
+  logic           [AXI_PORTS-1:0][RING_LINE_W-1:0] side_rd_data;
+  logic                                            s1_side_lane_q;
+  logic                                            s1_done;
+  logic                                            s1_lookup;
+  logic                                            s1_bad;
+  logic                                            s1_past_end;
+  line_addr_t                                      s1_line;
   // Only some fields are used here
   /* verilator lint_off UNUSEDSIGNAL */
-  pass_state_t                                       s1_pass;
-  tile_t                                             s1_tile;
+  pass_state_t                                     s1_pass;
+  tile_t                                           s1_tile;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           [      Lines-1:0]                  s1_hit_vec;
-  logic                                              s1_hit;
-  line_idx_t                                         s1_hit_line;
-  logic                                              s1_victim_ok;
-  line_idx_t                                         s1_victim;
-  logic                                              s1_miss_go;
-  logic                                              s1_job_end;
-  logic                                              sreq_valid_q;
-  mem_rd_req_t                                       sreq_q;
-  logic                                              sreq_job_q;
-  logic                                              sperr_valid_q;
-  fetch_ptr_err_t                                    sperr_q;
+  logic           [    Lines-1:0]                  s1_hit_vec;
+  logic                                            s1_hit;
+  line_idx_t                                       s1_hit_line;
+  logic                                            s1_victim_ok;
+  line_idx_t                                       s1_victim;
+  logic                                            s1_miss_go;
+  logic                                            s1_job_end;
+  logic                                            sreq_valid_q;
+  mem_rd_req_t                                     sreq_q;
+  logic                                            sreq_job_q;
+  logic                                            sperr_valid_q;
+  fetch_ptr_err_t                                  sperr_q;
 
   assign slot_take_o = slot_valid_i && (!s1_valid_q || s1_done);
 
@@ -186,14 +186,20 @@ module dm_tile_fetch_state
   assign s1_sl = s1_first_q ? side_rd_data[s1_side_lane_q] : s1_sl_q;
   assign s1_tile = tile_info_i[s1_meta_q.tile];
   assign s1_pass = job_table_i[s1_tile.job_slot].pass;
-  assign s1_offset = {1'b0, s1_sl, LINE_SHIFT'(0)};
   assign s1_lookup = s1_valid_q && (s1_meta_q.kind == ITEM_PRIM) && !s1_rec_err_q;
-  assign s1_bad = s1_lookup && (s1_offset >= {1'b0, s1_pass.ring_size});
+  assign s1_bad = s1_lookup && s1_past_end;
 
-  // Synthesis builds ripple-carry adders, and the state line comes late out of the side RAM. We
-  // add the line number to the ring base in two halves, the high half for either carry, and the
-  // base bits above the line number only take the carry out.
+  // Synthesis builds ripple-carry adders and comparators, and the state line comes late out of the
+  // side RAM. We split the ring check and the line address at the middle of the line number. The
+  // high half of the address is added for either carry, and the base bits above the line number
+  // only take the carry out.
   always_comb begin
+    ring_line_t size_lines;
+    logic size_whole;
+    logic low_above;
+    logic low_equal;
+    logic high_above;
+    logic high_equal;
     line_addr_t base;
     logic [LowW:0] low;
     logic [HighW:0] high_carry0;
@@ -201,6 +207,17 @@ module dm_tile_fetch_state
     logic [HighW:0] high;
     logic [TopW-1:0] top_next;
 
+    // Ring check. The line starts at or past the end of the ring when it lies above the ring's
+    // whole lines, or equals their count and the ring ends on a line boundary.
+    size_lines = s1_pass.ring_size[RING_OFFSET_W-1:LINE_SHIFT];
+    size_whole = (s1_pass.ring_size[LINE_SHIFT-1:0] == '0);
+    low_above = (s1_sl[LowW-1:0] > size_lines[LowW-1:0]);
+    low_equal = (s1_sl[LowW-1:0] == size_lines[LowW-1:0]);
+    high_above = (s1_sl[RING_LINE_W-1:LowW] > size_lines[RING_LINE_W-1:LowW]);
+    high_equal = (s1_sl[RING_LINE_W-1:LowW] == size_lines[RING_LINE_W-1:LowW]);
+    s1_past_end = high_above || (high_equal && (low_above || (low_equal && size_whole)));
+
+    // Line address
     base = s1_pass.ring_base[ADDR_W-1:LINE_SHIFT];
     low = (LowW + 1)'(base[LowW-1:0]) + (LowW + 1)'(s1_sl[LowW-1:0]);
     high_carry0 = (HighW + 1)'(base[RING_LINE_W-1:LowW]) + (HighW + 1)'(s1_sl[RING_LINE_W-1:LowW]);
