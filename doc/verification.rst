@@ -262,6 +262,15 @@ surfaces of valid passes, and list writes only their rings.
        its last beat: the first store write and the first list write of 128x96 passes of
        cleared and stored tiles, and a tile load read and a tile fetch read. Each fails unless
        more lines than a client has tags follow the held one
+   * - ``depth_extremes``
+     - Depth planes at both limits of the interpolator's fixed-point frame and of the depth
+       test's range (slopes from the smallest normal to past saturation, infinite and NaN
+       slopes, flushed slopes, ``z_ref`` at zero, one and beyond with clamping on and off, FP32
+       rounding ties), anchored at each sample parity at 1x and 4x, drawn once with every depth
+       written and once against stored depth one step below, equal to and above the model's
+       value under six compare functions, and wedges from the guard band's corners to the far
+       corner of 4096x2048 and 2048x4096 targets. One-ulp changes to the model's depth make
+       every scene fail
    * - ``registers``
      - The register map through the APB port with every offset, field mask and reset value
        taken from the register header, every unmapped dword up to the counters, unaligned
