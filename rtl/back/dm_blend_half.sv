@@ -141,26 +141,49 @@ module dm_blend_half
     return p;
   endfunction
 
-  // 1 - x in units of 2^-24, where a finite FP16 x needs at most 40 bits
+  localparam int unsigned OneBit = 24;
+  localparam logic [FixW-1:0] FixOne = FixW'(1) << OneBit;
+  localparam logic [FixW-1:0] WholeBits = ~(FixOne - FixW'(1));
+  localparam logic [FP16_W-2:0] HalfOne = 15'h3C00;
+
+  // Bit k is set when some bit below k is, written as a Sklansky prefix OR
+  function automatic logic [FixW-1:0] any_below(logic [FixW-1:0] bits);
+    logic [FixW-1:0] any;
+    any = bits;
+    for (int unsigned span = 1; span < FixW; span = span * 2) begin
+      for (int unsigned position = 0; position < FixW; position++) begin
+        if ((position / span) % 2 == 1) begin
+          any[position] = any[position] | any[(position/span)*span-1];
+        end
+      end
+    end
+    return {any[FixW-2:0], 1'b0};
+  endfunction
+
+  // 1 - x in units of 2^-24, where a finite FP16 x needs at most 40 bits. Adding or taking away
+  // the one flips the whole bits of x up to their lowest zero or lowest one, and 1 - x below one
+  // flips the fraction bits above their lowest one. We build these flips from prefix ORs and pick
+  // the case from the FP16 bits, because synthesis made ripple chains of the adders and the
+  // compare on the 41-bit value.
   function automatic fixed_t complement_of(fp16_t x);
     fixed_t f;
     logic [4:0] exponent;
     logic [FixW-1:0] value;
-    logic [FixW-1:0] one;
     f = '0;
     exponent = x[14:10];
-    one = FixW'(1) << 24;
     value = FixW'({exponent != '0, x[9:0]}) << ((exponent == '0) ? 5'd0 : exponent - 5'd1);
     if (exponent == 5'd31) begin
       f.special = 1'b1;
       f.special_value = (x[9:0] != '0) ? FpNan : {~x[15], 8'hFF, 23'd0};
     end else if (x[15]) begin
-      f.magnitude = one + value;
-    end else if (value > one) begin
+      f.magnitude = value ^ (WholeBits & ~any_below(WholeBits & ~value));
+    end else if (x[14:0] > HalfOne) begin
       f.negative  = 1'b1;
-      f.magnitude = value - one;
+      f.magnitude = value ^ (WholeBits & ~any_below(WholeBits & value));
+    end else if (x[14:0] == '0) begin
+      f.magnitude = FixOne;
     end else begin
-      f.magnitude = one - value;
+      f.magnitude = ~WholeBits & (value ^ any_below(value));
     end
     return f;
   endfunction
