@@ -72,6 +72,8 @@ module dm_tile_fetch_list
     logic marker;
   } chunk_meta_t;
 
+  localparam int unsigned MetaW = $bits(chunk_meta_t);
+
   function automatic slot_t slot_inc(slot_t s);
     return (s == slot_t'(CHUNK_SLOTS - 1)) ? '0 : s + 1'b1;
   endfunction
@@ -286,22 +288,30 @@ module dm_tile_fetch_list
   // ---------------------------------------------------------------------------------------------
 
   logic        [FETCH_CONTEXTS-1:0] elig;
-  logic        [FETCH_CONTEXTS-1:0] elig_rot;
-  chunk_meta_t                      ctx_meta        [FETCH_CONTEXTS];
+  logic        [FETCH_CONTEXTS-1:0] elig_high;
+  logic        [FETCH_CONTEXTS-1:0] head_mask;
+  logic        [FETCH_CONTEXTS-1:0] pick;
+  logic        [FETCH_CONTEXTS-1:0] issue;
+  logic        [FETCH_CONTEXTS-1:0] take_next;
+  logic        [FETCH_CONTEXTS-1:0] ctx_noread;
+  logic        [FETCH_CONTEXTS-1:0] ctx_needs_next;
   ring_line_t                       ctx_line        [FETCH_CONTEXTS];
+  chunk_meta_t                      ctx_meta_q      [FETCH_CONTEXTS];
+  chunk_meta_t                      ctx_meta_step   [FETCH_CONTEXTS];
+  slot_t                            iss_next_slot   [FETCH_CONTEXTS];
+  chunk_meta_t                      iss_next_meta   [FETCH_CONTEXTS];
+  logic        [   ChunkCountW-1:0] pend_add        [FETCH_CONTEXTS];
   logic                             sel_valid;
   ctx_t                             sel_ctx;
-  ctx_t                             sel_offset;
   slot_t                            sel_slot;
-  logic                             sel_needs_next;
   // Only some fields are used here
   /* verilator lint_off UNUSEDSIGNAL */
   chunk_meta_t                      sel_meta;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                             sel_noread;
   logic                             sel_issue;
-  logic        [FETCH_CONTEXTS-1:0] ctx_noread;
   ring_line_t                       sel_line;
+  logic                             alloc_write;
 
   // Stage 2 request register
   logic                             creq_valid_q;
@@ -315,10 +325,25 @@ module dm_tile_fetch_list
   logic                             creq_load;
   logic                             creq_error_done;
 
-  // Chunk each context waits on
-  chunk_meta_t                      iss_meta        [FETCH_CONTEXTS];
+  function automatic logic [FETCH_CONTEXTS-1:0] first_set(logic [FETCH_CONTEXTS-1:0] bits);
+    logic [FETCH_CONTEXTS-1:0] first;
+    logic seen;
+    seen = 1'b0;
+    for (int unsigned c = 0; c < FETCH_CONTEXTS; c++) begin
+      first[c] = bits[c] && !seen;
+      seen = seen || bits[c];
+    end
+    return first;
+  endfunction
 
+  assign alloc_write = alloc_line || alloc_marker;
+
+  // Each context keeps a copy of the metadata of the slot it issues next, so that the pick starts
+  // from flops. On an issue the copy steps to the following slot, and takes the allocator's
+  // metadata instead when that slot is written in the same clock.
   for (genvar c = 0; c < FETCH_CONTEXTS; c++) begin : gen_iss_meta
+    assign iss_next_slot[c] = slot_inc(iss_slot_q[c]);
+
     dm_span_read #(
         .T          (chunk_meta_t),
         .ENTRIES    (CHUNK_SLOTS),
@@ -328,65 +353,52 @@ module dm_tile_fetch_list
         .rst_ni   (rst_ni),
         .read_i   (1'b1),
         .entries_i(meta_q),
-        .index_i  (iss_slot_q[c]),
-        .entry_o  (iss_meta[c])
+        .index_i  (iss_next_slot[c]),
+        .entry_o  (iss_next_meta[c])
     );
+
+    assign ctx_meta_step[c] = (alloc_write && (alloc_ptr_q == iss_next_slot[c])) ?
+        alloc_meta : iss_next_meta[c];
+    assign pend_add[c] = pend_q[c] + ChunkCountW'(alloc_write && (alc_ctx_q == ctx_t'(c)));
   end
 
   always_comb begin
     for (int unsigned c = 0; c < FETCH_CONTEXTS; c++) begin
-      // Only some fields are used here
-      /* verilator lint_off UNUSEDSIGNAL */
-      chunk_meta_t m;
-      /* verilator lint_on UNUSEDSIGNAL */
-      logic needs_next;
-      m = iss_meta[c];
-      needs_next = m.first_of_chunk && !m.chunk0;
+      ctx_needs_next[c] = ctx_meta_q[c].first_of_chunk && !ctx_meta_q[c].chunk0;
+      ctx_noread[c] = ctx_meta_q[c].marker || dead_q[c];
       elig[c] = ctx_valid_q[c] && (pend_q[c] != '0) &&
-          (m.marker || dead_q[c] || !needs_next || next_valid_q[c]);
-      ctx_noread[c] = m.marker || dead_q[c];
-      ctx_meta[c] = m;
-      ctx_line[c] = (needs_next ? next_q[c] : base_q[c]) + ring_line_t'(m.line);
+          (ctx_noread[c] || !ctx_needs_next[c] || next_valid_q[c]);
+      ctx_line[c] = (ctx_needs_next[c] ? next_q[c] : base_q[c]) + ring_line_t'(ctx_meta_q[c].line);
+      head_mask[c] = (ctx_t'(c) >= ctx_head_q);
     end
   end
 
-  // Rotate so that the oldest context has priority
-  assign elig_rot = FETCH_CONTEXTS'({elig, elig} >> ctx_head_q);
-
-  always_comb begin
-    sel_valid  = 1'b0;
-    sel_offset = '0;
-    for (int c = FETCH_CONTEXTS - 1; c >= 0; c--) begin
-      if (elig_rot[c]) begin
-        sel_valid  = 1'b1;
-        sel_offset = ctx_t'(c);
-      end
-    end
-  end
-
-  assign sel_ctx = ctx_head_q + sel_offset;
-  assign sel_slot = iss_slot_q[sel_ctx];
-  assign sel_meta = ctx_meta[sel_ctx];
-  assign sel_needs_next = sel_meta.first_of_chunk && !sel_meta.chunk0;
-
-  // Each context's line and no-read flag are formed ahead of the pick, and a one-hot pick selects
-  // them, so that neither the line nor the pending counts wait for the context number
-  logic [FETCH_CONTEXTS-1:0] pick_rot;
-  logic [FETCH_CONTEXTS-1:0] pick;
-
-  assign pick_rot = elig_rot & ~(elig_rot - 1'b1);
-  assign pick = FETCH_CONTEXTS'({pick_rot, pick_rot} >> (FETCH_CONTEXTS - 32'(ctx_head_q)));
+  // Oldest first: contexts from the head upwards, then those that wrapped below it
+  assign elig_high = elig & head_mask;
+  assign pick = (elig_high != '0) ? first_set(elig_high) : first_set(elig);
+  assign sel_valid = (elig != '0);
   assign sel_noread = |(pick & ctx_noread);
 
   always_comb begin
+    sel_ctx  = '0;
+    sel_slot = '0;
+    sel_meta = '0;
     sel_line = '0;
     for (int unsigned c = 0; c < FETCH_CONTEXTS; c++) begin
+      sel_ctx  = sel_ctx | ({FETCH_CTX_W{pick[c]}} & ctx_t'(c));
+      sel_slot = sel_slot | ({CHUNK_SLOT_W{pick[c]}} & iss_slot_q[c]);
+      sel_meta = sel_meta | ({MetaW{pick[c]}} & ctx_meta_q[c]);
       sel_line = sel_line | ({RING_LINE_W{pick[c]}} & ctx_line[c]);
     end
   end
+
   assign creq_leave = creq_valid_q && (creq_bad ? perr_ready_i : req_ready_i);
-  assign creq_load  = !creq_valid_q || creq_leave;
-  assign sel_issue  = sel_valid && ((sel_noread) || creq_load);
+  assign creq_load = !creq_valid_q || creq_leave;
+
+  // Issue enables per context, so that no write waits for the context number
+  assign issue = pick & (ctx_noread | {FETCH_CONTEXTS{creq_load}});
+  assign take_next = pick & ~ctx_noread & ctx_needs_next & {FETCH_CONTEXTS{creq_load}};
+  assign sel_issue = (issue != '0);
 
   // ---------------------------------------------------------------------------------------------
   // Issue, stage 2: range check and request
@@ -701,6 +713,7 @@ module dm_tile_fetch_list
       for (int unsigned c = 0; c < FETCH_CONTEXTS; c++) begin
         pend_q[c]     <= '0;
         iss_slot_q[c] <= '0;
+        ctx_meta_q[c] <= '0;
         base_q[c]     <= '0;
         next_q[c]     <= '0;
       end
@@ -731,7 +744,7 @@ module dm_tile_fetch_list
       if ((alc_state_q == ALC_START) && (alc_count_q != '0)) begin
         iss_slot_q[alc_ctx_q] <= alloc_ptr_q;
       end
-      if (alloc_line || alloc_marker) begin
+      if (alloc_write) begin
         beat0_q[alloc_ptr_q]  <= 1'b0;
         beat1_q[alloc_ptr_q]  <= 1'b0;
         noread_q[alloc_ptr_q] <= 1'b0;
@@ -739,23 +752,24 @@ module dm_tile_fetch_list
         alloc_ptr_q           <= slot_inc(alloc_ptr_q);
       end
 
-      // Pending lines per context
-      for (int unsigned c = 0; c < FETCH_CONTEXTS; c++) begin
-        pend_q[c] <= pend_q[c]
-            + ChunkCountW'((alloc_line || alloc_marker) && (alc_ctx_q == ctx_t'(c)))
-            - ChunkCountW'(sel_issue && pick[c]);
-      end
-
       // Issue
-      if (sel_issue) begin
-        iss_slot_q[sel_ctx] <= slot_inc(sel_slot);
-        if (!sel_noread && sel_needs_next) begin
-          base_q[sel_ctx]       <= next_q[sel_ctx];
-          next_valid_q[sel_ctx] <= 1'b0;
+      for (int unsigned c = 0; c < FETCH_CONTEXTS; c++) begin
+        pend_q[c] <= issue[c] ? pend_add[c] - 1'b1 : pend_add[c];
+        if (issue[c]) begin
+          iss_slot_q[c] <= iss_next_slot[c];
+          ctx_meta_q[c] <= ctx_meta_step[c];
+        end else if (alloc_write && (alloc_ptr_q == iss_slot_q[c])) begin
+          ctx_meta_q[c] <= alloc_meta;
         end
-        if (sel_noread) begin
-          noread_q[sel_slot] <= 1'b1;
-          err_q[sel_slot]    <= !sel_meta.marker;
+        if (take_next[c]) begin
+          base_q[c]       <= next_q[c];
+          next_valid_q[c] <= 1'b0;
+        end
+      end
+      for (int unsigned c = 0; c < FETCH_CONTEXTS; c++) begin
+        if (issue[c] && ctx_noread[c]) begin
+          noread_q[iss_slot_q[c]] <= 1'b1;
+          err_q[iss_slot_q[c]]    <= !ctx_meta_q[c].marker;
         end
       end
       if (creq_error_done) begin
@@ -793,8 +807,7 @@ module dm_tile_fetch_list
       if (rd_release) begin
         read_ptr_q <= slot_inc(read_ptr_q);
       end
-      slot_count_q <= slot_count_q + ChunkCountW'(alloc_line || alloc_marker)
-          - ChunkCountW'(rd_release);
+      slot_count_q <= slot_count_q + ChunkCountW'(alloc_write) - ChunkCountW'(rd_release);
     end
   end
 
@@ -804,7 +817,7 @@ module dm_tile_fetch_list
       ctx_tid_q[ctx_tail_q]   <= tid_tail_q;
       tile_info_q[tid_tail_q] <= tile_i;
     end
-    if (alloc_line || alloc_marker) begin
+    if (alloc_write) begin
       meta_q[alloc_ptr_q] <= alloc_meta;
     end
   end
@@ -822,11 +835,30 @@ module dm_tile_fetch_list
   `DM_ASSERT(a_alloc_ptr_range, alloc_ptr_q < slot_t'(CHUNK_SLOTS))
   `DM_ASSERT(a_alloc_bound, alc_count_q <= ctx_count_q)
   `DM_ASSERT_IMPL(a_issue_pending, sel_issue, pend_q[sel_ctx] != '0)
-  `DM_ASSERT_IMPL(a_pick_context, sel_valid, pick == FETCH_CONTEXTS'(1 << sel_ctx))
+  `DM_ASSERT_IMPL(a_pick_taken, sel_valid, $onehot(pick) && ((pick & ~elig) == '0))
+
+  // Each context's metadata copy matches its slot whenever it has a line to issue
+  for (genvar c = 0; c < FETCH_CONTEXTS; c++) begin : gen_meta_check
+    `DM_ASSERT_IMPL(a_meta_copy, pend_q[c] != '0, ctx_meta_q[c] == meta_q[iss_slot_q[c]])
+  end
+
   `DM_ASSERT_STABLE_HS(a_req_stable, req_valid_o, req_ready_i, req_o)
   `DM_ASSERT_STABLE_HS(a_perr_stable, perr_valid_o, perr_ready_i, perr_o)
   `DM_ASSERT_NEVER(a_tile_unknown, tile_valid_i && $isunknown(tile_i.entry_count))
 
   `DM_STATIC_ASSERT(gen_ports_check, AXI_PORTS == 2)
+
+`ifndef SYNTHESIS
+  // Age from the head, so no eligible context is older than the pick
+  logic [FETCH_CONTEXTS-1:0] elig_older;
+
+  always_comb begin
+    for (int unsigned c = 0; c < FETCH_CONTEXTS; c++) begin
+      elig_older[c] = elig[c] && (ctx_t'(ctx_t'(c) - ctx_head_q) < ctx_t'(sel_ctx - ctx_head_q));
+    end
+  end
+
+  `DM_ASSERT_NEVER(a_pick_oldest, sel_valid && (elig_older != '0))
+`endif
 
 endmodule
