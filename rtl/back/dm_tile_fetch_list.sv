@@ -295,12 +295,12 @@ module dm_tile_fetch_list
   logic        [FETCH_CONTEXTS-1:0] take_next;
   logic        [FETCH_CONTEXTS-1:0] ctx_noread;
   logic        [FETCH_CONTEXTS-1:0] ctx_needs_next;
-  ring_line_t                       ctx_line        [FETCH_CONTEXTS];
-  chunk_meta_t                      ctx_meta_q      [FETCH_CONTEXTS];
-  chunk_meta_t                      ctx_meta_step   [FETCH_CONTEXTS];
-  slot_t                            iss_next_slot   [FETCH_CONTEXTS];
-  chunk_meta_t                      iss_next_meta   [FETCH_CONTEXTS];
-  logic        [   ChunkCountW-1:0] pend_add        [FETCH_CONTEXTS];
+  ring_line_t                       ctx_line         [FETCH_CONTEXTS];
+  chunk_meta_t                      ctx_meta_q       [FETCH_CONTEXTS];
+  chunk_meta_t                      ctx_meta_step    [FETCH_CONTEXTS];
+  slot_t                            iss_next_slot    [FETCH_CONTEXTS];
+  chunk_meta_t                      iss_next_meta    [FETCH_CONTEXTS];
+  logic        [   ChunkCountW-1:0] pend_add         [FETCH_CONTEXTS];
   logic                             sel_valid;
   ctx_t                             sel_ctx;
   slot_t                            sel_slot;
@@ -312,6 +312,11 @@ module dm_tile_fetch_list
   logic                             sel_issue;
   ring_line_t                       sel_line;
   logic                             alloc_write;
+
+  // Deferred no-read write
+  logic                             noread_wr_q;
+  slot_t                            noread_wr_slot_q;
+  logic                             noread_wr_err_q;
 
   // Stage 2 request register
   logic                             creq_valid_q;
@@ -479,6 +484,7 @@ module dm_tile_fetch_list
     assign rsp_job_o[p] = rsp_meta[p].job;
 
     `DM_ASSERT_NEVER(a_rsp_unexpected, rsp_mine[p] && (slot_count_q == '0))
+    `DM_ASSERT_NEVER(a_noread_rsp, noread_wr_q && rsp_mine[p] && (rsp_slot[p] == noread_wr_slot_q))
   end
 
   // Both lanes never fill one slot in the same clock
@@ -534,6 +540,8 @@ module dm_tile_fetch_list
   logic                                         rd_begin_q;
   logic                                         rd_dead_q;
   slot_view_t                                   read_slot;
+  slot_view_t                                   read_view;
+  logic                                         read_noread_hit;
   logic                                         rd_slot_ready;
   logic                                         rd_start;
   logic                                         rd_release;
@@ -562,8 +570,18 @@ module dm_tile_fetch_list
       .entry_o  (read_slot)
   );
 
+  // The issue stage sets a slot's no-read flag one clock after its decision, so the reader takes
+  // the flag and its error from that pending write until the slot holds them
+  assign read_noread_hit = noread_wr_q && (noread_wr_slot_q == read_ptr_q);
+
+  always_comb begin
+    read_view = read_slot;
+    read_view.noread = read_slot.noread || read_noread_hit;
+    read_view.err = read_slot.err || (read_noread_hit && noread_wr_err_q);
+  end
+
   assign rd_slot_ready = (slot_count_q != '0) &&
-      ((read_slot.beat0 && read_slot.beat1) || read_slot.noread);
+      ((read_view.beat0 && read_view.beat1) || read_view.noread);
   assign rd_start = (rd_state_q == RD_IDLE) && rd_slot_ready;
   assign rd_entries_left = (rd_index_q != rd_meta_q.entries) && !rd_dead_q && !rd_err_q;
 
@@ -631,9 +649,9 @@ module dm_tile_fetch_list
       unique case (rd_state_q)
         RD_IDLE: begin
           if (rd_start) begin
-            rd_meta_q  <= read_slot.meta;
-            rd_err_q   <= read_slot.err;
-            rd_lane_q  <= read_slot.lane;
+            rd_meta_q  <= read_view.meta;
+            rd_err_q   <= read_view.err;
+            rd_lane_q  <= read_view.lane;
             rd_state_q <= RD_LOAD;
           end
         end
@@ -710,6 +728,7 @@ module dm_tile_fetch_list
       noread_q     <= '0;
       err_q        <= '0;
       lane_q       <= '0;
+      noread_wr_q  <= 1'b0;
       for (int unsigned c = 0; c < FETCH_CONTEXTS; c++) begin
         pend_q[c]     <= '0;
         iss_slot_q[c] <= '0;
@@ -766,11 +785,10 @@ module dm_tile_fetch_list
           next_valid_q[c] <= 1'b0;
         end
       end
-      for (int unsigned c = 0; c < FETCH_CONTEXTS; c++) begin
-        if (issue[c] && ctx_noread[c]) begin
-          noread_q[iss_slot_q[c]] <= 1'b1;
-          err_q[iss_slot_q[c]]    <= !ctx_meta_q[c].marker;
-        end
+      noread_wr_q <= sel_noread;
+      if (noread_wr_q) begin
+        noread_q[noread_wr_slot_q] <= 1'b1;
+        err_q[noread_wr_slot_q]    <= noread_wr_err_q;
       end
       if (creq_error_done) begin
         noread_q[creq_slot_q] <= 1'b1;
@@ -820,6 +838,10 @@ module dm_tile_fetch_list
     if (alloc_write) begin
       meta_q[alloc_ptr_q] <= alloc_meta;
     end
+    if (sel_noread) begin
+      noread_wr_slot_q <= sel_slot;
+      noread_wr_err_q  <= !sel_meta.marker;
+    end
   end
 
   assign ctx_release = rd_release && rd_meta_q.last_of_tile;
@@ -842,6 +864,12 @@ module dm_tile_fetch_list
     `DM_ASSERT_IMPL(a_meta_copy, pend_q[c] != '0, ctx_meta_q[c] == meta_q[iss_slot_q[c]])
   end
 
+  // The deferred no-read write meets a fresh slot that no other write touches in its clock
+  `DM_ASSERT_IMPL(a_noread_fresh, noread_wr_q,
+                  !noread_q[noread_wr_slot_q] && !err_q[noread_wr_slot_q])
+  `DM_ASSERT_NEVER(a_noread_alloc, noread_wr_q && alloc_write && (alloc_ptr_q == noread_wr_slot_q))
+  `DM_ASSERT_NEVER(a_noread_error,
+                   noread_wr_q && creq_error_done && (creq_slot_q == noread_wr_slot_q))
   `DM_ASSERT_STABLE_HS(a_req_stable, req_valid_o, req_ready_i, req_o)
   `DM_ASSERT_STABLE_HS(a_perr_stable, perr_valid_o, perr_ready_i, perr_o)
   `DM_ASSERT_NEVER(a_tile_unknown, tile_valid_i && $isunknown(tile_i.entry_count))
