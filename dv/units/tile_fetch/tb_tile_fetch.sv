@@ -573,6 +573,16 @@ module tb_tile_fetch;
     for (int j = 0; j < 3; j++) start_job(random_spec(1));
     wait_idle();
     check_reports();
+
+    // Empty jobs, each a lone end marker reaching an idle fetcher, so the reader waits on the
+    // marker's slot as it is issued
+    for (int j = 0; j < 4; j++) begin
+      job_spec_t spec;
+      spec = random_spec(0);
+      foreach (spec.counts[b]) spec.counts[b] = 0;
+      start_job(spec);
+      wait_idle();
+    end
   endtask
 
   task automatic throughput();
