@@ -364,15 +364,42 @@ module dm_resolve_load
     );
   end
 
-  // Closed pairs wait in one FIFO per engine, in issue order, and the head is read once both its
+  // Closed pairs wait in one queue per engine, in issue order, and the head is read once both its
   // lines are in. A line of a later tile therefore never stands in front of a line of an earlier
-  // tile.
+  // tile. Each queue is a head register in front of a RAM FIFO, and the head register also keeps
+  // whether its pair has landed, so that no arrival count is looked up on the way from the head
+  // to the line RAMs' read enables.
+  function automatic logic pair_landed(logic [1:0] arrived, logic arriving, logic second);
+    return 2'(arrived + 2'(arriving)) == (second ? 2'd2 : 2'd1);
+  endfunction
+
+  logic [1:0] rsp_arrived;
+  logic [1:0] close_arrived;
+
+  assign rsp_arrived   = pair_arrived_span[rsp_pair];
+  assign close_arrived = pair_arrived_span[open_pair_q];
+
   for (genvar e = 0; e < Engines; e++) begin : gen_done
-    // Fill level of the done FIFO is not needed
-    /* verilator lint_off UNUSEDSIGNAL */
     logic [$clog2(Pairs+1)-1:0] done_count;
-    /* verilator lint_on UNUSEDSIGNAL */
+    logic push;
+    logic head_load;
+    logic bypass;
+    logic queue_valid;
+    logic [EntryW-1:0] queue_entry;
+    logic [PairW-1:0] queue_pair;
+    logic head_valid_q;
+    logic [EntryW-1:0] head_entry_q;
+    logic head_landed_q;
     logic [PairW-1:0] head_pair;
+    logic head_valid_next;
+    logic [EntryW-1:0] head_entry_next;
+    logic head_landed_next;
+
+    // A pair closed while the FIFO is empty and the head is free goes straight to the head, in
+    // the clock in which the FIFO alone would have shown it
+    assign push      = pair_close && open_class_q == ClassW'(e);
+    assign head_load = !head_valid_q || engine_read[e];
+    assign bypass    = head_load && done_count == '0;
 
     dm_fifo_ram #(
         .T    (logic [EntryW-1:0]),
@@ -381,19 +408,59 @@ module dm_resolve_load
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .flush_i    (1'b0),
-        .in_valid_i (pair_close && open_class_q == ClassW'(e)),
+        .in_valid_i (push && !bypass),
         .in_ready_o (done_in_ready[e]),
         .in_data_i  (close_entry),
-        .out_valid_o(done_valid[e]),
-        .out_ready_i(engine_read[e]),
-        .out_data_o (done_entry[e]),
+        .out_valid_o(queue_valid),
+        .out_ready_i(head_load),
+        .out_data_o (queue_entry),
         .count_o    (done_count)
     );
 
-    assign head_pair = done_entry[e][PairW:1];
-    assign done_landed[e] = pair_arrived_span[head_pair] == (done_entry[e][0] ? 2'd2 : 2'd1);
+    assign queue_pair = queue_entry[PairW:1];
+    assign head_pair  = head_entry_q[PairW:1];
 
-    `DM_ASSERT_IMPL(a_head_pair_range, done_valid[e], head_pair < PairW'(Pairs))
+    // A pair that stays at the head has landed once its last line comes in
+    always_comb begin
+      head_valid_next = 1'b1;
+      head_entry_next = head_entry_q;
+      head_landed_next = head_landed_q ||
+          (line_in && rsp_pair == head_pair && pair_landed(rsp_arrived, 1'b1, head_entry_q[0]));
+      if (head_load && queue_valid) begin
+        head_entry_next = queue_entry;
+        head_landed_next = pair_landed(pair_arrived_span[queue_pair],
+                                       line_in && rsp_pair == queue_pair, queue_entry[0]);
+      end else if (head_load) begin
+        head_valid_next = push;
+        head_entry_next = close_entry;
+        head_landed_next =
+            pair_landed(close_arrived, line_in && rsp_pair == open_pair_q, close_entry[0]);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_valid_q  <= 1'b0;
+        head_landed_q <= 1'b0;
+      end else begin
+        head_valid_q  <= head_valid_next;
+        head_landed_q <= head_landed_next;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (head_load) head_entry_q <= head_entry_next;
+    end
+
+    assign done_valid[e]  = head_valid_q;
+    assign done_entry[e]  = head_entry_q;
+    assign done_landed[e] = head_landed_q;
+
+    `DM_ASSERT_IMPL(a_head_pair_range, head_valid_q, head_pair < PairW'(Pairs))
+    `DM_ASSERT_IMPL(a_queue_shown, done_count != '0, queue_valid)
+    `DM_ASSERT_IMPL(
+        a_head_landed, head_valid_q,
+        head_landed_q == (pair_arrived_span[head_pair] == (head_entry_q[0] ? 2'd2 : 2'd1)))
   end
 
   // The engines share the line RAMs' read port. The depth engines read first, and no engine reads
