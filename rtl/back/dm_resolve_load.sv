@@ -321,17 +321,44 @@ module dm_resolve_load
   // Descriptors and data of the lines in flight, one RAM of each for either line of a pair. A
   // line is complete with its last beat.
   logic [Engines-1:0] engine_read;
-  logic scatter_read;
-  logic [PairW-1:0] read_pair;
+  logic [Engines-1:0] read_next;
+  logic [PairW-1:0] read_pair_next;
   logic [Engines-1:0] done_valid;
   logic [Engines-1:0] done_ready;
   logic [Engines-1:0] done_in_ready;
   logic [Engines-1:0][EntryW-1:0] done_entry;
   logic [Engines-1:0] done_landed;
+  logic [Engines-1:0] done_valid_next;
+  logic [Engines-1:0][PairW-1:0] done_pair_next;
+  logic [Engines-1:0] done_landed_next;
+  logic [Engines-1:0] done_ready_next;
   line_t [1:0] tag_line;
   logic [1:0][LINE_W-1:0] line_ram_data;
 
   for (genvar h = 0; h < 2; h++) begin : gen_pair_half
+    // Read enables and pairs of each RAM, copies that synthesis must keep apart
+    (* dont_touch = "true" *) logic tag_read_q;
+    (* dont_touch = "true" *) logic [PairW-1:0] tag_read_pair_q;
+    (* dont_touch = "true" *) logic line_read_q;
+    (* dont_touch = "true" *) logic [PairW-1:0] line_read_pair_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tag_read_q  <= 1'b0;
+        line_read_q <= 1'b0;
+      end else begin
+        tag_read_q  <= read_next != '0;
+        line_read_q <= read_next != '0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (read_next != '0) begin
+        tag_read_pair_q  <= read_pair_next;
+        line_read_pair_q <= read_pair_next;
+      end
+    end
+
     dm_ram_1r1w #(
         .DEPTH(Pairs),
         .WIDTH($bits(line_t))
@@ -342,8 +369,8 @@ module dm_resolve_load
         .wr_addr_i   (alloc_tag[LoadTagW-1:1]),
         .wr_lane_en_i(1'b1),
         .wr_data_i   (load_line),
-        .rd_en_i     (scatter_read),
-        .rd_addr_i   (read_pair),
+        .rd_en_i     (tag_read_q),
+        .rd_addr_i   (tag_read_pair_q),
         .rd_data_o   (tag_line[h])
     );
 
@@ -358,8 +385,8 @@ module dm_resolve_load
         .wr_addr_i   (rsp_write_tag_q[LoadTagW-1:1]),
         .wr_lane_en_i({rsp_last_q, !rsp_last_q}),
         .wr_data_i   ({rsp_data_q, rsp_data_q}),
-        .rd_en_i     (scatter_read),
-        .rd_addr_i   (read_pair),
+        .rd_en_i     (line_read_q),
+        .rd_addr_i   (line_read_pair_q),
         .rd_data_o   (line_ram_data[h])
     );
   end
@@ -452,9 +479,12 @@ module dm_resolve_load
       if (head_load) head_entry_q <= head_entry_next;
     end
 
-    assign done_valid[e]  = head_valid_q;
-    assign done_entry[e]  = head_entry_q;
+    assign done_valid[e] = head_valid_q;
+    assign done_entry[e] = head_entry_q;
     assign done_landed[e] = head_landed_q;
+    assign done_valid_next[e] = head_valid_next;
+    assign done_pair_next[e] = head_entry_next[PairW:1];
+    assign done_landed_next[e] = head_landed_next;
 
     `DM_ASSERT_IMPL(a_head_pair_range, head_valid_q, head_pair < PairW'(Pairs))
     `DM_ASSERT_IMPL(a_queue_shown, done_count != '0, queue_valid)
@@ -464,18 +494,53 @@ module dm_resolve_load
   end
 
   // The engines share the line RAMs' read port. The depth engines read first, and no engine reads
-  // again before its waiting register has moved on, so each gets a read every few clocks.
+  // again before its waiting register has moved on, so each gets a read every few clocks. The
+  // read is chosen a clock ahead from the next state of the heads and engines, so that the RAMs
+  // take their read enables and pairs from registers.
   always_comb begin
-    engine_read = '0;
-    read_pair   = '0;
+    read_next = '0;
+    read_pair_next = '0;
     for (int signed e = Engines - 1; e >= 0; e--) begin
-      if (done_valid[e] && done_landed[e] && done_ready[e] && engine_read == '0) begin
-        engine_read[e] = 1'b1;
-        read_pair = done_entry[e][PairW:1];
+      if (done_valid_next[e] && done_landed_next[e] && done_ready_next[e] && read_next == '0) begin
+        read_next[e]   = 1'b1;
+        read_pair_next = done_pair_next[e];
       end
     end
   end
-  assign scatter_read = engine_read != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) engine_read <= '0;
+    else engine_read <= read_next;
+  end
+
+`ifndef SYNTHESIS
+  // The read chosen ahead is the one that the heads and engines pick in its own clock
+  logic [Engines-1:0] read_choice;
+  logic [  PairW-1:0] read_choice_pair;
+
+  always_comb begin
+    read_choice = '0;
+    read_choice_pair = '0;
+    for (int signed e = Engines - 1; e >= 0; e--) begin
+      if (done_valid[e] && done_landed[e] && done_ready[e] && read_choice == '0) begin
+        read_choice[e]   = 1'b1;
+        read_choice_pair = done_entry[e][PairW:1];
+      end
+    end
+  end
+
+  `DM_ASSERT(a_read_ahead, engine_read == read_choice)
+  for (genvar h = 0; h < 2; h++) begin : gen_read_copies
+    logic [1:0] enables;
+    logic [1:0][PairW-1:0] pairs;
+
+    assign enables = {gen_pair_half[h].tag_read_q, gen_pair_half[h].line_read_q};
+    assign pairs   = {gen_pair_half[h].tag_read_pair_q, gen_pair_half[h].line_read_pair_q};
+
+    `DM_ASSERT(a_read_enables, enables == {2{read_choice != '0}})
+    `DM_ASSERT_IMPL(a_read_pairs, read_choice != '0, pairs == {2{read_choice_pair}})
+  end
+`endif
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic pair_below(line_t top, line_t below);
@@ -621,6 +686,7 @@ module dm_resolve_load
     assign ahead_merge = ahead_entry_q[0] && pair_below(ahead_line_q[0], ahead_line_q[1]);
     assign ahead_move = ahead_valid_q && ahead_prepared && (!scatter_valid_q || scatter_last);
     assign done_ready[e] = !read_pending_q && !ahead_valid_q;
+    assign done_ready_next[e] = !engine_read[e] && !read_pending_q && (!ahead_valid_q || ahead_move);
 
     assign ahead_map[0] = scatter_map(ahead_line_q[0]);
     assign ahead_map[1] = scatter_map(ahead_line_q[1]);
