@@ -209,9 +209,6 @@ module dm_resolve_load
   logic rsp_valid_q;
   logic [LoadTagW-1:0] rsp_tag_q;
   logic rsp_last_q;
-  // The line RAMs' write port gets its own copy of the tag, so that the pair bookkeeping does not
-  // see the load of their address pins. Synthesis must not join the copies.
-  (* dont_touch = "true" *) logic [LoadTagW-1:0] rsp_write_tag_q;
   logic [AXI_DATA_W-1:0] rsp_data_q;
   logic rsp_enter;
 
@@ -230,8 +227,7 @@ module dm_resolve_load
 
   always_ff @(posedge clk_i) begin
     if (rsp_enter) begin
-      rsp_tag_q <= LoadTagW'(rd_rsp_i.tag);
-      rsp_write_tag_q <= LoadTagW'(rd_rsp_i.tag);
+      rsp_tag_q  <= LoadTagW'(rd_rsp_i.tag);
       rsp_last_q <= rd_rsp_i.last;
       rsp_data_q <= rd_rsp_i.data;
     end
@@ -335,28 +331,22 @@ module dm_resolve_load
   line_t [1:0] tag_line;
   logic [1:0][LINE_W-1:0] line_ram_data;
 
+  localparam int unsigned GroupW = AXI_DATA_W / 2;
+  localparam int unsigned LineGroups = LINE_W / GroupW;
+  localparam int unsigned BeatGroups = AXI_DATA_W / GroupW;
+
   for (genvar h = 0; h < 2; h++) begin : gen_pair_half
-    // Read enables and pairs of each RAM, copies that synthesis must keep apart
+    // Each RAM has its own copies of the read enable and pair, which synthesis must keep apart
     (* dont_touch = "true" *) logic tag_read_q;
     (* dont_touch = "true" *) logic [PairW-1:0] tag_read_pair_q;
-    (* dont_touch = "true" *) logic line_read_q;
-    (* dont_touch = "true" *) logic [PairW-1:0] line_read_pair_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        tag_read_q  <= 1'b0;
-        line_read_q <= 1'b0;
-      end else begin
-        tag_read_q  <= read_next != '0;
-        line_read_q <= read_next != '0;
-      end
+      if (!rst_ni) tag_read_q <= 1'b0;
+      else tag_read_q <= read_next != '0;
     end
 
     always_ff @(posedge clk_i) begin
-      if (read_next != '0) begin
-        tag_read_pair_q  <= read_pair_next;
-        line_read_pair_q <= read_pair_next;
-      end
+      if (read_next != '0) tag_read_pair_q <= read_pair_next;
     end
 
     dm_ram_1r1w #(
@@ -374,21 +364,55 @@ module dm_resolve_load
         .rd_data_o   (tag_line[h])
     );
 
-    dm_ram_1r1w #(
-        .DEPTH(Pairs),
-        .WIDTH(LINE_W),
-        .LANE (AXI_DATA_W)
-    ) u_line_ram (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .wr_en_i     (load_rsp && rsp_write_tag_q[0] == 1'(h)),
-        .wr_addr_i   (rsp_write_tag_q[LoadTagW-1:1]),
-        .wr_lane_en_i({rsp_last_q, !rsp_last_q}),
-        .wr_data_i   ({rsp_data_q, rsp_data_q}),
-        .rd_en_i     (line_read_q),
-        .rd_addr_i   (line_read_pair_q),
-        .rd_data_o   (line_ram_data[h])
-    );
+    // The line RAM is cut into groups of four macros, and each group takes its write and read
+    // controls from registers of its own, so that no register drives the pins of more than one
+    // group. A line's first beat fills the lower groups and its last beat the upper ones.
+    for (genvar g = 0; g < LineGroups; g++) begin : gen_line_group
+      logic group_write;
+      (* dont_touch = "true" *) logic write_q;
+      (* dont_touch = "true" *) logic [PairW-1:0] write_pair_q;
+      (* dont_touch = "true" *) logic read_q;
+      (* dont_touch = "true" *) logic [PairW-1:0] read_pair_q;
+
+      assign group_write = rsp_enter && rd_rsp_i.tag[0] == 1'(h)
+          && rd_rsp_i.last == (g >= BeatGroups);
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          write_q <= 1'b0;
+          read_q  <= 1'b0;
+        end else begin
+          write_q <= group_write;
+          read_q  <= read_next != '0;
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (group_write) write_pair_q <= rd_rsp_i.tag[LoadTagW-1:1];
+        if (read_next != '0) read_pair_q <= read_pair_next;
+      end
+
+      dm_ram_1r1w #(
+          .DEPTH(Pairs),
+          .WIDTH(GroupW)
+      ) u_line_ram (
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .wr_en_i     (write_q),
+          .wr_addr_i   (write_pair_q),
+          .wr_lane_en_i(1'b1),
+          .wr_data_i   (rsp_data_q[(g%BeatGroups)*GroupW+:GroupW]),
+          .rd_en_i     (read_q),
+          .rd_addr_i   (read_pair_q),
+          .rd_data_o   (line_ram_data[h][g*GroupW+:GroupW])
+      );
+
+      `DM_ASSERT(a_write_copy,
+                 write_q == (load_rsp && rsp_tag[0] == 1'(h) && rsp_last_q == (g >= BeatGroups)))
+      `DM_ASSERT_IMPL(a_write_pair_copy, write_q, write_pair_q == rsp_pair)
+      `DM_ASSERT(a_read_copy, read_q == tag_read_q)
+      `DM_ASSERT_IMPL(a_read_pair_copy, read_q, read_pair_q == tag_read_pair_q)
+    end
   end
 
   // Closed pairs wait in one queue per engine, in issue order, and the head is read once both its
@@ -531,14 +555,9 @@ module dm_resolve_load
 
   `DM_ASSERT(a_read_ahead, engine_read == read_choice)
   for (genvar h = 0; h < 2; h++) begin : gen_read_copies
-    logic [1:0] enables;
-    logic [1:0][PairW-1:0] pairs;
-
-    assign enables = {gen_pair_half[h].tag_read_q, gen_pair_half[h].line_read_q};
-    assign pairs   = {gen_pair_half[h].tag_read_pair_q, gen_pair_half[h].line_read_pair_q};
-
-    `DM_ASSERT(a_read_enables, enables == {2{read_choice != '0}})
-    `DM_ASSERT_IMPL(a_read_pairs, read_choice != '0, pairs == {2{read_choice_pair}})
+    `DM_ASSERT(a_read_enable, gen_pair_half[h].tag_read_q == (read_choice != '0))
+    `DM_ASSERT_IMPL(a_read_pair, read_choice != '0,
+                    gen_pair_half[h].tag_read_pair_q == read_choice_pair)
   end
 `endif
 
