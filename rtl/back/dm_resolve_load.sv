@@ -317,8 +317,10 @@ module dm_resolve_load
   // Descriptors and data of the lines in flight, one RAM of each for either line of a pair. A
   // line is complete with its last beat.
   logic [Engines-1:0] engine_read;
-  logic [Engines-1:0] read_next;
-  logic [PairW-1:0] read_pair_next;
+  // The read choice is kept as a net of its own, so that the register copies of it below share
+  // its logic
+  (* keep = "true" *) logic [Engines-1:0] read_next;
+  (* keep = "true" *) logic [PairW-1:0] read_pair_next;
   logic [Engines-1:0] done_valid;
   logic [Engines-1:0] done_ready;
   logic [Engines-1:0] done_in_ready;
