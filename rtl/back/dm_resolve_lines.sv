@@ -268,7 +268,6 @@ module dm_resolve_lines
   endfunction
 
   logic row_move_q;
-  logic row_down_q;
   logic [1:0] first_moves;
   logic [1:0] next_moves;
 
@@ -297,7 +296,6 @@ module dm_resolve_lines
       last_row_q <= 1'b0;
       in_area_q <= 1'b0;
       row_move_q <= 1'b0;
-      row_down_q <= 1'b0;
     end else if (start_i) begin
       walk_q <= (slots_i != '0) ? WALK_SETUP : WALK_IDLE;
       slot_q <= first_slot(slots_i);
@@ -315,7 +313,6 @@ module dm_resolve_lines
           last_row_q <= (32'(height_q) <= 1);
           in_area_q <= (x_q < pass_q.width) && (y_q < pass_q.height);
           row_move_q <= |first_moves;
-          row_down_q <= first_moves[1];
         end
         WALK_LINES: begin
           if (step) begin
@@ -327,7 +324,6 @@ module dm_resolve_lines
             last_row_q <= (32'(next_row) + 1 >= 32'(height_q));
             in_area_q <= (x_q + next_column < pass_q.width) && (y_q + next_row < pass_q.height);
             row_move_q <= |next_moves;
-            row_down_q <= next_moves[1];
             if (slot_done) begin
               if (last_attach) begin
                 walk_q <= WALK_IDLE;
@@ -346,15 +342,16 @@ module dm_resolve_lines
   // Row addresses. The negated pitch is formed while the origin is multiplied out.
   logic [ADDR_W-1:0] pitch_down;
   logic [ADDR_W-1:0] pitch_up_q;
-  logic [ADDR_W-1:0] row_delta;
+  logic [ADDR_W-1:0] row_delta_q;
   logic [ADDR_W-1:0] source_delta;
 
   assign pitch_down = ADDR_W'(pitch_q);
-  assign row_delta = row_down_q ? pitch_down : pitch_up_q;
-  assign source_delta = row_delta << 2;
+  assign source_delta = row_delta_q << 2;
 
   always_ff @(posedge clk_i) begin
     if (walk_q == WALK_ROW) pitch_up_q <= -pitch_down;
+    if (walk_q == WALK_ORIGIN) row_delta_q <= first_moves[1] ? pitch_down : pitch_up_q;
+    else if (step) row_delta_q <= next_moves[1] ? pitch_down : pitch_up_q;
   end
 
   // The step has a prefix add of its own, so the walk state only selects between the sums
@@ -365,7 +362,7 @@ module dm_resolve_lines
       .ROWS   (2),
       .RESULTS(1)
   ) u_row_step (
-      .rows_i({row_address_q, row_delta}),
+      .rows_i({row_address_q, row_delta_q}),
       .sum_o (row_stepped)
   );
 
