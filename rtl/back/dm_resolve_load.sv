@@ -209,9 +209,6 @@ module dm_resolve_load
   logic rsp_valid_q;
   logic [LoadTagW-1:0] rsp_tag_q;
   logic rsp_last_q;
-  // The line RAMs' write port gets its own copy of the tag, so that the pair bookkeeping does not
-  // see the load of their address pins. Synthesis must not join the copies.
-  (* dont_touch = "true" *) logic [LoadTagW-1:0] rsp_write_tag_q;
   logic [AXI_DATA_W-1:0] rsp_data_q;
   logic rsp_enter;
 
@@ -230,8 +227,7 @@ module dm_resolve_load
 
   always_ff @(posedge clk_i) begin
     if (rsp_enter) begin
-      rsp_tag_q <= LoadTagW'(rd_rsp_i.tag);
-      rsp_write_tag_q <= LoadTagW'(rd_rsp_i.tag);
+      rsp_tag_q  <= LoadTagW'(rd_rsp_i.tag);
       rsp_last_q <= rd_rsp_i.last;
       rsp_data_q <= rd_rsp_i.data;
     end
@@ -321,17 +317,40 @@ module dm_resolve_load
   // Descriptors and data of the lines in flight, one RAM of each for either line of a pair. A
   // line is complete with its last beat.
   logic [Engines-1:0] engine_read;
-  logic scatter_read;
-  logic [PairW-1:0] read_pair;
+  // The read choice is kept as a net of its own, so that the register copies of it below share
+  // its logic
+  (* keep = "true" *) logic [Engines-1:0] read_next;
+  (* keep = "true" *) logic [PairW-1:0] read_pair_next;
   logic [Engines-1:0] done_valid;
   logic [Engines-1:0] done_ready;
   logic [Engines-1:0] done_in_ready;
   logic [Engines-1:0][EntryW-1:0] done_entry;
   logic [Engines-1:0] done_landed;
+  logic [Engines-1:0] done_valid_next;
+  logic [Engines-1:0][PairW-1:0] done_pair_next;
+  logic [Engines-1:0] done_landed_next;
+  logic [Engines-1:0] done_ready_next;
   line_t [1:0] tag_line;
   logic [1:0][LINE_W-1:0] line_ram_data;
 
+  localparam int unsigned GroupW = AXI_DATA_W / 2;
+  localparam int unsigned LineGroups = LINE_W / GroupW;
+  localparam int unsigned BeatGroups = AXI_DATA_W / GroupW;
+
   for (genvar h = 0; h < 2; h++) begin : gen_pair_half
+    // Each RAM has its own copies of the read enable and pair, which synthesis must keep apart
+    (* dont_touch = "true" *) logic tag_read_q;
+    (* dont_touch = "true" *) logic [PairW-1:0] tag_read_pair_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) tag_read_q <= 1'b0;
+      else tag_read_q <= read_next != '0;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (read_next != '0) tag_read_pair_q <= read_pair_next;
+    end
+
     dm_ram_1r1w #(
         .DEPTH(Pairs),
         .WIDTH($bits(line_t))
@@ -342,37 +361,98 @@ module dm_resolve_load
         .wr_addr_i   (alloc_tag[LoadTagW-1:1]),
         .wr_lane_en_i(1'b1),
         .wr_data_i   (load_line),
-        .rd_en_i     (scatter_read),
-        .rd_addr_i   (read_pair),
+        .rd_en_i     (tag_read_q),
+        .rd_addr_i   (tag_read_pair_q),
         .rd_data_o   (tag_line[h])
     );
 
-    dm_ram_1r1w #(
-        .DEPTH(Pairs),
-        .WIDTH(LINE_W),
-        .LANE (AXI_DATA_W)
-    ) u_line_ram (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .wr_en_i     (load_rsp && rsp_write_tag_q[0] == 1'(h)),
-        .wr_addr_i   (rsp_write_tag_q[LoadTagW-1:1]),
-        .wr_lane_en_i({rsp_last_q, !rsp_last_q}),
-        .wr_data_i   ({rsp_data_q, rsp_data_q}),
-        .rd_en_i     (scatter_read),
-        .rd_addr_i   (read_pair),
-        .rd_data_o   (line_ram_data[h])
-    );
+    // The line RAM is cut into groups of four macros, and each group takes its write and read
+    // controls from registers of its own, so that no register drives the pins of more than one
+    // group. A line's first beat fills the lower groups and its last beat the upper ones.
+    for (genvar g = 0; g < LineGroups; g++) begin : gen_line_group
+      logic group_write;
+      (* dont_touch = "true" *) logic write_q;
+      (* dont_touch = "true" *) logic [PairW-1:0] write_pair_q;
+      (* dont_touch = "true" *) logic read_q;
+      (* dont_touch = "true" *) logic [PairW-1:0] read_pair_q;
+
+      assign group_write = rsp_enter && rd_rsp_i.tag[0] == 1'(h)
+          && rd_rsp_i.last == (g >= BeatGroups);
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          write_q <= 1'b0;
+          read_q  <= 1'b0;
+        end else begin
+          write_q <= group_write;
+          read_q  <= read_next != '0;
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (group_write) write_pair_q <= rd_rsp_i.tag[LoadTagW-1:1];
+        if (read_next != '0) read_pair_q <= read_pair_next;
+      end
+
+      dm_ram_1r1w #(
+          .DEPTH(Pairs),
+          .WIDTH(GroupW)
+      ) u_line_ram (
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .wr_en_i     (write_q),
+          .wr_addr_i   (write_pair_q),
+          .wr_lane_en_i(1'b1),
+          .wr_data_i   (rsp_data_q[(g%BeatGroups)*GroupW+:GroupW]),
+          .rd_en_i     (read_q),
+          .rd_addr_i   (read_pair_q),
+          .rd_data_o   (line_ram_data[h][g*GroupW+:GroupW])
+      );
+
+      `DM_ASSERT(a_write_copy,
+                 write_q == (load_rsp && rsp_tag[0] == 1'(h) && rsp_last_q == (g >= BeatGroups)))
+      `DM_ASSERT_IMPL(a_write_pair_copy, write_q, write_pair_q == rsp_pair)
+      `DM_ASSERT(a_read_copy, read_q == tag_read_q)
+      `DM_ASSERT_IMPL(a_read_pair_copy, read_q, read_pair_q == tag_read_pair_q)
+    end
   end
 
-  // Closed pairs wait in one FIFO per engine, in issue order, and the head is read once both its
+  // Closed pairs wait in one queue per engine, in issue order, and the head is read once both its
   // lines are in. A line of a later tile therefore never stands in front of a line of an earlier
-  // tile.
+  // tile. Each queue is a head register in front of a RAM FIFO, and the head register also keeps
+  // whether its pair has landed, so that no arrival count is looked up on the way from the head
+  // to the line RAMs' read enables.
+  function automatic logic pair_landed(logic [1:0] arrived, logic arriving, logic second);
+    return 2'(arrived + 2'(arriving)) == (second ? 2'd2 : 2'd1);
+  endfunction
+
+  logic [1:0] rsp_arrived;
+  logic [1:0] close_arrived;
+
+  assign rsp_arrived   = pair_arrived_span[rsp_pair];
+  assign close_arrived = pair_arrived_span[open_pair_q];
+
   for (genvar e = 0; e < Engines; e++) begin : gen_done
-    // Fill level of the done FIFO is not needed
-    /* verilator lint_off UNUSEDSIGNAL */
     logic [$clog2(Pairs+1)-1:0] done_count;
-    /* verilator lint_on UNUSEDSIGNAL */
+    logic push;
+    logic head_load;
+    logic bypass;
+    logic queue_valid;
+    logic [EntryW-1:0] queue_entry;
+    logic [PairW-1:0] queue_pair;
+    logic head_valid_q;
+    logic [EntryW-1:0] head_entry_q;
+    logic head_landed_q;
     logic [PairW-1:0] head_pair;
+    logic head_valid_next;
+    logic [EntryW-1:0] head_entry_next;
+    logic head_landed_next;
+
+    // A pair closed while the FIFO is empty and the head is free goes straight to the head, in
+    // the clock in which the FIFO alone would have shown it
+    assign push      = pair_close && open_class_q == ClassW'(e);
+    assign head_load = !head_valid_q || engine_read[e];
+    assign bypass    = head_load && done_count == '0;
 
     dm_fifo_ram #(
         .T    (logic [EntryW-1:0]),
@@ -381,34 +461,107 @@ module dm_resolve_load
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .flush_i    (1'b0),
-        .in_valid_i (pair_close && open_class_q == ClassW'(e)),
+        .in_valid_i (push && !bypass),
         .in_ready_o (done_in_ready[e]),
         .in_data_i  (close_entry),
-        .out_valid_o(done_valid[e]),
-        .out_ready_i(engine_read[e]),
-        .out_data_o (done_entry[e]),
+        .out_valid_o(queue_valid),
+        .out_ready_i(head_load),
+        .out_data_o (queue_entry),
         .count_o    (done_count)
     );
 
-    assign head_pair = done_entry[e][PairW:1];
-    assign done_landed[e] = pair_arrived_span[head_pair] == (done_entry[e][0] ? 2'd2 : 2'd1);
+    assign queue_pair = queue_entry[PairW:1];
+    assign head_pair  = head_entry_q[PairW:1];
 
-    `DM_ASSERT_IMPL(a_head_pair_range, done_valid[e], head_pair < PairW'(Pairs))
+    // A pair that stays at the head has landed once its last line comes in
+    always_comb begin
+      head_valid_next = 1'b1;
+      head_entry_next = head_entry_q;
+      head_landed_next = head_landed_q ||
+          (line_in && rsp_pair == head_pair && pair_landed(rsp_arrived, 1'b1, head_entry_q[0]));
+      if (head_load && queue_valid) begin
+        head_entry_next = queue_entry;
+        head_landed_next = pair_landed(pair_arrived_span[queue_pair],
+                                       line_in && rsp_pair == queue_pair, queue_entry[0]);
+      end else if (head_load) begin
+        head_valid_next = push;
+        head_entry_next = close_entry;
+        head_landed_next =
+            pair_landed(close_arrived, line_in && rsp_pair == open_pair_q, close_entry[0]);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_valid_q  <= 1'b0;
+        head_landed_q <= 1'b0;
+      end else begin
+        head_valid_q  <= head_valid_next;
+        head_landed_q <= head_landed_next;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (head_load) head_entry_q <= head_entry_next;
+    end
+
+    assign done_valid[e] = head_valid_q;
+    assign done_entry[e] = head_entry_q;
+    assign done_landed[e] = head_landed_q;
+    assign done_valid_next[e] = head_valid_next;
+    assign done_pair_next[e] = head_entry_next[PairW:1];
+    assign done_landed_next[e] = head_landed_next;
+
+    `DM_ASSERT_IMPL(a_head_pair_range, head_valid_q, head_pair < PairW'(Pairs))
+    `DM_ASSERT_IMPL(a_queue_shown, done_count != '0, queue_valid)
+    `DM_ASSERT_IMPL(
+        a_head_landed, head_valid_q,
+        head_landed_q == (pair_arrived_span[head_pair] == (head_entry_q[0] ? 2'd2 : 2'd1)))
   end
 
   // The engines share the line RAMs' read port. The depth engines read first, and no engine reads
-  // again before its waiting register has moved on, so each gets a read every few clocks.
+  // again before its waiting register has moved on, so each gets a read every few clocks. The
+  // read is chosen a clock ahead from the next state of the heads and engines, so that the RAMs
+  // take their read enables and pairs from registers.
   always_comb begin
-    engine_read = '0;
-    read_pair   = '0;
+    read_next = '0;
+    read_pair_next = '0;
     for (int signed e = Engines - 1; e >= 0; e--) begin
-      if (done_valid[e] && done_landed[e] && done_ready[e] && engine_read == '0) begin
-        engine_read[e] = 1'b1;
-        read_pair = done_entry[e][PairW:1];
+      if (done_valid_next[e] && done_landed_next[e] && done_ready_next[e] && read_next == '0) begin
+        read_next[e]   = 1'b1;
+        read_pair_next = done_pair_next[e];
       end
     end
   end
-  assign scatter_read = engine_read != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) engine_read <= '0;
+    else engine_read <= read_next;
+  end
+
+`ifndef SYNTHESIS
+  // The read chosen ahead is the one that the heads and engines pick in its own clock
+  logic [Engines-1:0] read_choice;
+  logic [  PairW-1:0] read_choice_pair;
+
+  always_comb begin
+    read_choice = '0;
+    read_choice_pair = '0;
+    for (int signed e = Engines - 1; e >= 0; e--) begin
+      if (done_valid[e] && done_landed[e] && done_ready[e] && read_choice == '0) begin
+        read_choice[e]   = 1'b1;
+        read_choice_pair = done_entry[e][PairW:1];
+      end
+    end
+  end
+
+  `DM_ASSERT(a_read_ahead, engine_read == read_choice)
+  for (genvar h = 0; h < 2; h++) begin : gen_read_copies
+    `DM_ASSERT(a_read_enable, gen_pair_half[h].tag_read_q == (read_choice != '0))
+    `DM_ASSERT_IMPL(a_read_pair, read_choice != '0,
+                    gen_pair_half[h].tag_read_pair_q == read_choice_pair)
+  end
+`endif
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic pair_below(line_t top, line_t below);
@@ -554,6 +707,7 @@ module dm_resolve_load
     assign ahead_merge = ahead_entry_q[0] && pair_below(ahead_line_q[0], ahead_line_q[1]);
     assign ahead_move = ahead_valid_q && ahead_prepared && (!scatter_valid_q || scatter_last);
     assign done_ready[e] = !read_pending_q && !ahead_valid_q;
+    assign done_ready_next[e] = !engine_read[e] && !read_pending_q && (!ahead_valid_q || ahead_move);
 
     assign ahead_map[0] = scatter_map(ahead_line_q[0]);
     assign ahead_map[1] = scatter_map(ahead_line_q[1]);
