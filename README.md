@@ -180,13 +180,23 @@ Slack is at the slow corner and 3.125 ns, by ideal clocks with wires estimated f
 before any repair, and a negative figure fails the target. Synthesis also prints an estimate
 after buffering and placement, but the tables keep the stricter figure.
 
-The current RTL (`make synth` at commit 45ca2f8) comes to 3.59 million cells, 666 thousand of
-them registers, area 740,863 um2, in under seven minutes, and misses 3.125 ns before repair by
-47.3 ps (total negative slack 149.5 ps). The four worst endpoints are in the interpolator's depth
-stage (s1_dy_q to s2_py_q, a 25-bit by 10-bit partial product in one clock) and the others in one
-tile buffer bank's merge register (last_data_q, up to 3.5 ps). Neither unit changed since e1ee4d0,
-where the same depth stage missed by 1.5 ps, so both misses are the spread between whole-design
-runs on paths without margin. They are listed as a known issue.
+The current RTL (`make synth` at commit 7e2a874) comes to 3.60 million cells, 666 thousand of
+them registers, area 741,636 um2, in 330 s (810 s of CPU, 11.3 GB), and meets 3.125 ns before
+repair with 39.1 ps to spare. The worst endpoints are in the depth unit's test stage
+(write_data_q). Two earlier runs of this round missed: at 45ca2f8 and 7bdc84a by 47.3 ps in the
+interpolator's depth stage (a 25-bit by 10-bit partial product ending in a ripple carry in one
+clock) and by 3.5 ps at a tile buffer bank's merge register, and at ad59672, with those two
+mended, by 168.9 ps in the tile fetcher's list registers (err_q and base_q, from the issue slot
+through the slot metadata and the pick) and 32.5 ps in blend's first RGBA16F stage, neither
+changed since the release. A run at 873535c, after the fetcher's state stage changed, missed by
+15.1 ps in that blend stage only. So every path that failed in a run was given margin in its unit:
+the depth stage now keeps the slope's base-offset product as a carry-save pair and negates in
+log depth, each tile buffer column group has its own write address register, the fetcher's state
+stage adds and checks its ring line in halves and its list stage picks from registered slot
+metadata with per-context enables, blend forms its RGBA16F complements from prefix ORs, and the
+resolve unit's load path chooses its line RAM reads a clock ahead. None of these changes a
+cycle or a value at the units' ports. Endpoints of unchanged units moved by up to 170 ps
+between these runs, which is listed as a known issue.
 
 With the tile slots, the whole design (`make synth` at commit 92e1dc2) comes to 3.61 million
 cells, 671 thousand of them registers, area 743,792 um2, and meets 3.125 ns before repair with
@@ -226,14 +236,14 @@ given:
 | dm_binner | +863 ps | 46 k | 05edbc5 |
 | dm_list_writer | +61 ps (-661 ps at b6c1789) | 126 k | 5aef16a |
 | dm_tile_sched | +580 ps (-562 ps at 9e5e3b0) | 22 k | 4ee8336 |
-| dm_tile_fetch | +97 ps | 105 k | 92e1dc2 |
+| dm_tile_fetch | +233 ps | 106 k | e6eaefe |
 | dm_raster | +579 ps | 143 k | 3dfac46 |
 | dm_depth | +171 ps (before the hierarchical-Z reset at clear) | 316 k | 9e5e3b0 |
-| dm_interp | +92 ps | 525 k | 08503c6 |
+| dm_interp | +226 ps | 529 k | 3026bbc |
 | dm_scoreboard | +281 ps | 115 k | 9e5e3b0 |
-| dm_tile_buffer | +426 ps | 250 k | 3dfac46 |
-| dm_blend | +109 ps | 959 k | 55948d9 |
-| dm_resolve | -297 ps (-203 ps at 1213deb), from the load engines' done queue to the tag line RAM's read enables | 389 k | 55948d9 |
+| dm_tile_buffer | +563 ps | 252 k | f9cfbde |
+| dm_blend | +130 ps | 950 k | 433b5dd |
+| dm_resolve | +119 ps (-181 ps at b62edd9, at the load lines' row address and the load engines' done queue) | 389 k | 38ef201 |
 | dm_mem_switch | +1211 ps | 86 k | 73fb2ca |
 | dm_regs | +1242 ps | 3 k | 73fb2ca |
 
