@@ -101,11 +101,16 @@ and the pass resumes when the stop is cleared, a command error inside a valid pa
 at the failing packet and renders its draws, a DRAW_STATE of an invalid pass has no effect, a
 store tag is issued only after its previous write has been answered, blend waits only for
 earlier writers of its own lanes and writes the normalized formats after their seven stages, and
-the store reads first the block pair that the rasterizer waits for. The rates below were measured
-by `make test` on 45ca2f8, where whole-design synthesis misses by 47.3 ps (see Synthesis). The layout (but for the three rows at 18f9107),
-gate-level, long random and soak runs of the release have not been repeated since, and the
-mutant table has no rows on the lines added since the release, so these are not claimed for the
-current RTL.
+the store reads first the block pair that the rasterizer waits for. The last changes shorten
+paths in the interpolator, tile buffer, tile fetcher, blend and resolve units without changing a
+cycle or a value at their ports. The current RTL (7e2a874) meets 3.125 ns in whole-design
+synthesis, every unit is laid out under the current port timing with no negative slack and
+proved equal to its RTL, and its netlist passes `make gate-reset` and `make gate-triangle` (see
+Synthesis and Layout). The rates below were measured by `make test` on 45ca2f8, and `make test`
+on 7e2a874 gave the same top-level figures. The extra-seed runs and `top_long_random` seed 14 since the
+release were made on 7bdc84a, before the timing changes (see the test plan's section on extra
+seeds), the other long random scenes have not been repeated since the release, and the mutant
+table has no rows on the lines added since the release.
 
 The current RTL has every feature of the requirements and no known data corruption or hang.
 Three measured figures miss their targets, and each is a line in `dv/known_issues.txt` with what
@@ -249,13 +254,10 @@ given:
 
 ### Layout
 
-The rows at 18f9107 (the register file, binner and tile scheduler) and at e0a51bd, whose RTL
-and layout settings are those of the current commit, were laid out under the port timing
-described below, and the others are the release's. At e0a51bd the scoreboard fails hold at BC by
-0.2 ps at one RAM macro data pin, the resolve unit stopped in global routing on congestion beside
-its load line RAMs, and the depth unit was routed with no DRC violation but its flow stopped at
-fill when the disk filled, so those two keep the release's rows and are not claimed for the
-current RTL.
+Every row was laid out under the port timing described below, from a commit whose RTL and layout
+settings for that unit are those of the current commit (7e2a874). The scoreboard's repairs keep
+10 ps of hold margin (`syn/config.mk`), because without it its BC hold failed by 0.2 ps at one
+RAM macro data pin at e0a51bd.
 
 Each unit is laid out alone from `syn/config.mk` and `syn/constraints.sdc` (`make pnr
 PNR_TOP=dm_<unit>`), at WC and BC, and its routed netlist is proved equal to its RTL (`make
@@ -271,19 +273,19 @@ macros). Slacks are in ps.
 | dm_regs | full | 3,913 | 542 | +1381.3 | +55.5 | +1682.9 | +15.0 | 0 | equal | 18f9107 |
 | dm_cmd | full | 24,603 | 4,054 | +813.7 | +52.6 | +1646.8 | +1.0 | 0 | equal | e0a51bd |
 | dm_binner | full | 53,386 | 8,174 | +1267.4 | +25.0 | +1784.4 | +10.5 | 0 | equal | 18f9107 |
-| dm_pa | full | 271,794 | 38,215 | +1140.9 | +39.2 | +2019.1 | +18.2 | 0 | equal | 82198d9 |
-| dm_setup | full | 353,676 | 51,239 | +1057.1 | +46.4 | +1966.7 | +19.3 | 0 | equal | f0437f3 |
-| dm_interp | `Pixels=4` | 170,225 | 27,978 | +846.6 | +27.3 | +1785.0 | +17.7 | 0 | equal | 82198d9 |
+| dm_pa | full | 272,392 | 38,268 | +1145.1 | +34.7 | +1888.8 | +5.9 | 0 | equal | b62edd9 |
+| dm_setup | full | 354,393 | 51,307 | +1056.8 | +45.1 | +1993.5 | +15.2 | 0 | equal | b62edd9 |
+| dm_interp | `Pixels=4` | 170,808 | 28,037 | +691.0 | +30.4 | +1614.5 | +12.9 | 0 | equal | 3026bbc |
 | dm_tile_sched | full | 29,154 | 6,896 | +1019.5 | +41.8 | +1650.7 | +15.4 | 0 | equal | 18f9107 |
 | dm_mem_switch | full | 108,938 | 26,143 | +1483.3 | +17.0 | +1680.7 | +14.7 | 0 | equal | e0a51bd |
-| dm_scoreboard | full | 146,324 | 34,939 | +1388.8 | +29.8 | +2068.6 | -0.2 (fails) | 0 | equal | e0a51bd |
-| dm_tile_fetch | full | 136,820 | 44,727 | +663.8 | +33.9 | +1626.5 | +16.4 | 0 | equal | e0a51bd |
-| dm_tile_buffer | `Banks=1` | 121,545 | 33,977 | +1602.5 | +27.5 | +1736.4 | +18.1 | 0 | equal | e0a51bd |
+| dm_scoreboard | full | 146,697 | 34,985 | +1390.8 | +31.0 | +2068.0 | +6.7 | 0 | equal | b62edd9 |
+| dm_tile_fetch | full | 137,695 | 44,913 | +755.9 | +49.0 | +1655.4 | +12.6 | 0 | equal | 7e2a874 |
+| dm_tile_buffer | `Banks=1` | 117,949 | 33,781 | +1589.5 | +29.6 | +1727.0 | +10.9 | 0 | equal | ad59672 |
 | dm_list_writer | `TableWords=128` | 148,449 | 36,519 | +1322.5 | +35.8 | +2075.4 | +1.6 | 0 | equal | e0a51bd |
 | dm_raster | full | 163,983 | 26,805 | +967.5 | +38.8 | +2037.6 | +2.4 | 0 | equal | e0a51bd |
-| dm_blend | `Lanes=4` | 342,392 | 43,885 | +647.5 | +39.6 | +1596.1 | +18.8 | 0 | equal | e0a51bd |
-| dm_resolve | full | 365,981 | 58,097 | +365.7 | +31.1 | +1171.7 | +15.2 | 0 | equal | 82198d9 |
-| dm_depth | full | 387,069 | 66,083 | +598.7 | +5.0 | +1497.5 | +1.0 | 0 | equal | f0437f3 |
+| dm_blend | `Lanes=4` | 340,380 | 43,801 | +687.4 | +37.7 | +1628.4 | +18.4 | 0 | equal | 429297b |
+| dm_resolve | full | 500,910 | 75,140 | +701.4 | +18.6 | +1630.5 | +16.0 | 0 | equal | 7e2a874 |
+| dm_depth | full | 383,252 | 65,670 | +573.1 | +14.7 | +1490.6 | +8.4 | 0 | equal | b62edd9 |
 
 Every net was routed in each unit of the table. The RAM wrapper tiles arrays from
 fakeregfile_64x64 and fakeregfile_32x46 only, because the router left spacing faults on M4
@@ -295,22 +297,22 @@ tree brings the earliest register leaf of every unit to one latency, at least th
 earliest leaf of any unit. No skew between the units' earliest leaves is budgeted and no run
 times a path across two units, so hold at a unit boundary is claimed only under that alignment.
 One fixed reference for all units was tried on the register file at 467 ps (the depth unit's
-earliest leaf): it took 1,688 hold buffers and still failed hold by 268 ps at BC. The rows before
-18f9107 were laid out with outputs held only 50 ps past the ideal edge, so the hold of those
-units' outputs toward a neighbour is not claimed until they are laid out again.
+earliest leaf): it took 1,688 hold buffers and still failed hold by 268 ps at BC.
 
-The rows at 82198d9 were laid out from the release RTL itself, and those at 5dd0f46 and f0437f3
-from commits whose RTL and layout settings for that unit are the release's. The list writer's row is the first layout of its tail table groups. The equivalence job names
+The equivalence job names
 the reset (rst_ni held low for two clocks), because without it the checker found no relation
 between the registers of the two netlists. It runs first with x of the reference free and takes x
 as don't-care only when that run gives no proof. Every row was proved equal in the first run. The
 references still hold x, but only as the default input of the parallel mux that synthesis builds
 for a register held in some branches (the FIFO head register, for example), and a hold mux keeps
-the register whenever no branch assigns. The resolve unit's detailed routing took 5.6 GB and its
-equivalence 10 minutes with 7.1 GB. Its worst setup slack after the clock tree was -6615 ps, at the
-write mask pins of the 16 load line RAM macros, which one register drives through a net of 1,032
-pins; repair brought it to +365.7 ps, and a copy of that register per macro row would remove the
-net (not done). Blend at `Lanes=4` was proved equal in 2 minutes 45 with 6.8 GB.
+the register whenever no branch assigns.
+
+The resolve unit stopped in global routing on congestion beside its load line RAMs at e0a51bd
+(142% at the worst edge), where one register drove the write mask pins of the 16 macros through
+a net of 1,032 pins. Each half's load line RAM is now four groups of four macros that take whole
+words, so the mask pins are tied, and each group has its own registers for the write enable,
+write pair, read enable and read pair. The unit then routed with every net and no DRC violation,
+its detailed routing taking 8.1 GB.
 
 The depth unit's six RAM FIFOs take 146 fakeregfile_32x46 macros, 23 or 25 side by side for each
 entry of 1,044 or 1,123 bits, and every pin of these macros is on its left edge. With the 2 um
@@ -330,7 +332,7 @@ cuts the netlist by unit into four parts, builds each on plain cell models writt
 Liberty functions, and joins them in a generated C++ model behind the block's ports.
 `make gate-cells` checks every plain cell model against the kit's model, and `make
 gate-split-check` checks the join against one build of the whole binner netlist.
-On the netlist of `make synth` at 45ca2f8, the current RTL, `make gate-reset` passed (reset
+On the netlist of `make synth` at 7e2a874, the current RTL, `make gate-reset` passed (reset
 checked after 220 cycles) and `make gate-triangle` ran the scene like the RTL (144 groups in 3032
 cycles); `make gate-cells` and `make gate-split-check` were not run on it. `make gate-reset` and
 `make gate-triangle` passed on the netlist of `make synth` at commit
@@ -371,8 +373,9 @@ weakness of the testbench, with its reason. The main ones:
   time lost to stalls inside the tiles, which were not traced.
 - Small triangles in one-layer 32x32 tiles open gaps of up to 31 cycles between tiles, and up to
   80 when they blend or keep a channel, against 16.
-- The layout, gate-level and long random runs and a mutant draw over the tile-slot lines have
-  not been repeated since the release.
+- The long random runs but for one seed and a mutant draw over the lines added since the
+  release have not been repeated, and the whole-design synthesis keeps 39.1 ps on paths that
+  moved by up to 170 ps between runs.
 - Scattered small triangles on 1920x1080 bin at 0.193 per clock against 0.5, bound by list
   write bandwidth.
 - The scoreboard's wait bound is checked only in simulation, and blended passes to the same samples
