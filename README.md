@@ -343,24 +343,19 @@ the same commit.
 
 ### Verification
 
-The figures below are from one run of `.ci/run` on a clean clone of commit 6c0043c with an empty
-home folder, on a machine shared with layout runs, in 55 minutes. Lint, elaboration, mutants and
-formal passed. In `make test`, `top_slot_layers` reached the 300 s wall-clock limit in both seeds
-without a mismatch (it had finished three of its four scenes), so `make coverage-report` did not
-count it and also refused two new cover points that the test plan did not list yet. The limit of
-`top_slot_layers` and `top_slot_layouts` (250 s in that run) is now 900 s and the plan lists both
-cover points. In that clone with those two files changed, `make test COVERAGE=yes
-TESTS='top_slot_layers top_slot_layouts'` then passed in 4 min 49 s, and `make coverage-report` was not run again because the disk had filled.
-The whole `.ci/run` was not repeated after that change.
+The figures below are from one run of `.ci/run` on a clean clone of commit 7e2a874 (the RTL of
+the current commit) with an empty home folder, on a machine shared with layout and gate-level
+runs, in 72 minutes. Every step passed. The longest test was `top_slot_layers` at 444 s against
+its 900 s limit.
 
 | Check | Result | Make target |
 |---|---|---|
-| Lint | every file list clean with Verilator and slang (99 s) | `make lint` |
-| Tests | 97 unit and top-level tests pass, `top_load_gap` and `top_perf_small` fail as listed, and `top_slot_layers` timed out as above (1632 s) | `make test` |
-| Elaboration | no latch, loop, undriven or multiply driven net, and no index past an array's end (4 s) | `make elab` |
-| Mutants | 25 killed, 3 proved equivalent by SymbiYosys miters, 2 waived (1494 s) | `make mutants` |
-| Formal | scoreboard order and free list proved unbounded, whole scoreboard to depth 15, switch bounded wait proved unbounded; each property also runs in simulation, in Verilator and in four states (81 s) | `make formal` |
-| Coverage | 98.1% of lines, 97.4% of branches, 48 of 48 cover points reached (without `top_slot_layers`), and the report failed as above | `make test COVERAGE=yes`, `make coverage-report` |
+| Lint | every file list clean with Verilator and slang (133 s) | `make lint` |
+| Tests | 99 unit and top-level tests pass, `top_load_gap` and `top_perf_small` fail as listed (1902 s) | `make test` |
+| Elaboration | no latch, loop, undriven or multiply driven net, and no index past an array's end (6 s) | `make elab` |
+| Mutants | 25 killed, 3 proved equivalent by SymbiYosys miters, 2 waived (2087 s) | `make mutants` |
+| Formal | scoreboard order and free list proved unbounded, whole scoreboard to depth 15, switch bounded wait proved unbounded; each property also runs in simulation, in Verilator and in four states (84 s) | `make formal` |
+| Coverage | 98.2% of lines, 97.5% of branches, 48 of 48 cover points reached | `make test COVERAGE=yes`, `make coverage-report` |
 
 `doc/verification.rst` is the test plan.
 
