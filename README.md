@@ -122,11 +122,13 @@ which is listed too.
 
 ### Measured rates
 
-The tile gap is the number of idle clocks at the group port between the last group of one
-non-empty tile and the first group of the next, with the shader always ready. The front-end rate
-runs from the first vertex taken to the last write of the pass's records and list chunks, and the
-raster rates from the first to the last group at the group port. The small-triangle scenes
-also leave out clocks that start with all 128 tags in flight (none occurred).
+The tile gap is the number of idle clocks at the group port between the last group of one non-empty
+tile and the first group of the next, with the shader always ready. The shader returns each group's
+first beat after a latency drawn uniformly from L/2 + 1 to 3L/2 + 1 clocks, where L is the latency
+named in the row, or 40 in the small-triangle rows. The front-end rate runs from the first vertex
+taken to the last write of the pass's records and list chunks, and the raster rates from the first
+to the last group at the group port. The small-triangle scenes also leave out clocks that start with
+all 128 tags in flight (none occurred).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
