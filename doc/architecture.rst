@@ -94,21 +94,24 @@ slot. It sends the fetcher one descriptor per non-empty tile and the resolve uni
 tile that needs a load or a store. The fetcher turns each tile into a stream of a tile start, the
 tile's primitives with their decoded draw state, and a tile end.
 
-The rasterizer waits at a tile start until the resolve unit has handed the tile its slot. The
-tile may start while the previous tile of its slot is still being stored, and then each of its
-groups waits in front of the depth unit until its block has been read out, cleared and, if the
-tile loads, loaded. At each tile end the rasterizer emits a marker group with no quads. The
-marker goes to the scoreboard only, which then knows that the tile's last group has been issued.
+The rasterizer waits at a tile start until the resolve unit has handed the tile its slot. The tile
+may start while the previous tile of its slot is still being stored, and then each of its groups
+must wait until its block has been read out, cleared and, if the tile loads, loaded. A group whose
+draw state tests depth or stencil waits in front of the depth unit, because its early test reads the
+block's depth words. Any other group goes on to the shader and waits in the scoreboard before it
+retires (see Groups that wait behind the shader). At each tile end the rasterizer emits a marker
+group with no quads. The marker goes to the scoreboard only, which then knows that the tile's last
+group has been issued.
 
-Groups take a tag and holding slots from the scoreboard before they enter the depth pipeline,
-and only when the pipeline's output has room, so the pipeline never stalls on its early output.
-A group that loses all its coverage gives both back. Groups retire from the scoreboard in
-per-location order, one beat per render target, go through the late test where needed and then
-to blend. Blend reports each group's commit back to the scoreboard, which lowers the group's
-block count only then. The resolve unit stores a block once the tile's last group has been
-issued and the block's count is zero. Once every block of the tile has drained and the slot's
-previous tile has been read out, the resolve unit frees the slot for its next tile, which is
-cleared block by block as the store reads the old blocks out.
+Groups take a tag and holding slots from the scoreboard before they enter the depth pipeline, and
+only when the pipeline's output has room, so the pipeline never stalls on its early output. A group
+that loses all its coverage gives both back. Groups retire from the scoreboard in per-location
+order, and only once their block is ready for their tile, one beat per render target, go through the
+late test where needed and then to blend. Blend reports each group's commit back to the scoreboard,
+which lowers the group's block count only then. The resolve unit stores a block once the tile's last
+group has been issued and the block's count is zero. Once every block of the tile has drained and
+the slot's previous tile has been read out, the resolve unit frees the slot for its next tile, which
+is cleared block by block as the store reads the old blocks out.
 
 Tile slots
 ----------
@@ -196,15 +199,13 @@ best.
 Hand-over at the marker
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-A slot goes to its next tile as soon as its tile's marker has been issued, and not once every
-block of the tile has drained. The new tile's groups wait in front of the depth unit, before they
-take a tag, until their own block has drained, been read out, cleared and, if the tile loads,
-loaded, which is the per-block wait that the slots already had. A block's in-flight count is
-raised by the new tile only once it has fallen to zero for the old one and the block has been read
-out, so the counts never mix two tiles. Blocks drain in raster order, so block k of a two-layer
-32x32 tile drains about 68 + 4k + 180 clocks into the tile and is read out about 10 clocks later,
-while the next tile of its slot reaches it at about 256 + 4k. That tile waits a few clocks at
-most, where it used to wait for the whole drain, and two slots keep the rasterizer busy.
+A slot goes to its next tile as soon as its tile's marker has been issued, and not once every block
+of the tile has drained. The new tile's groups wait until their own block has drained, been read
+out, cleared and, if the tile loads, loaded, which is the per-block wait that the slots already had
+(see Groups that wait behind the shader for where they wait). Blocks drain in raster order, so block
+k of a two-layer 32x32 tile drains about 68 + 4k + 180 clocks into the tile and is read out about 10
+clocks later, while the next tile of its slot reaches it at about 256 + 4k. That tile waits a few
+clocks at most, where it used to wait for the whole drain, and two slots keep the rasterizer busy.
 
 Three rules keep this safe:
 
@@ -234,6 +235,55 @@ In the 16x16 loading scene a tile holds back only the tile two after it in its s
 been read out about 57 + 180 + 43 = 280 clocks after it started (raster, drain and the read-out of
 its first pair). Eight slots then allow two tiles per slot every 280 clocks, one every 18 clocks,
 and the tile's own 57 clocks of raster set the rate.
+
+Groups that wait behind the shader
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Where a layout has one slot per buffer (32x32 tiles, and deep 32x16 tiles), the first groups of tile
+N + 2 need the blocks of tile N. Tile N drains about 100 to 140 clocks after its marker at shader
+latency 40, because its last groups are still with the shader and blend, and a one-layer tile is
+read out a block pair about every 11 clocks after that. Tile N + 1 of small triangles rasterizes in
+130 to 200 clocks, which does not cover the drain and the read-out. A group that waited for its
+block at the rasterizer would stop every group behind it and leave the group port idle. A group that
+does not test depth or stencil touches its block first in blend, after the shader, so it waits there
+instead: its trip through the depth pipeline, the interpolator and the shader covers most of the
+wait, and the rasterizer does not stop for it. The rule is the same in every layout.
+
+The rasterizer's gate lets a group pass with its block not ready when its draw state tests neither
+depth nor stencil (the depth unit then neither reads nor writes depth words nor hierarchical Z for
+it). The group takes its tag and holding slots and is shaded as usual. The scoreboard registers the
+resolve unit's ready report per block and marks a group held when it is issued into a block whose
+registered report is low. A held group is not picked for retire until the registered report of its
+block is high; its beats wait in the holding RAM. Groups behind it at one of its locations wait for
+it in per-location order as before.
+
+The report of a block rises once while a tile owns its slot and stays high until the slot is handed
+on, and the slot is handed on only at a cycle in which every block of the tile is reported ready
+(the first of the three rules above). Every held group is issued before its tile's marker, so it is
+released while its tile still owns the slot and never waits for the slot's next tile. A group is
+never issued in the clock after its block's report has fallen, because the slot's next tile takes
+the slot and starts its groups several clocks later; an assertion checks this.
+
+The block's in-flight count takes every group at issue, so it may hold the groups of two tiles:
+those of the old tile, which drain, and the held groups of the new one. A second count per block
+holds the number of held groups. All held groups of a block are released in the same clock, so it is
+cleared then. While the block is not ready, the resolve unit's drain check sees the in-flight count
+less the held count, so the store of the old tile never waits for the new tile's groups, which wait
+for that store. Once the report is high, the check sees the whole count, so the new tile's store
+waits for every group of its own, held ones included. The check is taken from the report's current
+value, not the registered one, so that it includes the held groups from the clock the block is
+ready. Commits of the two tiles never interleave in a block: the old tile's groups in it have all
+committed before it is read out, and the new tile's held groups retire only after that, so one count
+serves both.
+
+No wait forms a cycle. A held group waits for the store of the old tile, which waits only for the
+old tile's groups. Those were issued before the held group and hold their tags and holding slots,
+and their retire does not depend on any later group. Held groups may take every tag, which stops the
+rasterizer until the old tile's read-out releases them, but they cannot stop that read-out.
+
+A group that tests depth or stencil still waits at the rasterizer's gate, because the early test
+needs the block's depth words drained, read out and cleared for its tile. Moving that wait too would
+need a separate readiness of the depth words and is not done.
 
 Tile transfer at bank width
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
