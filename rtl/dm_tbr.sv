@@ -556,14 +556,17 @@ module dm_tbr
       .busy_o       (busy_raster)
   );
 
-  // A tile may start while the previous tile of its slot is still being stored, so a group
-  // waits here until the resolve unit reports its block read out and cleared. Markers carry no
-  // quads and pass.
+  // A tile may start while the previous tile of its slot is still being stored. A group that
+  // tests depth or stencil waits here until the resolve unit reports its block read out, cleared
+  // and loaded, because its early test reads the block. Other groups first touch the block in
+  // blend, so they go on and the scoreboard holds them until the report. Markers pass.
   logic depth_grp_valid;
   logic depth_grp_ready;
+  logic raster_tests_depth;
   logic raster_block_ready;
 
-  assign raster_block_ready = raster_group.tile_last
+  assign raster_tests_depth = raster_group.state.depth_test || raster_group.state.stencil_enable;
+  assign raster_block_ready = raster_group.tile_last || !raster_tests_depth
       || block_ready[raster_group.slot[0]][raster_group.block_in_tile];
   assign depth_grp_valid = raster_valid && raster_block_ready;
   assign raster_ready = depth_grp_ready && raster_block_ready;
@@ -668,6 +671,7 @@ module dm_tbr
       .commit_valid_i     (commit_valid),
       .commit_i           (commit),
       .block_busy_o       (block_busy),
+      .block_ready_i      (block_ready),
       .tile_issued_o      (tile_issued),
       .tile_issued_clear_i(tile_issued_clear),
       .tag_error_valid_o  (tag_error_valid),
@@ -936,14 +940,17 @@ module dm_tbr
     `DM_ASSERT_NEVER(a_loaded_while_issued, tile_loaded[s] && tile_issued[s])
   end
 
-  // A group reaches the depth unit only in a block that is ready for its tile, and a block is
-  // never marked while a group is in flight in it
-  `DM_ASSERT_IMPL(a_group_block_ready, depth_grp_valid && !raster_group.tile_last,
+  // A group that tests depth or stencil reaches the depth unit only in a block that is ready for
+  // its tile, and a block is never marked while a group of the tile before is in flight in it
+  `DM_ASSERT_IMPL(a_group_block_ready, depth_grp_valid && !raster_group.tile_last
+                  && raster_tests_depth,
                   block_ready[raster_group.slot[0]][raster_group.block_in_tile])
   `DM_ASSERT_NEVER(a_mark_busy_block, clear_mark_valid
                    && (block_busy[clear_mark_slot[0]] & clear_mark_blocks) != '0)
 
   `DM_COVER(c_group_block_wait, raster_valid && !raster_block_ready && !raster_group.tile_last)
+  `DM_COVER(c_group_passes_unready, depth_grp_valid && !raster_group.tile_last
+            && !block_ready[raster_group.slot[0]][raster_group.block_in_tile])
 
 `ifndef SYNTHESIS
   // A slot counts from its load report until its marker reaches the scoreboard

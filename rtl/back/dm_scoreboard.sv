@@ -4,8 +4,10 @@
 // The depth unit takes a tag and reserves holding slots when it admits a group, and reports the
 // group at issue. Shaded beats come back in any order and are parked in a 1R1W holding RAM. A
 // group whose beats are all back and that is the oldest at each of its quad locations is picked
-// by a round-robin arbiter and sent out as one retire beat per target. Retire depends on nothing
-// but retire_ready_i, so late groups always drain even when every tag is taken.
+// by a round-robin arbiter and sent out as one retire beat per target. A group issued into a
+// block that is not yet ready for its tile is held from retire until the resolve unit reports the
+// block ready. Otherwise retire depends on nothing but retire_ready_i, so late groups always
+// drain even when every tag is taken.
 
 `include "dm_assert.svh"
 
@@ -47,6 +49,7 @@ module dm_scoreboard
     input  logic                                                          commit_valid_i,
     input  block_commit_t                                                 commit_i,
     output logic          [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_busy_o,
+    input  logic          [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_ready_i,
     output logic          [  NUM_TILE_SLOTS-1:0]                          tile_issued_o,
     input  logic          [  NUM_TILE_SLOTS-1:0]                          tile_issued_clear_i,
 
@@ -91,12 +94,30 @@ module dm_scoreboard
   assign iss_marker = iss_valid_q && iss_q.tile_last;
   assign iss_group  = iss_valid_q && !iss_q.tile_last;
 
+  // Block ready reports, registered. A group issued into a block whose report is low is held.
+  logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_ready_q;
+  logic iss_held;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_ready_q <= '1;
+    end else begin
+      block_ready_q <= block_ready_i;
+    end
+  end
+
+  assign iss_held = iss_group && !block_ready_q[iss_q.slot[0]][iss_q.block_in_tile];
+
   // -----------------------------------------------------------------------------------------
   // Per-tag state
   // -----------------------------------------------------------------------------------------
 
   logic [TAGS-1:0] inflight_q;
   logic [TAGS-1:0] started_q;
+  logic [TAGS-1:0] held_q;
+  logic [TAGS-1:0] held_buffer_q;
+  logic [BLOCK_IN_TILE_W-1:0] held_block_q[TAGS];
+  logic [TAGS-1:0] unheld;
   logic [TARGET_IDX_W:0] targets_q[TAGS];
   logic [MAX_TARGETS-1:0] returned_q[TAGS];
   logic [TAGS-1:0] waiting;
@@ -113,7 +134,30 @@ module dm_scoreboard
 
   for (genvar t = 0; t < TAGS; t++) begin : gen_ready
     assign complete[t] = (returned_q[t] == target_mask(targets_q[t]));
-    assign ready[t] = inflight_q[t] && !started_q[t] && !waiting[t] && complete[t];
+    assign unheld[t] = block_ready_q[held_buffer_q[t]][held_block_q[t]];
+    assign ready[t] = inflight_q[t] && !started_q[t] && !waiting[t] && !held_q[t] && complete[t];
+  end
+
+  // Held groups and the block they wait for
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < TAGS; t++) begin
+        if (iss_group && iss_q.tag == TAG_W'(t)) begin
+          held_q[t] <= iss_held;
+        end else if (unheld[t]) begin
+          held_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (iss_group) begin
+      held_buffer_q[iss_q.tag] <= iss_q.slot[0];
+      held_block_q[iss_q.tag]  <= iss_q.block_in_tile;
+    end
   end
 
   // -----------------------------------------------------------------------------------------
@@ -523,6 +567,7 @@ module dm_scoreboard
   // -----------------------------------------------------------------------------------------
 
   logic [BlockCountWidth-1:0] block_count_q[NUM_TILE_BUFFERS][BLOCKS_PER_TILE_MAX];
+  logic [BlockCountWidth-1:0] block_held_q[NUM_TILE_BUFFERS][BLOCKS_PER_TILE_MAX];
   logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_busy_q;
   logic [NUM_TILE_SLOTS-1:0] tile_issued_q;
   logic group_issued_q;
@@ -533,6 +578,7 @@ module dm_scoreboard
       for (int unsigned b = 0; b < NUM_TILE_BUFFERS; b++) begin
         for (int unsigned k = 0; k < BLOCKS_PER_TILE_MAX; k++) begin
           block_count_q[b][k] <= '0;
+          block_held_q[b][k]  <= '0;
         end
       end
       block_busy_q   <= '0;
@@ -545,13 +591,20 @@ module dm_scoreboard
           logic inc;
           logic dec;
           logic [BlockCountWidth-1:0] next;
+          logic [BlockCountWidth-1:0] held_next;
           inc  = iss_group && (iss_q.slot[0] == 1'(b)) &&
                  (iss_q.block_in_tile == BLOCK_IN_TILE_W'(k));
           dec  = commit_valid_i && (commit_i.buffer == 1'(b)) &&
                  (commit_i.block_in_tile == BLOCK_IN_TILE_W'(k));
           next = block_count_q[b][k] + BlockCountWidth'(inc) - BlockCountWidth'(dec);
+          // Every held group of a block is released together, so the count clears at once
+          held_next = block_ready_q[b][k] ? '0
+              : block_held_q[b][k] + BlockCountWidth'(inc && iss_held);
           block_count_q[b][k] <= next;
-          block_busy_q[b][k]  <= (next != '0);
+          block_held_q[b][k]  <= held_next;
+          // While the block is not ready its held groups belong to the next tile, and the
+          // store of the tile before must not wait for them
+          block_busy_q[b][k]  <= (next != (block_ready_i[b][k] ? '0 : held_next));
         end
       end
       for (int unsigned s = 0; s < NUM_TILE_SLOTS; s++) begin
@@ -584,6 +637,11 @@ module dm_scoreboard
   `DM_ASSERT(a_slots_bounded, slots_free_q <= (HOLD_SLOT_W + 1)'(SLOTS))
   `DM_ASSERT_IMPL(a_retire_in_flight, c_valid_q, inflight_q[c_tag_q] && started_q[c_tag_q])
   `DM_ASSERT_NEVER(a_pick_overflow, release_valid_q && !queue_in_ready)
+  `DM_ASSERT_NEVER(a_issue_after_fall, iss_group
+                   && block_ready_q[iss_q.slot[0]][iss_q.block_in_tile]
+                   && !block_ready_i[iss_q.slot[0]][iss_q.block_in_tile])
+  `DM_COVER(c_group_held, iss_held)
+  `DM_COVER(c_group_released, |(held_q & unheld))
   `DM_ASSERT_STABLE_HS(a_retire_stable, retire_valid_o, retire_ready_i, retire_o)
   `DM_ASSERT_KNOWN(a_ctrl_known, {tag_take_i, tag_free_valid_i, issue_valid_i, ret_valid_i,
                                   retire_ready_i, commit_valid_i, tile_issued_clear_i})
@@ -595,6 +653,7 @@ module dm_scoreboard
                        (block_count_q[b][k] == '0) &&
                        !(iss_group && (iss_q.slot[0] == 1'(b)) &&
                          (iss_q.block_in_tile == BLOCK_IN_TILE_W'(k))))
+      `DM_ASSERT(a_held_counted, block_held_q[b][k] <= block_count_q[b][k])
     end
   end
 

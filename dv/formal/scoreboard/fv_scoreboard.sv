@@ -70,6 +70,7 @@ module fv_scoreboard
       .commit_valid_i     (commit_valid_i),
       .commit_i           (commit_i),
       .block_busy_o       (block_busy),
+      .block_ready_i      ('1),
       .tile_issued_o      (tile_issued),
       .tile_issued_clear_i(tile_issued_clear_i),
       .tag_error_valid_o  (tag_error_valid),

@@ -62,6 +62,7 @@ module tb_scoreboard_check;
       .commit_valid_i     (commit_valid),
       .commit_i           (commit),
       .block_busy_o       (block_busy),
+      .block_ready_i      ('1),
       .tile_issued_o      (tile_issued),
       .tile_issued_clear_i(tile_issued_clear),
       .tag_error_valid_o  (tag_error_valid),
