@@ -106,12 +106,13 @@ group has been issued.
 Groups take a tag and holding slots from the scoreboard before they enter the depth pipeline, and
 only when the pipeline's output has room, so the pipeline never stalls on its early output. A group
 that loses all its coverage gives both back. Groups retire from the scoreboard in per-location
-order, and only once their block is ready for their tile, one beat per render target, go through the
-late test where needed and then to blend. Blend reports each group's commit back to the scoreboard,
-which lowers the group's block count only then. The resolve unit stores a block once the tile's last
-group has been issued and the block's count is zero. Once every block of the tile has drained and
-the slot's previous tile has been read out, the resolve unit frees the slot for its next tile, which
-is cleared block by block as the store reads the old blocks out.
+order, one beat per render target, go through the late test where needed and then to blend. A group
+that passed the gate before its block was ready retires only once it is. Blend reports each group's
+commit back to the scoreboard, which lowers the group's block count only then. The resolve unit
+stores a block once the tile's last group has been issued and no group of the tile is left in the
+block. The slot goes to its next tile at the tile's marker, once the slot's previous tile has been
+read out (see Hand-over at the marker), and the next tile is cleared block by block as the store
+reads the old blocks out.
 
 Tile slots
 ----------
@@ -240,46 +241,54 @@ Groups that wait behind the shader
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Where a layout has one slot per buffer (32x32 tiles, and deep 32x16 tiles), the first groups of tile
-N + 2 need the blocks of tile N. Tile N drains about 100 to 140 clocks after its marker at shader
-latency 40, because its last groups are still with the shader and blend, and a one-layer tile is
-read out a block pair about every 11 clocks after that. Tile N + 1 of small triangles rasterizes in
-130 to 200 clocks, which does not cover the drain and the read-out. A group that waited for its
-block at the rasterizer would stop every group behind it and leave the group port idle. A group that
-does not test depth or stencil touches its block first in blend, after the shader, so it waits there
-instead: its trip through the depth pipeline, the interpolator and the shader covers most of the
-wait, and the rasterizer does not stop for it. The rule is the same in every layout.
+N + 2 need the blocks of tile N. At shader latency 40 a tile of small triangles drains about 100 to
+140 clocks after its marker, because its last groups are still with the shader and blend, and a
+one-layer tile is then read out a block pair about every 11 clocks. Tile N + 1 of small triangles
+rasterizes in 130 to 200 clocks, which does not cover the drain and the read-out. A group that
+waited for its block at the rasterizer would stop every group behind it and leave the group port
+idle. A group that does not test depth or stencil touches its block first in blend, after the
+shader, so it waits there instead. Its trip through the depth pipeline, the interpolator and the
+shader covers most of the wait, and the rasterizer does not stop for it. The rule is the same in
+every layout.
 
 The rasterizer's gate lets a group pass with its block not ready when its draw state tests neither
-depth nor stencil (the depth unit then neither reads nor writes depth words nor hierarchical Z for
-it). The group takes its tag and holding slots and is shaded as usual. The scoreboard registers the
-resolve unit's ready report per block and marks a group held when it is issued into a block whose
-registered report is low. A held group is not picked for retire until the registered report of its
-block is high; its beats wait in the holding RAM. Groups behind it at one of its locations wait for
-it in per-location order as before.
+depth nor stencil. The depth unit reads and writes depth words, and checks and updates hierarchical
+Z, only for groups that test depth or stencil, and its pending-late counts are kept per location and
+are never reset by a clear, so such a group leaves no trace in the old tile's depth state. The group
+takes its tag and holding slots and is shaded as usual. The scoreboard registers the resolve unit's
+ready report per block and marks a group held when it is issued into a block whose registered
+report is low. A held group takes no part in the retire pick, and its beats wait in the holding
+RAM. It becomes a candidate again in the clock its block's registered report is high, like a group
+whose last beat has just come back. Groups behind it at one of its locations wait for it in
+per-location order as before.
 
 The report of a block rises once while a tile owns its slot and stays high until the slot is handed
-on, and the slot is handed on only at a cycle in which every block of the tile is reported ready
-(the first of the three rules above). Every held group is issued before its tile's marker, so it is
-released while its tile still owns the slot and never waits for the slot's next tile. A group is
-never issued in the clock after its block's report has fallen, because the slot's next tile takes
-the slot and starts its groups several clocks later; an assertion checks this.
+on, and the slot is handed on only at a clock in which every block of the tile is reported ready
+(the first of the three rules above). The registered report is therefore high in the clock after
+the hand-over at the latest, so every held group is released by then, before the slot's next tile
+is cleared, and never waits for that tile. No group is issued into a block in the first clock in
+which its report is low after a hand-over (``a_issue_after_fall`` in the scoreboard), because every
+group of the old tile was issued before its marker and the next tile's first group comes through
+the prepare stage, the rasterizer and the depth pipeline, about 20 clocks later.
 
-The block's in-flight count takes every group at issue, so it may hold the groups of two tiles:
+The block's in-flight count takes every group at issue, so it may hold the groups of two tiles,
 those of the old tile, which drain, and the held groups of the new one. A second count per block
-holds the number of held groups. All held groups of a block are released in the same clock, so it is
-cleared then. While the block is not ready, the resolve unit's drain check sees the in-flight count
-less the held count, so the store of the old tile never waits for the new tile's groups, which wait
-for that store. Once the report is high, the check sees the whole count, so the new tile's store
-waits for every group of its own, held ones included. The check is taken from the report's current
-value, not the registered one, so that it includes the held groups from the clock the block is
-ready. Commits of the two tiles never interleave in a block: the old tile's groups in it have all
-committed before it is read out, and the new tile's held groups retire only after that, so one count
-serves both.
+holds the number of held groups. All held groups of a block are released in the same clock, so it
+is cleared when the registered report is high. While the current report is low, the resolve unit's
+drain check sees the in-flight count less the held count, so the store of the old tile never waits
+for the new tile's groups, which wait for that store. While it is high, the check sees the whole
+count, so the new tile's store waits for every group of its own, held ones included. The check
+takes the current report rather than the registered one, so that it counts the held groups from
+the clock the block is ready, and the held count is already zero in the clock after a hand-over,
+when the current report is low again and the old tile's released groups must still be counted.
+Commits of the two tiles never interleave in a block. The old tile's groups in it have all
+committed before it is read out, and the new tile's held groups retire only after that, so one
+count serves both.
 
 No wait forms a cycle. A held group waits for the store of the old tile, which waits only for the
 old tile's groups. Those were issued before the held group and hold their tags and holding slots,
-and their retire does not depend on any later group. Held groups may take every tag, which stops the
-rasterizer until the old tile's read-out releases them, but they cannot stop that read-out.
+and no retire of them depends on a later group. Held groups may take every free tag, which stops
+the rasterizer until the old tile's read-out releases them, but they cannot stop that read-out.
 
 A group that tests depth or stencil still waits at the rasterizer's gate, because the early test
 needs the block's depth words drained, read out and cleared for its tile. Moving that wait too would

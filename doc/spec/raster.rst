@@ -181,7 +181,8 @@ Output         Meaning
 tag_avail_o    A free tag is offered
 tag_o          The offered tag
 slots_free_o   Holding slots not reserved, 0 to 128
-block_busy_o   Per buffer and block of the buffer: groups issued and not yet committed by blend
+block_busy_o   Per buffer and block of the buffer: groups issued and not yet committed by blend,
+               leaving out held groups while the block's ready report is low
 tile_issued_o  Per slot: the tile's marker has been issued and resolve has not cleared the bit
 group_issued_o One clock pulse for each issued group that is not a marker
 busy_o         Any group is in flight
@@ -216,9 +217,17 @@ Retire
 A group is complete when all ``targets`` beats have come back. A complete group may retire when,
 at each of its quad locations, every group issued earlier at that location has started its
 retire. So at each location, groups retire in issue order, while groups at disjoint locations
-retire in any order. The oldest group in flight can always retire, so the scoreboard cannot
-deadlock, and its retire output never waits for a tag, a slot or any other input than
-``retire_ready_i``.
+retire in any order. The oldest group in flight that is not held can always retire, so the
+scoreboard cannot deadlock, and its retire output never waits for a tag, a slot or any other input
+than ``retire_ready_i`` and, for a held group, its block's ready report.
+
+``block_ready_i`` is the resolve unit's ready report per buffer and block (``block_ready_o``), and
+the scoreboard registers it. A group issued into a block whose registered report is low is held.
+A held group does not retire, even when it is complete, until the registered report of its block
+is high. All held groups of a block are released in that clock. The groups that wait for it at its
+locations keep their order behind it. While ``block_ready_i`` of a block is low, ``block_busy_o``
+leaves out the block's held groups. They belong to the slot's next tile, and the store of the tile
+before must not wait for them. From the clock the report is high they count.
 
 A retiring group sends one ``retire_t`` beat per target, targets 0 to ``targets`` - 1 in order,
 back to back at up to one beat per clock. Each beat carries the group as issued, the target
