@@ -6,6 +6,9 @@ module tb_scoreboard;
   localparam int unsigned Watchdog = 400000;
   // One group per clock, less an allowance for the random return order
   localparam real IssueRateMin = 0.95;
+  // Clocks within which a complete group that is first at its locations must retire, at any
+  // retire rate of the phases below
+  localparam int unsigned RetireBound = 5000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -30,6 +33,8 @@ module tb_scoreboard;
   logic commit_valid;
   block_commit_t commit;
   logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_busy;
+  logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_ready;
+  logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] ready_registered;
   logic [NUM_TILE_SLOTS-1:0] tile_issued;
   logic [NUM_TILE_SLOTS-1:0] tile_issued_clear;
   logic tag_error_valid;
@@ -58,7 +63,7 @@ module tb_scoreboard;
       .commit_valid_i     (commit_valid),
       .commit_i           (commit),
       .block_busy_o       (block_busy),
-      .block_ready_i      ('1),
+      .block_ready_i      (block_ready),
       .tile_issued_o      (tile_issued),
       .tile_issued_clear_i(tile_issued_clear),
       .tag_error_valid_o  (tag_error_valid),
@@ -93,6 +98,42 @@ module tb_scoreboard;
   int unsigned error_reports;
   int unsigned expected_errors[$];
   longint expected_error_cycle[$];
+
+  // Held groups
+  bit m_held[NUM_TAGS];
+  bit m_released[NUM_TAGS];
+  longint m_eligible_since[NUM_TAGS];
+  int m_held_count[NUM_TILE_BUFFERS][BLOCKS_PER_TILE_MAX];
+  int id_tile[int unsigned];
+  int unsigned held_groups;
+  int unsigned held_retired;
+  int unsigned held_behind_old;
+  int unsigned held_at_handover;
+  int unsigned issued_at_rise;
+  int unsigned rises_with_held;
+  int unsigned handovers;
+  int unsigned handovers_at_rise;
+  logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] ready_before;
+
+  // Tile stream: tiles take the layout's slots in turn, and the resolve model hands a slot to
+  // its next tile once the tile's marker is issued and every block of it is ready
+  bit tile_mode;
+  slot_layout_t tile_layout;
+  int tile_slots;
+  int tile_count;
+  int tile_next;
+  int tile_groups_max = 12;
+  int directed_tile_groups[$];
+  int directed_block = -1;
+  bit ras_active;
+  int ras_slot;
+  int ras_left;
+  logic [BLOCKS_PER_TILE_MAX-1:0] ras_blocks;
+  int owner_tile[NUM_TILE_SLOTS];
+  bit owner_marker[NUM_TILE_SLOTS];
+  longint owner_start[NUM_TILE_SLOTS];
+  bit store_pending[NUM_TILE_BUFFERS][BLOCKS_PER_TILE_MAX];
+  longint store_done[NUM_TILE_BUFFERS][BLOCKS_PER_TILE_MAX];
 
   // Stimulus controls
   int issue_rate = 60;
@@ -153,6 +194,12 @@ module tb_scoreboard;
     return g;
   endfunction
 
+  function automatic int pick_block(logic [BLOCKS_PER_TILE_MAX-1:0] blocks);
+    int candidates[$];
+    for (int k = 0; k < BLOCKS_PER_TILE_MAX; k++) if (blocks[k]) candidates.push_back(k);
+    return candidates[$urandom_range(0, candidates.size() - 1)];
+  endfunction
+
   task automatic model_reset();
     for (int t = 0; t < NUM_TAGS; t++) begin
       m_inflight[t] = 1'b0;
@@ -162,8 +209,20 @@ module tb_scoreboard;
     end
     m_slots_free = HOLD_SLOTS;
     loc_order.delete();
-    for (int b = 0; b < NUM_TILE_BUFFERS; b++)
-      for (int k = 0; k < BLOCKS_PER_TILE_MAX; k++) m_block_count[b][k] = 0;
+    for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
+      for (int k = 0; k < BLOCKS_PER_TILE_MAX; k++) begin
+        m_block_count[b][k] = 0;
+        m_held_count[b][k] = 0;
+        store_pending[b][k] = 1'b0;
+      end
+    end
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      m_held[t] = 1'b0;
+      m_released[t] = 1'b0;
+    end
+    id_tile.delete();
+    tile_mode = 1'b0;
+    ras_active = 1'b0;
     m_retire_tag = -1;
     m_retire_target = 0;
     expected_errors.delete();
@@ -211,19 +270,41 @@ module tb_scoreboard;
         m_slots_free += tag_free.targets;
       end
       if (issue_valid && !issue.tile_last) begin
+        bit held;
+        bit behind_old;
+        int tile;
+        // The registered report at the issue stage, a clock after this one, is this clock's
+        // report. Reading it a clock earlier would differ only at a fall, which groups keep clear
+        // of, and at a rise, where it changes no check.
+        held = !block_ready[issue.slot[0]][issue.block_in_tile];
+        behind_old = 1'b0;
+        tile = tile_mode ? owner_tile[issue.slot] : -1;
         m_taken[issue.tag] = 1'b0;
         m_inflight[issue.tag] = 1'b1;
         m_group[issue.tag] = issue;
         m_id[issue.tag] = next_id;
         m_returning[issue.tag] = 1'b0;
         m_returned[issue.tag] = 1'b0;
+        m_held[issue.tag] = held;
+        m_released[issue.tag] = 1'b0;
+        m_eligible_since[issue.tag] = -1;
         for (int q = 0; q < QUADS_PER_GROUP; q++) begin
           if (issue.quad[q].valid) begin
             int key;
             key = loc_key(issue.slot[0], issue.block_in_tile, issue.quad[q].qx, issue.quad[q].qy);
+            foreach (loc_order[key][i]) begin
+              if (id_tile.exists(loc_order[key][i]) && id_tile[loc_order[key][i]] != tile)
+                behind_old = 1'b1;
+            end
             loc_order[key].push_back(next_id);
           end
         end
+        if (tile_mode) id_tile[next_id] = tile;
+        if (held) begin
+          held_groups++;
+          if (behind_old) held_behind_old++;
+        end
+        if (!held && !ready_registered[issue.slot[0]][issue.block_in_tile]) issued_at_rise++;
         next_id++;
         issued_groups++;
       end
@@ -242,6 +323,65 @@ module tb_scoreboard;
         tag_free.tag <= TAG_W'(pending_frees[0] & 127);
         tag_free.targets <= (TARGET_IDX_W + 1)'(pending_frees[0] >> 8);
         pending_frees.delete(0);
+      end else if (depth_enable && tile_mode) begin
+        // The rasterizer waits at a tile start until the tile has its slot
+        if (!ras_active && tile_next < tile_count) begin
+          int s;
+          s = tile_next % tile_slots;
+          if (owner_tile[s] == tile_next && cycle >= owner_start[s]) begin
+            logic [BLOCKS_PER_TILE_MAX-1:0] blocks;
+            ras_active = 1'b1;
+            ras_slot = s;
+            ras_left = (directed_tile_groups.size() > 0) ? directed_tile_groups.pop_front() :
+                                                           $urandom_range(0, tile_groups_max);
+            blocks = slot_blocks(tile_layout, SLOT_W'(s));
+
+            // Half the tiles keep to one block, so that tiles meet at the same locations
+            if (directed_block >= 0) begin
+              ras_blocks = '0;
+              ras_blocks[directed_block] = 1'b1;
+            end else if ($urandom_range(0, 1) == 0) begin
+              int picked;
+              picked = pick_block(blocks);
+              ras_blocks = '0;
+              ras_blocks[picked] = 1'b1;
+            end else begin
+              ras_blocks = blocks & BLOCKS_PER_TILE_MAX'({$urandom, $urandom});
+              if (ras_blocks == '0) ras_blocks = blocks;
+            end
+            tile_next++;
+          end
+        end
+        if (ras_active && $urandom_range(0, 99) < issue_rate) begin
+          int targets;
+          targets = (forced_targets != 0) ? forced_targets : $urandom_range(1, MAX_TARGETS);
+          if (ras_left == 0) begin
+            group_t m;
+            m = '0;
+            m.tile_last = 1'b1;
+            m.slot = SLOT_W'(ras_slot);
+            issue_valid <= 1'b1;
+            issue <= m;
+            owner_marker[ras_slot] = 1'b1;
+            ras_active = 1'b0;
+          end else if (tag_avail && slots_free >= (HOLD_SLOT_W + 1)'(targets)) begin
+            tag_take <= 1'b1;
+            tag_take_targets <= (TARGET_IDX_W + 1)'(targets);
+            ras_left--;
+            if ($urandom_range(0, 99) < free_rate) begin
+              pending_frees.push_back(int'(tag_next) | (targets << 8));
+            end else begin
+              group_t g;
+              g = random_group(tag_next, targets);
+              g.slot = SLOT_W'(ras_slot);
+              g.block_in_tile = BLOCK_IN_TILE_W'(pick_block(ras_blocks));
+              issue_valid <= 1'b1;
+              issue <= g;
+            end
+          end else begin
+            blocked_cycles++;
+          end
+        end
       end else if (depth_enable && $urandom_range(0, 99) < issue_rate) begin
         int targets;
         targets = (forced_targets != 0) ? forced_targets : $urandom_range(1, MAX_TARGETS);
@@ -391,6 +531,13 @@ module tb_scoreboard;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      // Held groups are released by the registered report of this cycle
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (m_inflight[t] && m_held[t] && !m_released[t] &&
+            ready_registered[m_group[t].slot[0]][m_group[t].block_in_tile])
+          m_released[t] = 1'b1;
+      end
+
       if (retire_valid && retire_ready) begin
         int t;
         t = int'(retire.group.tag);
@@ -399,6 +546,11 @@ module tb_scoreboard;
           // First beat of a group
           if (!m_inflight[t] || !m_returned[t]) begin
             $display("ERROR: retire of tag %0d that is not complete", t);
+            errors++;
+          end
+          if (m_inflight[t] && m_held[t] && !m_released[t]) begin
+            $display("ERROR: held tag %0d retired before buffer %0d block %0d was reported ready",
+                     t, m_group[t].slot[0], m_group[t].block_in_tile);
             errors++;
           end
           for (int q = 0; q < QUADS_PER_GROUP; q++) begin
@@ -450,8 +602,34 @@ module tb_scoreboard;
           m_slots_free += m_group[t].targets;
           m_retire_tag = -1;
           retired_groups++;
+          if (m_held[t]) held_retired++;
+          if (id_tile.exists(m_id[t])) id_tile.delete(m_id[t]);
           commits.push_back({m_group[t].slot[0], m_group[t].block_in_tile});
           commit_due.push_back(cycle + $urandom_range(1, 20));
+        end
+      end
+
+      // Groups that may retire
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        bit eligible;
+        eligible = m_inflight[t] && (!m_held[t] || m_released[t]) && m_returned[t] &&
+                   m_retire_tag != t;
+        for (int q = 0; q < QUADS_PER_GROUP && eligible; q++) begin
+          if (m_group[t].quad[q].valid) begin
+            int key;
+            key = loc_key(m_group[t].slot[0], m_group[t].block_in_tile, m_group[t].quad[q].qx,
+                          m_group[t].quad[q].qy);
+            if (loc_order[key].size() == 0 || loc_order[key][0] != m_id[t]) eligible = 1'b0;
+          end
+        end
+        if (!eligible) begin
+          m_eligible_since[t] = -1;
+        end else if (m_eligible_since[t] < 0) begin
+          m_eligible_since[t] = cycle;
+        end else if (cycle - m_eligible_since[t] == RetireBound) begin
+          $display("ERROR: tag %0d (held %0b) not retired %0d clocks after it could", t, m_held[t],
+                   RetireBound);
+          errors++;
         end
       end
     end
@@ -481,13 +659,20 @@ module tb_scoreboard;
   int unsigned issued_sets[NUM_TILE_SLOTS];
   int unsigned issued_clears[NUM_TILE_SLOTS];
 
+  always @(posedge clk) ready_registered <= rst_n ? block_ready : '1;
+
   always @(posedge clk) begin
     int e;
+    logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] ready_now;
+    ready_now = block_ready;
+    ready_before = ready_registered;
     if (rst_n) begin
       // After the edge that ends cycle n the outputs show issues up to n-1 and commits and
       // clears up to n; a marker and a clear in one clock leave the bit set
-      issue_hist.push_back(
-          (issue_valid && !issue.tile_last) ? {1'b1, issue.slot[0], issue.block_in_tile} : 0);
+      // Bit 6 of an entry marks a held group
+      issue_hist.push_back((issue_valid && !issue.tile_last) ?
+          {!block_ready[issue.slot[0]][issue.block_in_tile], 1'b1, issue.slot[0],
+           issue.block_in_tile} : 0);
       marker_hist.push_back((issue_valid && issue.tile_last) ? {1'b1, issue.slot} : 0);
       if (commit_valid) m_block_count[commit.buffer][commit.block_in_tile]--;
       for (int s = 0; s < NUM_TILE_SLOTS; s++) begin
@@ -499,6 +684,7 @@ module tb_scoreboard;
       if (issue_hist.size() > 1) begin
         e = issue_hist.pop_front();
         if (e != 0) m_block_count[(e>>4)&1][e&15]++;
+        if (e & 64) m_held_count[(e>>4)&1][e&15]++;
         e = marker_hist.pop_front();
         if (e != 0) begin
           m_tile_issued[e&7] = 1'b1;
@@ -507,11 +693,15 @@ module tb_scoreboard;
       end
       #0.2;
       if (rst_n && issue_hist.size() == 1) begin
+        // Held groups stay out of the drain check while their block is not ready
         for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
           for (int k = 0; k < BLOCKS_PER_TILE_MAX; k++) begin
-            if (block_busy[b][k] != (m_block_count[b][k] != 0)) begin
-              $display("ERROR: block_busy[%0d][%0d] = %0b, model count %0d", b, k,
-                       block_busy[b][k], m_block_count[b][k]);
+            int drain_count;
+            drain_count = m_block_count[b][k] - (ready_now[b][k] ? 0 : m_held_count[b][k]);
+            if (block_busy[b][k] != (drain_count != 0)) begin
+              $display("ERROR: block_busy[%0d][%0d] = %0b, model %0d groups, %0d held, ready %0b",
+                       b, k, block_busy[b][k], m_block_count[b][k], m_held_count[b][k],
+                       ready_now[b][k]);
               errors++;
             end
             if (m_block_count[b][k] < 0) begin
@@ -527,6 +717,7 @@ module tb_scoreboard;
       end
       // Resolve model: clear a slot's bit once it is set and the slot's blocks are idle
       tile_issued_clear <= '0;
+      if (rst_n && tile_mode) resolve_tiles();
       if (rst_n && resolve_enable) begin
         for (int s = 0; s < NUM_TILE_SLOTS; s++) begin
           if (tile_issued[s] && (block_busy[s%2] & slot_blocks(resolve_layout, SLOT_W'(s))) == '0
@@ -537,6 +728,69 @@ module tb_scoreboard;
       end
     end
   end
+
+  // Hand-over, store and clear of tile slots. A slot goes to its next tile at a clock in which its
+  // marker is in and every block of it is ready. Each block then stores the old tile once it is
+  // not busy, and is reported ready to the new tile after the read-out and clear.
+  task automatic resolve_tiles();
+    for (int s = 0; s < tile_slots; s++) begin
+      logic [BLOCKS_PER_TILE_MAX-1:0] blocks;
+      int b;
+      blocks = slot_blocks(tile_layout, SLOT_W'(s));
+      b = s % 2;
+      if (owner_marker[s] && tile_issued[s] && owner_tile[s] + tile_slots < tile_count &&
+          (block_ready[b] & blocks) == blocks && $urandom_range(0, 1) == 0) begin
+        owner_tile[s] += tile_slots;
+        owner_marker[s] = 1'b0;
+        // No group may enter a block in the clock after its report fell
+        owner_start[s] = cycle + $urandom_range(2, 8);
+        tile_issued_clear[s] <= 1'b1;
+        handovers++;
+        if ((blocks & ~ready_before[b]) != '0) handovers_at_rise++;
+        for (int t = 0; t < NUM_TAGS; t++) begin
+          if (m_inflight[t] && m_held[t] && m_group[t].slot[0] == 1'(b) &&
+              blocks[m_group[t].block_in_tile])
+            held_at_handover++;
+        end
+        for (int k = 0; k < BLOCKS_PER_TILE_MAX; k++) begin
+          if (blocks[k]) begin
+            block_ready[b][k] <= 1'b0;
+            store_pending[b][k] = 1'b1;
+            store_done[b][k] = -1;
+            // The old tile's held groups were released at its rise and now count as its own
+            m_held_count[b][k] = 0;
+          end
+        end
+      end
+    end
+
+    for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
+      for (int k = 0; k < BLOCKS_PER_TILE_MAX; k++) begin
+        if (store_pending[b][k]) begin
+          int old_count;
+          old_count = m_block_count[b][k] - m_held_count[b][k];
+          if (store_done[b][k] < 0) begin
+            if (!block_busy[b][k]) begin
+              if (old_count != 0) begin
+                $display("ERROR: buffer %0d block %0d stored with %0d groups of the old tile left",
+                         b, k, old_count);
+                errors++;
+              end
+              store_done[b][k] = cycle + $urandom_range(1, 12);
+            end else if (old_count == 0 && m_held_count[b][k] != 0) begin
+              $display("ERROR: store of buffer %0d block %0d waits for %0d held groups", b, k,
+                       m_held_count[b][k]);
+              errors++;
+            end
+          end else if (cycle >= store_done[b][k]) begin
+            block_ready[b][k] <= 1'b1;
+            store_pending[b][k] = 1'b0;
+            if (m_held_count[b][k] != 0) rises_with_held++;
+          end
+        end
+      end
+    end
+  endtask
 
   // ---------------------------------------------------------------------------------------
   // Reset checks
@@ -568,6 +822,7 @@ module tb_scoreboard;
     commit_valid <= 1'b0;
     commit <= '0;
     tile_issued_clear <= '0;
+    block_ready <= '1;
   endtask
 
   task automatic do_reset(int cycles);
@@ -595,6 +850,52 @@ module tb_scoreboard;
     end
   endtask
 
+  task automatic start_tiles(tile_size_e tile_size, bit deep, int count);
+    tile_layout.tile_size = tile_size;
+    tile_layout.deep = deep;
+    resolve_layout = tile_layout;
+    tile_slots = int'(last_slot(tile_layout)) + 1;
+    tile_count = count;
+    tile_next = 0;
+    ras_active = 1'b0;
+    for (int s = 0; s < NUM_TILE_SLOTS; s++) begin
+      owner_tile[s] = s;
+      owner_marker[s] = 1'b0;
+      owner_start[s] = 0;
+    end
+    resolve_enable = 1'b0;
+    tile_mode = 1'b1;
+    depth_enable = 1'b1;
+  endtask
+
+  task automatic finish_tiles(int limit, string what);
+    int n;
+    n = 0;
+    while (n < limit) begin
+      bit storing;
+      storing = 1'b0;
+      for (int b = 0; b < NUM_TILE_BUFFERS; b++)
+        for (int k = 0; k < BLOCKS_PER_TILE_MAX; k++) storing |= store_pending[b][k];
+      if (tile_next == tile_count && !ras_active && !storing) break;
+      @(posedge clk);
+      n++;
+    end
+    if (n >= limit) begin
+      $display("ERROR: %s: %0d of %0d tiles started after %0d cycles", what, tile_next, tile_count,
+               limit);
+      errors++;
+    end
+    depth_enable = 1'b0;
+    wait_drained(30000, what);
+    tile_mode = 1'b0;
+    resolve_enable = 1'b1;
+    repeat (30) @(posedge clk);
+    if (block_ready != '1) begin
+      $display("ERROR: %s: blocks not ready after the last store: %h", what, block_ready);
+      errors++;
+    end
+  endtask
+
   // ---------------------------------------------------------------------------------------
   // Phases
   // ---------------------------------------------------------------------------------------
@@ -613,6 +914,17 @@ module tb_scoreboard;
     retired_groups = 0;
     issued_groups = 0;
     error_reports = 0;
+    held_groups = 0;
+    held_retired = 0;
+    held_behind_old = 0;
+    held_at_handover = 0;
+    issued_at_rise = 0;
+    rises_with_held = 0;
+    handovers = 0;
+    handovers_at_rise = 0;
+    tile_slots = 1;
+    tile_count = 0;
+    tile_next = 0;
     do_reset(5);
 
     // Random traffic on few locations
@@ -768,6 +1080,91 @@ module tb_scoreboard;
     retire_rate  = 70;
     wait_drained(30000, "final traffic");
     repeat (30) @(posedge clk);
+
+    // Tiles in the seed's layout, then 32x32 tiles under heavy back-pressure
+    begin
+      int unsigned held_before;
+      int unsigned layout_index;
+      tile_size_e tile_size;
+      // Seeds 1 to 3 give two, four and eight slots, and seeds 5 and 6 the deep layouts
+      layout_index = unsigned'(seed - 1) % 6;
+      tile_size = tile_size_e'(layout_index % 3);
+      held_before = held_groups;
+      forced_targets = 0;
+      issue_rate = 80;
+      return_rate = 50;
+      retire_rate = 70;
+      bogus_rate = 2;
+      free_rate = 5;
+      tile_groups_max = 12;
+      start_tiles(tile_size, tile_size != TILE_32X32 && layout_index >= 3, 1500);
+      finish_tiles(60000, "tiles");
+      $display("tiles in %0d slots: %0d held groups", tile_slots, held_groups - held_before);
+
+      held_before = held_groups;
+      issue_rate = 90;
+      return_rate = 30;
+      retire_rate = 20;
+      tile_groups_max = 24;
+      start_tiles(TILE_32X32, 1'b0, 400);
+      finish_tiles(60000, "tiles under back-pressure");
+      $display("tiles in %0d slots under back-pressure: %0d held groups", tile_slots,
+               held_groups - held_before);
+    end
+
+    // Held groups take every tag while the old tile cannot drain
+    begin
+      int unsigned retired_before;
+      int held_inflight;
+      int old_inflight;
+      int n;
+      forced_targets = 1;
+      issue_rate = 100;
+      return_rate = 100;
+      retire_rate = 100;
+      bogus_rate = 0;
+      free_rate = 0;
+      hold_returns = 1'b1;
+      directed_tile_groups = '{40, 0, 400};
+      directed_block = 5;
+      retired_before = retired_groups;
+      start_tiles(TILE_32X32, 1'b0, 3);
+      n = 0;
+      while (tag_avail && n < 5000) begin
+        @(posedge clk);
+        n++;
+      end
+      repeat (50) @(posedge clk);
+      held_inflight = 0;
+      old_inflight = 0;
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (m_inflight[t] && m_held[t]) held_inflight++;
+        if (m_inflight[t] && !m_held[t]) old_inflight++;
+      end
+      if (tag_avail || held_inflight != NUM_TAGS - 40 || old_inflight != 40 ||
+          retired_groups != retired_before) begin
+        $display("ERROR: tags full: tag_avail %0b, %0d held and %0d old groups, %0d retired",
+                 tag_avail, held_inflight, old_inflight, retired_groups - retired_before);
+        errors++;
+      end
+      hold_returns = 1'b0;
+      finish_tiles(20000, "held groups on every tag");
+      directed_block = -1;
+      $display("held groups on every tag: %0d held, %0d retired", held_inflight,
+               retired_groups - retired_before);
+    end
+
+    $display("held groups: %0d issued, %0d retired, %0d behind the old tile", held_groups,
+             held_retired, held_behind_old);
+    $display("held groups: %0d in flight at a hand-over, %0d rises with held groups",
+             held_at_handover, rises_with_held);
+    $display("hand-overs: %0d, %0d of them in the clock after a rise, %0d groups issued at a rise",
+             handovers, handovers_at_rise, issued_at_rise);
+    if (held_retired != held_groups || held_behind_old == 0 || held_at_handover == 0 ||
+        rises_with_held == 0 || handovers_at_rise == 0 || issued_at_rise == 0) begin
+      $display("ERROR: held groups not exercised");
+      errors++;
+    end
 
     for (int s = 0; s < NUM_TILE_SLOTS; s++) begin
       if (issued_sets[s] == 0 || issued_clears[s] == 0) begin
