@@ -162,7 +162,9 @@ Unit tests
    * - ``scoreboard``
      - 1 2 3
      - Retire order per quad location, beats and data, tag errors, block counts, with random
-       depth, shader, blend and resolve models
+       depth, shader, blend and resolve models, and groups held behind the previous tile of
+       their slot (no retire before the block's report, the drain check with and without them,
+       the old tile's store never waiting for them, all held tags taken at once)
    * - ``blend``, ``blend_word``
      - 1 2 3, 1
      - Retired beats into blend and the tile buffer against the model, and back-to-back
@@ -489,6 +491,9 @@ Corner cases
      - ``mem_switch``, the switch proof
    * - Next tile of a buffer reaching a block before the previous tile's store has read it
      - ``resolve``, ``top_handoff``
+   * - Groups without depth or stencil tests issued into a block that the previous tile of
+       their slot still holds, released when it is read out
+     - ``scoreboard``, ``top_held_groups``, ``top_perf_small``
    * - Loaded colour and depth that come back wrong
      - ``top_load_gap``, ``top_tile_targets``, every ``top_load_*`` test
    * - A tile's load read while the buffer's previous tile is still stored
