@@ -697,3 +697,80 @@ without the RTL, by a reviewer who had no part in it.
      - Low
      - It changes no draw state, counter or memory.
      - ``top_invalid_pass_state``
+
+Held group review
+-----------------
+
+Groups that test neither depth nor stencil now pass the rasterizer's block gate and wait in the
+scoreboard until their block is ready for their tile. The change was written into the
+architecture first and reviewed from the documents alone, without the RTL, by a reviewer who had
+no part in it. Where the documents did not say what the RTL does, they were corrected.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - G1
+     - Tile N's own groups held on block 15 are released only when the registered report is
+       high, which may be the clock after the hand-over to N + 2. If the held count were still
+       subtracted then, N's store could read pair 7 before those groups commit.
+     - High
+     - The held count is cleared from the registered report, so in the clock after a hand-over
+       it is already zero and the drain check counts the released groups. The architecture
+       says so.
+     - ``scoreboard`` (hand-overs with held groups in flight and in the clock after a rise),
+       ``top_held_groups``
+   * - G2
+     - A held group at the head of the pick queue could block an older group of its location,
+       or a released group could never be picked again.
+     - High
+     - Held groups are left out of the per-tag candidate vector and re-enter it when the report
+       is seen, like a group whose last beat has come back. The architecture states it.
+     - ``scoreboard``
+   * - G3
+     - The interface specification still said that the rasterizer stops at every group whose
+       block is not ready, that retire waits only for ``retire_ready_i`` and that a block is
+       drained when every group in it has committed.
+     - Medium
+     - The scoreboard section gains ``block_ready_i``, the held rule and the exception of
+       ``block_busy_o``. The tile store and slot hand-off sections say which groups wait where.
+     - None needed
+   * - G4
+     - ``block_busy_o`` depends on the current report, a path from the resolve unit's registers
+       through the scoreboard into its busy registers in one clock.
+     - Low
+     - Kept, because the report is already a combinational output used at the gate and the
+       path ends in a register. It is timed by whole-design synthesis, and the scoreboard's
+       unit layout times its input from the port budget.
+     - ``make synth``, ``make pnr PNR_TOP=dm_scoreboard``
+   * - G5
+     - The claim that such a group leaves the depth unit's state alone was not backed by the
+       documents, and pending-late counts reset at a clear would underflow.
+     - Medium
+     - The architecture states that depth words and hierarchical Z are read and written only
+       for groups that test depth or stencil, and that pending-late counts are per location and
+       never reset by a clear.
+     - ``top_held_groups`` (draws with and without depth tests and with discard in one tile)
+   * - G6
+     - The clock named in the issue rule was one clock late and the assertion was not named.
+     - Low
+     - The rule names the first clock in which the report is low and ``a_issue_after_fall``.
+     - Assertion ``a_issue_after_fall`` in ``dm_scoreboard``
+   * - G7
+     - Held groups may take every free tag, so the stall can move inside the tile, and no tag
+       budget is given.
+     - Medium
+     - The rates are measured beside the gaps. Remaining gaps above 16 come from tags taken by
+       held groups of read-modify-write tiles and are listed as a known issue.
+     - ``top_perf_small``
+   * - G8
+     - Wording: the drain sentence of the stream section contradicted the hand-over, one
+       sentence was garbled and the drain figures differed without saying for which scene.
+     - Low
+     - Rewritten.
+     - None needed
