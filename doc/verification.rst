@@ -299,7 +299,10 @@ surfaces of valid passes, and list writes only their rings.
        at the group port and leaves out clocks that start with every tag in flight. The scenes
        are 2400 one-pixel triangles over 128x128, and 1200 triangles over 128x64, each inside
        one 8x8 block, with memory at 150 cycles and ready high, drawn opaque, blended (source
-       alpha, one minus source alpha) and with write mask 0x7
+       alpha, one minus source alpha), with write mask 0x7 and with a random blend state. The
+       block scene is drawn once more with every triangle depth tested (``CMP_LESS``, depth
+       written, the depth surface cleared and not stored). Its groups still wait for their
+       block at the rasterizer, so its rate and gap are printed and not judged
    * - ``load_gap``
      - The tile gap of the ``perf_raster_40`` scene with every 32x32 tile loading colour and
        depth, and colour alone, each at shader latencies 40 and 120, and every one of the four

@@ -162,7 +162,7 @@ constexpr uint32_t kBlockHeight = 64;
 constexpr unsigned kBlockTriangles = 1200;
 
 TestScene block_scene(Random& random, const char* name,
-                      const std::function<void(dm::BlendTarget&)>& edit_blend) {
+                      const std::function<void(dm::DrawState&)>& edit_state, bool depth = false) {
   TestScene t;
   t.scene.name = name;
   t.scene.memory = dm::Memory(random.next() | 1);
@@ -170,33 +170,47 @@ TestScene block_scene(Random& random, const char* name,
   const uint32_t w = kBlockWidth, h = kBlockHeight;
   dm::PassState pass = rgba8_pass(random, 0, w, h);
   pass.target[0].store_op = dm::STORE_SAMPLES;
+  // Depth is not stored, so that the tile's read-out stays that of the colour target alone
+  if (depth) {
+    add_depth(pass, 0);
+    pass.depth.store_op = dm::DEPTH_STORE_DISCARD;
+  }
   b.pass_begin(pass);
   dm::DrawState state = plain_state(w, h, 1);
-  edit_blend(state.be.blend[0]);
+  edit_state(state);
   b.draw_state(state);
   std::vector<dm::Vertex> list;
   for (unsigned k = 0; k < kBlockTriangles; k++) {
     const uint32_t bx = random.below(w / 8), by = random.below(h / 8);
     const double x = 8.0 * bx + 0.5 + 4.0 * random.uniform();
     const double y = 8.0 * by + 0.5 + 4.0 * random.uniform();
-    list.push_back(vertex_at(3 * k, x, y, w, h));
-    list.push_back(vertex_at(3 * k + 1, x + 3.0, y + 0.5 * random.uniform(), w, h));
-    list.push_back(vertex_at(3 * k + 2, x + 0.5 * random.uniform(), y + 3.0, w, h));
+    // Each triangle lies nearer than every one before it, so a depth test passes them all
+    const float z = depth ? float(0.9 - 0.8 * k / kBlockTriangles) : 0.5f;
+    list.push_back(vertex_at(3 * k, x, y, w, h, z));
+    list.push_back(vertex_at(3 * k + 1, x + 3.0, y + 0.5 * random.uniform(), w, h, z));
+    list.push_back(vertex_at(3 * k + 2, x + 0.5 * random.uniform(), y + 3.0, w, h, z));
   }
   b.draw(dm::TOPO_TRI_LIST, list);
   b.pass_end();
   return t;
 }
 
-void blend_off(dm::BlendTarget&) {}
+void blend_off(dm::DrawState&) {}
 
-void blend_over(dm::BlendTarget& blend) {
+void blend_over(dm::DrawState& state) {
+  dm::BlendTarget& blend = state.be.blend[0];
   blend.enable = true;
   blend.src_rgb = blend.src_alpha = dm::BF_SRC_ALPHA;
   blend.dst_rgb = blend.dst_alpha = dm::BF_ONE_MINUS_SRC_ALPHA;
 }
 
-void write_rgb(dm::BlendTarget& blend) { blend.write_mask = 0x7; }
+void write_rgb(dm::DrawState& state) { state.be.blend[0].write_mask = 0x7; }
+
+void depth_less(dm::DrawState& state) {
+  state.be.depth_test = true;
+  state.be.depth_write = true;
+  state.be.depth_func = dm::CMP_LESS;
+}
 
 // One scene out of reset to its end checks, with the gap meter on the ports
 Figure measure(Context& c, const EnvConfig& config, const TestScene& t, const std::string& what,
@@ -271,7 +285,7 @@ void judge(const std::vector<Figure>& figures) {
   for (const Figure& f : figures) {
     const bool rate_met = f.rate >= kRateTarget;
     const bool gap_met = f.changes > 0 && f.max_gap <= kGapTarget;
-    summary += strprintf("\n  %-32s %.3f triangles per clock, %-6s gaps max %4llu, mean %6.1f, "
+    summary += strprintf("\n  %-36s %.3f triangles per clock, %-6s gaps max %4llu, mean %6.1f, "
                          "%llu of %llu above %llu, %s",
                          (f.what + ":").c_str(), f.rate, rate_met ? "met;" : "missed;",
                          (unsigned long long)f.max_gap, f.mean_gap, (unsigned long long)f.over,
@@ -301,20 +315,34 @@ void test_perf_small(Context& c) {
   const TestScene pixels = pixel_scene(c.random);
   figures.push_back(measure(c, pixel_config(c.config), pixels, "2400 one-pixel, 128x128", 2400));
 
-  // The 128x64 block scene opaque, blended and with the alpha channel masked
+  // The 128x64 block scene opaque, blended, with the alpha channel masked and with a blend
+  // state drawn at random
   struct Setting {
     const char* name;
     const char* what;
-    void (*edit)(dm::BlendTarget&);
+    std::function<void(dm::DrawState&)> edit;
   };
-  const Setting settings[] = {{"small triangles opaque", "1200 in blocks, opaque", blend_off},
-                              {"small triangles blended", "1200 in blocks, blended", blend_over},
-                              {"small triangles write mask", "1200 in blocks, write mask 0x7",
-                               write_rgb}};
+  const Setting settings[] = {
+      {"small triangles opaque", "1200 in blocks, opaque", blend_off},
+      {"small triangles blended", "1200 in blocks, blended", blend_over},
+      {"small triangles write mask", "1200 in blocks, write mask 0x7", write_rgb},
+      {"small triangles random blend", "1200 in blocks, random blend state",
+       [&c](dm::DrawState& state) { random_blend(c.random, state, false); }}};
   for (const Setting& setting : settings) {
     const TestScene t = block_scene(c.random, setting.name, setting.edit);
     figures.push_back(measure(c, block_config(c.config), t, setting.what, kBlockTriangles));
   }
+
+  // Groups that test depth still wait for their block at the rasterizer, so this gap is
+  // printed and not judged
+  const TestScene tested = block_scene(c.random, "small triangles depth tested", depth_less, true);
+  const Figure depth =
+      measure(c, block_config(c.config), tested, "1200 in blocks, depth LESS", kBlockTriangles);
+  Errors::note("perf: small triangles, %s (not judged): %.3f triangles per clock, gaps max %llu, "
+               "mean %.1f, %llu of %llu above %llu",
+               depth.what.c_str(), depth.rate, (unsigned long long)depth.max_gap, depth.mean_gap,
+               (unsigned long long)depth.over, (unsigned long long)depth.changes,
+               (unsigned long long)kGapTarget);
   judge(figures);
 }
 

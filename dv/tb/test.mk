@@ -83,8 +83,9 @@ top_perf_front_mesh_TIMEOUT := 900
 top_perf_front_scattered_TIMEOUT := 1200
 
 # Small triangles against one triangle per two clocks and their tile gaps against 16 cycles:
-# one-pixel triangles, and triangles of one 8x8 block each drawn opaque, blended and with a
-# partial write mask
+# one-pixel triangles, and triangles of one 8x8 block each drawn opaque, blended, with a partial
+# write mask and with a random blend state. The gap of the block scene with every draw testing
+# depth is printed only.
 $(eval $(call top_test,perf_small,1 2 3))
 
 # The tile gap and raster rate again with the colour target, and with colour and depth, loaded in
