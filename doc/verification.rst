@@ -284,6 +284,21 @@ surfaces of valid passes, and list writes only their rings.
      - Every tile size at 1x and 4x with loads, clears and two to four targets, and the next
        tile of a buffer drawing, loading or clearing into block 0 while the previous tile's
        block-0 groups are held at the shader
+   * - ``held_groups``
+     - Small triangles in 32x32 tiles and deep 32x16 tiles (one slot a buffer), so that the first
+       groups of tile N+2 reach blocks that tile N has not drained. The scenes are one RGBA8
+       layer in two passes drawn opaque, blended and write-masked, two to four targets, 4x with
+       up to four layers, deep 4x with five to eight layers, two loaded RGBA16F targets, draws
+       that may discard, and untested draws mixed with depth-tested draws and a stencil draw
+       over a depth surface. The last one runs again with colour and depth loaded and the
+       shader ready 30% of clocks, and the one-layer scene again with the shader returning
+       youngest first. The scenes of several targets, 4x and loads run at a mean shader latency
+       of 1000, so that the groups in flight and not the stores pace their tiles. Each scene
+       counts the groups of tile N+2 taken at the group port in a block while the shader still
+       has groups of tile N of the same buffer there, and fails when there are none. It fails if
+       a group that tests depth or stencil is taken there, or into a block whose load lines have
+       not all landed, and unless the loaded scene takes untested groups into blocks before
+       their load has landed and the depth scenes mix tested groups into tiles with such groups
    * - ``perf_front_bins``, ``perf_front_mesh``, ``perf_front_scattered``
      - Front-end rate at AXI 150 cycles and 70% ready, with list bytes per triangle: triangles
        on up to four bins over 256x256 and a 1920x1080 mesh of 10-pixel cells, each judged

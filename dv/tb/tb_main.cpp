@@ -17,6 +17,7 @@
 #include "tb_control.h"
 #include "tb_depth_cases.h"
 #include "tb_env.h"
+#include "tb_held.h"
 #include "tb_run.h"
 #include "tb_scenes.h"
 #include "tb_slot_rates.h"
@@ -2673,6 +2674,7 @@ int main(int argc, char** argv) {
       {"order_small_tiles", test_order_small_tiles},
       {"tile_targets", test_tile_targets},
       {"handoff", test_handoff},
+      {"held_groups", test_held_groups},
       {"slot_layers", test_slot_layers},
       {"slot_clears", test_slot_clears},
       {"slot_layouts", test_slot_layouts},

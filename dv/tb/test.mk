@@ -45,6 +45,11 @@ top_depth_extremes_TIMEOUT := 600
 $(eval $(call top_test,tile_targets,1 2))
 $(eval $(call top_test,handoff,1 2))
 
+# Groups that test neither depth nor stencil taken into blocks that the previous tile of their slot
+# has not drained, in every layout of one slot a buffer, with loads, discards, depth and stencil
+# draws mixed in, the shader returning youngest first and the shader back-pressured
+$(eval $(call top_test,held_groups,1 2))
+
 # Errors
 $(eval $(call top_test,err_opcode,1))
 $(eval $(call top_test,err_length,1))
