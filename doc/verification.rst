@@ -286,6 +286,21 @@ surfaces of valid passes, and list writes only their rings.
      - Every tile size at 1x and 4x with loads, clears and two to four targets, and the next
        tile of a buffer drawing, loading or clearing into block 0 while the previous tile's
        block-0 groups are held at the shader
+   * - ``held_groups``
+     - Small triangles in 32x32 tiles and deep 32x16 tiles (one slot a buffer), so that the first
+       groups of tile N+2 reach blocks that tile N has not drained. The scenes are one RGBA8
+       layer in two passes drawn opaque, blended and write-masked, two to four targets, 4x with
+       up to four layers, deep 4x with five to eight layers, two loaded RGBA16F targets, draws
+       that may discard, and untested draws mixed with depth-tested draws and a stencil draw
+       over a depth surface. The last one runs again with colour and depth loaded and the
+       shader ready 30% of clocks, and the one-layer scene again with the shader returning
+       youngest first. The scenes of several targets, 4x and loads run at a mean shader latency
+       of 1000, so that the groups in flight and not the stores pace their tiles. Each scene
+       counts the groups of tile N+2 taken at the group port in a block while the shader still
+       has groups of tile N of the same buffer there, and fails when there are none. It fails if
+       a group that tests depth or stencil is taken there, or into a block whose load lines have
+       not all landed, and unless the loaded scene takes untested groups into blocks before
+       their load has landed and the depth scenes mix tested groups into tiles with such groups
    * - ``perf_front_bins``, ``perf_front_mesh``, ``perf_front_scattered``
      - Front-end rate at AXI 150 cycles and 70% ready, with list bytes per triangle: triangles
        on up to four bins over 256x256 and a 1920x1080 mesh of 10-pixel cells, each judged
@@ -301,7 +316,10 @@ surfaces of valid passes, and list writes only their rings.
        at the group port and leaves out clocks that start with every tag in flight. The scenes
        are 2400 one-pixel triangles over 128x128, and 1200 triangles over 128x64, each inside
        one 8x8 block, with memory at 150 cycles and ready high, drawn opaque, blended (source
-       alpha, one minus source alpha) and with write mask 0x7
+       alpha, one minus source alpha), with write mask 0x7 and with a random blend state. The
+       block scene is drawn once more with every triangle depth tested (``CMP_LESS``, depth
+       written, the depth surface cleared and not stored). Its groups still wait for their
+       block at the rasterizer, so its rate and gap are printed and not judged
    * - ``load_gap``
      - The tile gap of the ``perf_raster_40`` scene with every 32x32 tile loading colour and
        depth, and colour alone, each at shader latencies 40 and 120, and every one of the four

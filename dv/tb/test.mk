@@ -45,6 +45,11 @@ top_depth_extremes_TIMEOUT := 600
 $(eval $(call top_test,tile_targets,1 2))
 $(eval $(call top_test,handoff,1 2))
 
+# Groups that test neither depth nor stencil taken into blocks that the previous tile of their slot
+# has not drained, in every layout of one slot a buffer, with loads, discards, depth and stencil
+# draws mixed in, the shader returning youngest first and the shader back-pressured
+$(eval $(call top_test,held_groups,1 2))
+
 # Errors
 $(eval $(call top_test,err_opcode,1))
 $(eval $(call top_test,err_length,1))
@@ -83,8 +88,9 @@ top_perf_front_mesh_TIMEOUT := 900
 top_perf_front_scattered_TIMEOUT := 1200
 
 # Small triangles against one triangle per two clocks and their tile gaps against 16 cycles:
-# one-pixel triangles, and triangles of one 8x8 block each drawn opaque, blended and with a
-# partial write mask
+# one-pixel triangles, and triangles of one 8x8 block each drawn opaque, blended, with a partial
+# write mask and with a random blend state. The gap of the block scene with every draw testing
+# depth is printed only.
 $(eval $(call top_test,perf_small,1 2 3))
 
 # The tile gap and raster rate again with the colour target, and with colour and depth, loaded in
