@@ -147,12 +147,16 @@ module dm_depth_test
     test.bank_en = stage_bank_q[Stages-1];
   end
 
+  // Forwarding matches, found a clock ahead against the item that tests next, so the address
+  // compares stay off the path from the forwarded words through the test
+  logic [TB_BANKS-1:0] write_match_q;
+  logic [History-1:0][TB_BANKS-1:0] history_match_q;
+
   always_comb begin
     for (int unsigned k = 0; k < TB_BANKS; k++) begin
       stored[k] = tb_rd_data_i[k];
       for (int signed h = History - 1; h >= 0; h--) begin
-        if (history_q[h].valid && history_q[h].bank_en[k] && history_q[h].buffer == test.buffer
-            && history_q[h].addr[k] == test.addr[k]) begin
+        if (history_match_q[h][k]) begin
           for (int unsigned l = 0; l < TB_LANES; l++) begin
             if (history_q[h].lanes[k][l]) begin
               stored[k][TB_LANE_W*l+:TB_LANE_W] = history_q[h].data[k][TB_LANE_W*l+:TB_LANE_W];
@@ -160,8 +164,7 @@ module dm_depth_test
           end
         end
       end
-      if (write_q.valid && write_q.bank_en[k] && write_q.buffer == test.buffer
-          && write_q.addr[k] == test.addr[k]) begin
+      if (write_match_q[k]) begin
         for (int unsigned l = 0; l < TB_LANES; l++) begin
           if (write_q.lanes[k][l]) begin
             stored[k][TB_LANE_W*l+:TB_LANE_W] = write_q.data[k][TB_LANE_W*l+:TB_LANE_W];
@@ -258,6 +261,41 @@ module dm_depth_test
     end
   end
 
+  // The write made now is the youngest source of the next test, today's write the first entry
+  // of its history, and each history entry the next one
+  function automatic logic [TB_BANKS-1:0] forwards(
+      logic valid, logic [TB_BANKS-1:0] bank_en, logic buffer,
+      logic [TB_BANKS-1:0][TB_DEPTH_ADDR_W-1:0] addr, logic item_buffer,
+      logic [TB_BANKS-1:0][TB_DEPTH_ADDR_W-1:0] item_addr);
+    logic [TB_BANKS-1:0] match;
+    for (int unsigned k = 0; k < TB_BANKS; k++) begin
+      match[k] = valid && bank_en[k] && buffer == item_buffer && addr[k] == item_addr[k];
+    end
+    return match;
+  endfunction
+
+  logic next_buffer;
+  logic [TB_BANKS-1:0][TB_DEPTH_ADDR_W-1:0] next_addr;
+  assign next_buffer = stage_q[Stages-2].buffer;
+  assign next_addr   = stage_q[Stages-2].addr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_match_q   <= '0;
+      history_match_q <= '0;
+    end else begin
+      write_match_q <= forwards(test_write.valid, test_write.bank_en, test_write.buffer,
+                                test_write.addr, next_buffer, next_addr);
+      history_match_q[0] <= forwards(write_q.valid, write_q.bank_en, write_q.buffer,
+                                     write_q.addr, next_buffer, next_addr);
+      for (int unsigned h = 1; h < History; h++) begin
+        history_match_q[h] <= forwards(history_q[h-1].valid, history_q[h-1].bank_en,
+                                       history_q[h-1].buffer, history_q[h-1].addr,
+                                       next_buffer, next_addr);
+      end
+    end
+  end
+
   for (genvar k = 0; k < TB_BANKS; k++) begin : gen_write
     assign tb_wr_valid_o[k] = write_q.valid && write_q.bank_en[k];
     assign tb_wr_o[k].buffer = write_q.buffer;
@@ -278,6 +316,14 @@ module dm_depth_test
 
   // Checks
   `DM_ASSERT_KNOWN(a_valid_known, valid_i)
+  `DM_ASSERT(a_write_match, write_match_q == forwards(write_q.valid, write_q.bank_en,
+                                                     write_q.buffer, write_q.addr, test.buffer,
+                                                     test.addr))
+  for (genvar h = 0; h < History; h++) begin : gen_match_checks
+    `DM_ASSERT(a_history_match, history_match_q[h] == forwards(
+               history_q[h].valid, history_q[h].bank_en, history_q[h].buffer, history_q[h].addr,
+               test.buffer, test.addr))
+  end
   `DM_ASSERT_IMPL(a_read_known, |tb_rd_valid_o, !$isunknown(tb_rd_o))
   `DM_ASSERT_IMPL(a_write_known, |tb_wr_valid_o, !$isunknown(tb_wr_o))
   `DM_ASSERT_IMPL(a_survivors_covered, valid_o, (coverage_o & ~$past(test.coverage)) == '0)
