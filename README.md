@@ -101,13 +101,17 @@ and the pass resumes when the stop is cleared, a command error inside a valid pa
 at the failing packet and renders its draws, a DRAW_STATE of an invalid pass has no effect, a
 store tag is issued only after its previous write has been answered, blend waits only for
 earlier writers of its own lanes and writes the normalized formats after their seven stages, and
-the store reads first the block pair that the rasterizer waits for. The last changes shorten
-paths in the interpolator, tile buffer, tile fetcher, blend and resolve units without changing a
-cycle or a value at their ports. The current RTL (7e2a874) meets 3.125 ns in whole-design
-synthesis, every unit is laid out under the current port timing with no negative slack and
-proved equal to its RTL, and its netlist passes `make gate-reset` and `make gate-triangle` (see
-Synthesis and Layout). The rates below were measured by `make test` on 45ca2f8, and `make test`
-on 7e2a874 gave the same top-level figures. The extra-seed runs and `top_long_random` seed 14 since the
+the store reads first the block pair that the rasterizer waits for. Later changes shorten paths
+in the interpolator, tile buffer, tile fetcher, blend and resolve units without changing a cycle
+or a value at their ports. The last change lets a group that tests neither depth nor stencil
+pass the rasterizer's block gate and wait in the scoreboard until its block is ready for its tile
+(see the architecture's section on groups that wait behind the shader), and the depth test finds
+its forwarding matches a clock ahead. The current RTL (6e24dad) misses 3.125 ns in whole-design
+synthesis by 4.4 ps before repair (see Synthesis), every unit is laid out under the current port
+timing with no negative slack and proved equal to its RTL, and its netlist passes `make
+gate-reset` and `make gate-triangle` (see Synthesis and Layout). The rates below were measured by
+`make test` on 45ca2f8, and `make test` on 7e2a874 gave the same top-level figures, except the
+small-triangle rows, which were measured on 6e24dad. The extra-seed runs and `top_long_random` seed 14 since the
 release were made on 7bdc84a, before the timing changes (see the test plan's section on extra
 seeds), the other long random scenes have not been repeated since the release, and the mutant
 table has no rows on the lines added since the release.
@@ -115,8 +119,8 @@ table has no rows on the lines added since the release.
 The current RTL has every feature of the requirements and no known data corruption or hang.
 Three measured figures miss their targets, and each is a line in `dv/known_issues.txt` with what
 bounds it: the raster rate on tiles that load colour and depth (13.54 against 14.4 pixels per
-clock, 12.11 at release), the tile gap on small triangles (up to 80 against 16 cycles when they
-blend) and the front end on scattered small triangles (0.193 against 0.5 per clock, bound by list
+clock, 12.11 at release), the tile gap on small triangles (up to 22 against 16 cycles on the test's
+seeds, 80 before the last change) and the front end on scattered small triangles (0.193 against 0.5 per clock, bound by list
 write bandwidth). The switch's read ports are busy 0.85 to 0.92 of the cycles on random lines,
 which is listed too.
 
@@ -138,8 +142,8 @@ all 128 tags in flight (none occurred).
 | Raster, four opaque full-screen layers loading colour, shader latency 40 | 14.4 pixels per clock | 15.66 | `make test TESTS=top_load_gap` |
 | Raster, four opaque full-screen layers loading colour and depth, shader latency 40 | 14.4 pixels per clock | 13.54 (missed; 12.11 at release) | `make test TESTS=top_load_gap` |
 | Raster, two cleared opaque layers in 32x32 tiles, shader latency 40 | 14.4 pixels per clock | 15.13 | `make test TESTS=top_slot_two_layer` |
-| Small triangles, one pixel each over 128x128 | 0.5 per clock | 0.698 to 0.716 (seeds 1 to 3) | `make test TESTS=top_perf_small` |
-| Small triangles inside 8x8 blocks, one-layer 32x32 tiles, opaque, blended or write-masked | 0.5 per clock | at least 0.596 (0.466 blended at release) | `make test TESTS=top_perf_small` |
+| Small triangles, one pixel each over 128x128 | 0.5 per clock | 0.699 to 0.720 (seeds 1 to 3) | `make test TESTS=top_perf_small` |
+| Small triangles inside 8x8 blocks, one-layer 32x32 tiles, opaque, blended, write-masked or with a random blend state | 0.5 per clock | at least 0.649 (0.466 blended at release) | `make test TESTS=top_perf_small` |
 | Gap between non-empty tiles, shader latency 40 | at most 16 cycles | at most 1 | `make test TESTS=top_perf_raster_40` |
 | Gap between non-empty tiles, shader latency 120 | at most 16 cycles | at most 8 | `make test TESTS=top_perf_raster_120` |
 | Gap between non-empty tiles that load colour and depth, shader latency 40 | at most 16 cycles | at most 1 (mean 1.0) | `make test TESTS=top_load_gap` |
@@ -149,9 +153,10 @@ all 128 tags in flight (none occurred).
 | Gap between 16x16 tiles loading RGBA8, shader latency 40, memory at 190 cycles | at most 16 cycles | at most 5 (mean 1.1; 173 at release) | `make test TESTS=top_load_gap_small` |
 | Gap between 16x16 tiles loading RGBA8, shader latency 40, memory at 150 cycles | at most 16 cycles | at most 4 (mean 1.1; 173 at release) | `make test TESTS=top_load_gap_small` |
 | Gap between 32x32 tiles of two cleared opaque layers, shader latency 40 | at most 16 cycles | at most 13 (mean 1.5; 59 at release) | `make test TESTS=top_slot_two_layer` |
-| Gap between 32x32 tiles of small one-pixel triangles, shader latency 40 | at most 16 cycles | 31 (missed; 1 to 3 gaps above 16 of 15) | `make test TESTS=top_perf_small` |
-| Gap between 32x32 tiles of small triangles inside 8x8 blocks, opaque | at most 16 cycles | 30 (missed; 0 to 2 gaps above 16 of 7) | `make test TESTS=top_perf_small` |
-| Gap between 32x32 tiles of small triangles inside 8x8 blocks, blended or write-masked | at most 16 cycles | 80 (missed; 3 to 5 gaps above 16 of 7; 271 at release) | `make test TESTS=top_perf_small` |
+| Gap between 32x32 tiles of small one-pixel triangles, shader latency 40 | at most 16 cycles | at most 16 (13 to 16 on seeds 1 to 3; 19 and 20 on extra seeds 5 and 9) | `make test TESTS=top_perf_small` |
+| Gap between 32x32 tiles of small triangles inside 8x8 blocks, opaque | at most 16 cycles | at most 2 | `make test TESTS=top_perf_small` |
+| Gap between 32x32 tiles of small triangles inside 8x8 blocks, blended, write-masked or with a random blend state | at most 16 cycles | 22 (missed with the write mask on seed 2, at most 5 elsewhere; 271 at release) | `make test TESTS=top_perf_small` |
+| Gap between 32x32 tiles of small triangles inside 8x8 blocks, every draw depth tested | at most 16 cycles | 25 (printed, not judged; 17, 25 and 3 on seeds 1 to 3) | `make test TESTS=top_perf_small` |
 | Barycentric error against double precision | 2^-14 | 2^-23.7 | `make test TESTS=top_perf_front_bins` and the other five `top_perf_*` tests |
 | Setup alone | 0.5 triangles per clock | 1.000 | `make test TESTS=setup` |
 | Binner walk | 4 bins per clock | 3.98 | `make test TESTS=binner` |
@@ -187,9 +192,19 @@ Slack is at the slow corner and 3.125 ns, by ideal clocks with wires estimated f
 before any repair, and a negative figure fails the target. Synthesis also prints an estimate
 after buffering and placement, but the tables keep the stricter figure.
 
-The current RTL (`make synth` at commit 7e2a874) comes to 3.60 million cells, 666 thousand of
-them registers, area 741,636 um2, in 330 s (810 s of CPU, 11.3 GB), and meets 3.125 ns before
-repair with 39.1 ps to spare. The worst endpoints are in the depth unit's test stage
+The current RTL (`make synth` at commit 6e24dad) comes to 3.62 million cells, 667 thousand of
+them registers, area 743,465 um2 (1127 s of CPU, 11.1 GB), and misses 3.125 ns before repair by
+4.4 ps, at the write data pins of the list writer's tail table macros (from the hit pipeline's
+stage 4 valid through the chunk allocation), a path unchanged since the release. Synthesis's own
+estimate after buffering and placement meets the clock with 10 ps to spare. The run before it, at
+67bddef with the held groups and the depth test unchanged, missed by 3.3 ps at the depth test's
+stencil write data, from a forwarding entry's address through the match, and 6e24dad registers
+those matches a clock ahead. Only that one attempt was made, and the miss is listed as a known
+issue.
+
+Before the held groups, the RTL (`make synth` at commit 7e2a874) came to 3.60 million cells, 666
+thousand of them registers, area 741,636 um2, in 330 s (810 s of CPU, 11.3 GB), and met 3.125 ns
+before repair with 39.1 ps to spare. The worst endpoints are in the depth unit's test stage
 (write_data_q). Two earlier runs of this round missed: at 45ca2f8 and 7bdc84a by 47.3 ps in the
 interpolator's depth stage (a 25-bit by 10-bit partial product ending in a ripple carry in one
 clock) and by 3.5 ps at a tile buffer bank's merge register, and at ad59672, with those two
@@ -245,9 +260,9 @@ given:
 | dm_tile_sched | +580 ps (-562 ps at 9e5e3b0) | 22 k | 4ee8336 |
 | dm_tile_fetch | +233 ps | 106 k | e6eaefe |
 | dm_raster | +579 ps | 143 k | 3dfac46 |
-| dm_depth | +171 ps (before the hierarchical-Z reset at clear) | 316 k | 9e5e3b0 |
+| dm_depth | +164.5 ps | 314 k | 6e24dad |
 | dm_interp | +226 ps | 529 k | 3026bbc |
-| dm_scoreboard | +281 ps | 115 k | 9e5e3b0 |
+| dm_scoreboard | +404.4 ps | 127 k | 67bddef |
 | dm_tile_buffer | +563 ps | 252 k | f9cfbde |
 | dm_blend | +130 ps | 950 k | 433b5dd |
 | dm_resolve | +119 ps (-181 ps at b62edd9, at the load lines' row address and the load engines' done queue) | 389 k | 38ef201 |
@@ -257,7 +272,7 @@ given:
 ### Layout
 
 Every row was laid out under the port timing described below, from a commit whose RTL and layout
-settings for that unit are those of the current commit (7e2a874). The scoreboard's repairs keep
+settings for that unit are those of the current commit (6e24dad). The scoreboard's repairs keep
 10 ps of hold margin (`syn/config.mk`), because without it its BC hold failed by 0.2 ps at one
 RAM macro data pin at e0a51bd.
 
@@ -280,14 +295,14 @@ macros). Slacks are in ps.
 | dm_interp | `Pixels=4` | 170,808 | 28,037 | +691.0 | +30.4 | +1614.5 | +12.9 | 0 | equal | 3026bbc |
 | dm_tile_sched | full | 29,154 | 6,896 | +1019.5 | +41.8 | +1650.7 | +15.4 | 0 | equal | 18f9107 |
 | dm_mem_switch | full | 108,938 | 26,143 | +1483.3 | +17.0 | +1680.7 | +14.7 | 0 | equal | e0a51bd |
-| dm_scoreboard | full | 146,697 | 34,985 | +1390.8 | +31.0 | +2068.0 | +6.7 | 0 | equal | b62edd9 |
+| dm_scoreboard | full | 157,917 | 36,283 | +1538.6 | +37.8 | +2042.2 | +12.4 | 0 | equal | 67bddef |
 | dm_tile_fetch | full | 137,695 | 44,913 | +755.9 | +49.0 | +1655.4 | +12.6 | 0 | equal | 7e2a874 |
 | dm_tile_buffer | `Banks=1` | 117,949 | 33,781 | +1589.5 | +29.6 | +1727.0 | +10.9 | 0 | equal | ad59672 |
 | dm_list_writer | `TableWords=128` | 148,449 | 36,519 | +1322.5 | +35.8 | +2075.4 | +1.6 | 0 | equal | e0a51bd |
 | dm_raster | full | 163,983 | 26,805 | +967.5 | +38.8 | +2037.6 | +2.4 | 0 | equal | e0a51bd |
 | dm_blend | `Lanes=4` | 340,380 | 43,801 | +687.4 | +37.7 | +1628.4 | +18.4 | 0 | equal | 429297b |
 | dm_resolve | full | 500,910 | 75,140 | +701.4 | +18.6 | +1630.5 | +16.0 | 0 | equal | 7e2a874 |
-| dm_depth | full | 383,252 | 65,670 | +573.1 | +14.7 | +1490.6 | +8.4 | 0 | equal | b62edd9 |
+| dm_depth | full | 381,398 | 65,602 | +525.2 | +25.5 | +1524.9 | +6.6 | 0 | equal | 6e24dad |
 
 Every net was routed in each unit of the table. The RAM wrapper tiles arrays from
 fakeregfile_64x64 and fakeregfile_32x46 only, because the router left spacing faults on M4
@@ -368,11 +383,14 @@ weakness of the testbench, with its reason. The main ones:
 
 - Tiles that load colour and depth rasterize at 13.54 pixels per clock against 14.4, with the
   time lost to stalls inside the tiles, which were not traced.
-- Small triangles in one-layer 32x32 tiles open gaps of up to 31 cycles between tiles, and up to
-  80 when they blend or keep a channel, against 16.
+- Small triangles in one-layer 32x32 tiles keep the 16-cycle tile gap in most scenes, but one
+  write-masked scene of the test's seeds opens 22 cycles and extra seeds 18 to 20, and
+  depth-tested small triangles, which still wait at the rasterizer, open up to 25.
+- Whole-design synthesis misses 3.125 ns before repair by 4.4 ps on a path unchanged since the
+  release.
 - The long random runs but for one seed and a mutant draw over the lines added since the
-  release have not been repeated, and the whole-design synthesis keeps 39.1 ps on paths that
-  moved by up to 170 ps between runs.
+  release have not been repeated, and whole-design synthesis endpoints move by up to 170 ps
+  between runs.
 - Scattered small triangles on 1920x1080 bin at 0.193 per clock against 0.5, bound by list
   write bandwidth.
 - The scoreboard's wait bound is checked only in simulation, and blended passes to the same samples
