@@ -349,9 +349,10 @@ cuts the netlist by unit into four parts, builds each on plain cell models writt
 Liberty functions, and joins them in a generated C++ model behind the block's ports.
 `make gate-cells` checks every plain cell model against the kit's model, and `make
 gate-split-check` checks the join against one build of the whole binner netlist.
-On the netlist of `make synth` at 7e2a874, the current RTL, `make gate-reset` passed (reset
+On the netlist of `make synth` at 6e24dad, the current RTL, `make gate-reset` passed (reset
 checked after 220 cycles) and `make gate-triangle` ran the scene like the RTL (144 groups in 3032
-cycles); `make gate-cells` and `make gate-split-check` were not run on it. `make gate-reset` and
+cycles), as they did at 67bddef and 7e2a874; `make gate-cells` and `make gate-split-check` were
+not run on them. `make gate-reset` and
 `make gate-triangle` passed on the netlist of `make synth` at commit
 82198d9, the release RTL (reset checked after 220 cycles, 144 groups in 3288 cycles), as they did on
 those of 8f1f5ec and 3e8adb5. `make gate-cells` (134,952 outputs compared, no error) and `make
