@@ -750,8 +750,16 @@ The cover points of the RTL are these.
    * - ``dm_depth.c_group_with_beat``
      - A rasterized group and a retired beat admitted in one clock
    * - ``dm_tbr.c_group_block_wait``
-     - A group held at the depth unit's input because its block of the buffer is not ready for
-       its tile (``top_handoff``)
+     - A group that tests depth or stencil held at the depth unit's input because its block of
+       the buffer is not ready for its tile (``top_held_groups``)
+   * - ``dm_tbr.c_group_passes_unready``
+     - A group that tests neither depth nor stencil passing the gate while its block is not
+       ready for its tile (``top_held_groups``, ``top_perf_small``)
+   * - ``dm_scoreboard.c_group_held``
+     - A group issued into a block whose registered ready report is low, and so held
+       (``scoreboard``, ``top_held_groups``)
+   * - ``dm_scoreboard.c_group_released``
+     - A held group released by its block's report (``scoreboard``, ``top_held_groups``)
    * - ``dm_tbr.c_buffer_two_tiles``
      - A tile reported loaded while another slot of its buffer holds a loaded tile whose marker
        has not reached the scoreboard (``top_load_gap_small``)

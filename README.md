@@ -361,19 +361,20 @@ the same commit.
 
 ### Verification
 
-The figures below are from one run of `.ci/run` on a clean clone of commit 7e2a874 (the RTL of
-the current commit) with an empty home folder, on a machine shared with layout and gate-level
-runs, in 72 minutes. Every step passed. The longest test was `top_slot_layers` at 444 s against
-its 900 s limit.
+The figures below are from one run of `.ci/run` on a clean clone of commit 280365b (the RTL of
+the current commit) with an empty home folder, in 85 minutes. Every step passed but the coverage
+report, which refused the three new cover points because the test plan did not list them yet.
+The plan now lists them, and `make coverage-report` passed on the same run's data. The longest
+test was `top_slot_layers` at 423 s against its 900 s limit.
 
 | Check | Result | Make target |
 |---|---|---|
-| Lint | every file list clean with Verilator and slang (133 s) | `make lint` |
-| Tests | 99 unit and top-level tests pass, `top_load_gap` and `top_perf_small` fail as listed (1902 s) | `make test` |
+| Lint | every file list clean with Verilator and slang (141 s) | `make lint` |
+| Tests | 100 unit and top-level tests pass, `top_load_gap` and `top_perf_small` fail as listed (1983 s) | `make test` |
 | Elaboration | no latch, loop, undriven or multiply driven net, and no index past an array's end (6 s) | `make elab` |
-| Mutants | 25 killed, 3 proved equivalent by SymbiYosys miters, 2 waived (2087 s) | `make mutants` |
-| Formal | scoreboard order and free list proved unbounded, whole scoreboard to depth 15, switch bounded wait proved unbounded; each property also runs in simulation, in Verilator and in four states (84 s) | `make formal` |
-| Coverage | 98.2% of lines, 97.5% of branches, 48 of 48 cover points reached | `make test COVERAGE=yes`, `make coverage-report` |
+| Mutants | 25 killed, 3 proved equivalent by SymbiYosys miters, 2 waived (2754 s) | `make mutants` |
+| Formal | scoreboard order and free list proved unbounded, whole scoreboard to depth 15, switch bounded wait proved unbounded; each property also runs in simulation, in Verilator and in four states, with the scoreboard's block ready input tied high (106 s) | `make formal` |
+| Coverage | 98.2% of lines, 97.5% of branches, 51 of 51 cover points reached | `make test COVERAGE=yes`, `make coverage-report` |
 
 `doc/verification.rst` is the test plan.
 
