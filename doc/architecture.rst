@@ -96,18 +96,19 @@ tile's primitives with their decoded draw state, and a tile end.
 
 The rasterizer waits at a tile start until the resolve unit has handed the tile its slot. The tile
 may start while the previous tile of its slot is still being stored, and then each of its groups
-must wait until its block has been read out, cleared and, if the tile loads, loaded. A group whose
-draw state tests depth or stencil waits in front of the depth unit, because its early test reads the
-block's depth words. Any other group goes on to the shader and waits in the scoreboard before it
-retires (see Groups that wait behind the shader). At each tile end the rasterizer emits a marker
-group with no quads. The marker goes to the scoreboard only, which then knows that the tile's last
-group has been issued.
+must not touch its block until the block has been read out, cleared and, if the tile loads, loaded.
+No group waits for its block at the rasterizer. Every group goes on to the shader and waits in the
+scoreboard before it retires, and a group that tests depth or stencil in a block that is not ready
+yet is tested late, at retire, instead of early (see Groups that wait behind the shader). At each
+tile end the rasterizer emits a marker group with no quads. The marker goes to the scoreboard only,
+which then knows that the tile's last group has been issued.
 
 Groups take a tag and holding slots from the scoreboard before they enter the depth pipeline, and
 only when the pipeline's output has room, so the pipeline never stalls on its early output. A group
 that loses all its coverage gives both back. Groups retire from the scoreboard in per-location
 order, one beat per render target, go through the late test where needed and then to blend. A group
-that passed the gate before its block was ready retires only once it is. Blend reports each group's
+that passed the gate before its block was ready retires only once it is, and is then tested late
+if it tests depth or stencil. Blend reports each group's
 commit back to the scoreboard, which lowers the group's block count only then. The resolve unit
 stores a block once the tile's last group has been issued and no group of the tile is left in the
 block. The slot goes to its next tile at the tile's marker, once the slot's previous tile has been
@@ -246,16 +247,24 @@ N + 2 need the blocks of tile N. At shader latency 40 a tile of small triangles 
 one-layer tile is then read out a block pair about every 11 clocks. Tile N + 1 of small triangles
 rasterizes in 130 to 200 clocks, which does not cover the drain and the read-out. A group that
 waited for its block at the rasterizer would stop every group behind it and leave the group port
-idle. A group that does not test depth or stencil touches its block first in blend, after the
-shader, so it waits there instead. Its trip through the depth pipeline, the interpolator and the
-shader covers most of the wait, and the rasterizer does not stop for it. The rule is the same in
-every layout.
+idle. So no group waits there. A group that does not test depth or stencil touches its block first
+in blend, after the shader, so it waits there instead. A group that tests depth or stencil would
+read the block's depth words in its early test. When its block is not ready it is tested late, which
+moves its first touch of the block to the late test after retire, and it waits before retire like
+any other group. Its trip through the depth pipeline, the interpolator and the shader covers most of
+the wait, and the rasterizer does not stop for it. The rule is the same in every layout.
 
-The rasterizer's gate lets a group pass with its block not ready when its draw state tests neither
-depth nor stencil. The depth unit reads and writes depth words, and checks and updates hierarchical
-Z, only for groups that test depth or stencil, and its pending-late counts are kept per location and
-are never reset by a clear, so such a group leaves no trace in the old tile's depth state. The group
-takes its tag and holding slots and is shaded as usual. The scoreboard registers the resolve unit's
+The rasterizer's gate lets every group pass. It sets the group's ``late`` bit when the draw state
+tests depth or stencil and the resolve unit's current ready report of the group's block is low, and
+the depth unit sends a group with that bit set down its late path, as it does for a draw that may
+discard. Such a group skips the early test and hierarchical Z, goes to the shader with its coverage
+in the depth range, and raises the pending-late count of each of its quad locations. The depth unit
+reads and writes depth words, and checks and updates hierarchical Z, only in early and late tests,
+and its pending-late counts are kept per location and are never reset by a clear, so a group that
+passes the gate before its block is ready leaves no trace in the old tile's depth state. Every
+later group at one of its locations goes late behind it, by the rule for pending late groups, so
+the depth and stencil writes at each sample stay in submission order. The group takes its tag and
+holding slots and is shaded as usual. The scoreboard registers the resolve unit's
 ready report per block and marks a group held when it is issued into a block whose registered
 report is low. A held group takes no part in the retire pick, and its beats wait in the holding
 RAM. It becomes a candidate again in the clock its block's registered report is high, like a group
@@ -290,9 +299,22 @@ old tile's groups. Those were issued before the held group and hold their tags a
 and no retire of them depends on a later group. Held groups may take every free tag, which stops
 the rasterizer until the old tile's read-out releases them, but they cannot stop that read-out.
 
-A group that tests depth or stencil still waits at the rasterizer's gate, because the early test
-needs the block's depth words drained, read out and cleared for its tile. Moving that wait too would
-need a separate readiness of the depth words and is not done.
+A late group reaches the late test only after its retire, which waits for the block's registered
+report, and by then the old tile's groups have committed, the block has been read out, and it has
+been cleared (which also resets its hierarchical Z range) and loaded. The late test therefore reads
+the new tile's depth words, whether the depth of the old tile was stored or discarded, and whether
+the new tile clears or loads. A late group costs the depth pipeline a second pass, its late test,
+which takes the place of a rasterized group for one clock, and it reaches the shader even when its
+early test would have removed it. Both costs fall only on groups that meet a block that is not
+ready, and on groups behind them at the same locations until those retire. Whether a group meets
+such a block depends on timing, so the coverage that a depth-tested group shows at the group port,
+and ``CNT_GROUPS``, may be those of an early or of a late test, as they already could be behind a
+group of a draw that may discard.
+
+The store still reads first the pair that the rasterizer's current group needs. The gate reports
+the group's buffer and pair to the resolve unit in every clock in which a group passes into a block
+that is not ready (``gate_wait_i``), so the pair that the next tile's groups enter is read out,
+cleared and released first.
 
 Tile transfer at bank width
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -371,22 +393,23 @@ render the resumed job starts again at the first tile of the pass, while the wri
 flight belong to the last tiles, so its first load goes out at once rather than about 500
 clocks later.
 
-The resolve unit keeps these stores in an order table of 24 flop entries, one per command from
-the clock the command is taken until every write of its store has been acknowledged. An entry holds
-the tile coordinates, a two-bit job number and, once the store has pushed the tile's last line into
-the reader's write queue, the number of writes pushed by then. The queue issues writes in push order
+The resolve unit keeps these stores in an order table of 24 flop entries, one per command from the
+clock the command is taken until every write of its store has been acknowledged. An entry holds the
+tile coordinates, a two-bit job number and, once the store has pushed the tile's last line into the
+reader's write queue, the number of writes pushed by then. The queue issues writes in push order
 with consecutive tags, so we keep one bit per tag for its response and a pointer that steps over the
 acknowledged tags in issue order. The oldest entry retires once the pointer has reached its count,
 and the entry of a job's last command raises ``job_stored_o`` as it retires. The counts and the
 pointer are 10 bits wide, two more than a tag, and are compared by the sign of their difference. A
 4x tile stores up to 1536 lines (four RGBA8 targets stored both ways and depth), more than the 256
 store tags, so the reader lets a write take its tag only while the tag is at most 254 past the
-pointer. The reader judges that room a clock ahead from the pointer's register, so a tag is issued again only after its previous write has been answered, whatever the latency of
-the responses around it. An assertion checks it. A load is checked against the table
-when its walk would start, and a store, an empty tile's clear lines and its streamed resolve when
-the store stage takes the command. The command waits while an entry of the job before its own has
-the same tile, or, in the first job of a pass, while that job has any entry left. Only the previous
-job needs comparing, because a job is taken only after the job two before it has been stored.
+pointer. The reader judges that room a clock ahead from the pointer's register, so a tag is issued
+again only after its previous write has been answered, whatever the latency of the responses around
+it. An assertion checks it. A load is checked against the table when its walk would start, and a
+store, an empty tile's clear lines and its streamed resolve when the store stage takes the command.
+The command waits while an entry of the job before its own has the same tile, or, in the first job
+of a pass, while that job has any entry left. Only the previous job needs comparing, because a job
+is taken only after the job two before it has been stored.
 
 The table is sized for the commands the unit holds with eight tiles in flight and for the tiles
 whose writes are in flight. The unit holds up to 24 commands, six in the input and hand-off queues

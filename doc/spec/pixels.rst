@@ -98,16 +98,19 @@ order.
 Early and late tests
 ^^^^^^^^^^^^^^^^^^^^
 
-A group is tested early unless its draw has ``may_discard`` set or an earlier late group is still
-pending at one of its quad locations (a quad position of its tile buffer). An early group is
-tested and written before it goes to the shader, and the group port shows the coverage that
-survived. A late group goes to the shader with the rasterizer's coverage less the samples
-outside the depth range (those that fail the ``clamp`` rule above), and is tested when its
-shaded beats retire. Its coverage is then first reduced by the shader's discard mask (a
-discarded pixel loses all of its samples), then tested and written as above. The result is the
-coverage that blend uses for every beat of the group. A group, early or late, whose coverage is
-empty when it would go to the shader does not go there. A late group stays pending at its quad locations until its depth and stencil write is
-done, so every later group at those locations is tested after it.
+A group is tested early unless its draw has ``may_discard`` set, an earlier late group is still
+pending at one of its quad locations (a quad position of its tile buffer), or it arrives with
+``late`` set. The rasterizer's block gate sets ``late`` on a group whose draw tests depth or stencil
+when the group's block is not yet ready for its tile (read out, cleared and, if the tile loads,
+loaded), which can happen to any tile whose slot held a tile before or which loads. An early group
+is tested and written before it goes to the shader, and the group port shows the coverage that
+survived. A late group goes to the shader with the rasterizer's coverage less the samples outside
+the depth range (those that fail the ``clamp`` rule above), and is tested when its shaded beats
+retire. Its coverage is then first reduced by the shader's discard mask (a discarded pixel loses all
+of its samples), then tested and written as above. The result is the coverage that blend uses for
+every beat of the group. A group, early or late, whose coverage is empty when it would go to the
+shader does not go there. A late group stays pending at its quad locations until its depth and
+stencil write is done, so every later group at those locations is tested after it.
 
 The outcome does not depend on which groups are early or late: a test reads the values written
 by every earlier group at the same samples.

@@ -72,8 +72,9 @@ early test leaves with no covered sample.
 Group fields
 ~~~~~~~~~~~~
 
-Every group that the rasterizer emits has these fields. The depth unit later sets ``late`` and
-``tag``, and may clear quads and coverage bits.
+Every group that the rasterizer emits has these fields. The block gate between the rasterizer and
+the depth unit may set ``late`` (see Early and late tests in the pixel section), and the depth unit
+later sets ``late`` and ``tag``, and may clear quads and coverage bits.
 
 ================= ================================================================================
 Field             Value

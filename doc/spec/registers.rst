@@ -185,12 +185,14 @@ n     Counter             Counts
 when the scoreboard pulses ``group_issued_o``. Marker groups are not counted, and neither is a
 group that loses all of its coverage before the shader: an early group whose every sample fails
 its test, a group that hierarchical Z removes, or a late group with no sample in the depth
-range. A group of a ``may_discard`` draw is late and counts when it has a sample in range. Any
-other group is early and counts when a sample survives its test, unless an earlier group of
-the same tile that is or may be late shares one of its quad locations. Such a group may be
-late itself, depending on timing, and then counts when it has a sample in range. The counter
-is therefore exact for a pass without ``may_discard`` draws, and otherwise lies between the
-count with every such group early and the count with every one late.
+range. A group of a ``may_discard`` draw is late and counts when it has a sample in range. A group
+whose draw tests depth or stencil may be late, depending on timing, when its block is not yet
+ready for its tile (see Early and late tests in the pixel section). Any other group is early and
+counts when a sample survives its test, unless an earlier group of the same tile that is or may
+be late shares one of its quad locations. Such a group may be late itself, depending on timing,
+and then counts when it has a sample in range. The counter is therefore exact for a pass in which
+no draw may discard or tests depth or stencil, and otherwise lies between the count with every
+group that may be late early and the count with every one late.
 
 Reset
 ^^^^^

@@ -114,13 +114,13 @@ horizontally adjacent 8x8 blocks, block ``2k`` with block ``2k + 1`` of the tile
 order (tiles are 16 or 32 pixels wide, so every block has a partner). A pair may be stored once
 ``block_busy_i`` of the slot's buffer is low for both of its blocks, which means every group of the
 tile in them has committed its colour (groups of the slot's next tile that the scoreboard holds are
-not counted, see Retire in the raster section). Among the pairs that may be stored, the pair that holds the block the
-rasterizer's next group waits for goes first, and otherwise the lowest, so pairs leave in the order
-they drain and the next tile of the slot gets the block it needs first. The wait comes in on
-``gate_wait_i``, with the buffer on ``gate_buffer_i`` and the buffer's pair (``block_in_tile``
-without its low bit) on ``gate_pair_i``, and is registered in the unit. The line requests of a pair
-follow those of the pair before it without a gap, so a tile whose blocks have drained is stored at
-32 B/clk. What is stored depends on the job:
+not counted, see Retire in the raster section). Among the pairs that may be stored, the pair that
+holds the block the rasterizer's current group enters while that block is not ready goes first, and
+otherwise the lowest, so pairs leave in the order they drain and the next tile of the slot gets the
+block it needs first. That block comes in on ``gate_wait_i``, with the buffer on ``gate_buffer_i``
+and the buffer's pair (``block_in_tile`` without its low bit) on ``gate_pair_i``, and is registered
+in the unit. The line requests of a pair follow those of the pair before it without a gap, so a tile
+whose blocks have drained is stored at 32 B/clk. What is stored depends on the job:
 
 ==================================== ===========================================================
 Job and attachment                   Stored to
@@ -202,14 +202,14 @@ read out is normally fast cleared by a mark (``clear_mark_valid_o``, with the sl
 a new tile or a mark of another slot can delay the mark by a clock. A load never writes a block
 that the store has not read out yet, nor a block of a tile that has not been handed its slot.
 
-A group whose draw state tests neither depth nor stencil does not wait at the rasterizer. It goes
-on to the shader, and the scoreboard holds it before retire until its block is ready (see Retire in
-the raster section). A group that tests depth or stencil waits at the rasterizer, and that wait is
-in order. The rasterizer's output stops at the first such group whose block is not ready, and no
-later group and no marker passes it. The marker itself waits for no block, and it leaves after
-every group of its tile. For example, at a shader latency of 120 clocks the store of the slot's
-previous tile may still be reading blocks 12 to 15 when the next tile's first depth-tested groups
-arrive in block 0, and those groups go ahead while a group in block 12 holds back every group
+No group waits for its block at the rasterizer. Every group goes on to the shader, and the
+scoreboard holds a group issued before its block is ready until the block is ready (see Retire in
+the raster section). A group whose draw state tests depth or stencil and whose block is not ready
+when it passes the rasterizer is tested late (see Early and late tests in the pixel section), so
+its depth and stencil test reads the block only after the block is ready. For example, at a shader
+latency of 120 clocks the store of the slot's previous tile may still be reading blocks 12 to 15
+when the next tile's first depth-tested groups arrive in block 0. Those groups are tested early,
+and a group that arrives in block 12 is tested late and goes on without holding back the groups
 behind it.
 
 During the overlap the store reader and the depth and blend of the tiles rendering in the
