@@ -225,9 +225,10 @@ the early load that fixes H5, worked from the specification without the RTL.
        the rasterizer's order, and a marker overtaking would let a pair be stored without a
        group's colour.
      - Medium as reported, not in the RTL
-     - The wait is in order at the first group whose block is not ready, and the marker stays
-       last. The specification says so.
-     - Assertion ``a_group_block_ready`` in ``dm_tbr``, the top-level tests.
+     - No group waits for its block at the rasterizer now (architecture, Groups that wait behind
+       the shader), so groups keep the rasterizer's order and the marker stays last. A group that
+       tests depth or stencil in a block that is not ready is tested late.
+     - Assertion ``a_early_block_ready`` in ``dm_tbr``, the top-level tests.
    * - H4
      - A gap measured only between tiles could hide raster cycles lost to blocks that are not
        ready yet.
@@ -248,7 +249,7 @@ the early load that fixes H5, worked from the specification without the RTL.
        waits for the whole read-out.
      - ``top_load_gap``: at most 220 cycles (mean 66.9) at shader latency 40, from 611 (mean
        293), still above 16 and listed in the known-issues list. Assertions ``a_scatter_prepared``
-       and ``a_scatter_owed`` in ``dm_resolve_load``, ``a_group_block_ready`` in ``dm_tbr``.
+       and ``a_scatter_owed`` in ``dm_resolve_load``, ``a_early_block_ready`` in ``dm_tbr``.
        ``resolve_rate`` for 1x loads (27.1 B/clk).
    * - H6
      - The hand-off state after reset was not specified, and read-out flags reset to zero

@@ -749,12 +749,12 @@ The cover points of the RTL are these.
      - More than eight primitives queued in the rasterizer
    * - ``dm_depth.c_group_with_beat``
      - A rasterized group and a retired beat admitted in one clock
-   * - ``dm_tbr.c_group_block_wait``
-     - A group that tests depth or stencil held at the depth unit's input because its block of
-       the buffer is not ready for its tile (``top_held_groups``)
    * - ``dm_tbr.c_group_passes_unready``
-     - A group that tests neither depth nor stencil passing the gate while its block is not
-       ready for its tile (``top_held_groups``, ``top_perf_small``)
+     - A group passing the gate while its block of the buffer is not ready for its tile
+       (``top_held_groups``, ``top_perf_small``)
+   * - ``dm_tbr.c_depth_group_goes_late``
+     - A group that tests depth or stencil passing the gate while its block is not ready, and so
+       sent on late (``top_held_groups``, ``top_perf_small``)
    * - ``dm_scoreboard.c_group_held``
      - A group issued into a block whose registered ready report is low, and so held
        (``scoreboard``, ``top_held_groups``)

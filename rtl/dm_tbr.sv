@@ -556,27 +556,29 @@ module dm_tbr
       .busy_o       (busy_raster)
   );
 
-  // A tile may start while the previous tile of its slot is still being stored. A group that
-  // tests depth or stencil waits here until the resolve unit reports its block read out, cleared
-  // and loaded, because its early test reads the block. Other groups first touch the block in
-  // blend, so they go on and the scoreboard holds them until the report. Markers pass.
-  logic depth_grp_valid;
-  logic depth_grp_ready;
-  logic raster_tests_depth;
-  logic raster_block_ready;
+  // A tile may start while the previous tile of its slot is still being stored, and no group
+  // waits here for its block. A group that tests depth or stencil in a block that the resolve unit
+  // has not yet reported read out, cleared and loaded is sent on late, so that it first reads the
+  // block in its late test after retire, and the scoreboard holds every such group until the report.
+  logic   raster_tests_depth;
+  logic   raster_unready;
+  group_t depth_group;
 
   assign raster_tests_depth = raster_group.state.depth_test || raster_group.state.stencil_enable;
-  assign raster_block_ready = raster_group.tile_last || !raster_tests_depth
-      || block_ready[raster_group.slot[0]][raster_group.block_in_tile];
-  assign depth_grp_valid = raster_valid && raster_block_ready;
-  assign raster_ready = depth_grp_ready && raster_block_ready;
+  assign raster_unready = !raster_group.tile_last
+      && !block_ready[raster_group.slot[0]][raster_group.block_in_tile];
+
+  always_comb begin
+    depth_group = raster_group;
+    depth_group.late = raster_tests_depth && raster_unready;
+  end
 
   dm_depth u_depth (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
-      .grp_valid_i        (depth_grp_valid),
-      .grp_ready_o        (depth_grp_ready),
-      .grp_i              (raster_group),
+      .grp_valid_i        (raster_valid),
+      .grp_ready_o        (raster_ready),
+      .grp_i              (depth_group),
       .tag_avail_i        (tag_avail),
       .tag_i              (tag_next),
       .slots_free_i       (slots_free),
@@ -742,7 +744,7 @@ module dm_tbr
       .block_busy_i       (block_busy),
       .tile_issued_i      (tile_issued),
       .tile_issued_clear_o(tile_issued_clear),
-      .gate_wait_i        (raster_valid && !raster_block_ready),
+      .gate_wait_i        (raster_valid && raster_unready),
       .gate_buffer_i      (raster_group.slot[0]),
       .gate_pair_i        (raster_group.block_in_tile[BLOCK_IN_TILE_W-1:1]),
       .crd_valid_o        (rs_crd_valid),
@@ -940,17 +942,17 @@ module dm_tbr
     `DM_ASSERT_NEVER(a_loaded_while_issued, tile_loaded[s] && tile_issued[s])
   end
 
-  // A group that tests depth or stencil reaches the depth unit only in a block that is ready for
-  // its tile, and a block is never marked while a group of the tile before is in flight in it
-  `DM_ASSERT_IMPL(a_group_block_ready, depth_grp_valid && !raster_group.tile_last
-                  && raster_tests_depth,
-                  block_ready[raster_group.slot[0]][raster_group.block_in_tile])
+  // A group tested early reads its block only while the block is ready for its tile, and a block
+  // is never marked while a group of the tile before is in flight in it
+  `DM_ASSERT_IMPL(a_early_block_ready, issue_valid && !issue_group.tile_last && !issue_group.late
+                  && (issue_group.state.depth_test || issue_group.state.stencil_enable),
+                  block_ready[issue_group.slot[0]][issue_group.block_in_tile])
   `DM_ASSERT_NEVER(a_mark_busy_block, clear_mark_valid
                    && (block_busy[clear_mark_slot[0]] & clear_mark_blocks) != '0)
 
-  `DM_COVER(c_group_block_wait, raster_valid && !raster_block_ready && !raster_group.tile_last)
-  `DM_COVER(c_group_passes_unready, depth_grp_valid && !raster_group.tile_last
-            && !block_ready[raster_group.slot[0]][raster_group.block_in_tile])
+  `DM_COVER(c_group_passes_unready, raster_valid && raster_ready && raster_unready)
+  `DM_COVER(c_depth_group_goes_late, raster_valid && raster_ready && raster_unready
+            && raster_tests_depth)
 
 `ifndef SYNTHESIS
   // A slot counts from its load report until its marker reaches the scoreboard

@@ -5,8 +5,9 @@
 // other retired beat only queues behind the beats before it, so a group and such a beat enter in
 // one clock, and beats reach blend in retire order. A group enters only with a tag, its holding
 // slots and a reserved place in the output FIFO, and a beat only with a place in the blend FIFO,
-// so the pipeline never stalls and late groups can always drain. A group goes late when its draw may discard or a late group is pending at one of its
-// quads, and the pending count falls when that late group's depth and stencil write is made.
+// so the pipeline never stalls and late groups can always drain. A group goes late when it
+// arrives late, its draw may discard or a late group is pending at one of its quads, and the
+// pending count falls when that late group's depth and stencil write is made.
 
 `include "dm_assert.svh"
 
@@ -192,7 +193,7 @@ module dm_depth
   logic grp_admissible;
 
   assign grp_marker = grp.tile_last;
-  assign grp_goes_late = grp.state.may_discard || (|pending_here);
+  assign grp_goes_late = grp.late || grp.state.may_discard || (|pending_here);
   assign late_test = late.group.late && late.first;
   assign take_late = late_valid && (blend_reserved_q < CreditW'(OutDepth));
   assign take_test = take_late && late_test;
