@@ -106,7 +106,7 @@ endmodule
 bind dm_tbr dm_slot_words_sva u_dm_slot_words_sva (
     .clk_i        (clk_i),
     .rst_ni       (rst_n),
-    .group_take_i (depth_grp_valid && depth_grp_ready),
+    .group_take_i (raster_valid && raster_ready),
     .group_i      (raster_group),
     .tile_loaded_i(tile_loaded),
     .slot_free_i  (slot_free)
