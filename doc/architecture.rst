@@ -107,13 +107,13 @@ Groups take a tag and holding slots from the scoreboard before they enter the de
 only when the pipeline's output has room, so the pipeline never stalls on its early output. A group
 that loses all its coverage gives both back. Groups retire from the scoreboard in per-location
 order, one beat per render target, go through the late test where needed and then to blend. A group
-that passed the gate before its block was ready retires only once it is, and is then tested late
-if it tests depth or stencil. Blend reports each group's
-commit back to the scoreboard, which lowers the group's block count only then. The resolve unit
-stores a block once the tile's last group has been issued and no group of the tile is left in the
-block. The slot goes to its next tile at the tile's marker, once the slot's previous tile has been
-read out (see Hand-over at the marker), and the next tile is cleared block by block as the store
-reads the old blocks out.
+issued while its block's registered ready report is low is held until the report is high, and a
+group that tests depth or stencil and passed the gate before its block was ready is tested late.
+Blend reports each group's commit back to the scoreboard, which lowers the group's block count only
+then. The resolve unit stores a block once the tile's last group has been issued and no group of the
+tile is left in the block. The slot goes to its next tile at the tile's marker, once the slot's
+previous tile has been read out (see Hand-over at the marker), and the next tile is cleared block by
+block as the store reads the old blocks out.
 
 Tile slots
 ----------
@@ -257,11 +257,13 @@ the wait, and the rasterizer does not stop for it. The rule is the same in every
 The rasterizer's gate lets every group pass. It sets the group's ``late`` bit when the draw state
 tests depth or stencil and the resolve unit's current ready report of the group's block is low, and
 the depth unit sends a group with that bit set down its late path, as it does for a draw that may
-discard. Such a group skips the early test and hierarchical Z, goes to the shader with its coverage
-in the depth range, and raises the pending-late count of each of its quad locations. The depth unit
-reads and writes depth words, and checks and updates hierarchical Z, only in early and late tests,
-and its pending-late counts are kept per location and are never reset by a clear, so a group that
-passes the gate before its block is ready leaves no trace in the old tile's depth state. Every
+discard. Such a group skips the early test and the hierarchical Z check, goes to the shader with
+its coverage in the depth range, and raises the pending-late count of each of its quad locations.
+The depth unit reads and writes depth words, and checks and updates hierarchical Z, only in the
+early and late tests of groups whose draw tests depth or stencil. A group of a draw that tests
+neither never touches depth words or hierarchical Z, early or late. The pending-late counts are
+kept per location and are never reset by a clear. So a group that passes the gate before its block
+is ready leaves no trace in the old tile's depth state. Every
 later group at one of its locations goes late behind it, by the rule for pending late groups, so
 the depth and stencil writes at each sample stay in submission order. The group takes its tag and
 holding slots and is shaded as usual. The scoreboard registers the resolve unit's
@@ -303,18 +305,27 @@ A late group reaches the late test only after its retire, which waits for the bl
 report, and by then the old tile's groups have committed, the block has been read out, and it has
 been cleared (which also resets its hierarchical Z range) and loaded. The late test therefore reads
 the new tile's depth words, whether the depth of the old tile was stored or discarded, and whether
-the new tile clears or loads. A late group costs the depth pipeline a second pass, its late test,
-which takes the place of a rasterized group for one clock, and it reaches the shader even when its
-early test would have removed it. Both costs fall only on groups that meet a block that is not
-ready, and on groups behind them at the same locations until those retire. Whether a group meets
+the new tile clears or loads. Its late test writes the block's hierarchical Z range like an early
+test, so the range of a block cleared for the new tile covers what its late groups wrote, and the
+range is not used until every quad word of the block has been written since the clear. A late
+group costs the depth pipeline a second pass, its late test, which takes the pipeline ahead of a
+rasterized group for that clock (a retired beat that needs no test enters beside a rasterized
+group), and it reaches the shader even when its early test would have removed it. Both costs fall
+on groups that meet a block that is not ready and on every later group at their locations that
+arrives before they have been tested. That can chain: each late group keeps its locations pending
+for about a shader latency, so in a tile with several depth-tested layers, or one that loads, most
+groups may go late until the chain breaks at a location with no pending group. A tile that loads
+only colour sends its depth-tested groups late as well, because the ready report covers the whole
+block. The rate tests with depth-tested draws measure that cost. Whether a group meets
 such a block depends on timing, so the coverage that a depth-tested group shows at the group port,
 and ``CNT_GROUPS``, may be those of an early or of a late test, as they already could be behind a
 group of a draw that may discard.
 
 The store still reads first the pair that the rasterizer's current group needs. The gate reports
 the group's buffer and pair to the resolve unit in every clock in which a group passes into a block
-that is not ready (``gate_wait_i``), so the pair that the next tile's groups enter is read out,
-cleared and released first.
+that is not ready (``gate_wait_i``). The resolve unit registers the report, and the store takes it
+into account only when it picks its next pair in the clock after, so it is a hint that steers the
+pick toward the pair that the next tile's groups enter while they stream past.
 
 Tile transfer at bank width
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

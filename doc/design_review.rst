@@ -775,3 +775,83 @@ no part in it. Where the documents did not say what the RTL does, they were corr
      - Low
      - Rewritten.
      - None needed
+
+Late group review
+-----------------
+
+Groups that test depth or stencil now pass the rasterizer's block gate as well, and a group whose
+block is not ready for its tile is tested late. The change was written into the architecture and
+the interface specification first and reviewed from the documents alone by a reviewer who had no
+part in it. Where the documents did not say what the RTL does, they were corrected.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - L1
+     - A group of a draw that tests neither depth nor stencil in a block that is not ready. The
+       new text said depth words are touched "only in early and late tests", which would allow
+       such a group's early test to write the old tile's depth words.
+     - High as written, not in the RTL
+     - The architecture states that only groups whose draw tests depth or stencil read or write
+       depth words and hierarchical Z, early or late. ``a_early_block_ready`` covers tested
+       draws only.
+     - Assertion ``a_early_block_ready`` in ``dm_tbr``, ``top_held_groups``
+   * - L2
+     - After a clear, a late group writes a sample and a later early group at it is checked by
+       hierarchical Z. If late tests did not widen the range, the check could remove that group.
+     - High as written, not in the RTL
+     - The architecture states that a late test writes the range like an early one and that a
+       range is used only once every quad word of the block has been written since the clear.
+     - ``depth`` (groups that arrive late mixed with early ones and discard draws)
+   * - L3
+     - Late groups chain. Each keeps its locations pending for about a shader latency, so a tile
+       with several depth-tested layers, or one that loads, may run mostly late, at two depth
+       pipeline passes a group and without early removal.
+     - Medium
+     - Stated in the architecture. The rate tests with depth-tested draws measure the cost.
+     - ``top_perf_raster_40``, ``top_load_gap``, ``top_held_groups``, ``top_perf_small``
+   * - L4
+     - The documents said the late test takes the place of a rasterized group, and a cover point
+       says a group and a retired beat are admitted in one clock.
+     - Low
+     - The architecture says that a beat that needs the late test goes ahead of the rasterized
+       group, and a beat that needs none enters beside it.
+     - None needed
+   * - L5
+     - The pair hint used to be a steady level while the rasterizer stood still. It is now a
+       pulse per group and its effect on the store's pick was not stated.
+     - Low
+     - The architecture says it is registered and used at the next pick only, as a hint. The
+       gaps it leaves are measured.
+     - ``top_perf_small``
+   * - L6
+     - The condition under which ``CNT_GROUPS`` is exact could be read two ways.
+     - Low
+     - Reworded: no draw has ``may_discard`` set and none tests depth or stencil.
+     - ``top_held_groups``, the register checks of every top-level test
+   * - L7
+     - The group port carries no late bit, so for every depth-tested group the testbench can only
+       accept the coverage of an early or of a late test, and a wrong early or late choice goes
+       unseen there.
+     - Medium
+     - Kept. The stored depth, stencil and colour do not depend on the choice and are compared
+       with the model. The weakness is listed in the known issues.
+     - ``depth`` (the unit testbench sees the late bit), the top-level tests
+   * - L8
+     - The test plan still said that ``held_groups`` fails on a depth-tested group taken in a
+       block that is not ready, that the depth scene of ``perf_small`` is not judged, and the
+       ordering table named only discard draws.
+     - Medium
+     - The test plan, the testbench and the ordering table follow the new rule.
+     - ``top_held_groups``, ``top_perf_small``
+   * - L9
+     - Wording: the retire rule of the stream section and the group field table.
+     - Low
+     - Rewritten.
+     - None needed

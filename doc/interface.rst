@@ -266,8 +266,8 @@ Requests that meet                               Outcome
 ================================================ ================================================
 Two groups covering one sample                   Depth, stencil and blend happen in submission
                                                  order, whatever order the shader returns them in
-A discard-draw group and a later opaque group    The later group is tested after the earlier
-at one quad                                      group's late depth and stencil write
+A late group and a later group at one quad       The later group is tested after the earlier
+                                                 group's late depth and stencil write
 Shaded beats of different tags                   Accepted in any order
 Bins of one triangle                             Each listed bin lists the triangle once; each
                                                  bin's list is in submission order

@@ -99,7 +99,7 @@ bary_scale        From the record
 index             From the record
 front_facing      From the record
 state             From the ``BK_PRIM`` token
-late, tag         Zero
+late, tag         Zero (the block gate may set ``late``, see above)
 ================= ================================================================================
 
 An empty slot has every field zero. Since E_i is affine, E_i at the centre of pixel

@@ -191,8 +191,8 @@ ready for its tile (see Early and late tests in the pixel section). Any other gr
 counts when a sample survives its test, unless an earlier group of the same tile that is or may
 be late shares one of its quad locations. Such a group may be late itself, depending on timing,
 and then counts when it has a sample in range. The counter is therefore exact for a pass in which
-no draw may discard or tests depth or stencil, and otherwise lies between the count with every
-group that may be late early and the count with every one late.
+no draw has ``may_discard`` set and none tests depth or stencil, and otherwise lies between the
+count with every group that may be late early and the count with every one late.
 
 Reset
 ^^^^^
