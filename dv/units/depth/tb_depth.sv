@@ -189,6 +189,13 @@ module tb_depth;
     bit after_drain;
     bit drained_block;
     bit clear_block;
+    // Clocks seen at the unit: admission, first beat at the late input, and the end of its late
+    // state (first beat at blend, or the drop)
+    int admitted_at;
+    int beat_in_at;
+    int released_at;
+    bit dropped;
+    bit sure_late;
   } item_t;
 
   item_t items[int];
@@ -211,6 +218,9 @@ module tb_depth;
   retire_t beat_queue[$];
   retire_t blend_expected[$];
 
+  // Groups that went late or may have, until no later group can be admitted behind them
+  int late_open[$];
+
   int unsigned errors;
   int unsigned cycle;
   int unsigned early_count;
@@ -225,6 +235,12 @@ module tb_depth;
   int unsigned stencil_behind_count;
   int unsigned beats_checked;
   int unsigned pending_late_seen;
+  int unsigned arrived_late_count;
+  int unsigned arrived_plain_count;
+  int unsigned behind_arrival_count;
+  int unsigned either_way_count;
+  int unsigned late_share;
+  int unsigned plain_late_share;
   int unsigned next_id;
   int unsigned ready_rate;
   int unsigned gap_rate;
@@ -295,7 +311,6 @@ module tb_depth;
     logic [63:0] coverage;
     g = '0;
     for (int i = 0; i < $bits(group_t) / 32; i++) g[32*i+:32] = $urandom;
-    g.late = 1'b0;
     g.tag = '0;
     g.slot = SLOT_W'($urandom);
     g.tile_last = marker;
@@ -310,6 +325,10 @@ module tb_depth;
     g.state.depth_write = ($urandom_range(0, 9) < 7);
     g.state.depth_func = compare_e'($urandom_range(0, 7));
     g.state.stencil_enable = ($urandom_range(0, 9) < 4);
+    // The block gate sets late only on groups that test depth or stencil, but the unit does not
+    // look at the reason, so a few others arrive late too
+    g.late = ($urandom_range(0, 99) < ((g.state.depth_test || g.state.stencil_enable)
+                                       ? late_share : plain_late_share));
     g.state.stencil_front = random_face();
     g.state.stencil_back = random_face();
     g.front_facing = 1'($urandom);
@@ -375,6 +394,11 @@ module tb_depth;
     end
     item.in_range = '0;
     item.survive  = '0;
+    item.admitted_at = -1;
+    item.beat_in_at = -1;
+    item.released_at = -1;
+    item.dropped = 0;
+    item.sure_late = 0;
     if (!g.tile_last) begin
       depth_model_group(int'(g.slot[0]), int'(g.block_in_tile), int'(g.block_x), int'(g.block_y),
                         int'(g.msaa4), int'(quad_valid), int'(qx), int'(qy), coverage,
@@ -544,6 +568,7 @@ module tb_depth;
               1
           );
         end
+        item.group.late = ($urandom_range(0, 99) < late_share);
         enqueue(item);
       end
       if (round % 3 == 2) submit_marker(buffer);
@@ -613,6 +638,51 @@ module tb_depth;
     return 0;
   endfunction
 
+  // Whether a group must go late and whether it may, from the late groups before it at one of
+  // its quad locations. A group admitted no later than the clock in which such a group's first
+  // beat comes in, or at least two clocks ahead of its drop, must go late behind it. Once the
+  // first beat has shown at blend, or the group has dropped, it holds no later group back.
+  task automatic late_rule(int id, output bit need_late, output bit allow_late,
+                           output bit behind_arrival);
+    group_t g;
+    int admitted;
+    bit own;
+    g = items[id].group;
+    admitted = items[id].admitted_at;
+    own = g.late || g.state.may_discard;
+    need_late = own;
+    allow_late = own;
+    behind_arrival = 0;
+    foreach (late_open[i]) begin
+      int earlier;
+      bit holds;
+      earlier = late_open[i];
+      if (!share_location(items[earlier].group, g)) continue;
+      holds = items[earlier].dropped ? admitted + 2 <= items[earlier].released_at
+          : items[earlier].beat_in_at < 0 || admitted <= items[earlier].beat_in_at;
+      if (items[earlier].sure_late && holds) begin
+        need_late = 1;
+        if (!own && items[earlier].group.late) behind_arrival = 1;
+      end
+      if (items[earlier].released_at < 0 || items[earlier].released_at > admitted) allow_late = 1;
+    end
+  endtask
+
+  // Groups admitted in order, so a late group released by this admission holds nothing back
+  task automatic close_late(int admitted);
+    for (int i = late_open.size() - 1; i >= 0; i--) begin
+      int released;
+      released = items[late_open[i]].released_at;
+      if (released >= 0 && released <= admitted) late_open.delete(i);
+    end
+  endtask
+
+  function automatic string late_reason(group_t g);
+    if (g.late) return "it arrived late";
+    if (g.state.may_discard) return "its draw may discard";
+    return "a late group is pending at its quads";
+  endfunction
+
   task automatic fail(string message);
     errors++;
     if (errors < 20) $display("ERROR cycle %0d: %s", cycle, message);
@@ -640,6 +710,21 @@ module tb_depth;
       void'(raster_queue.pop_front());
     end
 
+    // Admission and the first beat in and out, for the pending-late rule
+    if (dut.take_grp && items.exists(int'(dut.grp.state.draw_id))) begin
+      items[int'(dut.grp.state.draw_id)].admitted_at = int'(cycle);
+    end
+    if (late_taken && late.first && items.exists(int'(late.group.state.draw_id))) begin
+      if (items[int'(late.group.state.draw_id)].beat_in_at < 0) begin
+        items[int'(late.group.state.draw_id)].beat_in_at = int'(cycle);
+      end
+    end
+    if (blend_valid && blend.first && items.exists(int'(blend.group.state.draw_id))) begin
+      if (items[int'(blend.group.state.draw_id)].released_at < 0) begin
+        items[int'(blend.group.state.draw_id)].released_at = int'(cycle);
+      end
+    end
+
     // Hierarchical Z may only reject a group of which no sample survives the exact test
     if (dut.hiz_reject) begin
       int id;
@@ -654,6 +739,9 @@ module tb_depth;
         end
         if (items[id].writes_stencil) begin
           fail($sformatf("hierarchical Z rejected group %0d whose depth fail writes stencil", id));
+        end
+        if (items[id].group.late) begin
+          fail($sformatf("hierarchical Z rejected group %0d, which arrived late", id));
         end
         if (items[id].occluded) occluded_rejected++;
         if (items[id].drained_block) drained_block_rejected++;
@@ -675,15 +763,37 @@ module tb_depth;
       end else begin
         id = submit_order[next_outcome];
         next_outcome++;
+        if (!items[id].group.tile_last && items[id].admitted_at < 0) begin
+          fail($sformatf("group %0d has an outcome but was never admitted", id));
+        end
         if (tag_free_valid) begin
           dropped_count++;
           free_tags.push_back(int'(tag_free.tag));
           slots_used -= int'(tag_free.targets);
-          if (items[id].group.tile_last) fail("marker dropped");
-          // An early group drops when nothing survives, a late one when nothing is in range
-          if (items[id].group.state.may_discard ? items[id].in_range != '0
-                                                : items[id].survive != '0) begin
-            fail($sformatf("group %0d dropped with live samples", id));
+          if (items[id].group.tile_last) begin
+            fail("marker dropped");
+          end else begin
+            bit need_late;
+            bit allow_late;
+            bit behind_arrival;
+            late_rule(id, need_late, allow_late, behind_arrival);
+            // An early group drops when nothing survives, a late one when nothing is in range
+            if (items[id].survive != '0) begin
+              fail($sformatf("group %0d dropped with live samples", id));
+            end
+            if (need_late && items[id].in_range != '0) begin
+              fail($sformatf("group %0d dropped with samples in range, so tested early, but %s",
+                             id, late_reason(items[id].group)));
+            end
+            if (items[id].group.late && !items[id].group.state.depth_test
+                && !items[id].group.state.stencil_enable) begin
+              arrived_plain_count++;
+            end
+            items[id].dropped = 1;
+            items[id].released_at = int'(cycle);
+            items[id].sure_late = need_late;
+            if (allow_late) late_open.push_back(id);
+            close_late(items[id].admitted_at);
           end
         end else if (g.tile_last) begin
           marker_count++;
@@ -693,10 +803,34 @@ module tb_depth;
             fail($sformatf("issued group %0d, expected %0d", g.state.draw_id, id));
           end
           if (coverage_of(g) == '0) fail($sformatf("group %0d issued without coverage", id));
-          if (g.late) late_count++;
-          else early_count++;
-          if (g.late && !g.state.may_discard) pending_late_seen++;
-          if (g.state.may_discard && !g.late) fail($sformatf("discard group %0d went early", id));
+          begin
+            bit need_late;
+            bit allow_late;
+            bit behind_arrival;
+            group_t arrived;
+            arrived = items[id].group;
+            late_rule(id, need_late, allow_late, behind_arrival);
+            if (g.late) late_count++;
+            else early_count++;
+            if (!g.late && need_late) begin
+              fail($sformatf("group %0d went early, but %s", id, late_reason(arrived)));
+            end
+            if (g.late && !allow_late) begin
+              fail($sformatf("group %0d went late with no late group pending at its quads", id));
+            end
+            if (g.late && arrived.late) arrived_late_count++;
+            if (g.late && !arrived.late && !g.state.may_discard) pending_late_seen++;
+            if (g.late && behind_arrival) behind_arrival_count++;
+            if (allow_late && !need_late) either_way_count++;
+            if (arrived.late && !arrived.state.depth_test && !arrived.state.stencil_enable) begin
+              arrived_plain_count++;
+            end
+            if (g.late) begin
+              items[id].sure_late = 1;
+              late_open.push_back(id);
+            end
+            close_late(items[id].admitted_at);
+          end
           if (g.late && coverage_of(g) != items[id].in_range) begin
             fail($sformatf(
                  "late group %0d coverage %h, want %h", id, coverage_of(g), items[id].in_range));
@@ -867,6 +1001,7 @@ module tb_depth;
     beat_queue.delete();
     blend_expected.delete();
     raster_queue.delete();
+    late_open.delete();
     submit_order.delete();
     items.delete();
     next_outcome = 0;
@@ -958,6 +1093,8 @@ module tb_depth;
     ready_rate = rate_phase ? 100 : (phase == 4) ? 40 : 80;
     gap_rate = (phase == 2 || rate_phase) ? 0 : 30;
     tag_limit = (phase == 4) ? 6 : NUM_TAGS;
+    late_share = rate_phase ? 0 : (phase >= HizPhase) ? 10 : 15;
+    plain_late_share = (phase < HizPhase) ? 5 : 0;
     reset_state();
     initialize();
     if (rate_phase) begin
@@ -1032,6 +1169,12 @@ module tb_depth;
     stencil_behind_count = 0;
     beats_checked = 0;
     pending_late_seen = 0;
+    arrived_late_count = 0;
+    arrived_plain_count = 0;
+    behind_arrival_count = 0;
+    either_way_count = 0;
+    late_share = 0;
+    plain_late_share = 0;
     rate_phase = 0;
     rate_window = 0;
     rate_offered = 0;
@@ -1066,6 +1209,10 @@ module tb_depth;
         || pending_late_seen == 0) begin
       fail("a case was never reached");
     end
+    if (arrived_late_count == 0 || behind_arrival_count == 0) begin
+      fail("no group arrived late, or none went late behind one that did");
+    end
+    if (arrived_plain_count == 0) fail("no group without depth or stencil arrived late");
     if (occluded_rejected == 0) fail("hierarchical Z rejected no occluded group");
     if (drained_block_rejected == 0) fail("no group rejected behind a block cleared for its tile");
     $display(
@@ -1073,8 +1220,12 @@ module tb_depth;
         hiz_rejected, occluded_rejected, occluded_count, drained_block_rejected,
         drained_block_count, stencil_behind_count);
     $display(
-        "depth: %0d early, %0d late (%0d by pending count), %0d dropped, %0d markers, %0d beats",
-        early_count, late_count, pending_late_seen, dropped_count, marker_count, beats_checked);
+        "depth: %0d early, %0d late (%0d arrived late, %0d by pending count, %0d of those behind a group that arrived late), %0d dropped, %0d markers, %0d beats",
+        early_count, late_count, arrived_late_count, pending_late_seen, behind_arrival_count,
+        dropped_count, marker_count, beats_checked);
+    $display(
+        "depth: %0d groups without depth or stencil arrived late; %0d issued groups met a late group's test under way and could take either path",
+        arrived_plain_count, either_way_count);
     if (errors == 0) $display("tb_depth PASS");
     else $display("tb_depth FAIL (%0d errors)", errors);
     $finish(errors != 0);
