@@ -158,7 +158,8 @@ Unit tests
    * - ``depth``
      - 1 2 3
      - Early and late tests, hierarchical Z, a tag pool, a shader with random delays and
-       discards, against the model
+       discards, against the model. A share of groups arrive with ``late`` set, as the block gate
+       sends them, and must go late with every later group at their quads behind them
    * - ``scoreboard``
      - 1 2 3
      - Retire order per quad location, beats and data, tag errors, block counts, with random
