@@ -44,7 +44,12 @@ void BackEnd::begin_pass(const PassState& pass) {
   pass_ = pass;
   grid_ = bin_grid(pass);
   targets_ = 0;
-  for (const TargetConfig& t : pass.target) targets_ += t.enable ? 1 : 0;
+  unsigned layers = 0;
+  for (const TargetConfig& t : pass.target) {
+    targets_ += t.enable ? 1 : 0;
+    if (t.enable) layers += pass.msaa4 ? format_bytes(t.format) / 4 : 1;
+  }
+  deep_ = layers > 4;
   touched_.assign(4 * grid_.order.size(), 0);
 }
 
@@ -150,8 +155,7 @@ void BackEnd::render_job(const JobLists& job) {
 
 void BackEnd::render_tile(const JobLists& job, size_t bin, const BinHeader& header,
                           TileBuffer& tile, bool touched) {
-  // Non-empty tiles take the two buffers in turn from reset
-  tile.buffer = uint8_t(stats.tiles & 1);
+  take_slot(tile, touched);
   stats.tiles++;
   prepare(tile, touched);
 
@@ -180,6 +184,41 @@ void BackEnd::render_tile(const JobLists& job, size_t bin, const BinHeader& head
     rasterize(tile, prim, entries[j].triangle);
   }
   store(tile, job.partial);
+}
+
+// Slots of the layout in order from reset, and the first slot of the other buffer at a layout
+// change. A tile may find its blocks not yet ready when it loads, or when an earlier tile held
+// words of its slot and may still be stored or drained.
+void BackEnd::take_slot(TileBuffer& tile, bool touched) {
+  const uint8_t layout = uint8_t(pass_.tile_size << 1 | (deep_ ? 1 : 0));
+  unsigned slots = 2;
+  if (pass_.tile_size == TILE_32X16 && !deep_) slots = 4;
+  if (pass_.tile_size == TILE_16X16) slots = deep_ ? 4 : 8;
+  if (!slot_taken_) {
+    slot_ = 0;
+  } else if (layout != layout_) {
+    slot_ = (slot_ & 1) ? 0 : 1;
+  } else {
+    slot_ = uint8_t((slot_ + 1) % slots);
+  }
+  slot_taken_ = true;
+  layout_ = layout;
+
+  const unsigned index = slot_ >> 1;
+  uint16_t blocks = 0xFFFF;
+  if (pass_.tile_size == TILE_32X16 && !deep_) blocks = uint16_t(0xFF << (8 * (index & 1)));
+  if (pass_.tile_size == TILE_16X16) {
+    blocks = deep_ ? uint16_t(0x0F0F << (4 * (index & 1))) : uint16_t(0xF << (4 * index));
+  }
+
+  bool loads = touched;
+  for (const TargetConfig& t : pass_.target) loads |= t.enable && t.load_op == LOAD_LOAD;
+  loads |= pass_.depth.enable && pass_.depth.load_op == LOAD_LOAD;
+
+  tile.slot = slot_;
+  tile.buffer = uint8_t(slot_ & 1);
+  tile.may_wait = loads || (held_blocks_[tile.buffer] & blocks) != 0;
+  held_blocks_[tile.buffer] |= blocks;
 }
 
 void BackEnd::prepare(TileBuffer& tile, bool touched) {
@@ -383,8 +422,10 @@ void BackEnd::rasterize(TileBuffer& tile, const FetchedPrimitive& prim, int32_t 
       };
 
       for (const auto& group : groups_of_block(coverage)) {
-        // A group can only be late behind a group that can be late at one of its quads
-        bool late_possible = state.may_discard;
+        // A group is late in a may_discard draw, when it tests depth or stencil and its block
+        // may not be ready yet, or behind a group that can be late at one of its quads
+        bool late_possible =
+            state.may_discard || (tile.may_wait && (state.depth_test || state.stencil_enable));
         for (int q : group) late_possible |= q >= 0 && tile.may_be_late[location(q)] != 0;
         if (late_possible) {
           for (int q : group) {
@@ -396,6 +437,7 @@ void BackEnd::rasterize(TileBuffer& tile, const FetchedPrimitive& prim, int32_t 
         expected.triangle = triangle;
         expected.tile_x = tile.tx;
         expected.tile_y = tile.ty;
+        expected.slot = tile.slot;
         expected.buffer = tile.buffer;
         expected.block_x = uint16_t(block_x0 / 8);
         expected.block_y = uint16_t(block_y0 / 8);
@@ -469,7 +511,7 @@ void BackEnd::rasterize(TileBuffer& tile, const FetchedPrimitive& prim, int32_t 
         }
 
         // A late group goes to the shader with its in-range coverage, an early one with what
-        // survived its test. Whether a group behind a late one is late depends on timing.
+        // survived its test. Whether a group that can be late is late depends on timing.
         if (late_possible ? any_in_range : any_survived) stats.groups_max++;
         if (state.may_discard ? any_in_range : any_survived) stats.groups_min++;
         if (keep_coverage) groups_.push_back(expected);

@@ -81,12 +81,15 @@ struct ListEntry {
 
 // One group at the group port, as the rasterizer forms it and the depth unit passes it on.
 // A group goes early with the coverage that survived its test, or late with the coverage inside
-// the depth range. Groups of may_discard draws are always late. A group behind a group that can
-// be late at one of its quads may go either way, and the counts of both ways are kept.
+// the depth range. Groups of may_discard draws are always late. A group that tests depth or
+// stencil in a tile that loads, or whose slot's words an earlier tile held, may go either way,
+// and so may a group behind a group that can be late at one of its quads. The counts of both
+// ways are kept.
 struct ExpectedGroup {
   int32_t triangle = -1;  // index into RunResult::triangles
   uint32_t tile_x = 0;
   uint32_t tile_y = 0;
+  uint8_t slot = 0;
   uint8_t buffer = 0;
   uint16_t block_x = 0;
   uint16_t block_y = 0;
@@ -154,7 +157,7 @@ struct RunResult {
   std::vector<ExpectedGroup> groups;
 
   // Counters at the end. counters_max differs from counters only where the value depends on
-  // timing (CNT_GROUPS, when a group follows a possibly late group at one of its quads).
+  // timing (CNT_GROUPS, when a group can be early or late).
   uint32_t counters[kNumCounters] = {};
   uint32_t counters_max[kNumCounters] = {};
 

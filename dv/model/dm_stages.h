@@ -251,7 +251,11 @@ class BackEnd {
     int64_t height = 0;
     uint32_t tx = 0;
     uint32_t ty = 0;
+    uint8_t slot = 0;
     uint8_t buffer = 0;
+    // Its blocks may not be ready when its first groups arrive, so its depth and stencil tests
+    // may be late
+    bool may_wait = false;
     int64_t x_end = 0;  // end of the tile within the render area
     int64_t y_end = 0;
     unsigned samples = 1;
@@ -267,6 +271,7 @@ class BackEnd {
   void render_tile(const JobLists& job, size_t bin, const BinHeader& header, TileBuffer& tile,
                    bool touched);
   void empty_tile(TileBuffer& tile, bool touched);
+  void take_slot(TileBuffer& tile, bool touched);
   void prepare(TileBuffer& tile, bool touched);
   void rasterize(TileBuffer& tile, const FetchedPrimitive& prim, int32_t triangle);
   void store(const TileBuffer& tile, bool partial);
@@ -285,6 +290,13 @@ class BackEnd {
   PassState pass_;
   BinGrid grid_;
   unsigned targets_ = 0;  // enabled colour targets, so return beats per group
+  bool deep_ = false;     // more than four colour layers
+  // Slot order from reset, and the blocks of each buffer that a tile has held, counting the
+  // words of layers 4 to 7 of a deep tile as those of blocks 8 to 15
+  bool slot_taken_ = false;
+  uint8_t slot_ = 0;
+  uint8_t layout_ = 0;
+  uint16_t held_blocks_[2] = {0, 0};
   std::vector<uint8_t> touched_;
   std::map<int32_t, std::map<uint32_t, BlockCoverage>> raster_coverage_;
   std::map<int32_t, std::map<uint32_t, BlockCoverage>> blended_coverage_;
