@@ -1288,6 +1288,199 @@ static void test_group_count() {
   CHECK(either == whole / 2, "hidden draw: %u groups can be late, expected %u", either, whole / 2);
 }
 
+// Groups that test depth or stencil go late when their block is not ready, which can happen in a
+// tile that loads or in one whose slot's words an earlier tile held
+
+struct LateDraw {
+  bool depth = false;
+  bool stencil = false;
+  float z = 0.5f;
+};
+
+struct LatePass {
+  uint8_t tile_size = TILE_32X32;
+  bool deep = false;  // 4x with three RGBA16F targets, six layers
+  uint32_t width = 128;
+  uint32_t height = 32;
+  bool load = false;
+  std::vector<LateDraw> draws;
+};
+
+static RunResult run_late_scene(const std::vector<LatePass>& passes) {
+  Scene scene;
+  SceneBuilder b(scene);
+  uint32_t index = 0;
+  uint16_t draw_id = 1;
+  for (size_t n = 0; n < passes.size(); n++) {
+    const LatePass& p = passes[n];
+    PassState pass = basic_pass(p.width, p.height);
+    pass.tile_size = p.tile_size;
+    pass.ring_base = 0x40000000 + 0x1000000 * n;
+    const uint64_t surface = 0x1000000 * (8 * n + 1);
+    if (p.deep) {
+      pass.msaa4 = true;
+      for (unsigned t = 0; t < 3; t++) {
+        pass.target[t] = pass.target[0];
+        pass.target[t].format = FMT_RGBA16F;
+        pass.target[t].pitch = (p.width * 8 + 63) / 64 * 64;
+        pass.target[t].base = surface + 0x200000 * t;
+        pass.target[t].ms_base = surface + 0x800000 + 0x400000 * t;
+      }
+    } else {
+      pass.target[0].base = surface;
+    }
+    pass.depth.enable = true;
+    pass.depth.load_op = p.load ? LOAD_LOAD : LOAD_CLEAR;
+    pass.depth.store_op = DEPTH_STORE_STORE;
+    pass.depth.clear_depth = 0xFFFFFF;
+    pass.depth.base = surface + 0x2000000;
+    pass.depth.ms_base = surface + 0x3000000;
+    pass.depth.pitch = (p.width * 4 + 63) / 64 * 64;
+    b.pass_begin(pass);
+    const uint32_t w = p.width, h = p.height;
+    for (const LateDraw& d : p.draws) {
+      DrawState state = basic_state(w, h, draw_id++);
+      for (unsigned t = 0; t < 3; t++) state.be.blend[t].write_mask = 0xF;
+      state.be.depth_test = d.depth;
+      state.be.depth_write = d.depth;
+      state.be.depth_func = CMP_LESS;
+      if (d.stencil) {
+        // Fails against the cleared stencil, so an early test removes every sample
+        StencilFace face;
+        face.func = CMP_EQUAL;
+        face.ref_value = 1;
+        face.read_mask = face.write_mask = 0xFF;
+        face.fail_op = SOP_INCR_WRAP;
+        state.be.stencil_enable = true;
+        state.be.stencil_front = state.be.stencil_back = face;
+      }
+      b.draw_state(state);
+      const Vertex v0 = at_pixel(index++, 0, 0, w, h, d.z);
+      const Vertex v1 = at_pixel(index++, w, 0, w, h, d.z);
+      const Vertex v2 = at_pixel(index++, w, h, w, h, d.z);
+      const Vertex v3 = at_pixel(index++, 0, h, w, h, d.z);
+      b.draw(TOPO_TRI_LIST, {v0, v1, v2, v0, v2, v3});
+    }
+    b.pass_end();
+  }
+  Memory mem;
+  Model model(mem);
+  return model.run(scene);
+}
+
+// Tiles in the order of their first group, each with the slot it must take and whether its
+// depth and stencil tested groups may be late. Draws that test neither stay early, and come
+// first in each tile so that no late group is ahead of them. Every scene has a draw that only
+// a late test lets through.
+struct LateTile {
+  uint8_t slot;
+  bool may_wait;
+};
+
+static void expect_late(const RunResult& r, const std::vector<LateTile>& tiles,
+                        const std::set<uint16_t>& tested, const char* what) {
+  CHECK(r.cfg_error == CFG_ERR_NONE && r.cmd_error == CMD_ERR_NONE, "%s: errors", what);
+  size_t tile = 0;
+  uint64_t key = ~uint64_t(0);
+  uint32_t certain = 0, possible = 0, wrong = 0, either = 0, only_late = 0;
+  for (const ExpectedGroup& g : r.groups) {
+    const uint64_t pass = r.triangles.at(size_t(g.triangle)).id.pass;
+    const uint64_t here = pass << 48 | uint64_t(g.tile_y) << 24 | g.tile_x;
+    if (key != ~uint64_t(0) && here != key) tile++;
+    key = here;
+    certain += g.certain() ? 1 : 0;
+    possible += g.possible() ? 1 : 0;
+    if (tile >= tiles.size()) {
+      wrong++;
+      continue;
+    }
+    const bool late = tested.count(g.draw_id) && tiles[tile].may_wait;
+    if (g.slot != tiles[tile].slot || g.buffer != (tiles[tile].slot & 1) || g.can_be_late != late ||
+        !g.can_be_early) {
+      if (wrong++ < 3) {
+        CHECK(false, "%s: tile %zu (%u,%u) draw %u: slot %u buffer %u late %u, expected slot %u "
+              "late %u", what, tile, g.tile_x, g.tile_y, g.draw_id, g.slot, g.buffer,
+              g.can_be_late, tiles[tile].slot, late);
+      }
+    }
+    either += g.can_be_late ? 1 : 0;
+    only_late += g.possible() && !g.certain() ? 1 : 0;
+  }
+  CHECK(wrong == 0 && tile + 1 == tiles.size(), "%s: %u groups differ, %zu tiles of %zu", what,
+        wrong, tile + 1, tiles.size());
+  CHECK(r.counters[CNT_GROUPS] == certain && r.counters_max[CNT_GROUPS] == possible,
+        "%s: groups %u to %u, the stream holds %u to %u", what, r.counters[CNT_GROUPS],
+        r.counters_max[CNT_GROUPS], certain, possible);
+  bool any_wait = false;
+  for (const LateTile& t : tiles) any_wait |= t.may_wait;
+  CHECK(any_wait == (either > 0) && any_wait == (only_late > 0),
+        "%s: %u groups can be late, %u of them reach the shader only if late", what, either,
+        only_late);
+}
+
+static std::vector<LateTile> late_tiles(const std::vector<uint8_t>& slots, size_t exact) {
+  std::vector<LateTile> tiles;
+  for (size_t k = 0; k < slots.size(); k++) tiles.push_back({slots[k], k >= exact});
+  return tiles;
+}
+
+static void test_late_blocks() {
+  const LateDraw plain;
+  LateDraw visible, hidden, stencil;
+  visible.depth = hidden.depth = true;
+  visible.z = 0.25f;
+  hidden.z = 0.75f;
+  stencil.stencil = true;
+
+  // Four 32x32 tiles in slots 0, 1, 0, 1: the first tile of each slot clears blocks that no
+  // tile held, so only the last two may go late. Behind early groups the hidden draw never
+  // reaches the shader, late it does.
+  LatePass cleared;
+  cleared.draws = {plain, visible, hidden};
+  expect_late(run_late_scene({cleared}), late_tiles({0, 1, 0, 1}, 2), {2, 3}, "32x32 cleared");
+
+  // Every tile of a pass that loads may go late, and so may a stencil draw
+  LatePass loaded = cleared;
+  loaded.load = true;
+  expect_late(run_late_scene({loaded}), late_tiles({0, 1, 0, 1}, 0), {2, 3}, "32x32 loaded");
+  LatePass stenciled;
+  stenciled.draws = {plain, stencil};
+  expect_late(run_late_scene({stenciled}), late_tiles({0, 1, 0, 1}, 2), {2}, "32x32 stencil");
+
+  // Shallow 16x16 tiles use eight slots, each first in its own blocks
+  LatePass small;
+  small.tile_size = TILE_16X16;
+  small.width = 128;
+  small.height = 32;
+  small.draws = {plain, visible, hidden};
+  std::vector<uint8_t> slots;
+  for (unsigned k = 0; k < 16; k++) slots.push_back(uint8_t(k % 8));
+  expect_late(run_late_scene({small}), late_tiles(slots, 8), {2, 3}, "16x16 shallow");
+
+  // Deep 32x16 tiles have one slot a buffer, deep 16x16 tiles two
+  LatePass deep;
+  deep.tile_size = TILE_32X16;
+  deep.deep = true;
+  deep.width = 64;
+  deep.draws = {plain, visible, hidden};
+  expect_late(run_late_scene({deep}), late_tiles({0, 1, 0, 1}, 2), {2, 3}, "32x16 deep");
+  deep.tile_size = TILE_16X16;
+  expect_late(run_late_scene({deep}), late_tiles({0, 1, 2, 3, 0, 1, 2, 3}, 4), {2, 3},
+              "16x16 deep");
+
+  // A layout change takes the first slot of the other buffer. After two 32x16 tiles in blocks 0
+  // to 7 of each buffer, 16x16 slots 0 to 3 lie in held blocks and slots 4 to 7 in fresh ones.
+  LatePass wide;
+  wide.tile_size = TILE_32X16;
+  wide.width = 32;
+  wide.draws = {plain, visible, hidden};
+  LatePass after = small;
+  after.width = 64;
+  std::vector<LateTile> change = late_tiles({0, 1}, 2);
+  for (uint8_t slot = 0; slot < 8; slot++) change.push_back({slot, slot < 4});
+  expect_late(run_late_scene({wide, after}), change, {2, 3, 5, 6}, "32x16 then 16x16");
+}
+
 // Failed list reads. The fetcher reads ahead of the end of a list, so a later failure whose
 // address it can learn may be recorded first; one it cannot reach may not.
 
@@ -1560,6 +1753,7 @@ int main() {
   test_blend();
   test_depth();
   test_group_count();
+  test_late_blocks();
   test_fetch_errors();
   test_shared_ring();
   test_bin_order();
