@@ -1,7 +1,7 @@
 // Bin hit pipeline of the list writer: tail table, chunk allocation and records.
 //
 // A beat's hits are read from the four parity banks of the tail table, decoded into "append" or
-// "needs a chunk" with forwarding from the two younger table writes, and then allocated with one
+// "needs a chunk" with forwarding from the three younger table writes, and then allocated with one
 // bump pointer in the order state record, parameter record, chunks by hit index. The allocation
 // stage writes the table back and hands each hit to its combining bank as an entry and, when it
 // closed a full chunk, a next-chunk dword. When an item does not fit it lists the hits in front
@@ -90,17 +90,19 @@ module dm_lw_hits
   decode_t [LW_BANKS-1:0] s4_dec_q;
   logic [LW_PREFIX_W-1:0] s4_total_q;
 
-  // Last table write of each bank
+  // Table write of each bank in this clock, and the one before it where the read in its clock
+  // was of the same bin
   logic [LW_BANKS-1:0] w1_valid_q;
   logic [LW_TABLE_ADDR_W-1:0] w1_addr_q[LW_BANKS];
   lw_tail_t w1_data_q[LW_BANKS];
+  logic [LW_BANKS-1:0] w2_hit_q;
+  lw_tail_t w2_data_q[LW_BANKS];
 
   // ---------------------------------------------------------------------------------------------
   // Table banks
   // ---------------------------------------------------------------------------------------------
 
   logic ext_wr_q;
-  logic [LW_BANKS-1:0] ext_wr_mask_q;
   logic ext_rd_q;
   logic [1:0] ext_rd_bank_q;
   logic [1:0] ext_bank_q;
@@ -108,13 +110,11 @@ module dm_lw_hits
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ext_wr_q      <= 1'b0;
-      ext_wr_mask_q <= '0;
       ext_rd_q      <= 1'b0;
       ext_rd_bank_q <= '0;
       ext_bank_q    <= '0;
     end else begin
       ext_wr_q      <= ext_wr_next_i;
-      ext_wr_mask_q <= ext_wr_mask_next_i;
       ext_rd_q      <= ext_rd_next_i;
       ext_rd_bank_q <= ext_rd_bank_next_i;
       if (ext_rd_q) begin
@@ -132,12 +132,13 @@ module dm_lw_hits
   for (genvar b = 0; b < LW_BANKS; b++) begin : gen_bank
     logic rd_next;
     logic [LW_TABLE_ADDR_W-1:0] rd_addr_next;
+    logic wr_next;
     logic [LW_TABLE_ADDR_W-1:0] wr_addr_next;
-    logic wr_en;
-    lw_tail_t wr_data;
     logic [TailWidth-1:0] rd_raw;
 
-    // Port selects a clock ahead
+    // Reads and writes a clock ahead. The allocation stage's write goes into the table in the
+    // next clock, from the copies of each macro group, because its data would otherwise come
+    // through the chunk allocation to every macro of the bank in one clock.
     always_comb begin
       if (ext_rd_next_i) begin
         rd_next      = (ext_rd_bank_next_i == 2'(b));
@@ -146,17 +147,13 @@ module dm_lw_hits
         rd_next      = issue_next_i.valid && issue_next_i.bank[b].valid;
         rd_addr_next = issue_next_i.bank[b].addr;
       end
-      // Sweep and dump writes never follow a beat in the decode stage
-      wr_addr_next = s3_valid_q ? s3_q.bank[b].addr : ext_addr_next_i;
-    end
-
-    always_comb begin
-      if (ext_wr_q) begin
-        wr_en   = ext_wr_mask_q[b];
-        wr_data = '0;
+      // Sweep and dump writes never meet a beat in the allocation stage
+      if (ext_wr_next_i) begin
+        wr_next      = ext_wr_mask_next_i[b];
+        wr_addr_next = ext_addr_next_i;
       end else begin
-        wr_en   = s4_wr_en[b];
-        wr_data = s4_wr_data[b];
+        wr_next      = s4_wr_en[b];
+        wr_addr_next = s4_q.bank[b].addr;
       end
     end
 
@@ -164,14 +161,15 @@ module dm_lw_hits
         .TableWords(TableWords),
         .Width     (TailWidth)
     ) u_table (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .rd_next_i     (rd_next),
-        .rd_addr_next_i(rd_addr_next),
-        .rd_data_o     (rd_raw),
-        .wr_addr_next_i(wr_addr_next),
-        .wr_en_i       (wr_en),
-        .wr_data_i     (wr_data)
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .rd_next_i      (rd_next),
+        .rd_addr_next_i (rd_addr_next),
+        .rd_data_o      (rd_raw),
+        .wr_next_i      (wr_next),
+        .wr_clear_next_i(ext_wr_next_i),
+        .wr_addr_next_i (wr_addr_next),
+        .wr_data_next_i (s4_wr_data[b])
     );
 
     assign tbl_rd_data[b] = lw_tail_t'(rd_raw);
@@ -221,7 +219,13 @@ module dm_lw_hits
 
       from_s4 = s4_q.valid && s4_q.bank[b].valid && (s4_q.bank[b].addr == s3_q.bank[b].addr);
       from_w1 = w1_valid_q[b] && (w1_addr_q[b] == s3_q.bank[b].addr);
-      entry   = from_w1 ? w1_data_q[b] : tbl_rd_data[b];
+      if (from_w1) begin
+        entry = w1_data_q[b];
+      end else if (w2_hit_q[b]) begin
+        entry = w2_data_q[b];
+      end else begin
+        entry = tbl_rd_data[b];
+      end
 
       // The younger write is still being allocated, so take its counts now and its
       // pointers from the write register in the next stage
@@ -484,8 +488,20 @@ module dm_lw_hits
       op_valid_q <= '0;
     end else begin
       for (int unsigned b = 0; b < LW_BANKS; b++) begin
-        w1_valid_q[b] <= s4_wr_en[b] && !ext_wr_q && !ring_reset_i;
+        w1_valid_q[b] <= s4_wr_en[b] && !ext_wr_next_i;
         op_valid_q[b] <= op[b].valid;
+      end
+    end
+  end
+
+  // A read in the clock of a table write returns the old word, so the match of the beat being
+  // read is taken here and the write kept for its decode
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w2_hit_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < LW_BANKS; b++) begin
+        w2_hit_q[b] <= w1_valid_q[b] && (w1_addr_q[b] == issue_i.bank[b].addr);
       end
     end
   end
@@ -494,6 +510,7 @@ module dm_lw_hits
     for (int unsigned b = 0; b < LW_BANKS; b++) begin
       w1_addr_q[b] <= s4_q.bank[b].addr;
       w1_data_q[b] <= s4_wr_data[b];
+      w2_data_q[b] <= w1_data_q[b];
     end
     op_q <= op;
 
@@ -538,14 +555,17 @@ module dm_lw_hits
       TableWords >= 2 && TableWords <= LW_TABLE_DEPTH && (1 << TableAddrW) == TableWords)
   `DM_ASSERT_NEVER(a_ext_during_issue,
                    (ext_wr_q || ext_rd_q) && (issue_i.valid || s3_q.valid || s4_q.valid))
+  `DM_ASSERT_NEVER(a_ext_read_during_write, ext_rd_q && (|w1_valid_q))
   `DM_ASSERT_NEVER(a_ext_read_next_issue, ext_rd_next_i && issue_next_i.valid)
-  `DM_ASSERT_NEVER(a_ext_write_next_decode, ext_wr_next_i && s3_valid_q)
+  `DM_ASSERT_NEVER(a_ext_write_next_decode, ext_wr_next_i && (s3_valid_q || s4_valid_q))
   `DM_ASSERT_IMPL(a_ext_read_clears, ext_rd_next_i,
                   ext_wr_next_i && ext_wr_mask_next_i == (LW_BANKS'(1) << ext_rd_bank_next_i))
   `DM_ASSERT_IMPL(a_reset_idle, ring_reset_i, !s4_q.valid)
   `DM_ASSERT_IMPL(a_hits_in_tri, s4_q.valid && any_hit, s4_q.kind == FE_TRI)
   `DM_COVER(c_partial, partial)
   `DM_COVER(c_ring_error, ring_error)
+  `DM_COVER(c_forward_w2, s3_q.valid && s3_q.bank[0].valid && w2_hit_q[0] &&
+                           !(w1_valid_q[0] && (w1_addr_q[0] == s3_q.bank[0].addr)))
   `DM_COVER(
       c_forward_s4,
       s3_q.valid && s4_q.valid && s4_q.bank[0].valid && s3_q.bank[0].valid && (s4_q.bank[0].addr == s3_q.bank[0].addr))

@@ -136,18 +136,23 @@ module M020_miter
     assign bank_same[b] =
         (u_clean.w1_addr_q[b] == u_mutant.w1_addr_q[b]) &&
         (u_clean.w1_data_q[b] == u_mutant.w1_data_q[b]) &&
+        (u_clean.w2_data_q[b] == u_mutant.w2_data_q[b]) &&
         ({u_clean.gen_bank[b].u_table.rd_any_q, u_clean.gen_bank[b].u_table.rd_group_q,
           u_clean.gen_bank[b].u_table.data_group_q,
           u_clean.gen_bank[b].u_table.gen_group[0].rd_en_q,
           u_clean.gen_bank[b].u_table.gen_group[0].rd_addr_q,
-          u_clean.gen_bank[b].u_table.gen_group[0].wr_sel_q,
-          u_clean.gen_bank[b].u_table.gen_group[0].wr_addr_q} ==
+          u_clean.gen_bank[b].u_table.gen_group[0].wr_en_q,
+          u_clean.gen_bank[b].u_table.gen_group[0].wr_addr_q,
+          u_clean.gen_bank[b].u_table.gen_group[0].wr_clear_q,
+          u_clean.gen_bank[b].u_table.gen_group[0].wr_data_q} ==
          {u_mutant.gen_bank[b].u_table.rd_any_q, u_mutant.gen_bank[b].u_table.rd_group_q,
           u_mutant.gen_bank[b].u_table.data_group_q,
           u_mutant.gen_bank[b].u_table.gen_group[0].rd_en_q,
           u_mutant.gen_bank[b].u_table.gen_group[0].rd_addr_q,
-          u_mutant.gen_bank[b].u_table.gen_group[0].wr_sel_q,
-          u_mutant.gen_bank[b].u_table.gen_group[0].wr_addr_q}) &&
+          u_mutant.gen_bank[b].u_table.gen_group[0].wr_en_q,
+          u_mutant.gen_bank[b].u_table.gen_group[0].wr_addr_q,
+          u_mutant.gen_bank[b].u_table.gen_group[0].wr_clear_q,
+          u_mutant.gen_bank[b].u_table.gen_group[0].wr_data_q}) &&
         (u_clean.gen_bank[b].u_table.gen_group[0].u_ram.gen_flops.mem_q ==
          u_mutant.gen_bank[b].u_table.gen_group[0].u_ram.gen_flops.mem_q) &&
         (u_clean.gen_bank[b].u_table.gen_group[0].u_ram.gen_flops.rd_data_q ==
@@ -159,13 +164,13 @@ module M020_miter
         u_clean.tri_rec_q, u_clean.rec_line_q, u_clean.rec_kind_q, u_clean.other_prim_q,
         u_clean.drop_q, u_clean.s3_valid_q, u_clean.s4_valid_q, u_clean.s3_data_q,
         u_clean.s4_data_q, u_clean.s4_dec_q, u_clean.s4_total_q, u_clean.w1_valid_q,
-        u_clean.ext_wr_q, u_clean.ext_wr_mask_q, u_clean.ext_rd_q, u_clean.ext_rd_bank_q,
+        u_clean.w2_hit_q, u_clean.ext_wr_q, u_clean.ext_rd_q, u_clean.ext_rd_bank_q,
         u_clean.ext_bank_q, u_clean.op_valid_q, u_clean.op_q} ==
        {u_mutant.alloc_q, u_mutant.room_q, u_mutant.state_valid_q, u_mutant.state_line_q,
         u_mutant.tri_rec_q, u_mutant.rec_line_q, u_mutant.rec_kind_q,
         u_mutant.other_prim_q, u_mutant.drop_q, u_mutant.s3_valid_q, u_mutant.s4_valid_q,
         u_mutant.s3_data_q, u_mutant.s4_data_q, u_mutant.s4_dec_q, u_mutant.s4_total_q,
-        u_mutant.w1_valid_q, u_mutant.ext_wr_q, u_mutant.ext_wr_mask_q, u_mutant.ext_rd_q,
+        u_mutant.w1_valid_q, u_mutant.w2_hit_q, u_mutant.ext_wr_q, u_mutant.ext_rd_q,
         u_mutant.ext_rd_bank_q, u_mutant.ext_bank_q, u_mutant.op_valid_q, u_mutant.op_q});
 
   // The faulty flag is read only beside a beat in the allocation stage
