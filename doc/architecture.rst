@@ -487,9 +487,14 @@ the read-out. That gives 132 lines. Each of the two RAMs (one per line of a tag 
 the RAM wrapper from 64-row macros, and we take 96 pairs, 192 lines, which leaves load tags 0 to
 191 and streamed-resolve tags 192 to 207 inside client 3's eight tag bits.
 
-Each bank of the bin tail table is built from eight groups of eight 64x64 macros. Every group
-keeps its own registered copies of the read address, the write address and the port selects,
-which the hit pipeline and the header dump present a clock ahead of the access, so no address
-or select gate drives the pins of more than one group. The write data is not copied and reaches
-every group of its bank. The dump steps its table address along the bin order by
-adds alone, and its reads land one clock after the walk chose the bin.
+Each bank of the bin tail table is built from eight groups of eight 64x64 macros. Every group keeps
+its own registered copies of the read address, the write address and the port selects, which the hit
+pipeline and the header dump present a clock ahead of the access, so no address or select gate
+drives the pins of more than one group. Each group also keeps its own registered copy of the write
+enable, address and data, so the allocation stage's write reaches the macros a clock after the
+stage, and no gate of the chunk allocation drives the data pins of a whole bank. A read of the same
+bin in that clock still returns the old word, so the hit pipeline registers the match against the
+word being read and forwards the written word after the two newer forwards. A sweep or dump clear
+zeroes a group's data after its register, through one clear flag per group. The dump never reads
+while a write is pending. The dump steps its table address along the bin order by adds alone, and
+its reads land one clock after the walk chose the bin.
