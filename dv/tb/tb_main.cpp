@@ -1430,10 +1430,16 @@ void test_load_gap_resume(Context& c) {
       (line.addr >= kDepthBase && line.addr < depth_end ? depth_lines : colour_lines)++;
       load_first = std::min(load_first, line.requested);
     }
+    uint64_t b_store_first = kNever;
+    for (const ResolveTraffic::Line& line : traffic.stores()) {
+      if (line.tile == key_b && line.issued > b.first) {
+        b_store_first = std::min(b_store_first, line.issued);
+      }
+    }
     unsigned a_stores = 0;
     uint64_t last_ack = 0;
     for (const ResolveTraffic::Line& line : traffic.stores()) {
-      if (line.issued >= b.last) continue;
+      if (line.issued >= b_store_first) continue;
       last_ack = std::max(last_ack, line.done);
       if (line.tile == key_a && line.issued > a.first) a_stores++;
     }
