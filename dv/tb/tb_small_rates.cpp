@@ -17,7 +17,6 @@ constexpr unsigned kShaderLatency = 40;
 constexpr double kRateTarget = 0.5;
 constexpr uint64_t kGapTarget = 16;
 constexpr unsigned kTags = 128;
-constexpr unsigned kTileBlocks = 4;  // 8x8 blocks across a 32x32 tile
 
 // Idle clocks at the group port from the last group of one non-empty tile to the first group of
 // the next. A clock that starts with every tag in flight is left out, because the block cannot
@@ -30,7 +29,9 @@ class GapMeter {
     uint64_t cycles = 0;
   };
 
-  explicit GapMeter(Env& env) : env_(env) {}
+  // Tiles of blocks_x by blocks_y 8x8 blocks
+  GapMeter(Env& env, unsigned blocks_x, unsigned blocks_y)
+      : env_(env), blocks_x_(blocks_x), blocks_y_(blocks_y) {}
 
   void attach() {
     inner_ = env_.on_cycle;
@@ -76,8 +77,7 @@ class GapMeter {
     const uint8_t tag = group.tag & 127;
     if (beats_left_[tag] == 0) in_flight_++;
     beats_left_[tag] = group.targets;
-    const uint64_t tile =
-        (uint64_t(group.block_y / kTileBlocks) << 16) | (group.block_x / kTileBlocks);
+    const uint64_t tile = (uint64_t(group.block_y / blocks_y_) << 16) | (group.block_x / blocks_x_);
     if (groups > 1 && tile != tile_) {
       changes++;
       sum += idle_;
@@ -94,6 +94,8 @@ class GapMeter {
   }
 
   Env& env_;
+  unsigned blocks_x_;
+  unsigned blocks_y_;
   std::function<void()> inner_;
   uint8_t beats_left_[kTags] = {};
   unsigned in_flight_ = 0;
@@ -105,6 +107,8 @@ class GapMeter {
 // Figures of one scene at the group port
 struct Figure {
   std::string what;
+  bool rate_judged = true;
+  unsigned targets = 1;
   double rate = 0.0;
   uint64_t changes = 0;
   uint64_t max_gap = 0;
@@ -156,25 +160,25 @@ TestScene pixel_scene(Random& random) {
 
 // 1200 triangles about three pixels across over 128x64, each inside an 8x8 block chosen at
 // random, so each is one group and a 32x32 tile gets about 150. The target is cleared and its
-// samples stored.
+// samples stored. With a depth surface each triangle lies nearer than every one before it, so
+// a depth test passes them all.
 constexpr uint32_t kBlockWidth = 128;
 constexpr uint32_t kBlockHeight = 64;
 constexpr unsigned kBlockTriangles = 1200;
 
-TestScene block_scene(Random& random, const char* name,
-                      const std::function<void(dm::DrawState&)>& edit_state, bool depth = false) {
+using StateEdit = std::function<void(dm::DrawState&)>;
+using PassEdit = std::function<void(Random&, dm::PassState&)>;
+
+TestScene block_scene(Random& random, const char* name, const StateEdit& edit_state,
+                      const PassEdit& edit_pass = nullptr) {
   TestScene t;
   t.scene.name = name;
   t.scene.memory = dm::Memory(random.next() | 1);
   dm::SceneBuilder b(t.scene);
-  const uint32_t w = kBlockWidth, h = kBlockHeight;
-  dm::PassState pass = rgba8_pass(random, 0, w, h);
+  dm::PassState pass = rgba8_pass(random, 0, kBlockWidth, kBlockHeight);
   pass.target[0].store_op = dm::STORE_SAMPLES;
-  // Depth is not stored, so that the tile's read-out stays that of the colour target alone
-  if (depth) {
-    add_depth(pass, 0);
-    pass.depth.store_op = dm::DEPTH_STORE_DISCARD;
-  }
+  if (edit_pass) edit_pass(random, pass);
+  const uint32_t w = pass.width, h = pass.height;
   b.pass_begin(pass);
   dm::DrawState state = plain_state(w, h, 1);
   edit_state(state);
@@ -184,8 +188,7 @@ TestScene block_scene(Random& random, const char* name,
     const uint32_t bx = random.below(w / 8), by = random.below(h / 8);
     const double x = 8.0 * bx + 0.5 + 4.0 * random.uniform();
     const double y = 8.0 * by + 0.5 + 4.0 * random.uniform();
-    // Each triangle lies nearer than every one before it, so a depth test passes them all
-    const float z = depth ? float(0.9 - 0.8 * k / kBlockTriangles) : 0.5f;
+    const float z = pass.depth.enable ? float(0.9 - 0.8 * k / kBlockTriangles) : 0.5f;
     list.push_back(vertex_at(3 * k, x, y, w, h, z));
     list.push_back(vertex_at(3 * k + 1, x + 3.0, y + 0.5 * random.uniform(), w, h, z));
     list.push_back(vertex_at(3 * k + 2, x + 0.5 * random.uniform(), y + 3.0, w, h, z));
@@ -212,6 +215,54 @@ void depth_less(dm::DrawState& state) {
   state.be.depth_func = dm::CMP_LESS;
 }
 
+// Every sample passes and adds one to its stencil
+void stencil_count(dm::DrawState& state) {
+  dm::StencilFace face;
+  face.func = dm::CMP_ALWAYS;
+  face.zpass_op = dm::SOP_INCR_WRAP;
+  face.read_mask = face.write_mask = 0xFF;
+  state.be.stencil_enable = true;
+  state.be.stencil_front = state.be.stencil_back = face;
+}
+
+// Depth and stencil cleared to the far plane and zero, and discarded or stored
+void depth_discarded(Random&, dm::PassState& pass) {
+  add_depth(pass, 0);
+  pass.depth.store_op = dm::DEPTH_STORE_DISCARD;
+}
+
+void depth_stored(Random&, dm::PassState& pass) { add_depth(pass, 0); }
+
+// 4x in 32x16 tiles with an RGBA8 target and two RGBA16F targets, five layers and so a deep
+// layout of one slot a buffer. Only the RGBA8 target is stored, resolved, so that the store
+// moves 2 KB a tile and the tiles' groups, not their stores, pace the scene. 256x64 gives 32
+// tiles of about 38 triangles. The rate target is set for one colour target, so the rate of
+// this scene is printed only.
+constexpr uint32_t kDeepWidth = 256;
+constexpr unsigned kDeepTargets = 3;
+
+uint32_t pitch_of(uint32_t width, uint8_t format) {
+  return (width * dm::format_bytes(format) + 63) / 64 * 64;
+}
+
+void deep_depth(Random& random, dm::PassState& pass) {
+  pass.width = kDeepWidth;
+  pass.tile_size = dm::TILE_32X16;
+  pass.msaa4 = true;
+  pass.target[0].pitch = pitch_of(pass.width, dm::FMT_RGBA8);
+  pass.target[0].store_op = dm::STORE_RESOLVE;
+  pass.target[0].ms_base = pass.target[0].base + 0x00400000ull;
+  for (unsigned k = 1; k < kDeepTargets; k++) {
+    random_target(random, pass, 0, k);
+    dm::TargetConfig& t = pass.target[k];
+    t.format = dm::FMT_RGBA16F;
+    t.pitch = pitch_of(pass.width, t.format);
+    t.load_op = dm::LOAD_CLEAR;
+    t.store_op = dm::STORE_NONE;
+  }
+  depth_discarded(random, pass);
+}
+
 // One scene out of reset to its end checks, with the gap meter on the ports
 Figure measure(Context& c, const EnvConfig& config, const TestScene& t, const std::string& what,
                uint64_t triangles) {
@@ -220,7 +271,10 @@ Figure measure(Context& c, const EnvConfig& config, const TestScene& t, const st
   SceneRun run(env, t.scene, t.options);
   run.prepare();
   run.start();
-  GapMeter meter(env);
+  const dm::PassState& pass = run.expected().passes.at(0).state;
+  uint32_t tile_w = 32, tile_h = 32;
+  tile_extent(pass.tile_size, &tile_w, &tile_h);
+  GapMeter meter(env, tile_w / 8, tile_h / 8);
   meter.attach();
   run.run_to_idle();
   meter.detach();
@@ -228,6 +282,9 @@ Figure measure(Context& c, const EnvConfig& config, const TestScene& t, const st
 
   Figure f;
   f.what = what;
+  f.targets = 0;
+  for (const dm::TargetConfig& target : pass.target) f.targets += target.enable ? 1 : 0;
+  f.rate_judged = f.targets == 1;
   const GroupStats& g = run.groups();
   const double tiles = double(run.expected().counters[dm::CNT_TILES]);
   const double cycles = g.groups ? double(g.last_cycle - g.first_cycle + 1) : 0.0;
@@ -285,13 +342,17 @@ void judge(const std::vector<Figure>& figures) {
   for (const Figure& f : figures) {
     const bool rate_met = f.rate >= kRateTarget;
     const bool gap_met = f.changes > 0 && f.max_gap <= kGapTarget;
-    summary += strprintf("\n  %-36s %.3f triangles per clock, %-6s gaps max %4llu, mean %6.1f, "
+    std::string rate = rate_met ? "met;" : "missed;";
+    if (!f.rate_judged) {
+      rate = strprintf("printed only with %u targets;", f.targets);
+    }
+    summary += strprintf("\n  %-36s %.3f triangles per clock, %s gaps max %4llu, mean %6.1f, "
                          "%llu of %llu above %llu, %s",
-                         (f.what + ":").c_str(), f.rate, rate_met ? "met;" : "missed;",
+                         (f.what + ":").c_str(), f.rate, rate.c_str(),
                          (unsigned long long)f.max_gap, f.mean_gap, (unsigned long long)f.over,
                          (unsigned long long)f.changes, (unsigned long long)kGapTarget,
                          gap_met ? "met" : "missed");
-    if (!rate_met) miss("small triangle rate, " + f.what);
+    if (f.rate_judged && !rate_met) miss("small triangle rate, " + f.what);
     if (!gap_met) miss("tile gap on small triangles, " + f.what);
     max_bary = std::max(max_bary, f.max_bary);
     bary_pixels += f.bary_pixels;
@@ -333,16 +394,35 @@ void test_perf_small(Context& c) {
     figures.push_back(measure(c, block_config(c.config), t, setting.what, kBlockTriangles));
   }
 
-  // Groups that test depth still wait for their block at the rasterizer, so this gap is
-  // printed and not judged
-  const TestScene tested = block_scene(c.random, "small triangles depth tested", depth_less, true);
-  const Figure depth =
-      measure(c, block_config(c.config), tested, "1200 in blocks, depth LESS", kBlockTriangles);
-  Errors::note("perf: small triangles, %s (not judged): %.3f triangles per clock, gaps max %llu, "
-               "mean %.1f, %llu of %llu above %llu",
-               depth.what.c_str(), depth.rate, (unsigned long long)depth.max_gap, depth.mean_gap,
-               (unsigned long long)depth.over, (unsigned long long)depth.changes,
-               (unsigned long long)kGapTarget);
+  // The block scene with every triangle depth tested (CMP_LESS, written) over depth cleared to
+  // the far plane: opaque and blended with the depth discarded, opaque with it stored, stencil
+  // counted without a depth test, and depth tested in a deep 4x layout
+  struct DepthSetting {
+    const char* name;
+    const char* what;
+    StateEdit edit;
+    PassEdit pass;
+  };
+  const DepthSetting depth_settings[] = {
+      {"small triangles depth tested", "1200 in blocks, depth LESS", depth_less, depth_discarded},
+      {"small triangles depth tested, blended", "1200 in blocks, depth LESS, blended",
+       [&c](dm::DrawState& state) {
+         depth_less(state);
+         random_blend(c.random, state, false);
+         state.be.blend[0].enable = true;
+         state.be.blend[0].write_mask = uint8_t(1 + c.random.below(15));
+       },
+       depth_discarded},
+      {"small triangles depth stored", "1200 in blocks, depth LESS stored", depth_less,
+       depth_stored},
+      {"small triangles stencil", "1200 in blocks, stencil INCR_WRAP", stencil_count,
+       depth_discarded},
+      {"small triangles depth tested, deep 4x", "1200 in blocks, depth LESS, deep 4x 32x16",
+       depth_less, deep_depth}};
+  for (const DepthSetting& setting : depth_settings) {
+    const TestScene t = block_scene(c.random, setting.name, setting.edit, setting.pass);
+    figures.push_back(measure(c, block_config(c.config), t, setting.what, kBlockTriangles));
+  }
   judge(figures);
 }
 

@@ -89,8 +89,9 @@ top_perf_front_scattered_TIMEOUT := 1200
 
 # Small triangles against one triangle per two clocks and their tile gaps against 16 cycles:
 # one-pixel triangles, and triangles of one 8x8 block each drawn opaque, blended, with a partial
-# write mask and with a random blend state. The gap of the block scene with every draw testing
-# depth is printed only.
+# write mask and with a random blend state. The block scene again with every triangle depth
+# tested, opaque or blended, with the depth discarded or stored, stencil tested, and depth tested
+# in a deep 4x layout of three targets, whose rate is printed only.
 $(eval $(call top_test,perf_small,1 2 3))
 
 # The tile gap and raster rate again with the colour target, and with colour and depth, loaded in
