@@ -562,15 +562,29 @@ module dm_tbr
   // block in its late test after retire, and the scoreboard holds every such group until the report.
   logic   raster_tests_depth;
   logic   raster_unready;
+  logic   raster_late;
+  logic   raster_late_q;
   group_t depth_group;
 
   assign raster_tests_depth = raster_group.state.depth_test || raster_group.state.stencil_enable;
   assign raster_unready = !raster_group.tile_last
       && !block_ready[raster_group.slot[0]][raster_group.block_in_tile];
 
+  // The block may become ready while the group waits at the depth unit's input, so its late bit
+  // is kept until the group is taken, as the handshake needs the group to stay unchanged
+  assign raster_late = raster_tests_depth && (raster_unready || raster_late_q);
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      raster_late_q <= 1'b0;
+    end else begin
+      raster_late_q <= raster_valid && !raster_ready && raster_late;
+    end
+  end
+
   always_comb begin
     depth_group = raster_group;
-    depth_group.late = raster_tests_depth && raster_unready;
+    depth_group.late = raster_late;
   end
 
   dm_depth u_depth (
