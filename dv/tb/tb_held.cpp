@@ -41,14 +41,22 @@ bool one_slot_a_buffer(const dm::PassState& pass) {
   return pass.tile_size == dm::TILE_32X16 && pass.msaa4 && pass_layers(pass) > 4;
 }
 
+// Whether a group at the port shows the model's early or late coverage, when the two differ
+enum class Way { kSame, kEarly, kLate, kNeither };
+
 // Groups taken at the group port in a block while the shader still holds groups of the previous
 // tile of the same buffer in that block. With one slot a buffer that tile is tile N and the
-// group's tile is N + 2, and the block cannot have drained, so a group there that tests neither
-// depth nor stencil has passed the block gate and is held in the scoreboard. A group that tests
-// depth or stencil waits at the rasterizer until the block has drained and must never be there.
+// group's tile is N + 2, and the block cannot have drained, so a group there has passed the block
+// gate before its block was ready. One that tests neither depth nor stencil is held in the
+// scoreboard, and one that tests depth or stencil must have been sent on late.
 class AheadMeter {
  public:
-  AheadMeter(Env& env, const SceneRun& run, const dm::Scene& scene) : env_(env) {
+  AheadMeter(Env& env, const SceneRun& run, const dm::Scene& scene)
+      : env_(env), expected_(run.expected().groups) {
+    for (size_t k = 0; k < expected_.size(); k++) {
+      const dm::ExpectedGroup& e = expected_[k];
+      model_groups_.emplace(group_key(e.draw_id, e.index[0], e.block_x, e.block_y), k);
+    }
     const auto states = draw_states_of(scene.commands);
     for (const dm::TriangleResult& triangle : run.expected().triangles) {
       const dm::PassState& pass = run.expected().passes[triangle.id.pass].state;
@@ -74,9 +82,11 @@ class AheadMeter {
   uint64_t tested = 0;        // groups of draws that test depth or stencil
   uint64_t held = 0;          // untested groups taken ahead of tile N's returns in their block
   uint64_t tested_ahead = 0;  // tested groups taken there
+  uint64_t ahead_late = 0;    // of those, with late coverage that differs from the early one
+  uint64_t ahead_early = 0;   // of those, with early coverage that differs from the late one
   uint64_t tiles = 0;
   uint64_t load_lines = 0;
-  std::string first_tested_ahead;
+  std::string first_ahead_early;
   std::set<uint64_t> held_blocks;          // tile instance << 8 | block
   std::set<uint64_t> held_tiles;           // tile instances
   std::set<uint64_t> mixed_tiles;          // with held groups and tested groups both
@@ -89,10 +99,41 @@ class AheadMeter {
     uint64_t cycle = 0;
     bool tests = false;
     uint16_t draw_id = 0;
+    Way way = Way::kSame;
   };
   std::vector<Taken> taken;
 
  private:
+  static uint64_t group_key(uint16_t draw_id, uint32_t index, uint16_t block_x, uint16_t block_y) {
+    return (uint64_t(draw_id) << 48) ^ (uint64_t(index) << 24) ^ (uint64_t(block_y) << 12) ^
+           block_x;
+  }
+
+  // The model's group of the same triangle, block and quads
+  Way way_of(const GroupPins& g) const {
+    const auto range =
+        model_groups_.equal_range(group_key(g.draw_id, g.index[0], g.block_x, g.block_y));
+    for (auto it = range.first; it != range.second; ++it) {
+      const dm::ExpectedGroup& e = expected_[it->second];
+      bool same = e.draw_id == g.draw_id && e.block_x == g.block_x && e.block_y == g.block_y;
+      for (unsigned i = 0; i < 3; i++) same &= e.index[i] == g.index[i];
+      for (unsigned i = 0; i < kGroupQuads && same; i++) {
+        if ((g.quad_valid >> i) & 1) same = e.quad[i] == int(g.quad_y[i] * 4u + g.quad_x[i]);
+      }
+      if (!same) continue;
+      bool early = true, late = true;
+      for (unsigned i = 0; i < kGroupQuads; i++) {
+        const uint16_t seen = ((g.quad_valid >> i) & 1) ? g.coverage[i] : 0;
+        early &= seen == e.early[i];
+        late &= seen == e.late[i];
+      }
+      if (early && late) return Way::kSame;
+      if (early) return Way::kEarly;
+      if (late) return Way::kLate;
+    }
+    return Way::kNeither;  // the port check reports it
+  }
+
   struct Draw {
     unsigned pass = 0;
     uint32_t tile_w = 32;
@@ -148,12 +189,15 @@ class AheadMeter {
       if (held_tiles.count(current_[buffer])) mixed_tiles.insert(current_[buffer]);
     }
 
+    const Way way = draw.tests ? way_of(g) : Way::kSame;
     if (previous_[buffer] != kNone) {
       const auto old = at_shader_.find((previous_[buffer] << 8) | block);
       if (old != at_shader_.end() && old->second > 0) {
         if (draw.tests) {
-          if (tested_ahead++ == 0) {
-            first_tested_ahead = strprintf(
+          tested_ahead++;
+          if (way == Way::kLate) ahead_late++;
+          if (way == Way::kEarly && ahead_early++ == 0) {
+            first_ahead_early = strprintf(
                 "cycle %llu, tag %u, draw %u, block (%u,%u), block %u of tile (%llu,%llu) in "
                 "buffer %u, with %u groups of the buffer's previous tile in that block at the "
                 "shader",
@@ -169,7 +213,7 @@ class AheadMeter {
       }
     }
 
-    taken.push_back({key, block, env_.cycle(), draw.tests, g.draw_id});
+    taken.push_back({key, block, env_.cycle(), draw.tests, g.draw_id, way});
 
     Flight& flight = flight_[g.tag & 127];
     if (flight.beats > 0) {
@@ -183,6 +227,8 @@ class AheadMeter {
   }
 
   Env& env_;
+  const std::vector<dm::ExpectedGroup>& expected_;
+  std::unordered_multimap<uint64_t, size_t> model_groups_;
   std::function<void()> inner_;
   std::unordered_map<uint16_t, Draw> draws_;
   Flight flight_[kTags] = {};
@@ -586,6 +632,10 @@ struct Figure {
   size_t mixed_tiles = 0;
   uint64_t load_lines = 0;
   uint64_t before_load = 0;
+  uint64_t tested_ahead = 0;  // tested groups taken where held groups could be
+  uint64_t ahead_late = 0;    // of those, seen late where late and early coverage differ
+  uint64_t tested_before_load = 0;
+  uint64_t before_load_late = 0;
   uint64_t cycles = 0;
 };
 
@@ -638,25 +688,30 @@ Figure run_held(Context& c, const EnvConfig& config, const HeldScene& scene) {
   f.cycles = run.end_cycle - run.start_cycle;
 
   // Groups taken into blocks whose load lines had not all landed. A group that tests depth or
-  // stencil must wait at the rasterizer until its block is loaded.
+  // stencil there passed the gate before its block was loaded and must have been sent on late.
   std::vector<dm::PassState> passes;
   for (const dm::PassResult& pass : run.expected().passes) passes.push_back(pass.state);
   const std::map<uint64_t, uint64_t> loaded = blocks_loaded(traffic, passes);
-  uint64_t tested_before_load = 0;
-  std::string first_tested;
+  uint64_t early_before_load = 0;
+  std::string first_early;
   for (const AheadMeter::Taken& group : meter.taken) {
     const auto found = loaded.find((group.tile << 8) | group.block);
     if (found == loaded.end()) continue;
     if (!group.tests && group.cycle < found->second) f.before_load++;
-    if (group.tests && group.cycle <= found->second && tested_before_load++ == 0) {
-      first_tested = strprintf("cycle %llu, draw %u, block %u of tile (%llu,%llu), whose last "
-                               "load line landed at cycle %llu",
-                               (unsigned long long)group.cycle, group.draw_id, group.block,
-                               (unsigned long long)(group.tile & 0xFFFF),
-                               (unsigned long long)((group.tile >> 16) & 0xFFFF),
-                               (unsigned long long)found->second);
+    if (!group.tests || group.cycle > found->second) continue;
+    f.tested_before_load++;
+    if (group.way == Way::kLate) f.before_load_late++;
+    if (group.way == Way::kEarly && early_before_load++ == 0) {
+      first_early = strprintf("cycle %llu, draw %u, block %u of tile (%llu,%llu), whose last "
+                              "load line landed at cycle %llu",
+                              (unsigned long long)group.cycle, group.draw_id, group.block,
+                              (unsigned long long)(group.tile & 0xFFFF),
+                              (unsigned long long)((group.tile >> 16) & 0xFFFF),
+                              (unsigned long long)found->second);
     }
   }
+  f.tested_ahead = meter.tested_ahead;
+  f.ahead_late = meter.ahead_late;
 
   Errors::note("held groups, %s: %llu groups of tile N+2 taken in a block before the shader had "
                "returned the last beat of tile N's groups there, in %zu blocks of %zu tiles; "
@@ -675,12 +730,12 @@ Figure run_held(Context& c, const EnvConfig& config, const HeldScene& scene) {
                    f.what.c_str(), (unsigned long long)meter.groups, meter.in_flight(),
                    (unsigned long long)run.groups().groups);
   }
-  if (meter.tested_ahead > 0) {
-    Errors::report("%s: %llu groups of draws that test depth or stencil were taken in a block "
-                   "before the shader had returned the groups of the buffer's previous tile "
-                   "there, first at %s",
-                   f.what.c_str(), (unsigned long long)meter.tested_ahead,
-                   meter.first_tested_ahead.c_str());
+  if (meter.ahead_early > 0) {
+    Errors::report("%s: %llu groups of draws that test depth or stencil were tested early in a "
+                   "block before the shader had returned the groups of the buffer's previous "
+                   "tile there, first at %s",
+                   f.what.c_str(), (unsigned long long)meter.ahead_early,
+                   meter.first_ahead_early.c_str());
   }
   if (f.held == 0) {
     Errors::report("%s: the scene does not reach its case: no group of tile N+2 was taken in a "
@@ -692,10 +747,17 @@ Figure run_held(Context& c, const EnvConfig& config, const HeldScene& scene) {
                    "them with held groups",
                    f.what.c_str(), (unsigned long long)f.tested, f.mixed_tiles);
   }
-  if (tested_before_load > 0) {
-    Errors::report("%s: %llu groups of draws that test depth or stencil were taken in a block "
-                   "before its load had landed, first at %s",
-                   f.what.c_str(), (unsigned long long)tested_before_load, first_tested.c_str());
+  if (scene.mixed && f.ahead_late + f.before_load_late == 0) {
+    Errors::report("%s: the scene does not reach its case: no group that tests depth or stencil "
+                   "was taken into a block that was not ready and showed late coverage that "
+                   "differs from its early one (%llu taken ahead, %llu before their load)",
+                   f.what.c_str(), (unsigned long long)f.tested_ahead,
+                   (unsigned long long)f.tested_before_load);
+  }
+  if (early_before_load > 0) {
+    Errors::report("%s: %llu groups of draws that test depth or stencil were tested early in a "
+                   "block before its load had landed, first at %s",
+                   f.what.c_str(), (unsigned long long)early_before_load, first_early.c_str());
   }
   if (scene.loads && f.load_lines == 0) {
     Errors::report("%s: the scene does not reach its case: no load line landed", f.what.c_str());
@@ -738,11 +800,16 @@ void test_held_groups(Context& c) {
   std::string summary;
   for (const Figure& f : figures) {
     summary += strprintf("\n  %-48s %5llu held of %5llu groups, %3zu blocks of %2zu tiles, "
-                         "%5llu tested, %2zu mixed tiles, %4llu before their load, %6llu cycles",
+                         "%5llu tested, %2zu mixed tiles, %4llu before their load, %4llu tested "
+                         "ahead (%llu seen late), %4llu tested before their load (%llu seen "
+                         "late), %6llu cycles",
                          (f.what + ":").c_str(), (unsigned long long)f.held,
                          (unsigned long long)f.groups, f.held_blocks, f.held_tiles,
                          (unsigned long long)f.tested, f.mixed_tiles,
-                         (unsigned long long)f.before_load, (unsigned long long)f.cycles);
+                         (unsigned long long)f.before_load, (unsigned long long)f.tested_ahead,
+                         (unsigned long long)f.ahead_late,
+                         (unsigned long long)f.tested_before_load,
+                         (unsigned long long)f.before_load_late, (unsigned long long)f.cycles);
   }
   Errors::note("held groups by scene:%s", summary.c_str());
 }
