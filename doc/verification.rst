@@ -297,10 +297,13 @@ surfaces of valid passes, and list writes only their rings.
        youngest first. The scenes of several targets, 4x and loads run at a mean shader latency
        of 1000, so that the groups in flight and not the stores pace their tiles. Each scene
        counts the groups of tile N+2 taken at the group port in a block while the shader still
-       has groups of tile N of the same buffer there, and fails when there are none. It fails if
-       a group that tests depth or stencil is taken there, or into a block whose load lines have
-       not all landed, and unless the loaded scene takes untested groups into blocks before
-       their load has landed and the depth scenes mix tested groups into tiles with such groups
+       has groups of tile N of the same buffer there, and fails when there are none. A group
+       that tests depth or stencil and is taken there, or into a block whose load lines have not
+       all landed, must show the model's late coverage, and the test fails if it shows an early
+       coverage that differs from it. It also fails unless the loaded scene takes untested
+       groups into blocks before their load has landed, and the depth scenes mix tested groups
+       into tiles with such groups and show at least one tested group late in a block that was
+       not ready
    * - ``perf_front_bins``, ``perf_front_mesh``, ``perf_front_scattered``
      - Front-end rate at AXI 150 cycles and 70% ready, with list bytes per triangle: triangles
        on up to four bins over 256x256 and a 1920x1080 mesh of 10-pixel cells, each judged
@@ -317,9 +320,13 @@ surfaces of valid passes, and list writes only their rings.
        are 2400 one-pixel triangles over 128x128, and 1200 triangles over 128x64, each inside
        one 8x8 block, with memory at 150 cycles and ready high, drawn opaque, blended (source
        alpha, one minus source alpha), with write mask 0x7 and with a random blend state. The
-       block scene is drawn once more with every triangle depth tested (``CMP_LESS``, depth
-       written, the depth surface cleared and not stored). Its groups still wait for their
-       block at the rasterizer, so its rate and gap are printed and not judged
+       block scene is drawn again with every triangle depth tested (``CMP_LESS``, depth
+       written, the depth surface cleared to the far plane and discarded), once opaque and once
+       blended with random factors and write mask, then with the depth stored, with stencil
+       counted (``SOP_INCR_WRAP``, ``CMP_ALWAYS``) and no depth test, and depth tested over
+       256x64 in a deep 4x layout of 32x16 tiles with an RGBA8 and two RGBA16F targets. The
+       rate of the deep scene is printed only, because the rate target is set for one colour
+       target
    * - ``load_gap``
      - The tile gap of the ``perf_raster_40`` scene with every 32x32 tile loading colour and
        depth, and colour alone, each at shader latencies 40 and 120, and every one of the four
