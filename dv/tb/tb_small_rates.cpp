@@ -394,20 +394,16 @@ void test_perf_small(Context& c) {
     figures.push_back(measure(c, block_config(c.config), t, setting.what, kBlockTriangles));
   }
 
-  judge(figures);
-}
-
-void test_perf_small_depth(Context& c) {
   // The block scene with every triangle depth tested (CMP_LESS, written) over depth cleared to
   // the far plane: opaque and blended with the depth discarded, opaque with it stored, stencil
   // counted without a depth test, and depth tested in a deep 4x layout
-  struct Setting {
+  struct DepthSetting {
     const char* name;
     const char* what;
     StateEdit edit;
     PassEdit pass;
   };
-  const Setting settings[] = {
+  const DepthSetting depth_settings[] = {
       {"small triangles depth tested", "1200 in blocks, depth LESS", depth_less, depth_discarded},
       {"small triangles depth tested, blended", "1200 in blocks, depth LESS, blended",
        [&c](dm::DrawState& state) {
@@ -423,8 +419,7 @@ void test_perf_small_depth(Context& c) {
        depth_discarded},
       {"small triangles depth tested, deep 4x", "1200 in blocks, depth LESS, deep 4x 32x16",
        depth_less, deep_depth}};
-  std::vector<Figure> figures;
-  for (const Setting& setting : settings) {
+  for (const DepthSetting& setting : depth_settings) {
     const TestScene t = block_scene(c.random, setting.name, setting.edit, setting.pass);
     figures.push_back(measure(c, block_config(c.config), t, setting.what, kBlockTriangles));
   }

@@ -93,7 +93,6 @@ top_perf_front_scattered_TIMEOUT := 1200
 # tested, opaque or blended, with the depth discarded or stored, stencil tested, and depth tested
 # in a deep 4x layout of three targets, whose rate is printed only.
 $(eval $(call top_test,perf_small,1 2 3))
-$(eval $(call top_test,perf_small_depth,1 2 3))
 
 # The tile gap and raster rate again with the colour target, and with colour and depth, loaded in
 # every tile, the gap at the resumes of a partial render, and the gap on 16x16 tiles that load
