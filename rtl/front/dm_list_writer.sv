@@ -292,6 +292,8 @@ module dm_list_writer
   logic [1:0] ext_rd_bank_next;
   lw_tail_t ext_rd_data;
   lw_comb_op_t [LW_BANKS-1:0] hits_op;
+  logic [LW_BANKS-1:0][LW_SLOT_W-1:0] comb_slot_next;
+  logic [LW_BANKS-1:0][LW_LANE_W-1:0] comb_lane_next;
   logic flush_next;
   logic [LW_SLOT_W-1:0] flush_slot_next;
   logic rec_info_valid;
@@ -317,6 +319,8 @@ module dm_list_writer
       .flush_next_i      (flush_next),
       .flush_slot_next_i (flush_slot_next),
       .comb_op_o         (hits_op),
+      .comb_slot_next_o  (comb_slot_next),
+      .comb_lane_next_o  (comb_lane_next),
       .rec_info_valid_o  (rec_info_valid),
       .rec_info_o        (rec_info),
       .complete_o        (hits_complete),
@@ -379,6 +383,8 @@ module dm_list_writer
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .op_i       (comb_op[b]),
+        .slot_next_i(comb_slot_next[b]),
+        .lane_next_i(comb_lane_next[b]),
         .out_valid_o(comb_out_valid[b]),
         .out_o      (comb_out[b]),
         .open_o     (comb_open[b])

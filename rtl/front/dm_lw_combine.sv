@@ -14,7 +14,9 @@ module dm_lw_combine
     input logic clk_i,
     input logic rst_ni,
 
-    input lw_comb_op_t op_i,
+    input lw_comb_op_t          op_i,
+    input logic [LW_SLOT_W-1:0] slot_next_i,
+    input logic [LW_LANE_W-1:0] lane_next_i,
 
     output logic         out_valid_o,
     output lw_comb_out_t out_o,
@@ -32,10 +34,32 @@ module dm_lw_combine
   logic [LW_LANES-1:0] cur_mask;
   logic [LW_LANES-1:0] lane_bit;
 
-  assign cur_valid = valid_q[op_i.slot];
-  assign cur_line  = line_q[op_i.slot];
-  assign cur_mask  = mask_q[op_i.slot];
-  assign lane_bit  = LW_LANES'(1) << op_i.lane;
+  // Slot and lane selects
+  //
+  // The slot and the lane reach every slot's flops, which a binary select behind one register
+  // could not do in a clock. Each bank therefore decodes the slot and lane of its next operation
+  // into registers of its own, which always equal op_i.slot and op_i.lane. The line RAM still
+  // takes op_i.slot.
+  logic [LW_SLOTS-1:0] slot_hot_q;
+  logic [LW_LANES-1:0] lane_hot_q;
+
+  always_ff @(posedge clk_i) begin
+    slot_hot_q <= LW_SLOTS'(1) << slot_next_i;
+    lane_hot_q <= LW_LANES'(1) << lane_next_i;
+  end
+
+  always_comb begin
+    cur_valid = 1'b0;
+    cur_line  = '0;
+    cur_mask  = '0;
+    for (int unsigned s = 0; s < LW_SLOTS; s++) begin
+      cur_valid = cur_valid | (slot_hot_q[s] & valid_q[s]);
+      cur_line  = cur_line | ({RING_LINE_W{slot_hot_q[s]}} & line_q[s]);
+      cur_mask  = cur_mask | ({LW_LANES{slot_hot_q[s]}} & mask_q[s]);
+    end
+  end
+
+  assign lane_bit = lane_hot_q;
 
   // Slot update
   logic evict;
@@ -103,15 +127,21 @@ module dm_lw_combine
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
-    end else if (op_i.valid) begin
-      valid_q[op_i.slot] <= new_valid;
+    end else begin
+      for (int unsigned s = 0; s < LW_SLOTS; s++) begin
+        if (op_i.valid && slot_hot_q[s]) begin
+          valid_q[s] <= new_valid;
+        end
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (op_i.valid) begin
-      line_q[op_i.slot] <= new_line;
-      mask_q[op_i.slot] <= new_mask;
+    for (int unsigned s = 0; s < LW_SLOTS; s++) begin
+      if (op_i.valid && slot_hot_q[s]) begin
+        line_q[s] <= new_line;
+        mask_q[s] <= new_mask;
+      end
     end
   end
 
@@ -184,6 +214,8 @@ module dm_lw_combine
   // Checks
   `DM_ASSERT_KNOWN(a_op_known, op_i.valid)
   `DM_ASSERT_IMPL(a_op_fields_known, op_i.valid, !$isunknown({op_i.flush, op_i.slot}))
+  `DM_ASSERT_IMPL(a_slot_hot, op_i.valid, slot_hot_q == (LW_SLOTS'(1) << op_i.slot))
+  `DM_ASSERT_IMPL(a_lane_hot, op_i.valid, lane_hot_q == (LW_LANES'(1) << op_i.lane))
   `DM_ASSERT_IMPL(a_evict_has_lines, evict, cur_valid || merge)
   `DM_ASSERT_IMPL(a_link_not_line, op_i.valid && op_i.link && !op_i.flush,
                   op_i.link_line != op_i.line)

@@ -47,6 +47,8 @@ module dm_lw_hits
 
     // Results
     output lw_comb_op_t  [LW_BANKS-1:0] comb_op_o,
+    output logic [LW_BANKS-1:0][LW_SLOT_W-1:0] comb_slot_next_o,
+    output logic [LW_BANKS-1:0][LW_LANE_W-1:0] comb_lane_next_o,
     output logic                        rec_info_valid_o,
     output lw_rec_info_t                rec_info_o,
     output logic                        complete_o,
@@ -513,11 +515,16 @@ module dm_lw_hits
       w2_data_q[b] <= w1_data_q[b];
     end
     op_q <= op;
+    for (int unsigned b = 0; b < LW_BANKS; b++) op_q[b].slot <= comb_slot_next_o[b];
+  end
 
-    // The flush slot is loaded here so that the combining banks see a register on their slot
-    // select, which fans out to every slot
-    if (flush_next_i) begin
-      for (int unsigned b = 0; b < LW_BANKS; b++) op_q[b].slot <= flush_slot_next_i;
+  // The flush slot is loaded with the operation so that the combining banks see a register on
+  // their slot select. The banks also take the slot and lane a clock ahead for select registers
+  // of their own.
+  always_comb begin
+    for (int unsigned b = 0; b < LW_BANKS; b++) begin
+      comb_slot_next_o[b] = flush_next_i ? flush_slot_next_i : op[b].slot;
+      comb_lane_next_o[b] = op[b].lane;
     end
   end
 

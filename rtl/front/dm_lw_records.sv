@@ -139,22 +139,27 @@ module dm_lw_records
   assign info_pop = order_done;
   assign data_pop = order_done && info_head.pop;
 
+  // The line mux reaches every bit of the line, so it selects by step_q and the state flag
+  // alone, which agree with step whenever a line is valid. The step decode that the pops wait
+  // for then stays off the mux's buffer tree.
+  logic sel_state;
+  logic sel_second;
+
+  assign sel_state  = (step_q == StepState) && info_head.state_write;
+  assign sel_second = (step_q == StepSecond);
+
   always_comb begin
     line.strb = '1;
-    unique case (step)
-      StepState: begin
-        line.line = info_head.state_line;
-        line.data = state_rec;
-      end
-      StepSecond: begin
-        line.line = info_head.rec_line + 1'b1;
-        line.data = record[1023:512];
-      end
-      default: begin
-        line.line = info_head.rec_line;
-        line.data = record[511:0];
-      end
-    endcase
+    if (sel_state) begin
+      line.line = info_head.state_line;
+      line.data = state_rec;
+    end else if (sel_second) begin
+      line.line = info_head.rec_line + 1'b1;
+      line.data = record[1023:512];
+    end else begin
+      line.line = info_head.rec_line;
+      line.data = record[511:0];
+    end
   end
 
   // The line is registered here so that the step decode and the write port's arbitration and
@@ -188,6 +193,8 @@ module dm_lw_records
   // Checks
   `DM_ASSERT_IMPL(a_info_room, info_valid_i, info_in_ready)
   `DM_ASSERT_IMPL(a_data_behind_info, info_out_valid, data_out_valid)
+  `DM_ASSERT_IMPL(a_line_select, line_valid,
+                  (sel_state == (step == StepState)) && (sel_second == (step == StepSecond)))
   `DM_ASSERT_STABLE_HS(a_out_stable, out_valid_o, out_ready_i, out_o)
   `DM_COVER(c_homog, line_done && step == StepSecond)
   `DM_COVER(c_state, line_done && step == StepState)

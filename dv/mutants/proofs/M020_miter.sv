@@ -30,6 +30,8 @@ module M020_miter
   typedef struct packed {
     lw_tail_t                   ext_rd_data;
     lw_comb_op_t [LW_BANKS-1:0] comb_op;
+    logic [LW_BANKS-1:0][LW_SLOT_W-1:0] comb_slot_next;
+    logic [LW_BANKS-1:0][LW_LANE_W-1:0] comb_lane_next;
     logic                       rec_info_valid;
     lw_rec_info_t               rec_info;
     logic                       complete;
@@ -87,6 +89,8 @@ module M020_miter
       .flush_next_i,
       .flush_slot_next_i,
       .comb_op_o        (clean.comb_op),
+      .comb_slot_next_o (clean.comb_slot_next),
+      .comb_lane_next_o (clean.comb_lane_next),
       .rec_info_valid_o (clean.rec_info_valid),
       .rec_info_o       (clean.rec_info),
       .complete_o       (clean.complete),
@@ -117,6 +121,8 @@ module M020_miter
       .flush_next_i,
       .flush_slot_next_i,
       .comb_op_o        (mutant.comb_op),
+      .comb_slot_next_o (mutant.comb_slot_next),
+      .comb_lane_next_o (mutant.comb_lane_next),
       .rec_info_valid_o (mutant.rec_info_valid),
       .rec_info_o       (mutant.rec_info),
       .complete_o       (mutant.complete),
