@@ -498,3 +498,11 @@ word being read and forwards the written word after the two newer forwards. A sw
 zeroes a group's data after its register, through one clear flag per group. The dump never reads
 while a write is pending. The dump steps its table address along the bin order by adds alone, and
 its reads land one clock after the walk chose the bin.
+
+Each combining bank keeps the slot and the lane of its operation as one-hot registers, which the
+hit pipeline presents a clock ahead (the flush slot during a flush). The slot's read mux and write
+enables and the lane's mask bit then start at a register, not at a decode of the binary slot that
+fanned out to all 32 slots. The binary slot still addresses the line RAM. The record writer selects
+its line data and address by its step register and state flag alone, which agree with the full step
+decode whenever a line is valid, so the decode that pops the record queues stays off the buffer
+tree of the 512-bit line select.
