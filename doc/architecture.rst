@@ -94,6 +94,24 @@ slot. It sends the fetcher one descriptor per non-empty tile and the resolve uni
 tile that needs a load or a store. The fetcher turns each tile into a stream of a tile start, the
 tile's primitives with their decoded draw state, and a tile end.
 
+The fetcher reads a primitive's record once its list reader hands on the entry, and hands
+primitives to the rasterizer in list order once their records are in. Small triangles take about
+one entry per clock, about as fast as the reader gives them, so a record is read only about one
+read latency before it is needed and the fetcher builds little lead. Inside a tile a slow record
+read costs a clock or two, but at a tile change nothing downstream covers it, and a record whose
+read takes 215 clocks against a mean of 178 opened a gap of 22 clocks. So the reader reads the
+next tile's first list line ahead. When it is about to start one of a tile's last four list lines,
+and those lines and the next tile's first line are all in the chunk buffer, it hands on the next
+tile's start and first line first, provided that the record slots have room for that line and
+for the rest of the current tile at once. The record stage places these early items behind a hole
+of exactly the slots that the rest of the current tile takes, and the current tile's lines fill
+the hole afterwards, so the record slots, the state stage and the primitive stream keep list
+order and the next tile's first records are read up to four lines earlier. Reserving the whole
+room at once cannot deadlock, because every slot ahead of the reservation belongs to an earlier
+item and drains without any later one. The reader does not read ahead across a job's end, into or
+out of a line with an error, into a tile of one list line, or when the record slots are too full
+for the reservation, which happens only when the lead is long anyway.
+
 The rasterizer waits at a tile start until the resolve unit has handed the tile its slot. The tile
 may start while the previous tile of its slot is still being stored, and then each of its groups
 must not touch its block until the block has been read out, cleared and, if the tile loads, loaded.
