@@ -121,6 +121,9 @@ module dm_tile_fetch_list
   logic        [CHUNK_SLOTS-1:0] noread_q;
   logic        [CHUNK_SLOTS-1:0] err_q;
   logic        [CHUNK_SLOTS-1:0] lane_q;
+  // Homogeneous entries of each beat of a line, counted at fill
+  logic        [            3:0] homog0_q    [CHUNK_SLOTS];
+  logic        [            3:0] homog1_q    [CHUNK_SLOTS];
   slot_t                         alloc_ptr_q;
   slot_t                         read_ptr_q;
   logic        [ChunkCountW-1:0] slot_count_q;
@@ -494,10 +497,12 @@ module dm_tile_fetch_list
   // Reader
   // ---------------------------------------------------------------------------------------------
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     RD_IDLE,
     RD_LOAD,
-    RD_EMIT
+    RD_EMIT,
+    RD_AHEAD_LOAD,
+    RD_AHEAD
   } rd_state_e;
 
   // The chunk buffer keeps each list entry without its reserved bits
@@ -527,6 +532,23 @@ module dm_tile_fetch_list
       kept[e*KeptEntryW+:KeptEntryW] = {entry.kind, entry.record_line};
     end
     return kept;
+  endfunction
+
+  function automatic logic [3:0] beat_homog(logic [AXI_DATA_W-1:0] beat, logic second,
+                                            logic [EntryCountW-1:0] entries);
+    // Only the kind is counted
+    /* verilator lint_off UNUSEDSIGNAL */
+    list_entry_t entry;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [3:0] count;
+    count = '0;
+    for (int unsigned e = 0; e < BeatEntries; e++) begin
+      entry = list_entry_t'(beat[e*EntryW+:EntryW]);
+      if ((EntryCountW'({second, 3'(e)}) < entries) && (entry.kind == REC_HOMOGENEOUS)) begin
+        count = count + 1'b1;
+      end
+    end
+    return count;
   endfunction
 
   rd_state_e                                    rd_state_q;
@@ -582,7 +604,106 @@ module dm_tile_fetch_list
 
   assign rd_slot_ready = (slot_count_q != '0) &&
       ((read_view.beat0 && read_view.beat1) || read_view.noread);
-  assign rd_start = (rd_state_q == RD_IDLE) && rd_slot_ready;
+  // Next tile's first line ahead of the current tile's last lines
+  //
+  // At the start of one of the last AheadLines lines of a tile, when those lines and the next
+  // tile's first line are all in, that first line is handed on at once, with the record slots
+  // that the rest of the current tile takes. The current tile's lines follow as usual, and the
+  // first line is skipped when the reader reaches it. The next tile's first records are then read
+  // up to AheadLines lines earlier, which covers slow record reads at the tile change.
+  localparam int unsigned AheadLines = 4;
+
+  logic                                           ahead_start;
+  logic                                           ahead_ok;
+  logic       [                  AHEAD_W-1:0]     ahead_hole;
+  logic       [                  AHEAD_W-1:0]     ahead_room;
+  slot_t                                          ahead_slot;
+  logic       [                          2:0]     ahead_lines;
+  logic       [                          2:0]     lines_left_q;
+  logic                                           skip_q;
+  logic                                           rd_skip;
+  /* verilator lint_off UNUSEDSIGNAL */
+  chunk_meta_t                                    ahead_meta_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                           ahead_lane_q;
+  logic       [                  AHEAD_W-1:0]     ahead_hole_q;
+  logic       [                  AHEAD_W-1:0]     ahead_room_q;
+  logic       [                KeptLineW-1:0]     abuf_q;
+  logic       [              EntryCountW-1:0]     ahead_index_q;
+  logic                                           ahead_begin_q;
+  kept_entry_t                                    ahead_kept;
+  slot_view_t                                     win_view   [AheadLines+1];
+  logic       [                  AHEAD_W-1:0]     win_slots  [AheadLines+1];
+  logic       [               AheadLines:0]       win_plain;
+  logic       [CHUNK_SLOT_W-1:0]                  win_ptr    [AheadLines+1];
+
+  for (genvar k = 0; k <= AheadLines; k++) begin : gen_window
+    logic [3:0] homog0;
+    logic [3:0] homog1;
+
+    if (k == 0) begin : gen_head
+      assign win_ptr[k]  = read_ptr_q;
+      assign win_view[k] = read_view;
+    end else begin : gen_later
+      assign win_ptr[k] = slot_t'((32'(read_ptr_q) + k) % CHUNK_SLOTS);
+      dm_span_read #(
+          .T          (slot_view_t),
+          .ENTRIES    (CHUNK_SLOTS),
+          .INDEX_WIDTH(CHUNK_SLOT_W)
+      ) u_win_read (
+          .clk_i    (clk_i),
+          .rst_ni   (rst_ni),
+          .read_i   (1'b1),
+          .entries_i(slot_view),
+          .index_i  (win_ptr[k]),
+          .entry_o  (win_view[k])
+      );
+    end
+
+    assign homog0 = homog0_q[win_ptr[k]];
+    assign homog1 = homog1_q[win_ptr[k]];
+    assign win_slots[k] = AHEAD_W'(win_view[k].meta.entries) + AHEAD_W'(homog0) + AHEAD_W'(homog1);
+    // A line whose beats are in, with entries only, and no pending no-read write
+    assign win_plain[k] = (slot_count_q > ChunkCountW'(k)) && win_view[k].beat0 &&
+        win_view[k].beat1 && !win_view[k].noread && !win_view[k].err &&
+        !win_view[k].meta.marker && !(noread_wr_q && (noread_wr_slot_q == win_ptr[k]));
+  end
+
+  always_comb begin
+    logic found;
+    logic [AHEAD_W-1:0] hole;
+    ahead_ok    = 1'b0;
+    ahead_hole  = '0;
+    ahead_room  = '0;
+    ahead_lines = '0;
+    ahead_slot  = '0;
+    found       = 1'b0;
+    hole        = AHEAD_W'(1);
+    for (int unsigned k = 0; k < AheadLines; k++) begin
+      if (!found) begin
+        if (!win_plain[k] || win_view[k].meta.first_of_tile ||
+            (win_view[k].meta.ctx != read_view.meta.ctx)) begin
+          found = 1'b1;
+        end else begin
+          hole = hole + win_slots[k];
+          if (win_view[k].meta.last_of_tile) begin
+            found = 1'b1;
+            ahead_ok = win_plain[k+1] && win_view[k+1].meta.first_of_tile &&
+                !win_view[k+1].meta.last_of_tile && (win_view[k+1].meta.job == read_view.meta.job);
+            ahead_hole = hole;
+            ahead_room = hole + win_slots[k+1] + 1'b1;
+            ahead_lines = 3'(k + 1);
+            ahead_slot = win_ptr[k+1];
+          end
+        end
+      end
+    end
+    ahead_ok = ahead_ok && !rd_dead_q && !skip_q && (lines_left_q == '0);
+  end
+
+  assign ahead_start = (rd_state_q == RD_IDLE) && rd_slot_ready && ahead_ok;
+  assign rd_start = (rd_state_q == RD_IDLE) && rd_slot_ready && !skip_q && !ahead_start;
+  assign rd_skip = (rd_state_q == RD_IDLE) && rd_slot_ready && skip_q;
   assign rd_entries_left = (rd_index_q != rd_meta_q.entries) && !rd_dead_q && !rd_err_q;
 
   // One chunk buffer bank per lane
@@ -598,13 +719,14 @@ module dm_tile_fetch_list
         .wr_addr_i   (rsp_slot[p]),
         .wr_lane_en_i({rsp_i[p].last, !rsp_i[p].last}),
         .wr_data_i   ({keep_beat(rsp_i[p].data), keep_beat(rsp_i[p].data)}),
-        .rd_en_i     (rd_start),
-        .rd_addr_i   (read_ptr_q),
+        .rd_en_i     (rd_start || ahead_start),
+        .rd_addr_i   (ahead_start ? ahead_slot : read_ptr_q),
         .rd_data_o   (ram_rd_data[p])
     );
   end
 
   assign item_kept = lbuf_q[KeptEntryW*rd_index_q[3:0]+:KeptEntryW];
+  assign ahead_kept = abuf_q[KeptEntryW*ahead_index_q[3:0]+:KeptEntryW];
 
   // One item per clock: tile start, entries, tile end
   always_comb begin
@@ -612,6 +734,24 @@ module dm_tile_fetch_list
     item_in = '0;
     item_in.tile = ctx_tid_q[rd_meta_q.ctx];
     rd_release = 1'b0;
+    if (rd_skip) begin
+      rd_release = 1'b1;
+    end
+    if (rd_state_q == RD_AHEAD) begin
+      item_in.tile  = ctx_tid_q[ahead_meta_q.ctx];
+      item_in.ahead = 1'b1;
+      item_in.hole  = ahead_hole_q;
+      item_in.room  = ahead_room_q;
+      if (ahead_begin_q) begin
+        item_in_valid = 1'b1;
+        item_in.kind  = ITEM_BEGIN;
+      end else if (ahead_index_q != ahead_meta_q.entries) begin
+        item_in_valid = 1'b1;
+        item_in.kind = ITEM_PRIM;
+        item_in.entry.kind = ahead_kept.kind;
+        item_in.entry.record_line = ahead_kept.record_line;
+      end
+    end
     if (rd_state_q == RD_EMIT) begin
       if (rd_meta_q.marker) begin
         item_in_valid = 1'b1;
@@ -639,6 +779,8 @@ module dm_tile_fetch_list
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_state_q <= RD_IDLE;
+      lines_left_q <= '0;
+      skip_q     <= 1'b0;
       rd_index_q <= '0;
       rd_begin_q <= 1'b0;
       rd_dead_q  <= 1'b0;
@@ -653,6 +795,34 @@ module dm_tile_fetch_list
             rd_err_q   <= read_view.err;
             rd_lane_q  <= read_view.lane;
             rd_state_q <= RD_LOAD;
+          end
+          if (ahead_start) begin
+            ahead_meta_q  <= win_view[ahead_lines].meta;
+            ahead_lane_q  <= win_view[ahead_lines].lane;
+            ahead_hole_q  <= ahead_hole;
+            ahead_room_q  <= ahead_room;
+            ahead_index_q <= '0;
+            ahead_begin_q <= 1'b1;
+            lines_left_q  <= ahead_lines;
+            rd_state_q    <= RD_AHEAD_LOAD;
+          end
+          if (rd_skip) begin
+            skip_q    <= 1'b0;
+            rd_dead_q <= 1'b0;
+          end
+        end
+        RD_AHEAD_LOAD: begin
+          rd_state_q <= RD_AHEAD;
+        end
+        RD_AHEAD: begin
+          if (item_in_valid && item_in_ready) begin
+            if (item_in.kind == ITEM_BEGIN) begin
+              ahead_begin_q <= 1'b0;
+            end else begin
+              ahead_index_q <= ahead_index_q + 1'b1;
+            end
+          end else if (!item_in_valid) begin
+            rd_state_q <= RD_IDLE;
           end
         end
         RD_LOAD: begin
@@ -673,6 +843,10 @@ module dm_tile_fetch_list
           end
           if (rd_release) begin
             rd_state_q <= RD_IDLE;
+            if (lines_left_q != '0) begin
+              lines_left_q <= lines_left_q - 1'b1;
+              skip_q <= (lines_left_q == 3'd1);
+            end
             if (rd_err_q) begin
               rd_dead_q <= !rd_meta_q.last_of_tile;
             end
@@ -685,6 +859,9 @@ module dm_tile_fetch_list
   always_ff @(posedge clk_i) begin
     if (rd_state_q == RD_LOAD) begin
       lbuf_q <= ram_rd_data[rd_lane_q];
+    end
+    if (rd_state_q == RD_AHEAD_LOAD) begin
+      abuf_q <= ram_rd_data[ahead_lane_q];
     end
   end
 
@@ -729,6 +906,10 @@ module dm_tile_fetch_list
       err_q        <= '0;
       lane_q       <= '0;
       noread_wr_q  <= 1'b0;
+      for (int unsigned k = 0; k < CHUNK_SLOTS; k++) begin
+        homog0_q[k] <= '0;
+        homog1_q[k] <= '0;
+      end
       for (int unsigned c = 0; c < FETCH_CONTEXTS; c++) begin
         pend_q[c]     <= '0;
         iss_slot_q[c] <= '0;
@@ -803,9 +984,11 @@ module dm_tile_fetch_list
         if (rsp_mine[p]) begin
           lane_q[rsp_slot[p]] <= 1'(p);
           if (rsp_i[p].last) begin
-            beat1_q[rsp_slot[p]] <= 1'b1;
+            beat1_q[rsp_slot[p]]  <= 1'b1;
+            homog1_q[rsp_slot[p]] <= beat_homog(rsp_i[p].data, 1'b1, rsp_meta[p].entries);
           end else begin
-            beat0_q[rsp_slot[p]] <= 1'b1;
+            beat0_q[rsp_slot[p]]  <= 1'b1;
+            homog0_q[rsp_slot[p]] <= beat_homog(rsp_i[p].data, 1'b0, rsp_meta[p].entries);
           end
           if (rsp_error[p]) begin
             err_q[rsp_slot[p]] <= 1'b1;
@@ -844,7 +1027,7 @@ module dm_tile_fetch_list
     end
   end
 
-  assign ctx_release = rd_release && rd_meta_q.last_of_tile;
+  assign ctx_release = rd_release && !rd_skip && rd_meta_q.last_of_tile;
   assign busy_o = (ctx_count_q != '0) || (tid_count_q != '0);
 
   // ---------------------------------------------------------------------------------------------

@@ -36,12 +36,20 @@ package dm_tile_fetch_pkg;
     ITEM_MARKER = 2'd3
   } item_kind_e;
 
-  // List reader to record stage: one per tile start, list entry, tile end or job-end marker
+  // Width of the record slot counts that go with a next tile's first line handed on early
+  localparam int unsigned AHEAD_W = 8;
+
+  // List reader to record stage: one per tile start, list entry, tile end or job-end marker.
+  // Items of a next tile's first line sent early carry ahead, the slots to leave free for the
+  // current tile's last lines (hole) and the slots of the hole and the early items together (room).
   typedef struct packed {
     item_kind_e kind;
     logic [FETCH_TILE_W-1:0] tile;
     list_entry_t entry;
     logic error;
+    logic ahead;
+    logic [AHEAD_W-1:0] hole;
+    logic [AHEAD_W-1:0] room;
   } fetch_item_t;
 
   // What a record buffer slot knows of its item

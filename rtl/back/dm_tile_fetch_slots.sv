@@ -15,6 +15,9 @@ module dm_tile_fetch_slots
     input logic rst_ni,
 
     input  logic                       alloc_i,
+    input  logic                       alloc_ahead_i,
+    input  logic      [   AHEAD_W-1:0] alloc_hole_i,
+    input  logic      [   AHEAD_W-1:0] alloc_room_i,
     input  logic                       alloc_read_i,
     input  logic                       alloc_error_i,
     input  rec_meta_t                  alloc_meta_i,
@@ -85,8 +88,37 @@ module dm_tile_fetch_slots
   logic      [   CountW-1:0] alloc_count_q;
   logic      [   CountW-1:0] state_count_q;
 
-  assign alloc_room_o = (alloc_count_q != CountW'(REC_SLOTS));
-  assign alloc_slot_o = alloc_ptr_q;
+  // Early items of the next tile go behind a hole that the current tile's last line fills
+  // afterwards. The first early item reserves the hole and every early slot at once, so that
+  // neither the early items nor the hole can wait for room that only the hole would free.
+  function automatic slot_t slot_add(slot_t s, logic [AHEAD_W-1:0] n);
+    logic [REC_SLOT_W:0] sum;
+    sum = {1'b0, s} + (REC_SLOT_W + 1)'(n);
+    return (sum >= (REC_SLOT_W + 1)'(REC_SLOTS)) ? slot_t'(sum - (REC_SLOT_W + 1)'(REC_SLOTS)) :
+        slot_t'(sum);
+  endfunction
+
+  logic                 ahead_open_q;
+  slot_t                hole_ptr_q;
+  logic [  AHEAD_W-1:0] hole_left_q;
+  logic [   CountW-1:0] ahead_count_q;
+  logic                 alloc_first_ahead;
+  logic                 alloc_in_hole;
+  logic                 alloc_reserved;
+  logic                 alloc_hole_done;
+  slot_t                alloc_at;
+
+  assign alloc_first_ahead = alloc_ahead_i && !ahead_open_q;
+  assign alloc_in_hole = !alloc_ahead_i && (hole_left_q != '0);
+  assign alloc_reserved = alloc_ahead_i || alloc_in_hole;
+  assign alloc_hole_done = alloc_i && alloc_in_hole && (hole_left_q == AHEAD_W'(1));
+  assign alloc_at = alloc_in_hole ? hole_ptr_q :
+      (alloc_first_ahead ? slot_add(alloc_ptr_q, alloc_hole_i) : alloc_ptr_q);
+
+  assign alloc_room_o = alloc_first_ahead ?
+      ((32'(alloc_count_q) + 32'(alloc_room_i)) <= REC_SLOTS) :
+      (alloc_reserved || (alloc_count_q != CountW'(REC_SLOTS)));
+  assign alloc_slot_o = alloc_at;
 
   // What the state stage and the response lanes read of a slot by number
   typedef struct packed {
@@ -288,6 +320,10 @@ module dm_tile_fetch_slots
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_ptr_q   <= '0;
+      ahead_open_q  <= 1'b0;
+      hole_ptr_q    <= '0;
+      hole_left_q   <= '0;
+      ahead_count_q <= '0;
       state_ptr_q   <= '0;
       alloc_count_q <= '0;
       state_count_q <= '0;
@@ -303,11 +339,29 @@ module dm_tile_fetch_slots
     end else begin
       // Allocation
       if (alloc_i) begin
-        alloc_ptr_q           <= slot_inc(alloc_ptr_q);
-        beat0_q[alloc_ptr_q]  <= 1'b0;
-        beat1_q[alloc_ptr_q]  <= 1'b0;
-        noread_q[alloc_ptr_q] <= !alloc_read_i;
-        err_q[alloc_ptr_q]    <= alloc_error_i;
+        if (alloc_in_hole) begin
+          hole_ptr_q <= slot_inc(hole_ptr_q);
+        end else begin
+          alloc_ptr_q <= slot_inc(alloc_at);
+        end
+        beat0_q[alloc_at]  <= 1'b0;
+        beat1_q[alloc_at]  <= 1'b0;
+        noread_q[alloc_at] <= !alloc_read_i;
+        err_q[alloc_at]    <= alloc_error_i;
+      end
+      if (alloc_i && alloc_first_ahead) begin
+        hole_ptr_q  <= alloc_ptr_q;
+        hole_left_q <= alloc_hole_i;
+      end else if (alloc_i && alloc_in_hole) begin
+        hole_left_q <= hole_left_q - 1'b1;
+      end
+      if (alloc_i) begin
+        ahead_open_q <= alloc_ahead_i;
+      end
+      if (alloc_hole_done) begin
+        ahead_count_q <= '0;
+      end else if (alloc_i && alloc_ahead_i) begin
+        ahead_count_q <= ahead_count_q + 1'b1;
       end
 
       // Record responses
@@ -337,8 +391,11 @@ module dm_tile_fetch_slots
         ann_serr_q[ann_slot_i] <= ann_serr_i;
       end
 
-      alloc_count_q <= alloc_count_q + CountW'(alloc_i) - CountW'(head_take_i);
-      state_count_q <= state_count + CountW'(alloc_i);
+      // The state stage sees the early slots only once the hole before them is filled
+      alloc_count_q <= alloc_count_q - CountW'(head_take_i) + (!alloc_i ? '0 :
+          (alloc_first_ahead ? CountW'(alloc_room_i) : (alloc_reserved ? '0 : CountW'(1))));
+      state_count_q <= state_count + CountW'(alloc_i && !alloc_ahead_i) +
+          (alloc_hole_done ? ahead_count_q : '0);
       state_taken_q <= {
         {(CountW - 2) {1'b0}},
         state_take_i && (state_step == CountW'(2)),
@@ -349,7 +406,7 @@ module dm_tile_fetch_slots
 
   always_ff @(posedge clk_i) begin
     if (alloc_i) begin
-      meta_q[alloc_ptr_q] <= alloc_meta_i;
+      meta_q[alloc_at] <= alloc_meta_i;
     end
     if (ann_valid_i) begin
       ann_line_q[ann_slot_i] <= ann_line_i;
@@ -365,6 +422,9 @@ module dm_tile_fetch_slots
   `DM_ASSERT(a_alloc_ptr_range, alloc_ptr_q < slot_t'(REC_SLOTS))
   `DM_ASSERT(a_out_ptr_range, out_ptr_q < slot_t'(REC_SLOTS))
   `DM_ASSERT_NEVER(a_alloc_overflow, alloc_i && !alloc_room_o)
+  `DM_ASSERT_NEVER(a_ahead_in_hole, alloc_i && alloc_first_ahead && (hole_left_q != '0))
+  `DM_ASSERT_IMPL(a_ahead_first_begin, alloc_i && alloc_first_ahead,
+                  alloc_meta_i.kind == ITEM_BEGIN)
   `DM_ASSERT_NEVER(a_state_underflow, state_take_i && !state_valid_o)
   `DM_ASSERT_NEVER(a_head_underflow, head_take_i && !head_valid_o)
 
