@@ -184,6 +184,7 @@ module dm_tile_fetch
   logic                           job_end;
   logic                           job_end_slot;
   logic                           rec_busy;
+  logic [$clog2(REC_SLOTS+1)-1:0] rec_used;
 
   dm_tile_fetch_list u_list (
       .clk_i       (clk_i),
@@ -208,6 +209,7 @@ module dm_tile_fetch
       .perr_valid_o(cperr_valid),
       .perr_ready_i(cperr_ready),
       .perr_o      (cperr),
+      .rec_used_i  (rec_used),
       .busy_o      (list_busy)
   );
 
@@ -243,6 +245,7 @@ module dm_tile_fetch
       .sperr_o       (sperr),
       .job_end_o     (job_end),
       .job_end_slot_o(job_end_slot),
+      .used_o        (rec_used),
       .busy_o        (rec_busy)
   );
 

@@ -44,6 +44,8 @@ module dm_tile_fetch_list
     input  logic           perr_ready_i,
     output fetch_ptr_err_t perr_o,
 
+    input logic [$clog2(REC_SLOTS+1)-1:0] rec_used_i,
+
     output logic busy_o
 );
 
@@ -606,102 +608,154 @@ module dm_tile_fetch_list
       ((read_view.beat0 && read_view.beat1) || read_view.noread);
   // Next tile's first line ahead of the current tile's last lines
   //
-  // At the start of one of the last AheadLines lines of a tile, when those lines and the next
-  // tile's first line are all in, that first line is handed on at once, with the record slots
-  // that the rest of the current tile takes. The current tile's lines follow as usual, and the
-  // first line is skipped when the reader reaches it. The next tile's first records are then read
-  // up to AheadLines lines earlier, which covers slow record reads at the tile change.
+  // When the reader is about to start one of the last AheadLines lines of a tile, and those lines
+  // and the next tile's first line are all in, it hands on that first line at once, with the
+  // record slots that the rest of the current tile takes. The current tile's lines follow as
+  // usual, and the first line is skipped when the reader reaches it. The next tile's first
+  // records are then read up to AheadLines lines earlier, which covers slow record reads at the
+  // tile change. The reader goes ahead only when the record slots have room for the whole
+  // reservation at once, because waiting for that room would hold back the current tile's reads.
   localparam int unsigned AheadLines = 4;
+  localparam int unsigned LookDistW = 2;
+  localparam int unsigned RecCountW = $clog2(REC_SLOTS + 1);
 
-  logic                                           ahead_start;
-  logic                                           ahead_ok;
-  logic       [                  AHEAD_W-1:0]     ahead_hole;
-  logic       [                  AHEAD_W-1:0]     ahead_room;
-  slot_t                                          ahead_slot;
-  logic       [                          2:0]     ahead_lines;
-  logic       [                          2:0]     lines_left_q;
-  logic                                           skip_q;
-  logic                                           rd_skip;
-  /* verilator lint_off UNUSEDSIGNAL */
-  chunk_meta_t                                    ahead_meta_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                           ahead_lane_q;
-  logic       [                  AHEAD_W-1:0]     ahead_hole_q;
-  logic       [                  AHEAD_W-1:0]     ahead_room_q;
-  logic       [                KeptLineW-1:0]     abuf_q;
-  logic       [              EntryCountW-1:0]     ahead_index_q;
-  logic                                           ahead_begin_q;
-  kept_entry_t                                    ahead_kept;
-  slot_view_t                                     win_view   [AheadLines+1];
-  logic       [                  AHEAD_W-1:0]     win_slots  [AheadLines+1];
-  logic       [               AheadLines:0]       win_plain;
-  logic       [CHUNK_SLOT_W-1:0]                  win_ptr    [AheadLines+1];
+  // The window looks at the line the reader starts next, in two register stages, so that its
+  // result is ready by the time the reader is idle again, at the earliest two clocks after it
+  // started a line. A line's beats, flags and metadata do not change while it waits in the
+  // buffer, so results that are two clocks old still hold.
+  slot_t                        look_ptr_q;
+  logic        [ LookDistW-1:0] look_dist_q;
+  slot_t                        win_ptr      [AheadLines+1];
+  slot_view_t                   win_view     [AheadLines+1];
+
+  // Stage 1: the lines of the window
+  logic                         line_fresh_q;
+  logic        [  AheadLines:0] line_plain_q;
+  logic        [  AheadLines:0] line_first_q;
+  logic        [  AheadLines:0] line_last_q;
+  logic        [  AheadLines:0] line_same_q;
+  logic        [  AheadLines:0] line_job_q;
+  logic        [    AHEAD_W-1:0] line_slots_q [AheadLines+1];
+  ctx_t                         line_ctx_q   [AheadLines+1];
+  logic        [EntryCountW-1:0] line_entries_q[AheadLines+1];
+  logic        [  AheadLines:0] line_lane_q;
+
+  // Stage 2: the walk to the current tile's last line
+  logic                         win_ok;
+  logic        [    AHEAD_W-1:0] win_hole;
+  logic        [    AHEAD_W-1:0] win_room;
+  logic        [            2:0] win_lines;
+  logic                         win_ok_q;
+  logic        [    AHEAD_W-1:0] win_hole_q;
+  logic        [    AHEAD_W-1:0] win_room_q;
+  logic        [            2:0] win_lines_q;
+  slot_t                        win_slot_q;
+  ctx_t                         win_ctx_q;
+  logic        [EntryCountW-1:0] win_entries_q;
+  logic                         win_lane_q;
+
+  logic                         ahead_start;
+  logic                         ahead_room_ok;
+  logic                         ahead_last;
+  logic        [            2:0] lines_left_q;
+  logic                         skip_q;
+  logic                         rd_skip;
+  ctx_t                         ahead_ctx_q;
+  logic        [EntryCountW-1:0] ahead_entries_q;
+  logic                         ahead_lane_q;
+  logic        [    AHEAD_W-1:0] ahead_hole_q;
+  logic        [    AHEAD_W-1:0] ahead_room_q;
+  logic        [   KeptLineW-1:0] abuf_q;
+  logic        [EntryCountW-1:0] ahead_index_q;
+  logic                         ahead_begin_q;
+  kept_entry_t                  ahead_kept;
 
   for (genvar k = 0; k <= AheadLines; k++) begin : gen_window
-    logic [3:0] homog0;
-    logic [3:0] homog1;
+    assign win_ptr[k] = slot_t'((32'(look_ptr_q) + k) % CHUNK_SLOTS);
 
-    if (k == 0) begin : gen_head
-      assign win_ptr[k]  = read_ptr_q;
-      assign win_view[k] = read_view;
-    end else begin : gen_later
-      assign win_ptr[k] = slot_t'((32'(read_ptr_q) + k) % CHUNK_SLOTS);
-      dm_span_read #(
-          .T          (slot_view_t),
-          .ENTRIES    (CHUNK_SLOTS),
-          .INDEX_WIDTH(CHUNK_SLOT_W)
-      ) u_win_read (
-          .clk_i    (clk_i),
-          .rst_ni   (rst_ni),
-          .read_i   (1'b1),
-          .entries_i(slot_view),
-          .index_i  (win_ptr[k]),
-          .entry_o  (win_view[k])
-      );
+    dm_span_read #(
+        .T          (slot_view_t),
+        .ENTRIES    (CHUNK_SLOTS),
+        .INDEX_WIDTH(CHUNK_SLOT_W)
+    ) u_win_read (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .read_i   (1'b1),
+        .entries_i(slot_view),
+        .index_i  (win_ptr[k]),
+        .entry_o  (win_view[k])
+    );
+
+    // A line in the buffer whose beats are in, with entries only. No-read lines never get beats.
+    always_ff @(posedge clk_i) begin
+      line_plain_q[k] <= (slot_count_q > ChunkCountW'(k) + ChunkCountW'(look_dist_q)) &&
+          win_view[k].beat0 && win_view[k].beat1 && !win_view[k].noread && !win_view[k].err &&
+          !win_view[k].meta.marker;
+      line_first_q[k] <= win_view[k].meta.first_of_tile;
+      line_last_q[k] <= win_view[k].meta.last_of_tile;
+      line_same_q[k] <= (win_view[k].meta.ctx == win_view[0].meta.ctx);
+      line_job_q[k] <= (win_view[k].meta.job == win_view[0].meta.job);
+      line_slots_q[k] <= AHEAD_W'(win_view[k].meta.entries) + AHEAD_W'(homog0_q[win_ptr[k]]) +
+          AHEAD_W'(homog1_q[win_ptr[k]]);
+      line_ctx_q[k] <= win_view[k].meta.ctx;
+      line_entries_q[k] <= win_view[k].meta.entries;
+      line_lane_q[k] <= win_view[k].lane;
     end
-
-    assign homog0 = homog0_q[win_ptr[k]];
-    assign homog1 = homog1_q[win_ptr[k]];
-    assign win_slots[k] = AHEAD_W'(win_view[k].meta.entries) + AHEAD_W'(homog0) + AHEAD_W'(homog1);
-    // A line whose beats are in, with entries only, and no pending no-read write
-    assign win_plain[k] = (slot_count_q > ChunkCountW'(k)) && win_view[k].beat0 &&
-        win_view[k].beat1 && !win_view[k].noread && !win_view[k].err &&
-        !win_view[k].meta.marker && !(noread_wr_q && (noread_wr_slot_q == win_ptr[k]));
   end
 
+  // The hole starts at one slot for the tile end
   always_comb begin
     logic found;
     logic [AHEAD_W-1:0] hole;
-    ahead_ok    = 1'b0;
-    ahead_hole  = '0;
-    ahead_room  = '0;
-    ahead_lines = '0;
-    ahead_slot  = '0;
-    found       = 1'b0;
-    hole        = AHEAD_W'(1);
+    win_ok    = 1'b0;
+    win_hole  = '0;
+    win_room  = '0;
+    win_lines = '0;
+    found     = 1'b0;
+    hole      = AHEAD_W'(1);
     for (int unsigned k = 0; k < AheadLines; k++) begin
       if (!found) begin
-        if (!win_plain[k] || win_view[k].meta.first_of_tile ||
-            (win_view[k].meta.ctx != read_view.meta.ctx)) begin
+        if (!line_plain_q[k] || line_first_q[k] || !line_same_q[k]) begin
           found = 1'b1;
         end else begin
-          hole = hole + win_slots[k];
-          if (win_view[k].meta.last_of_tile) begin
+          hole = hole + line_slots_q[k];
+          if (line_last_q[k]) begin
             found = 1'b1;
-            ahead_ok = win_plain[k+1] && win_view[k+1].meta.first_of_tile &&
-                !win_view[k+1].meta.last_of_tile && (win_view[k+1].meta.job == read_view.meta.job);
-            ahead_hole = hole;
-            ahead_room = hole + win_slots[k+1] + 1'b1;
-            ahead_lines = 3'(k + 1);
-            ahead_slot = win_ptr[k+1];
+            win_ok = line_plain_q[k+1] && line_first_q[k+1] && !line_last_q[k+1] &&
+                line_job_q[k+1];
+            win_hole = hole;
+            win_room = hole + line_slots_q[k+1] + 1'b1;
+            win_lines = 3'(k + 1);
           end
         end
       end
     end
-    ahead_ok = ahead_ok && !rd_dead_q && !skip_q && (lines_left_q == '0);
   end
 
-  assign ahead_start = (rd_state_q == RD_IDLE) && rd_slot_ready && ahead_ok;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_fresh_q <= 1'b0;
+      win_ok_q     <= 1'b0;
+    end else begin
+      line_fresh_q <= !rd_start;
+      win_ok_q     <= win_ok && line_fresh_q && !rd_start;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    win_hole_q    <= win_hole;
+    win_room_q    <= win_room;
+    win_lines_q   <= win_lines;
+    win_slot_q    <= slot_t'((32'(look_ptr_q) + 32'(win_lines)) % CHUNK_SLOTS);
+    win_ctx_q     <= line_ctx_q[win_lines];
+    win_entries_q <= line_entries_q[win_lines];
+    win_lane_q    <= line_lane_q[win_lines];
+  end
+
+  assign ahead_room_ok = (RecCountW'(rec_used_i) + RecCountW'(win_room_q)) <=
+      RecCountW'(REC_SLOTS);
+  assign ahead_start = (rd_state_q == RD_IDLE) && rd_slot_ready && win_ok_q && ahead_room_ok &&
+      !rd_dead_q && !skip_q && (lines_left_q == '0);
   assign rd_start = (rd_state_q == RD_IDLE) && rd_slot_ready && !skip_q && !ahead_start;
   assign rd_skip = (rd_state_q == RD_IDLE) && rd_slot_ready && skip_q;
   assign rd_entries_left = (rd_index_q != rd_meta_q.entries) && !rd_dead_q && !rd_err_q;
@@ -720,13 +774,15 @@ module dm_tile_fetch_list
         .wr_lane_en_i({rsp_i[p].last, !rsp_i[p].last}),
         .wr_data_i   ({keep_beat(rsp_i[p].data), keep_beat(rsp_i[p].data)}),
         .rd_en_i     (rd_start || ahead_start),
-        .rd_addr_i   (ahead_start ? ahead_slot : read_ptr_q),
+        .rd_addr_i   (ahead_start ? win_slot_q : read_ptr_q),
         .rd_data_o   (ram_rd_data[p])
     );
   end
 
   assign item_kept = lbuf_q[KeptEntryW*rd_index_q[3:0]+:KeptEntryW];
   assign ahead_kept = abuf_q[KeptEntryW*ahead_index_q[3:0]+:KeptEntryW];
+  assign ahead_last = !ahead_begin_q && ((ahead_index_q == ahead_entries_q) ||
+      (item_in_ready && (ahead_index_q + 1'b1 == ahead_entries_q)));
 
   // One item per clock: tile start, entries, tile end
   always_comb begin
@@ -738,14 +794,14 @@ module dm_tile_fetch_list
       rd_release = 1'b1;
     end
     if (rd_state_q == RD_AHEAD) begin
-      item_in.tile  = ctx_tid_q[ahead_meta_q.ctx];
+      item_in.tile  = ctx_tid_q[ahead_ctx_q];
       item_in.ahead = 1'b1;
       item_in.hole  = ahead_hole_q;
       item_in.room  = ahead_room_q;
       if (ahead_begin_q) begin
         item_in_valid = 1'b1;
         item_in.kind  = ITEM_BEGIN;
-      end else if (ahead_index_q != ahead_meta_q.entries) begin
+      end else if (ahead_index_q != ahead_entries_q) begin
         item_in_valid = 1'b1;
         item_in.kind = ITEM_PRIM;
         item_in.entry.kind = ahead_kept.kind;
@@ -778,9 +834,11 @@ module dm_tile_fetch_list
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_state_q <= RD_IDLE;
+      rd_state_q   <= RD_IDLE;
       lines_left_q <= '0;
-      skip_q     <= 1'b0;
+      skip_q       <= 1'b0;
+      look_ptr_q   <= '0;
+      look_dist_q  <= '0;
       rd_index_q <= '0;
       rd_begin_q <= 1'b0;
       rd_dead_q  <= 1'b0;
@@ -790,25 +848,31 @@ module dm_tile_fetch_list
     end else begin
       unique case (rd_state_q)
         RD_IDLE: begin
+          // The line after the current tile's last line was handed on ahead
           if (rd_start) begin
-            rd_meta_q  <= read_view.meta;
-            rd_err_q   <= read_view.err;
-            rd_lane_q  <= read_view.lane;
-            rd_state_q <= RD_LOAD;
+            rd_meta_q   <= read_view.meta;
+            rd_err_q    <= read_view.err;
+            rd_lane_q   <= read_view.lane;
+            rd_state_q  <= RD_LOAD;
+            look_ptr_q  <= (lines_left_q == 3'd1) ? slot_inc(slot_inc(read_ptr_q)) :
+                slot_inc(read_ptr_q);
+            look_dist_q <= (lines_left_q == 3'd1) ? LookDistW'(2) : LookDistW'(1);
           end
           if (ahead_start) begin
-            ahead_meta_q  <= win_view[ahead_lines].meta;
-            ahead_lane_q  <= win_view[ahead_lines].lane;
-            ahead_hole_q  <= ahead_hole;
-            ahead_room_q  <= ahead_room;
-            ahead_index_q <= '0;
-            ahead_begin_q <= 1'b1;
-            lines_left_q  <= ahead_lines;
-            rd_state_q    <= RD_AHEAD_LOAD;
+            ahead_ctx_q     <= win_ctx_q;
+            ahead_entries_q <= win_entries_q;
+            ahead_lane_q    <= win_lane_q;
+            ahead_hole_q    <= win_hole_q;
+            ahead_room_q    <= win_room_q;
+            ahead_index_q   <= '0;
+            ahead_begin_q   <= 1'b1;
+            lines_left_q    <= win_lines_q;
+            rd_state_q      <= RD_AHEAD_LOAD;
           end
           if (rd_skip) begin
-            skip_q    <= 1'b0;
-            rd_dead_q <= 1'b0;
+            skip_q      <= 1'b0;
+            rd_dead_q   <= 1'b0;
+            look_dist_q <= look_dist_q - 1'b1;
           end
         end
         RD_AHEAD_LOAD: begin
@@ -821,7 +885,8 @@ module dm_tile_fetch_list
             end else begin
               ahead_index_q <= ahead_index_q + 1'b1;
             end
-          end else if (!item_in_valid) begin
+          end
+          if (ahead_last) begin
             rd_state_q <= RD_IDLE;
           end
         end
@@ -842,7 +907,8 @@ module dm_tile_fetch_list
             end
           end
           if (rd_release) begin
-            rd_state_q <= RD_IDLE;
+            rd_state_q  <= RD_IDLE;
+            look_dist_q <= look_dist_q - 1'b1;
             if (lines_left_q != '0) begin
               lines_left_q <= lines_left_q - 1'b1;
               skip_q <= (lines_left_q == 3'd1);
@@ -1037,6 +1103,9 @@ module dm_tile_fetch_list
   `DM_ASSERT_NEVER(a_free_empty, tile_free_i && (tid_count_q == '0))
   `DM_ASSERT_NEVER(a_release_empty, ctx_release && (ctx_count_q == '0))
   `DM_ASSERT(a_slot_bound, slot_count_q <= ChunkCountW'(CHUNK_SLOTS))
+  `DM_ASSERT_IMPL(a_ahead_look, ahead_start, (look_ptr_q == read_ptr_q) && (look_dist_q == '0))
+  `DM_ASSERT_IMPL(a_look_dist, rd_state_q == RD_IDLE,
+                  look_ptr_q == slot_t'((32'(read_ptr_q) + 32'(look_dist_q)) % CHUNK_SLOTS))
   `DM_ASSERT(a_alloc_ptr_range, alloc_ptr_q < slot_t'(CHUNK_SLOTS))
   `DM_ASSERT(a_alloc_bound, alc_count_q <= ctx_count_q)
   `DM_ASSERT_IMPL(a_issue_pending, sel_issue, pend_q[sel_ctx] != '0)

@@ -52,7 +52,8 @@ module dm_tile_fetch_rec
     output logic job_end_o,
     output logic job_end_slot_o,
 
-    output logic busy_o
+    output logic [$clog2(REC_SLOTS+1)-1:0] used_o,
+    output logic                           busy_o
 );
 
   typedef logic [REC_SLOT_W-1:0] slot_t;
@@ -432,6 +433,7 @@ module dm_tile_fetch_rec
       .alloc_meta_i     (rs_meta),
       .alloc_room_o     (rs_slot_free),
       .alloc_slot_o     (alloc_slot),
+      .alloc_used_o     (used_o),
       .rsp_rec_i        (rsp_rec),
       .rsp_slot_i       (rsp_slot),
       .rsp_last_i       ({rsp_q[1].last, rsp_q[0].last}),

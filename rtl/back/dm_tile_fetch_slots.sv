@@ -23,6 +23,7 @@ module dm_tile_fetch_slots
     input  rec_meta_t                  alloc_meta_i,
     output logic                       alloc_room_o,
     output logic      [REC_SLOT_W-1:0] alloc_slot_o,
+    output logic [$clog2(REC_SLOTS+1)-1:0] alloc_used_o,
 
     input  logic [AXI_PORTS-1:0]                 rsp_rec_i,
     input  logic [AXI_PORTS-1:0][REC_SLOT_W-1:0] rsp_slot_i,
@@ -86,6 +87,8 @@ module dm_tile_fetch_slots
   slot_t                     state_ptr_q;
   slot_t                     out_ptr_q;
   logic      [   CountW-1:0] alloc_count_q;
+  logic      [   CountW-1:0] alloc_added_q;
+  logic      [   CountW-1:0] alloc_count;
   logic      [   CountW-1:0] state_count_q;
 
   // Early items of the next tile go behind a hole that the current tile's last line fills
@@ -102,6 +105,7 @@ module dm_tile_fetch_slots
   slot_t                hole_ptr_q;
   logic [  AHEAD_W-1:0] hole_left_q;
   logic [   CountW-1:0] ahead_count_q;
+  logic                 ahead_release_q;
   logic                 alloc_first_ahead;
   logic                 alloc_in_hole;
   logic                 alloc_reserved;
@@ -116,9 +120,10 @@ module dm_tile_fetch_slots
       (alloc_first_ahead ? slot_add(alloc_ptr_q, alloc_hole_i) : alloc_ptr_q);
 
   assign alloc_room_o = alloc_first_ahead ?
-      ((32'(alloc_count_q) + 32'(alloc_room_i)) <= REC_SLOTS) :
-      (alloc_reserved || (alloc_count_q != CountW'(REC_SLOTS)));
+      ((32'(alloc_count) + 32'(alloc_room_i)) <= REC_SLOTS) :
+      (alloc_reserved || (alloc_count != CountW'(REC_SLOTS)));
   assign alloc_slot_o = alloc_at;
+  assign alloc_used_o = alloc_count;
 
   // What the state stage and the response lanes read of a slot by number
   typedef struct packed {
@@ -317,6 +322,10 @@ module dm_tile_fetch_slots
   assign head_line_o = head_q.line;
   assign head_rec_lane_o = head_q.rec_lane;
 
+  // The allocation comes late out of the record stage's range check, so the slots it takes are
+  // held for a clock and added into the count then, as for the state stage's takes
+  assign alloc_count = alloc_count_q + alloc_added_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_ptr_q   <= '0;
@@ -324,8 +333,10 @@ module dm_tile_fetch_slots
       hole_ptr_q    <= '0;
       hole_left_q   <= '0;
       ahead_count_q <= '0;
+      ahead_release_q <= 1'b0;
       state_ptr_q   <= '0;
       alloc_count_q <= '0;
+      alloc_added_q <= '0;
       state_count_q <= '0;
       state_taken_q <= '0;
       beat0_q       <= '0;
@@ -358,11 +369,8 @@ module dm_tile_fetch_slots
       if (alloc_i) begin
         ahead_open_q <= alloc_ahead_i;
       end
-      if (alloc_hole_done) begin
-        ahead_count_q <= '0;
-      end else if (alloc_i && alloc_ahead_i) begin
-        ahead_count_q <= ahead_count_q + 1'b1;
-      end
+      ahead_release_q <= alloc_hole_done;
+      ahead_count_q <= (ahead_release_q ? '0 : ahead_count_q) + CountW'(alloc_i && alloc_ahead_i);
 
       // Record responses
       for (int unsigned p = 0; p < AXI_PORTS; p++) begin
@@ -391,11 +399,13 @@ module dm_tile_fetch_slots
         ann_serr_q[ann_slot_i] <= ann_serr_i;
       end
 
-      // The state stage sees the early slots only once the hole before them is filled
-      alloc_count_q <= alloc_count_q - CountW'(head_take_i) + (!alloc_i ? '0 :
-          (alloc_first_ahead ? CountW'(alloc_room_i) : (alloc_reserved ? '0 : CountW'(1))));
+      // The state stage sees the early slots a clock after the hole before them is filled, which
+      // keeps the late allocation out of the wide add
+      alloc_count_q <= alloc_count - CountW'(head_take_i);
+      alloc_added_q <= !alloc_i ? '0 :
+          (alloc_first_ahead ? CountW'(alloc_room_i) : CountW'(!alloc_reserved));
       state_count_q <= state_count + CountW'(alloc_i && !alloc_ahead_i) +
-          (alloc_hole_done ? ahead_count_q : '0);
+          (ahead_release_q ? ahead_count_q : '0);
       state_taken_q <= {
         {(CountW - 2) {1'b0}},
         state_take_i && (state_step == CountW'(2)),
@@ -413,9 +423,9 @@ module dm_tile_fetch_slots
     end
   end
 
-  assign busy_o = (alloc_count_q != '0);
+  assign busy_o = (alloc_count != '0);
 
-  `DM_ASSERT(a_count_order, (head_count_q <= alloc_count_q) && (state_count <= alloc_count_q))
+  `DM_ASSERT(a_count_order, (head_count_q <= alloc_count) && (state_count <= alloc_count))
   `DM_ASSERT(a_taken_counted, state_taken_q <= state_count_q)
   `DM_ASSERT_IMPL(a_head_current, head_valid_o, head_q == head_current)
   `DM_ASSERT(a_out_hot, $onehot(out_hot_q) && out_hot_q[out_ptr_q])
