@@ -44,6 +44,8 @@ module dm_tile_fetch_list
     input  logic           perr_ready_i,
     output fetch_ptr_err_t perr_o,
 
+    input logic [$clog2(REC_SLOTS+1)-1:0] rec_used_i,
+
     output logic busy_o
 );
 
@@ -121,6 +123,9 @@ module dm_tile_fetch_list
   logic        [CHUNK_SLOTS-1:0] noread_q;
   logic        [CHUNK_SLOTS-1:0] err_q;
   logic        [CHUNK_SLOTS-1:0] lane_q;
+  // Homogeneous entries of each beat of a line, counted at fill
+  logic        [            3:0] homog0_q    [CHUNK_SLOTS];
+  logic        [            3:0] homog1_q    [CHUNK_SLOTS];
   slot_t                         alloc_ptr_q;
   slot_t                         read_ptr_q;
   logic        [ChunkCountW-1:0] slot_count_q;
@@ -494,10 +499,12 @@ module dm_tile_fetch_list
   // Reader
   // ---------------------------------------------------------------------------------------------
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     RD_IDLE,
     RD_LOAD,
-    RD_EMIT
+    RD_EMIT,
+    RD_AHEAD_LOAD,
+    RD_AHEAD
   } rd_state_e;
 
   // The chunk buffer keeps each list entry without its reserved bits
@@ -527,6 +534,23 @@ module dm_tile_fetch_list
       kept[e*KeptEntryW+:KeptEntryW] = {entry.kind, entry.record_line};
     end
     return kept;
+  endfunction
+
+  function automatic logic [3:0] beat_homog(logic [AXI_DATA_W-1:0] beat, logic second,
+                                            logic [EntryCountW-1:0] entries);
+    // Only the kind is counted
+    /* verilator lint_off UNUSEDSIGNAL */
+    list_entry_t entry;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [3:0] count;
+    count = '0;
+    for (int unsigned e = 0; e < BeatEntries; e++) begin
+      entry = list_entry_t'(beat[e*EntryW+:EntryW]);
+      if ((EntryCountW'({second, 3'(e)}) < entries) && (entry.kind == REC_HOMOGENEOUS)) begin
+        count = count + 1'b1;
+      end
+    end
+    return count;
   endfunction
 
   rd_state_e                                    rd_state_q;
@@ -582,7 +606,158 @@ module dm_tile_fetch_list
 
   assign rd_slot_ready = (slot_count_q != '0) &&
       ((read_view.beat0 && read_view.beat1) || read_view.noread);
-  assign rd_start = (rd_state_q == RD_IDLE) && rd_slot_ready;
+  // Next tile's first line ahead of the current tile's last lines
+  //
+  // When the reader is about to start one of the last AheadLines lines of a tile, and those lines
+  // and the next tile's first line are all in, it hands on that first line at once, with the
+  // record slots that the rest of the current tile takes. The current tile's lines follow as
+  // usual, and the first line is skipped when the reader reaches it. The next tile's first
+  // records are then read up to AheadLines lines earlier, which covers slow record reads at the
+  // tile change. The reader goes ahead only when the record slots have room for the whole
+  // reservation at once, because waiting for that room would hold back the current tile's reads.
+  localparam int unsigned AheadLines = 4;
+  localparam int unsigned LookDistW = 2;
+  localparam int unsigned RecCountW = $clog2(REC_SLOTS + 1);
+
+  // The window looks at the line the reader starts next, in two register stages, so that its
+  // result is ready by the time the reader is idle again, at the earliest two clocks after it
+  // started a line. A line's beats, flags and metadata do not change while it waits in the
+  // buffer, so results that are two clocks old still hold.
+  slot_t                        look_ptr_q;
+  logic        [ LookDistW-1:0] look_dist_q;
+  slot_t                        win_ptr      [AheadLines+1];
+  slot_view_t                   win_view     [AheadLines+1];
+
+  // Stage 1: the lines of the window
+  logic                         line_fresh_q;
+  logic        [  AheadLines:0] line_plain_q;
+  logic        [  AheadLines:0] line_first_q;
+  logic        [  AheadLines:0] line_last_q;
+  logic        [  AheadLines:0] line_same_q;
+  logic        [  AheadLines:0] line_job_q;
+  logic        [    AHEAD_W-1:0] line_slots_q [AheadLines+1];
+  ctx_t                         line_ctx_q   [AheadLines+1];
+  logic        [EntryCountW-1:0] line_entries_q[AheadLines+1];
+  logic        [  AheadLines:0] line_lane_q;
+
+  // Stage 2: the walk to the current tile's last line
+  logic                         win_ok;
+  logic        [    AHEAD_W-1:0] win_hole;
+  logic        [    AHEAD_W-1:0] win_room;
+  logic        [            2:0] win_lines;
+  logic                         win_ok_q;
+  logic        [    AHEAD_W-1:0] win_hole_q;
+  logic        [    AHEAD_W-1:0] win_room_q;
+  logic        [            2:0] win_lines_q;
+  slot_t                        win_slot_q;
+  ctx_t                         win_ctx_q;
+  logic        [EntryCountW-1:0] win_entries_q;
+  logic                         win_lane_q;
+
+  logic                         ahead_start;
+  logic                         ahead_room_ok;
+  logic                         ahead_last;
+  logic        [            2:0] lines_left_q;
+  logic                         skip_q;
+  logic                         rd_skip;
+  ctx_t                         ahead_ctx_q;
+  logic        [EntryCountW-1:0] ahead_entries_q;
+  logic                         ahead_lane_q;
+  logic        [    AHEAD_W-1:0] ahead_hole_q;
+  logic        [    AHEAD_W-1:0] ahead_room_q;
+  logic        [   KeptLineW-1:0] abuf_q;
+  logic        [EntryCountW-1:0] ahead_index_q;
+  logic                         ahead_begin_q;
+  kept_entry_t                  ahead_kept;
+
+  for (genvar k = 0; k <= AheadLines; k++) begin : gen_window
+    assign win_ptr[k] = slot_t'((32'(look_ptr_q) + k) % CHUNK_SLOTS);
+
+    dm_span_read #(
+        .T          (slot_view_t),
+        .ENTRIES    (CHUNK_SLOTS),
+        .INDEX_WIDTH(CHUNK_SLOT_W)
+    ) u_win_read (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .read_i   (1'b1),
+        .entries_i(slot_view),
+        .index_i  (win_ptr[k]),
+        .entry_o  (win_view[k])
+    );
+
+    // A line in the buffer whose beats are in, with entries only. No-read lines never get beats.
+    always_ff @(posedge clk_i) begin
+      line_plain_q[k] <= (slot_count_q > ChunkCountW'(k) + ChunkCountW'(look_dist_q)) &&
+          win_view[k].beat0 && win_view[k].beat1 && !win_view[k].noread && !win_view[k].err &&
+          !win_view[k].meta.marker;
+      line_first_q[k] <= win_view[k].meta.first_of_tile;
+      line_last_q[k] <= win_view[k].meta.last_of_tile;
+      line_same_q[k] <= (win_view[k].meta.ctx == win_view[0].meta.ctx);
+      line_job_q[k] <= (win_view[k].meta.job == win_view[0].meta.job);
+      line_slots_q[k] <= AHEAD_W'(win_view[k].meta.entries) + AHEAD_W'(homog0_q[win_ptr[k]]) +
+          AHEAD_W'(homog1_q[win_ptr[k]]);
+      line_ctx_q[k] <= win_view[k].meta.ctx;
+      line_entries_q[k] <= win_view[k].meta.entries;
+      line_lane_q[k] <= win_view[k].lane;
+    end
+  end
+
+  // The hole starts at one slot for the tile end
+  always_comb begin
+    logic found;
+    logic [AHEAD_W-1:0] hole;
+    win_ok    = 1'b0;
+    win_hole  = '0;
+    win_room  = '0;
+    win_lines = '0;
+    found     = 1'b0;
+    hole      = AHEAD_W'(1);
+    for (int unsigned k = 0; k < AheadLines; k++) begin
+      if (!found) begin
+        if (!line_plain_q[k] || line_first_q[k] || !line_same_q[k]) begin
+          found = 1'b1;
+        end else begin
+          hole = hole + line_slots_q[k];
+          if (line_last_q[k]) begin
+            found = 1'b1;
+            win_ok = line_plain_q[k+1] && line_first_q[k+1] && !line_last_q[k+1] &&
+                line_job_q[k+1];
+            win_hole = hole;
+            win_room = hole + line_slots_q[k+1] + 1'b1;
+            win_lines = 3'(k + 1);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_fresh_q <= 1'b0;
+      win_ok_q     <= 1'b0;
+    end else begin
+      line_fresh_q <= !rd_start;
+      win_ok_q     <= win_ok && line_fresh_q && !rd_start;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    win_hole_q    <= win_hole;
+    win_room_q    <= win_room;
+    win_lines_q   <= win_lines;
+    win_slot_q    <= slot_t'((32'(look_ptr_q) + 32'(win_lines)) % CHUNK_SLOTS);
+    win_ctx_q     <= line_ctx_q[win_lines];
+    win_entries_q <= line_entries_q[win_lines];
+    win_lane_q    <= line_lane_q[win_lines];
+  end
+
+  assign ahead_room_ok = (RecCountW'(rec_used_i) + RecCountW'(win_room_q)) <=
+      RecCountW'(REC_SLOTS);
+  assign ahead_start = (rd_state_q == RD_IDLE) && rd_slot_ready && win_ok_q && ahead_room_ok &&
+      !rd_dead_q && !skip_q && (lines_left_q == '0);
+  assign rd_start = (rd_state_q == RD_IDLE) && rd_slot_ready && !skip_q && !ahead_start;
+  assign rd_skip = (rd_state_q == RD_IDLE) && rd_slot_ready && skip_q;
   assign rd_entries_left = (rd_index_q != rd_meta_q.entries) && !rd_dead_q && !rd_err_q;
 
   // One chunk buffer bank per lane
@@ -598,13 +773,16 @@ module dm_tile_fetch_list
         .wr_addr_i   (rsp_slot[p]),
         .wr_lane_en_i({rsp_i[p].last, !rsp_i[p].last}),
         .wr_data_i   ({keep_beat(rsp_i[p].data), keep_beat(rsp_i[p].data)}),
-        .rd_en_i     (rd_start),
-        .rd_addr_i   (read_ptr_q),
+        .rd_en_i     (rd_start || ahead_start),
+        .rd_addr_i   (ahead_start ? win_slot_q : read_ptr_q),
         .rd_data_o   (ram_rd_data[p])
     );
   end
 
   assign item_kept = lbuf_q[KeptEntryW*rd_index_q[3:0]+:KeptEntryW];
+  assign ahead_kept = abuf_q[KeptEntryW*ahead_index_q[3:0]+:KeptEntryW];
+  assign ahead_last = !ahead_begin_q && ((ahead_index_q == ahead_entries_q) ||
+      (item_in_ready && (ahead_index_q + 1'b1 == ahead_entries_q)));
 
   // One item per clock: tile start, entries, tile end
   always_comb begin
@@ -612,6 +790,24 @@ module dm_tile_fetch_list
     item_in = '0;
     item_in.tile = ctx_tid_q[rd_meta_q.ctx];
     rd_release = 1'b0;
+    if (rd_skip) begin
+      rd_release = 1'b1;
+    end
+    if (rd_state_q == RD_AHEAD) begin
+      item_in.tile  = ctx_tid_q[ahead_ctx_q];
+      item_in.ahead = 1'b1;
+      item_in.hole  = ahead_hole_q;
+      item_in.room  = ahead_room_q;
+      if (ahead_begin_q) begin
+        item_in_valid = 1'b1;
+        item_in.kind  = ITEM_BEGIN;
+      end else if (ahead_index_q != ahead_entries_q) begin
+        item_in_valid = 1'b1;
+        item_in.kind = ITEM_PRIM;
+        item_in.entry.kind = ahead_kept.kind;
+        item_in.entry.record_line = ahead_kept.record_line;
+      end
+    end
     if (rd_state_q == RD_EMIT) begin
       if (rd_meta_q.marker) begin
         item_in_valid = 1'b1;
@@ -638,7 +834,11 @@ module dm_tile_fetch_list
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_state_q <= RD_IDLE;
+      rd_state_q   <= RD_IDLE;
+      lines_left_q <= '0;
+      skip_q       <= 1'b0;
+      look_ptr_q   <= '0;
+      look_dist_q  <= '0;
       rd_index_q <= '0;
       rd_begin_q <= 1'b0;
       rd_dead_q  <= 1'b0;
@@ -648,11 +848,46 @@ module dm_tile_fetch_list
     end else begin
       unique case (rd_state_q)
         RD_IDLE: begin
+          // The line after the current tile's last line was handed on ahead
           if (rd_start) begin
-            rd_meta_q  <= read_view.meta;
-            rd_err_q   <= read_view.err;
-            rd_lane_q  <= read_view.lane;
-            rd_state_q <= RD_LOAD;
+            rd_meta_q   <= read_view.meta;
+            rd_err_q    <= read_view.err;
+            rd_lane_q   <= read_view.lane;
+            rd_state_q  <= RD_LOAD;
+            look_ptr_q  <= (lines_left_q == 3'd1) ? slot_inc(slot_inc(read_ptr_q)) :
+                slot_inc(read_ptr_q);
+            look_dist_q <= (lines_left_q == 3'd1) ? LookDistW'(2) : LookDistW'(1);
+          end
+          if (ahead_start) begin
+            ahead_ctx_q     <= win_ctx_q;
+            ahead_entries_q <= win_entries_q;
+            ahead_lane_q    <= win_lane_q;
+            ahead_hole_q    <= win_hole_q;
+            ahead_room_q    <= win_room_q;
+            ahead_index_q   <= '0;
+            ahead_begin_q   <= 1'b1;
+            lines_left_q    <= win_lines_q;
+            rd_state_q      <= RD_AHEAD_LOAD;
+          end
+          if (rd_skip) begin
+            skip_q      <= 1'b0;
+            rd_dead_q   <= 1'b0;
+            look_dist_q <= look_dist_q - 1'b1;
+          end
+        end
+        RD_AHEAD_LOAD: begin
+          rd_state_q <= RD_AHEAD;
+        end
+        RD_AHEAD: begin
+          if (item_in_valid && item_in_ready) begin
+            if (item_in.kind == ITEM_BEGIN) begin
+              ahead_begin_q <= 1'b0;
+            end else begin
+              ahead_index_q <= ahead_index_q + 1'b1;
+            end
+          end
+          if (ahead_last) begin
+            rd_state_q <= RD_IDLE;
           end
         end
         RD_LOAD: begin
@@ -672,7 +907,12 @@ module dm_tile_fetch_list
             end
           end
           if (rd_release) begin
-            rd_state_q <= RD_IDLE;
+            rd_state_q  <= RD_IDLE;
+            look_dist_q <= look_dist_q - 1'b1;
+            if (lines_left_q != '0) begin
+              lines_left_q <= lines_left_q - 1'b1;
+              skip_q <= (lines_left_q == 3'd1);
+            end
             if (rd_err_q) begin
               rd_dead_q <= !rd_meta_q.last_of_tile;
             end
@@ -685,6 +925,9 @@ module dm_tile_fetch_list
   always_ff @(posedge clk_i) begin
     if (rd_state_q == RD_LOAD) begin
       lbuf_q <= ram_rd_data[rd_lane_q];
+    end
+    if (rd_state_q == RD_AHEAD_LOAD) begin
+      abuf_q <= ram_rd_data[ahead_lane_q];
     end
   end
 
@@ -729,6 +972,10 @@ module dm_tile_fetch_list
       err_q        <= '0;
       lane_q       <= '0;
       noread_wr_q  <= 1'b0;
+      for (int unsigned k = 0; k < CHUNK_SLOTS; k++) begin
+        homog0_q[k] <= '0;
+        homog1_q[k] <= '0;
+      end
       for (int unsigned c = 0; c < FETCH_CONTEXTS; c++) begin
         pend_q[c]     <= '0;
         iss_slot_q[c] <= '0;
@@ -803,9 +1050,11 @@ module dm_tile_fetch_list
         if (rsp_mine[p]) begin
           lane_q[rsp_slot[p]] <= 1'(p);
           if (rsp_i[p].last) begin
-            beat1_q[rsp_slot[p]] <= 1'b1;
+            beat1_q[rsp_slot[p]]  <= 1'b1;
+            homog1_q[rsp_slot[p]] <= beat_homog(rsp_i[p].data, 1'b1, rsp_meta[p].entries);
           end else begin
-            beat0_q[rsp_slot[p]] <= 1'b1;
+            beat0_q[rsp_slot[p]]  <= 1'b1;
+            homog0_q[rsp_slot[p]] <= beat_homog(rsp_i[p].data, 1'b0, rsp_meta[p].entries);
           end
           if (rsp_error[p]) begin
             err_q[rsp_slot[p]] <= 1'b1;
@@ -844,7 +1093,7 @@ module dm_tile_fetch_list
     end
   end
 
-  assign ctx_release = rd_release && rd_meta_q.last_of_tile;
+  assign ctx_release = rd_release && !rd_skip && rd_meta_q.last_of_tile;
   assign busy_o = (ctx_count_q != '0) || (tid_count_q != '0);
 
   // ---------------------------------------------------------------------------------------------
@@ -854,6 +1103,9 @@ module dm_tile_fetch_list
   `DM_ASSERT_NEVER(a_free_empty, tile_free_i && (tid_count_q == '0))
   `DM_ASSERT_NEVER(a_release_empty, ctx_release && (ctx_count_q == '0))
   `DM_ASSERT(a_slot_bound, slot_count_q <= ChunkCountW'(CHUNK_SLOTS))
+  `DM_ASSERT_IMPL(a_ahead_look, ahead_start, (look_ptr_q == read_ptr_q) && (look_dist_q == '0))
+  `DM_ASSERT_IMPL(a_look_dist, rd_state_q == RD_IDLE,
+                  look_ptr_q == slot_t'((32'(read_ptr_q) + 32'(look_dist_q)) % CHUNK_SLOTS))
   `DM_ASSERT(a_alloc_ptr_range, alloc_ptr_q < slot_t'(CHUNK_SLOTS))
   `DM_ASSERT(a_alloc_bound, alc_count_q <= ctx_count_q)
   `DM_ASSERT_IMPL(a_issue_pending, sel_issue, pend_q[sel_ctx] != '0)

@@ -52,7 +52,8 @@ module dm_tile_fetch_rec
     output logic job_end_o,
     output logic job_end_slot_o,
 
-    output logic busy_o
+    output logic [$clog2(REC_SLOTS+1)-1:0] used_o,
+    output logic                           busy_o
 );
 
   typedef logic [REC_SLOT_W-1:0] slot_t;
@@ -424,11 +425,15 @@ module dm_tile_fetch_rec
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .alloc_i          (rs_take_slot),
+      .alloc_ahead_i    (item_i.ahead),
+      .alloc_hole_i     (item_i.hole),
+      .alloc_room_i     (item_i.room),
       .alloc_read_i     (rs_read),
       .alloc_error_i    (rs_bad),
       .alloc_meta_i     (rs_meta),
       .alloc_room_o     (rs_slot_free),
       .alloc_slot_o     (alloc_slot),
+      .alloc_used_o     (used_o),
       .rsp_rec_i        (rsp_rec),
       .rsp_slot_i       (rsp_slot),
       .rsp_last_i       ({rsp_q[1].last, rsp_q[0].last}),
