@@ -237,6 +237,7 @@ module dm_tile_fetch_rec
   logic          [AXI_PORTS-1:0]                  rsp_final;
   logic          [AXI_PORTS-1:0]                  side_wr;
   slot_t         [AXI_PORTS-1:0]                  rsp_slot;
+  slot_t         [AXI_PORTS-1:0]                  rsp_final_slot_q;
   logic          [AXI_PORTS-1:0]                  rsp_error;
   logic          [AXI_PORTS-1:0][RING_LINE_W-1:0] side_wr_data;
   logic          [AXI_PORTS-1:0][RING_LINE_W-1:0] side_wr_mask;
@@ -289,10 +290,13 @@ module dm_tile_fetch_rec
 
     // Look the tag up a clock ahead of the buffer writes to keep the tag table off the RAM write
     // path. Every response waits this clock, so the buffers and beat flags keep arrival order.
+    // The beat flag read that frees the tag takes a slot copy of its own, because the slot
+    // register also decodes the flag, lane and side writes of all 320 slots.
     always_ff @(posedge clk_i) begin
       if (rsp_valid_i[p]) begin
-        rsp_q[p]      <= rsp_i[p];
-        rsp_info_q[p] <= info;
+        rsp_q[p]            <= rsp_i[p];
+        rsp_info_q[p]       <= info;
+        rsp_final_slot_q[p] <= info.slot;
       end
     end
 
@@ -436,6 +440,7 @@ module dm_tile_fetch_rec
       .alloc_used_o     (used_o),
       .rsp_rec_i        (rsp_rec),
       .rsp_slot_i       (rsp_slot),
+      .rsp_final_slot_i (rsp_final_slot_q),
       .rsp_last_i       ({rsp_q[1].last, rsp_q[0].last}),
       .rsp_error_i      (rsp_error),
       .side_wr_i        (side_wr),

@@ -27,6 +27,7 @@ module dm_tile_fetch_slots
 
     input  logic [AXI_PORTS-1:0]                 rsp_rec_i,
     input  logic [AXI_PORTS-1:0][REC_SLOT_W-1:0] rsp_slot_i,
+    input  logic [AXI_PORTS-1:0][REC_SLOT_W-1:0] rsp_final_slot_i,
     input  logic [AXI_PORTS-1:0]                 rsp_last_i,
     input  logic [AXI_PORTS-1:0]                 rsp_error_i,
     input  logic [AXI_PORTS-1:0]                 side_wr_i,
@@ -163,13 +164,14 @@ module dm_tile_fetch_slots
         .rst_ni   (rst_ni),
         .read_i   (rsp_rec_i[p]),
         .entries_i(fill_view),
-        .index_i  (rsp_slot_i[p]),
+        .index_i  (rsp_final_slot_i[p]),
         .entry_o  (rsp_fill)
     );
 
     assign rsp_final_o[p] = rsp_last_i[p] ? rsp_fill.beat0 : rsp_fill.beat1;
 
     `DM_ASSERT_NEVER(a_rec_unexpected, rsp_rec_i[p] && noread_q[rsp_slot_i[p]])
+    `DM_ASSERT_IMPL(a_final_slot, rsp_rec_i[p], rsp_final_slot_i[p] == rsp_slot_i[p])
   end
 
   // State stage head: a homogeneous record waits for both of its slots

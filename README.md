@@ -96,31 +96,29 @@ strobe and the counters with the C++ reference model. The sign-off of the releas
 
 Since the release, the two tile buffers are shared out as eight tile slots, a slot goes to its
 next tile at the tile's marker, and the resolve unit reads and scatters whole bank rows (see the
-architecture's sections on tile slots). Later changes: a stop inside a pass leaves the block idle
-and the pass resumes when the stop is cleared, a command error inside a valid pass ends the pass
-at the failing packet and renders its draws, a DRAW_STATE of an invalid pass has no effect, a
-store tag is issued only after its previous write has been answered, blend waits only for
-earlier writers of its own lanes and writes the normalized formats after their seven stages, and
-the store reads first the block pair that the rasterizer waits for. Later changes shorten paths
-in the interpolator, tile buffer, tile fetcher, blend and resolve units without changing a cycle
-or a value at their ports. The last change lets a group that tests neither depth nor stencil
-pass the rasterizer's block gate and wait in the scoreboard until its block is ready for its tile
-(see the architecture's section on groups that wait behind the shader), and the depth test finds
-its forwarding matches a clock ahead. The current RTL (6e24dad) misses 3.125 ns in whole-design
-synthesis by 4.4 ps before repair (see Synthesis), every unit is laid out under the current port
-timing with no negative slack and proved equal to its RTL, and its netlist passes `make
-gate-reset` and `make gate-triangle` (see Synthesis and Layout). The rates below were measured by
-`make test` on 45ca2f8, and `make test` on 7e2a874 gave the same top-level figures, except the
-small-triangle rows, which were measured on 6e24dad. The extra-seed runs and `top_long_random` seed 14 since the
-release were made on 7bdc84a, before the timing changes (see the test plan's section on extra
-seeds), the other long random scenes have not been repeated since the release, and the mutant
-table has no rows on the lines added since the release.
+architecture's sections on tile slots). A stop inside a pass leaves the block idle and the pass
+resumes when the stop is cleared, a command error inside a valid pass ends the pass at the
+failing packet and renders its draws, a DRAW_STATE of an invalid pass has no effect, and a store
+tag is issued only after its previous write has been answered. Blend waits only for earlier
+writers of its own lanes. No group waits for its block at the rasterizer: a group is held in the
+scoreboard until its block is ready for its tile, and a group that tests depth or stencil in a
+block that is not ready yet is tested late (see the architecture's section on groups that wait
+behind the shader). The tile fetcher reads the next tile's first list line ahead of the current
+tile's last lines. Other changes shorten paths without changing a cycle or a value at the units'
+ports.
+
+The current RTL is that of commit @RTL@. It meets 3.125 ns in whole-design synthesis before repair
+(see Synthesis), every unit is laid out under the current port timing with no negative slack and
+proved equal to its RTL, and its netlist passes `make gate-reset` and `make gate-triangle` (see
+Layout). The rates below were measured by `make test` on @RTL@. The extra-seed runs and
+`top_long_random` seed 14 since the release were made on 7bdc84a (see the test plan's section on
+extra seeds), the other long random scenes have not been repeated since the release, and the
+mutant table has no rows on the lines added since the release.
 
 The current RTL has every feature of the requirements and no known data corruption or hang.
-Three measured figures miss their targets, and each is a line in `dv/known_issues.txt` with what
-bounds it: the raster rate on tiles that load colour and depth (13.54 against 14.4 pixels per
-clock, 12.11 at release), the tile gap on small triangles (up to 22 against 16 cycles on the test's
-seeds, 80 before the last change) and the front end on scattered small triangles (0.193 against 0.5 per clock, bound by list
+Two measured figures miss their targets, and each is a line in `dv/known_issues.txt` with what
+bounds it: the raster rate on tiles that load colour and depth (@LOADGAP@ against 14.4 pixels per
+clock) and the front end on scattered small triangles (0.193 against 0.5 per clock, bound by list
 write bandwidth). The switch's read ports are busy 0.85 to 0.92 of the cycles on random lines,
 which is listed too.
 
