@@ -237,7 +237,7 @@ module dm_tile_fetch_rec
   logic          [AXI_PORTS-1:0]                  rsp_final;
   logic          [AXI_PORTS-1:0]                  side_wr;
   slot_t         [AXI_PORTS-1:0]                  rsp_slot;
-  slot_t         [AXI_PORTS-1:0]                  rsp_final_slot_q;
+  (* dont_touch = "true" *) slot_t [AXI_PORTS-1:0] rsp_final_slot_q;
   logic          [AXI_PORTS-1:0]                  rsp_error;
   logic          [AXI_PORTS-1:0][RING_LINE_W-1:0] side_wr_data;
   logic          [AXI_PORTS-1:0][RING_LINE_W-1:0] side_wr_mask;

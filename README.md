@@ -254,16 +254,16 @@ given:
 | dm_pa | +270 ps | 247 k | 090b26e |
 | dm_setup | +216 ps | 320 k | 73fb2ca |
 | dm_binner | +863 ps | 46 k | 05edbc5 |
-| dm_list_writer | +61 ps (-661 ps at b6c1789) | 126 k | 5aef16a |
-| dm_tile_sched | +580 ps (-562 ps at 9e5e3b0) | 22 k | 4ee8336 |
+| dm_list_writer | +483.4 ps | 147 k | 7e8ea74 |
+| dm_tile_sched | +580 ps | 22 k | 4ee8336 |
 | dm_tile_fetch | +233 ps | 106 k | e6eaefe |
 | dm_raster | +579 ps | 143 k | 3dfac46 |
-| dm_depth | +164.5 ps | 314 k | 6e24dad |
+| dm_depth | +68.9 ps | 314 k | 942243e |
 | dm_interp | +226 ps | 529 k | 3026bbc |
 | dm_scoreboard | +404.4 ps | 127 k | 67bddef |
 | dm_tile_buffer | +563 ps | 252 k | f9cfbde |
 | dm_blend | +130 ps | 950 k | 433b5dd |
-| dm_resolve | +119 ps (-181 ps at b62edd9, at the load lines' row address and the load engines' done queue) | 389 k | 38ef201 |
+| dm_resolve | +119 ps | 389 k | 38ef201 |
 | dm_mem_switch | +1211 ps | 86 k | 73fb2ca |
 | dm_regs | +1242 ps | 3 k | 73fb2ca |
 
@@ -296,11 +296,11 @@ macros). Slacks are in ps.
 | dm_scoreboard | full | 157,917 | 36,283 | +1538.6 | +37.8 | +2042.2 | +12.4 | 0 | equal | 67bddef |
 | dm_tile_fetch | full | 137,695 | 44,913 | +755.9 | +49.0 | +1655.4 | +12.6 | 0 | equal | 7e2a874 |
 | dm_tile_buffer | `Banks=1` | 117,949 | 33,781 | +1589.5 | +29.6 | +1727.0 | +10.9 | 0 | equal | ad59672 |
-| dm_list_writer | `TableWords=128` | 148,449 | 36,519 | +1322.5 | +35.8 | +2075.4 | +1.6 | 0 | equal | e0a51bd |
+| dm_list_writer | `TableWords=128` | 153,757 | 36,960 | +1364.9 | +42.5 | +2062.5 | +1.4 | 0 | equal | 7e8ea74 |
 | dm_raster | full | 163,983 | 26,805 | +967.5 | +38.8 | +2037.6 | +2.4 | 0 | equal | e0a51bd |
 | dm_blend | `Lanes=4` | 340,380 | 43,801 | +687.4 | +37.7 | +1628.4 | +18.4 | 0 | equal | 429297b |
 | dm_resolve | full | 500,910 | 75,140 | +701.4 | +18.6 | +1630.5 | +16.0 | 0 | equal | 7e2a874 |
-| dm_depth | full | 381,398 | 65,602 | +525.2 | +25.5 | +1524.9 | +6.6 | 0 | equal | 6e24dad |
+| dm_depth | full | 381,413 | 65,615 | +522.0 | +25.6 | +1564.3 | +11.0 | 0 | equal | 942243e |
 
 Every net was routed in each unit of the table. The RAM wrapper tiles arrays from
 fakeregfile_64x64 and fakeregfile_32x46 only, because the router left spacing faults on M4
