@@ -5,6 +5,7 @@ module tb_tile_fetch;
 
   import dm_tbr_pkg::*;
   import tb_tile_pkg::*;
+  import dm_tile_fetch_pkg::*;
 
   localparam int unsigned RegionBytes = 1 << 20;
   localparam logic [ADDR_W-1:0] RegionBase = 40'h10_0000_0000;
@@ -237,6 +238,55 @@ module tb_tile_fetch;
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Read-ahead cases reached, seen through the fetcher's list reader and record slots
+  // ---------------------------------------------------------------------------------------------
+
+  int ahead_taken = 0;
+  int hole_homog = 0;
+  int hole_bad_record = 0;
+  int hole_failed_read = 0;
+  int ahead_faults = 0;
+  logic [3:0] last_item_tile;
+  logic last_item_valid = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.u_list.ahead_start) ahead_taken++;
+      if (u_dut.u_rec.u_slots.alloc_i && u_dut.u_rec.rs_prim) begin
+        line_addr_t line;
+        logic failed;
+        line = u_dut.u_rec.rs_pass.ring_base[ADDR_W-1:LINE_SHIFT] +
+            line_addr_t'(u_dut.u_rec.rs_line);
+        failed = mem_errors.exists(line);
+        if (u_dut.u_rec.u_slots.alloc_in_hole) begin
+          if (u_dut.u_rec.rs_homog) hole_homog++;
+          if (u_dut.u_rec.u_slots.alloc_error_i) hole_bad_record++;
+          if (failed) hole_failed_read++;
+        end
+        if (u_dut.u_rec.u_slots.alloc_ahead_i && (u_dut.u_rec.u_slots.alloc_error_i || failed))
+          ahead_faults++;
+      end
+
+      // Never ahead across a job's end: an early tile start comes while the tile started last
+      // is still open, and belongs to the same job
+      if (u_dut.item_valid && u_dut.item_ready) begin
+        if (u_dut.item.kind == ITEM_BEGIN) begin
+          if (u_dut.item.ahead && !last_item_valid)
+            fail("next tile's first line went ahead with no tile in progress");
+          else if (u_dut.item.ahead && u_dut.tile_info[u_dut.item.tile].job_slot !=
+                   u_dut.tile_info[last_item_tile].job_slot)
+            fail("next tile's first line went ahead across a job's end");
+          last_item_tile  <= u_dut.item.tile;
+          last_item_valid <= 1;
+        end
+        if (u_dut.item.kind == ITEM_END && u_dut.item.tile == last_item_tile) last_item_valid <= 0;
+      end
+    end else begin
+      last_item_valid <= 0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
   // Header forwarding: reads of a fixed region, checked on return
   // ---------------------------------------------------------------------------------------------
 
@@ -297,6 +347,8 @@ module tb_tile_fetch;
     logic errors;
     logic marker;
     logic sequential;
+    int unsigned tail_faults;
+    int unsigned head_faults;
   } job_spec_t;
 
   function automatic tile_t make_tile(ring_builder rb, int unsigned b, int job, logic last);
@@ -311,6 +363,19 @@ module tb_tile_fetch;
     t.job_slot = 1'(job % 2);
     t.last_of_job = last;
     return t;
+  endfunction
+
+  // A record pointer outside the ring, a state pointer outside it, or a failed record read
+  function automatic void fault(ring_builder rb, logic [ADDR_W-1:0] base, int unsigned idx,
+                                record_kind_e kind);
+    unique case ($urandom_range(3))
+      0: rb.corrupt_record(idx);
+      1: rb.corrupt_state(idx);
+      2: mem_errors[base[ADDR_W-1:LINE_SHIFT]+line_addr_t'(rb.records[idx].line)] = AXI_SLVERR;
+      default:
+      mem_errors[base[ADDR_W-1:LINE_SHIFT] + line_addr_t'(rb.records[idx].line +
+                    (kind == REC_HOMOGENEOUS ? 1 : 0))] = AXI_DECERR;
+    endcase
   endfunction
 
   task automatic start_job(job_spec_t spec);
@@ -346,13 +411,24 @@ module tb_tile_fetch;
     // Draws that sweep bin by bin: each primitive in one bin, states changing every few
     if (spec.sequential) begin
       int unsigned n;
+      int unsigned idx;
+      record_kind_e kind;
       n = 0;
       foreach (remaining[b]) begin
         while (remaining[b] != 0) begin
           int unsigned hit[$];
           hit.push_back(b);
           if (n % spec.state_every == spec.state_every - 1) rb.new_state();
-          void'(rb.add_prim(REC_SCREEN, hit));
+          kind = REC_SCREEN;
+          if (spec.homog_pct != 0 && $urandom_range(99) < spec.homog_pct) kind = REC_HOMOGENEOUS;
+          idx = rb.add_prim(kind, hit);
+          // Faults steered into a tile's last lines, where the next tile's first line can go
+          // ahead of them, or into its first line, which is the one that goes ahead
+          if ((spec.tail_faults != 0 && remaining[b] <= 24 &&
+               $urandom_range(99) < spec.tail_faults) ||
+              (spec.head_faults != 0 && spec.counts[b] - remaining[b] < 16 &&
+               $urandom_range(99) < spec.head_faults))
+            fault(rb, base, idx, kind);
           remaining[b]--;
           total--;
           n++;
@@ -483,6 +559,8 @@ module tb_tile_fetch;
     spec.errors = with_errors;
     spec.marker = ($urandom_range(3) == 0);
     spec.sequential = 0;
+    spec.tail_faults = 0;
+    spec.head_faults = 0;
     return spec;
   endfunction
 
@@ -574,6 +652,8 @@ module tb_tile_fetch;
     wait_idle();
     check_reports();
 
+    read_ahead();
+
     // Empty jobs, each a lone end marker reaching an idle fetcher, so the reader waits on the
     // marker's slot as it is issued
     for (int j = 0; j < 4; j++) begin
@@ -583,6 +663,89 @@ module tb_tile_fetch;
       start_job(spec);
       wait_idle();
     end
+  endtask
+
+  // Tiles of several list lines each, whose records are placed one bin after another, so that
+  // the next tile's first line is in the chunk buffer while the current tile's last lines wait
+  function automatic job_spec_t ahead_spec(int unsigned tail_faults, int unsigned head_faults,
+                                           logic marker);
+    job_spec_t spec;
+    spec.bin_total = $urandom_range(16, 28);
+    spec.counts = new[spec.bin_total];
+    foreach (spec.counts[b]) begin
+      spec.counts[b] = ($urandom_range(99) < 10) ? 0 : $urandom_range(17, 110);
+    end
+    spec.homog_pct = 30;
+    spec.state_every = $urandom_range(4, 16);
+    spec.tiles_per_bin = $urandom_range(1, 2);
+    spec.errors = 0;
+    spec.marker = marker;
+    spec.sequential = 1;
+    spec.tail_faults = tail_faults;
+    spec.head_faults = head_faults;
+    return spec;
+  endfunction
+
+  task automatic reached(string what, int count);
+    $display("read-ahead: %0d %s", count, what);
+    if (count == 0) fail($sformatf("read-ahead case not reached: %s", what));
+  endtask
+
+  task automatic read_ahead();
+    int taken_before;
+    int hole_waits;
+    hdr_enable = 0;
+    ready_pct = 100;
+    tile_gap_pct = 0;
+
+    // Clean tiles with homogeneous records
+    taken_before = ahead_taken;
+    for (int j = 0; j < 3; j++) start_job(ahead_spec(0, 0, 0));
+    wait_idle();
+    check_reports();
+    reached("read-aheads on clean tiles", ahead_taken - taken_before);
+
+    // Faults among the current tile's last entries and the next tile's first entries
+    for (int j = 0; j < 4; j++) start_job(ahead_spec(15, 6, 0));
+    wait_idle();
+    check_reports();
+
+    // A job whose last tile is empty, straight into the next job, and the other way round
+    start_job(ahead_spec(0, 0, 1));
+    start_job(ahead_spec(0, 0, 0));
+    start_job(ahead_spec(5, 0, 1));
+    wait_idle();
+    check_reports();
+
+    // The same with the rasterizer taking three items in four
+    ready_pct = 75;
+    for (int j = 0; j < 3; j++) start_job(ahead_spec(10, 4, j == 1));
+    wait_idle();
+    check_reports();
+    reached("read-aheads in all", ahead_taken);
+    reached("homogeneous records in the hole", hole_homog);
+    reached("record pointers outside the ring in the hole", hole_bad_record);
+    reached("failed record reads in the hole", hole_failed_read);
+    reached("faults among early items of the next tile", ahead_faults);
+
+    // Reset while a hole is open, then jobs with faults
+    ready_pct = 100;
+    start_job(ahead_spec(10, 0, 0));
+    start_job(ahead_spec(10, 0, 0));
+    hole_waits = 0;
+    while (u_dut.u_rec.u_slots.hole_left_q == '0 && hole_waits < 200000) begin
+      @(posedge clk);
+      hole_waits++;
+    end
+    reached("resets with the hole open", int'(u_dut.u_rec.u_slots.hole_left_q != '0));
+    do_reset();
+    for (int j = 0; j < 2; j++) start_job(ahead_spec(10, 4, 0));
+    wait_idle();
+    check_reports();
+
+    hdr_enable = 1;
+    ready_pct = 70;
+    tile_gap_pct = 20;
   endtask
 
   task automatic throughput();
@@ -600,6 +763,8 @@ module tb_tile_fetch;
     spec.errors = 0;
     spec.marker = 0;
     spec.sequential = 1;
+    spec.tail_faults = 0;
+    spec.head_faults = 0;
     measure_reset();
     start_job(spec);
     wait_idle();
