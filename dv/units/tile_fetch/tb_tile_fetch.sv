@@ -705,8 +705,14 @@ module tb_tile_fetch;
     check_reports();
     reached("read-aheads on clean tiles", ahead_taken - taken_before);
 
-    // Faults among the current tile's last entries and the next tile's first entries
-    for (int j = 0; j < 4; j++) start_job(ahead_spec(15, 6, 0));
+    // Faults among the current tile's last entries and the next tile's first entries, and
+    // chunk lines that fail or lie outside the ring
+    for (int j = 0; j < 4; j++) begin
+      job_spec_t spec;
+      spec = ahead_spec(15, 6, 0);
+      spec.errors = 1;
+      start_job(spec);
+    end
     wait_idle();
     check_reports();
 
