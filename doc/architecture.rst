@@ -112,6 +112,22 @@ item and drains without any later one. The reader does not read ahead across a j
 out of a line with an error, into a tile of one list line, or when the record slots are too full
 for the reservation, which happens only when the lead is long anyway.
 
+A record slot holds one item: a tile start, a tile end, a marker or one record line of a primitive,
+so a homogeneous record takes two. The hole is the current tile's remaining entries (the
+next-chunk dword is not an entry), with two slots for each homogeneous record, plus one for the
+tile's end, so the next tile's start follows the current tile's end in slot order. The reader goes
+ahead at most once per tile, and only once the tile's start has been handed on, so the current
+tile needs two lines or more. Every item that the reader hands on takes its slots even when its
+record pointer lies outside the ring or its read fails, and a tile is ended only at the output,
+which still drains its slots, so the hole always fills. Each tile's dropped primitives,
+``read_error`` and pointer error report depend on that tile's own items alone. A pointer error is
+reported when a stage finds it, so reports of two tiles need not come in stream order, which the
+interface specification allows. A job's last tile always reaches the fetcher, as a descriptor of
+no entries when the tile is empty, so the reader sees a job's end as a change of job between two
+tiles and never reads ahead across it. Lines with a chunk read error, lines outside the ring, lines
+after a bad next-chunk pointer, and the lines after an earlier error of the current tile keep the
+reader in order. Record and state errors are found after the reader and do not stop it.
+
 The rasterizer waits at a tile start until the resolve unit has handed the tile its slot. The tile
 may start while the previous tile of its slot is still being stored, and then each of its groups
 must not touch its block until the block has been read out, cleared and, if the tile loads, loaded.

@@ -855,3 +855,76 @@ part in it. Where the documents did not say what the RTL does, they were correct
      - Low
      - Rewritten.
      - None needed
+
+List read-ahead review
+----------------------
+
+The tile fetcher's list reader now hands on the next tile's first list line ahead of the current
+tile's last lines, behind a reserved hole in the record slots. The change was written into the
+architecture and reviewed from the documents alone by a reviewer who had no part in it. Each
+finding was then checked against the RTL, and the architecture now says what the RTL does. No
+finding was a fault of the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - F1
+     - A tile ends early while its hole is open (a failed record read, or a record pointer outside
+       the ring among its last entries). If the remaining items then took no slots, the hole would
+       never fill and the early items could never drain.
+     - High as written, not in the RTL
+     - Every item takes its slots, a bad record pointer as a slot marked not read and in error,
+       and a tile is ended only at the output, which still drains its slots. The architecture says
+       so.
+     - ``tile_fetch`` (faults steered into a tile's last entries while the next tile went ahead,
+       each counted as reached), ``top_err_memory``
+   * - F2
+     - Errors of the next tile's early items could end or flag the current tile, hide its pointer
+       error report, or the current tile's drop could run into them.
+     - Medium as written, not in the RTL
+     - The hole ends with the current tile's end item, the output's drop is cleared by the next
+       start, and reports are limited per tile by the item's own tile. The architecture says so.
+     - ``tile_fetch`` (faults among the next tile's early items)
+   * - F3
+     - What a record slot holds, whether the tile end lies in the hole and how the hole is counted
+       were not stated.
+     - Medium
+     - Stated: one item a slot, two for a homogeneous record, the hole is the remaining entries
+       plus the end, and the reader goes ahead at most once per tile.
+     - ``tile_fetch`` (homogeneous records in the hole, counted as reached)
+   * - F4
+     - A job whose last tile is empty might send no descriptor, and a reader that looked for the
+       job's last tile could read ahead across the job's end.
+     - Medium as written, not in the RTL
+     - A job's last tile always reaches the fetcher, and the reader compares the job of the two
+       lines. The architecture says so.
+     - ``tile_fetch`` (a job whose last tile is empty followed by the next job, and the reverse)
+   * - F5
+     - Which errors stop the read-ahead was not defined.
+     - Low
+     - Listed: chunk read errors, lines outside the ring, lines after a bad next-chunk pointer and
+       lines after an earlier error of the tile. Record and state errors do not stop it.
+     - ``tile_fetch``
+   * - F6
+     - Whether pointer error reports come when found or in stream order was not stated.
+     - Low
+     - When found. The interface specification sets no order between tiles.
+     - ``tile_fetch``
+   * - F7
+     - The fetcher's test plan named no read-ahead case and no reset with the hole open.
+     - Low
+     - ``tile_fetch`` gains a read-ahead phase with faults, empty last tiles of a job and a reset
+       with the hole open, each counted as reached.
+     - ``tile_fetch`` (seeds 1 to 10)
+   * - F8
+     - Tiles of one list line are left out, and a state record that misses the cache at a tile
+       change is not read earlier.
+     - Low
+     - Kept. The one-line case is listed in the known issues. The gaps are measured.
+     - ``top_perf_small`` (seeds 1 to 9)

@@ -147,7 +147,9 @@ Unit tests
    * - ``tile_fetch``, ``tile_fetch_rate``
      - 1 2 3, 1
      - Primitive stream against a reference walk of random rings, errors, read-done order,
-       reset, throughput
+       reset, throughput. A read-ahead phase steers record, state and chunk line faults into a
+       tile's last entries and the next tile's first, ends jobs on empty tiles and resets with a
+       hole open, each case counted as reached
    * - ``raster``
      - 1 2 3
      - Coverage and groups against the model, shared edges, homogeneous records, reset, rate
