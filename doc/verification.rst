@@ -731,6 +731,9 @@ The cover points of the RTL are these.
      - An allocation failure with no other primitive in the job, so a ring error
    * - ``dm_lw_hits.c_forward_s4``
      - A tail entry forwarded between neighbouring pipeline stages
+   * - ``dm_lw_hits.c_forward_w2``
+     - A tail entry read in the clock its delayed table write lands, and so forwarded from that
+       write
    * - ``dm_lw_issue.c_replay``
      - A partial render that replays more than one buffered beat
    * - ``dm_lw_out.c_tag_stall``
