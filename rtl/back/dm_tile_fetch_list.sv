@@ -670,8 +670,37 @@ module dm_tile_fetch_list
   logic                         ahead_begin_q;
   kept_entry_t                  ahead_kept;
 
+  logic        [            3:0] win_homog0   [AheadLines+1];
+  logic        [            3:0] win_homog1   [AheadLines+1];
+
   for (genvar k = 0; k <= AheadLines; k++) begin : gen_window
     assign win_ptr[k] = slot_t'((32'(look_ptr_q) + k) % CHUNK_SLOTS);
+
+    dm_span_read #(
+        .T          (logic [3:0]),
+        .ENTRIES    (CHUNK_SLOTS),
+        .INDEX_WIDTH(CHUNK_SLOT_W)
+    ) u_homog0_read (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .read_i   (1'b1),
+        .entries_i(homog0_q),
+        .index_i  (win_ptr[k]),
+        .entry_o  (win_homog0[k])
+    );
+
+    dm_span_read #(
+        .T          (logic [3:0]),
+        .ENTRIES    (CHUNK_SLOTS),
+        .INDEX_WIDTH(CHUNK_SLOT_W)
+    ) u_homog1_read (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .read_i   (1'b1),
+        .entries_i(homog1_q),
+        .index_i  (win_ptr[k]),
+        .entry_o  (win_homog1[k])
+    );
 
     dm_span_read #(
         .T          (slot_view_t),
@@ -695,8 +724,8 @@ module dm_tile_fetch_list
       line_last_q[k] <= win_view[k].meta.last_of_tile;
       line_same_q[k] <= (win_view[k].meta.ctx == win_view[0].meta.ctx);
       line_job_q[k] <= (win_view[k].meta.job == win_view[0].meta.job);
-      line_slots_q[k] <= AHEAD_W'(win_view[k].meta.entries) + AHEAD_W'(homog0_q[win_ptr[k]]) +
-          AHEAD_W'(homog1_q[win_ptr[k]]);
+      line_slots_q[k] <= AHEAD_W'(win_view[k].meta.entries) + AHEAD_W'(win_homog0[k]) +
+          AHEAD_W'(win_homog1[k]);
       line_ctx_q[k] <= win_view[k].meta.ctx;
       line_entries_q[k] <= win_view[k].meta.entries;
       line_lane_q[k] <= win_view[k].lane;
@@ -742,14 +771,32 @@ module dm_tile_fetch_list
     end
   end
 
+  // The next tile's first line, at most AheadLines lines on
+  ctx_t                         win_ctx;
+  logic        [EntryCountW-1:0] win_entries;
+  logic                         win_lane;
+
+  always_comb begin
+    win_ctx     = line_ctx_q[0];
+    win_entries = line_entries_q[0];
+    win_lane    = line_lane_q[0];
+    for (int unsigned k = 1; k <= AheadLines; k++) begin
+      if (win_lines == 3'(k)) begin
+        win_ctx     = line_ctx_q[k];
+        win_entries = line_entries_q[k];
+        win_lane    = line_lane_q[k];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     win_hole_q    <= win_hole;
     win_room_q    <= win_room;
     win_lines_q   <= win_lines;
     win_slot_q    <= slot_t'((32'(look_ptr_q) + 32'(win_lines)) % CHUNK_SLOTS);
-    win_ctx_q     <= line_ctx_q[win_lines];
-    win_entries_q <= line_entries_q[win_lines];
-    win_lane_q    <= line_lane_q[win_lines];
+    win_ctx_q     <= win_ctx;
+    win_entries_q <= win_entries;
+    win_lane_q    <= win_lane;
   end
 
   assign ahead_room_ok = (RecCountW'(rec_used_i) + RecCountW'(win_room_q)) <=
