@@ -58,10 +58,10 @@ See [Status](#status) for what runs end to end today.
 
 ## Building and testing
 
-The test command is `make test`. `.ci/run` installs what it needs and runs `make lint`,
-`make test COVERAGE=yes`, `make elab`, `make mutants`, `make formal` and `make coverage-report`. The tools and their
-versions are listed in `tools/README.rst`. Verilator, slang, Yosys, ABC and SymbiYosys come with
-the machine, as do the team's synthesis tools.
+The test command is `make test`. `.ci/run` installs what it needs and runs `make lint`, `make test
+COVERAGE=yes`, `make elab`, `make mutants`, `make formal` and `make coverage-report`. The tools and
+their versions are listed in `tools/README.rst`. Verilator, slang, Yosys, ABC and SymbiYosys come
+with the machine, as do the team's synthesis tools.
 
 | Target | What it runs |
 |---|---|
@@ -107,20 +107,21 @@ behind the shader). The tile fetcher reads the next tile's first list line ahead
 tile's last lines. Other changes shorten paths without changing a cycle or a value at the units'
 ports.
 
-The current RTL is that of commit @RTL@. It meets 3.125 ns in whole-design synthesis before repair
-(see Synthesis), every unit is laid out under the current port timing with no negative slack and
-proved equal to its RTL, and its netlist passes `make gate-reset` and `make gate-triangle` (see
-Layout). The rates below were measured by `make test` on @RTL@. The extra-seed runs and
-`top_long_random` seed 14 since the release were made on 7bdc84a (see the test plan's section on
-extra seeds), the other long random scenes have not been repeated since the release, and the
-mutant table has no rows on the lines added since the release.
+The current RTL is that of commit 4e396fc, and later commits change only tests and documents. It
+misses 3.125 ns in whole-design synthesis before repair by 65.1 ps, in two units that the last
+changes did not touch (see Synthesis). Every unit is laid out under the current port timing with no
+negative slack and proved equal to its RTL, and the netlist passes `make gate-reset` and `make
+gate-triangle` (see Layout). The rates below were measured by `make test` on 595eb72. The
+extra-seed runs and `top_long_random` seed 14 since the release were made on 7bdc84a (see the test
+plan's section on extra seeds), the other long random scenes have not been repeated since the
+release, and the mutant table has no rows on the lines added since the release.
 
 The current RTL has every feature of the requirements and no known data corruption or hang.
-Two measured figures miss their targets, and each is a line in `dv/known_issues.txt` with what
-bounds it: the raster rate on tiles that load colour and depth (@LOADGAP@ against 14.4 pixels per
-clock) and the front end on scattered small triangles (0.193 against 0.5 per clock, bound by list
-write bandwidth). The switch's read ports are busy 0.85 to 0.92 of the cycles on random lines,
-which is listed too.
+Three measured figures miss their targets, and each is a line in `dv/known_issues.txt` with what
+bounds it: whole-design synthesis (65.1 ps short of 3.125 ns), the raster rate on tiles that load
+colour and depth (13.59 against 14.4 pixels per clock) and the front end on scattered small
+triangles (0.193 against 0.5 per clock, bound by list write bandwidth). The switch's read ports are
+busy 0.85 to 0.92 of the cycles on random lines, which is listed too.
 
 ### Measured rates
 
@@ -138,23 +139,26 @@ all 128 tags in flight (none occurred).
 | Front end, 1920x1080 mesh of 10-pixel cells, AXI at 150 cycles and 70% ready | 0.5 triangles per clock | 0.594 | `make test TESTS=top_perf_front_mesh` |
 | Raster, four opaque full-screen layers, shader latency 40 | 14.4 pixels per clock | 15.66 | `make test TESTS=top_perf_raster_40` |
 | Raster, four opaque full-screen layers loading colour, shader latency 40 | 14.4 pixels per clock | 15.66 | `make test TESTS=top_load_gap` |
-| Raster, four opaque full-screen layers loading colour and depth, shader latency 40 | 14.4 pixels per clock | 13.54 (missed; 12.11 at release) | `make test TESTS=top_load_gap` |
-| Raster, two cleared opaque layers in 32x32 tiles, shader latency 40 | 14.4 pixels per clock | 15.13 | `make test TESTS=top_slot_two_layer` |
-| Small triangles, one pixel each over 128x128 | 0.5 per clock | 0.699 to 0.720 (seeds 1 to 3) | `make test TESTS=top_perf_small` |
-| Small triangles inside 8x8 blocks, one-layer 32x32 tiles, opaque, blended, write-masked or with a random blend state | 0.5 per clock | at least 0.649 (0.466 blended at release) | `make test TESTS=top_perf_small` |
+| Raster, four opaque full-screen layers loading colour and depth, shader latency 40 | 14.4 pixels per clock | 13.59 (missed) | `make test TESTS=top_load_gap` |
+| Raster, two cleared opaque layers in 32x32 tiles, shader latency 40 | 14.4 pixels per clock | 15.61 | `make test TESTS=top_slot_two_layer` |
+| Small triangles, one pixel each over 128x128 | 0.5 per clock | 0.702 to 0.727 (seeds 1 to 3) | `make test TESTS=top_perf_small` |
+| Small triangles inside 8x8 blocks, one-layer 32x32 tiles, opaque, blended, write-masked or with a random blend state | 0.5 per clock | at least 0.662 | `make test TESTS=top_perf_small` |
+| Small triangles inside 8x8 blocks, one-layer 32x32 tiles, depth tested (opaque, blended with a random state and mask, or with the depth stored) or stencil tested | 0.5 per clock | at least 0.596 | `make test TESTS=top_perf_small` |
 | Gap between non-empty tiles, shader latency 40 | at most 16 cycles | at most 1 | `make test TESTS=top_perf_raster_40` |
 | Gap between non-empty tiles, shader latency 120 | at most 16 cycles | at most 8 | `make test TESTS=top_perf_raster_120` |
-| Gap between non-empty tiles that load colour and depth, shader latency 40 | at most 16 cycles | at most 1 (mean 1.0) | `make test TESTS=top_load_gap` |
-| Gap between non-empty tiles that load colour and depth, shader latency 120 | at most 16 cycles | at most 6 (mean 1.2) | `make test TESTS=top_load_gap` |
+| Gap between non-empty tiles that load colour and depth, shader latency 40 | at most 16 cycles | at most 7 (mean 1.5) | `make test TESTS=top_load_gap` |
+| Gap between non-empty tiles that load colour and depth, shader latency 120 | at most 16 cycles | at most 3 (mean 1.2) | `make test TESTS=top_load_gap` |
 | Gap between non-empty tiles that load colour, shader latency 40 | at most 16 cycles | at most 1 (mean 1.0) | `make test TESTS=top_load_gap` |
+| Gap between non-empty tiles that load colour, shader latency 120 | at most 16 cycles | at most 8 (mean 1.3) | `make test TESTS=top_load_gap` |
 | Gap at the resume of a partial render, 32x32 tiles loading colour and depth, shader latency 40 | at most 16 cycles | 1 (mean 1.0 over 2 resumes) | `make test TESTS=top_load_gap_resume` |
-| Gap between 16x16 tiles loading RGBA8, shader latency 40, memory at 190 cycles | at most 16 cycles | at most 5 (mean 1.1; 173 at release) | `make test TESTS=top_load_gap_small` |
-| Gap between 16x16 tiles loading RGBA8, shader latency 40, memory at 150 cycles | at most 16 cycles | at most 4 (mean 1.1; 173 at release) | `make test TESTS=top_load_gap_small` |
-| Gap between 32x32 tiles of two cleared opaque layers, shader latency 40 | at most 16 cycles | at most 13 (mean 1.5; 59 at release) | `make test TESTS=top_slot_two_layer` |
-| Gap between 32x32 tiles of small one-pixel triangles, shader latency 40 | at most 16 cycles | at most 16 (13 to 16 on seeds 1 to 3; 19 and 20 on extra seeds 5 and 9) | `make test TESTS=top_perf_small` |
+| Gap between 16x16 tiles loading RGBA8, shader latency 40, memory at 190 cycles | at most 16 cycles | at most 5 (mean 1.1) | `make test TESTS=top_load_gap_small` |
+| Gap between 16x16 tiles loading RGBA8, shader latency 40, memory at 150 cycles | at most 16 cycles | at most 4 (mean 1.1) | `make test TESTS=top_load_gap_small` |
+| Gap between 32x32 tiles of two cleared opaque layers, shader latency 40 | at most 16 cycles | at most 1 (mean 1.0) | `make test TESTS=top_slot_two_layer` |
+| Gap between 32x32 tiles of small one-pixel triangles, shader latency 40 | at most 16 cycles | at most 2 (seeds 1 to 3) | `make test TESTS=top_perf_small` |
 | Gap between 32x32 tiles of small triangles inside 8x8 blocks, opaque | at most 16 cycles | at most 2 | `make test TESTS=top_perf_small` |
-| Gap between 32x32 tiles of small triangles inside 8x8 blocks, blended, write-masked or with a random blend state | at most 16 cycles | 22 (missed with the write mask on seed 2, at most 5 elsewhere; 271 at release) | `make test TESTS=top_perf_small` |
-| Gap between 32x32 tiles of small triangles inside 8x8 blocks, every draw depth tested | at most 16 cycles | 25 (printed, not judged; 17, 25 and 3 on seeds 1 to 3) | `make test TESTS=top_perf_small` |
+| Gap between 32x32 tiles of small triangles inside 8x8 blocks, blended, write-masked or with a random blend state | at most 16 cycles | at most 2 | `make test TESTS=top_perf_small` |
+| Gap between 32x32 tiles of small triangles inside 8x8 blocks, depth or stencil tested | at most 16 cycles | at most 7 | `make test TESTS=top_perf_small` |
+| Gap between deep 4x 32x16 tiles of small depth-tested triangles, three targets (rate 0.063 to 0.064, printed) | at most 16 cycles | at most 11 | `make test TESTS=top_perf_small` |
 | Barycentric error against double precision | 2^-14 | 2^-23.7 | `make test TESTS=top_perf_front_bins` and the other five `top_perf_*` tests |
 | Setup alone | 0.5 triangles per clock | 1.000 | `make test TESTS=setup` |
 | Binner walk | 4 bins per clock | 3.98 | `make test TESTS=binner` |
@@ -170,19 +174,22 @@ all 128 tags in flight (none occurred).
 The resolve unit stores a tile's blocks in the order they drain. The store reads whole bank rows
 into a 40-line staging RAM, so a block pair is read out long before memory has taken its lines, and
 writes up to 47 B/clk when both ports have room. Tiles take the eight slots in turn, a slot goes to
-its next tile at the tile's marker, and the next tile's groups wait per block until the block has
-drained, been read out, cleared and, where the tile loads, loaded. Loads are walked ahead and
-scattered a bank row per clock. With these, 16x16 tiles that load keep up to 23 tiles between their
-first load request and their last store response, and the gap between them fell from 173 cycles
-to 5 at a 190-cycle memory and 4 at 150. Tiles that load colour and depth rasterize at 13.54
-pixels per clock (12.11 at release), with a read-out of 246.8 cycles a tile at the ports, and the
-time is now lost to stalls inside the tiles. Within a pass, loads and stores are ordered by tile,
-so the first tile after a partial render starts 1 raster cycle after the last group of the job
-before. At shader latency 120 the raster rate falls to 10.66 pixels per clock, because 128 groups
-in flight no longer cover the round trip (not a target). Scattered small triangles on 1920x1080
-bin at 0.193 per clock against 0.5, because their 214 bytes of list writes per triangle exceed
-the two ports' write capacity (`make test TESTS=top_perf_front_scattered`). Each miss is listed
-as a known issue.
+its next tile at the tile's marker, and the next tile's groups wait in the scoreboard per block
+until the block has drained, been read out, cleared and, where the tile loads, loaded. Loads are
+walked ahead and scattered a bank row per clock. With these, 16x16 tiles that load keep up to 23
+tiles between their first load request and their last store response. Tiles that load colour and
+depth rasterize at 13.59 pixels per clock, with a read-out of 251.3 cycles a tile at the ports, and
+the time is lost to stalls inside the tiles. Small triangles in one-layer 32x32 tiles keep the gap
+because no group waits for its block at the rasterizer and the fetcher reads the next tile's first
+list line ahead. On extra seeds 4 to 9, run on ba88cff, whose fetcher differs from the current one
+only in register forms that change no cycle, every small-triangle gap was at most 16 (16 once,
+on one-pixel triangles) and every rate at least 0.565. Within a pass, loads and stores are ordered
+by tile, so the first tile after a partial render starts 1 raster cycle after the last group of
+the job before. At shader latency 120 the raster rate falls to 10.66 pixels per clock, because 128
+groups in flight no longer cover the round trip (not a target). Scattered small triangles on
+1920x1080 bin at 0.193 per clock against 0.5, because their 214 bytes of list writes per triangle
+exceed the two ports' write capacity (`make test TESTS=top_perf_front_scattered`). Each miss is
+listed as a known issue.
 
 ### Synthesis
 
@@ -190,60 +197,16 @@ Slack is at the slow corner and 3.125 ns, by ideal clocks with wires estimated f
 before any repair, and a negative figure fails the target. Synthesis also prints an estimate
 after buffering and placement, but the tables keep the stricter figure.
 
-The current RTL (`make synth` at commit 6e24dad) comes to 3.62 million cells, 667 thousand of
-them registers, area 743,465 um2 (1127 s of CPU, 11.1 GB), and misses 3.125 ns before repair by
-4.4 ps, at the write data pins of the list writer's tail table macros (from the hit pipeline's
-stage 4 valid through the chunk allocation), a path unchanged since the release. Synthesis's own
-estimate after buffering and placement meets the clock with 10 ps to spare. The run before it, at
-67bddef with the held groups and the depth test unchanged, missed by 3.3 ps at the depth test's
-stencil write data, from a forwarding entry's address through the match, and 6e24dad registers
-those matches a clock ahead. Only that one attempt was made, and the miss is listed as a known
-issue.
-
-Before the held groups, the RTL (`make synth` at commit 7e2a874) came to 3.60 million cells, 666
-thousand of them registers, area 741,636 um2, in 330 s (810 s of CPU, 11.3 GB), and met 3.125 ns
-before repair with 39.1 ps to spare. The worst endpoints are in the depth unit's test stage
-(write_data_q). Two earlier runs of this round missed: at 45ca2f8 and 7bdc84a by 47.3 ps in the
-interpolator's depth stage (a 25-bit by 10-bit partial product ending in a ripple carry in one
-clock) and by 3.5 ps at a tile buffer bank's merge register, and at ad59672, with those two
-mended, by 168.9 ps in the tile fetcher's list registers (err_q and base_q, from the issue slot
-through the slot metadata and the pick) and 32.5 ps in blend's first RGBA16F stage, neither
-changed since the release. A run at 873535c, after the fetcher's state stage changed, missed by
-15.1 ps in that blend stage only. So every path that failed in a run was given margin in its unit:
-the depth stage now keeps the slope's base-offset product as a carry-save pair and negates in
-log depth, each tile buffer column group has its own write address register, the fetcher's state
-stage adds and checks its ring line in halves and its list stage picks from registered slot
-metadata with per-context enables, blend forms its RGBA16F complements from prefix ORs, and the
-resolve unit's load path chooses its line RAM reads a clock ahead. None of these changes a
-cycle or a value at the units' ports. Endpoints of unchanged units moved by up to 170 ps
-between these runs, which is listed as a known issue.
-
-With the tile slots, the whole design (`make synth` at commit 92e1dc2) comes to 3.61 million
-cells, 671 thousand of them registers, area 743,792 um2, and meets 3.125 ns before repair with
-41.7 ps to spare. The worst endpoints are in the interpolator's depth stage. The final RTL
-(e1ee4d0, which reads the order table's head through the span module and selects the tile
-buffer's fill values in place) misses by 1.5 ps, at 12 endpoints of that same depth stage
-(s1_dx_q to s2_px_q, a carry chain in one clock), which the change did not touch and which met in
-the run before. That miss is listed as a known issue. Two earlier runs on
-the change missed: 589.5 ps at 9e5e3b0, where every failing endpoint was in the tile scheduler
-(the bin's touched-bit select shared a 55-load decode with the RAM's write lanes, and the emit
-decision drove the descriptor FIFO's write enables), fixed by registered copies of the lane and
-the header job; and 278.6 ps at 4ee8336, in the tile fetcher's record responses and the
-interpolator's depth stage. Neither of those was changed before the run at 92e1dc2 met, and the
-fetcher alone gives +96.6 ps (`make synth SYNTH_TOP=dm_tile_fetch`), so that miss is the spread
-between whole-design runs that earlier releases also saw.
-
-At the release, the whole design (`make synth` at commit 82198d9) came to 3.42 million cells, 651 thousand of
-them registers, area 715,887 um2, and met 3.125 ns before repair with 41.9 ps to spare, in 929 s
-of CPU and 10.7 GB. The worst endpoints are the tile fetcher's list base registers. Earlier runs
-missed by 284.0 ps (2afb334, the list writer's tail table address pins), 48.7 ps (8f1f5ec, the
-binner's corner register and the fetcher's slot count) and 85.0 ps (3e8adb5, the rasterizer's
-column sums, the resolve load engine's read entry and the binner walk's row step). Each of those
-paths was shortened in the RTL: the tail table is read and written in groups of eight macros
-with their own registered address copies, the rasterizer's stage 4 to 6 sums, the binner walk's
-edge values and the binner's first corner are split at a register so that no add on these paths
-carries more than 23 bits in one clock, and the resolve loader's read and write tags each drive
-the line RAMs through a copy of their own.
+The current RTL (`make synth` at commit 4e396fc) comes to 3.63 million cells, 672 thousand of them
+registers, area 746,350 um2 (726 s of CPU, 11.0 GB), and misses 3.125 ns before repair by 65.1 ps,
+with a total negative slack of -532.0 ps over 22 endpoints. Five are carry registers of the depth
+unit's plane evaluation, fed from a pixel sum, and 17 are the scoreboard's order table counts, fed
+from the release tag, at -25.9 ps. Neither unit changed in the last runs. Synthesis's own estimate
+after buffering and placement meets the clock with 8 ps to spare. The run at adf0073, whose RTL
+differs only in how the fetcher's read-ahead window reads its line registers, met the clock with
+2.3 ps to spare, and earlier runs gave the same two endpoints +123.3 ps and +31.8 ps. Endpoints of
+unchanged units move by more than that margin between runs, because synthesis sizes cells by its
+own layout estimate rather than by the figure it reports. The miss is listed as a known issue.
 
 Each unit alone (`make synth SYNTH_TOP=dm_<unit>`), run on the unit's RTL as of the commit
 given:
@@ -256,7 +219,7 @@ given:
 | dm_binner | +863 ps | 46 k | 05edbc5 |
 | dm_list_writer | +483.4 ps | 147 k | 7e8ea74 |
 | dm_tile_sched | +580 ps | 22 k | 4ee8336 |
-| dm_tile_fetch | +233 ps | 106 k | e6eaefe |
+| dm_tile_fetch | +99.9 ps | 112 k | 4e396fc |
 | dm_raster | +579 ps | 143 k | 3dfac46 |
 | dm_depth | +68.9 ps | 314 k | 942243e |
 | dm_interp | +226 ps | 529 k | 3026bbc |
@@ -270,9 +233,9 @@ given:
 ### Layout
 
 Every row was laid out under the port timing described below, from a commit whose RTL and layout
-settings for that unit are those of the current commit (6e24dad). The scoreboard's repairs keep
-10 ps of hold margin (`syn/config.mk`), because without it its BC hold failed by 0.2 ps at one
-RAM macro data pin at e0a51bd.
+settings for that unit are those of the current RTL (4e396fc). No ECO or metal change is used. The
+scoreboard's repairs keep 10 ps of hold margin (`syn/config.mk`), because without it its BC hold
+failed by 0.2 ps at one RAM macro data pin at e0a51bd.
 
 Each unit is laid out alone from `syn/config.mk` and `syn/constraints.sdc` (`make pnr
 PNR_TOP=dm_<unit>`), at WC and BC, and its routed netlist is proved equal to its RTL (`make
@@ -294,7 +257,7 @@ macros). Slacks are in ps.
 | dm_tile_sched | full | 29,154 | 6,896 | +1019.5 | +41.8 | +1650.7 | +15.4 | 0 | equal | 18f9107 |
 | dm_mem_switch | full | 108,938 | 26,143 | +1483.3 | +17.0 | +1680.7 | +14.7 | 0 | equal | e0a51bd |
 | dm_scoreboard | full | 157,917 | 36,283 | +1538.6 | +37.8 | +2042.2 | +12.4 | 0 | equal | 67bddef |
-| dm_tile_fetch | full | 137,695 | 44,913 | +755.9 | +49.0 | +1655.4 | +12.6 | 0 | equal | 7e2a874 |
+| dm_tile_fetch | full | 147,740 | 46,072 | +721.6 | +48.4 | +1652.5 | +12.0 | 0 | equal | 4e396fc |
 | dm_tile_buffer | `Banks=1` | 117,949 | 33,781 | +1589.5 | +29.6 | +1727.0 | +10.9 | 0 | equal | ad59672 |
 | dm_list_writer | `TableWords=128` | 153,757 | 36,960 | +1364.9 | +42.5 | +2062.5 | +1.4 | 0 | equal | 7e8ea74 |
 | dm_raster | full | 163,983 | 26,805 | +967.5 | +38.8 | +2037.6 | +2.4 | 0 | equal | e0a51bd |
@@ -302,17 +265,18 @@ macros). Slacks are in ps.
 | dm_resolve | full | 500,910 | 75,140 | +701.4 | +18.6 | +1630.5 | +16.0 | 0 | equal | 7e2a874 |
 | dm_depth | full | 381,413 | 65,615 | +522.0 | +25.6 | +1564.3 | +11.0 | 0 | equal | 942243e |
 
-Every net was routed in each unit of the table. The RAM wrapper tiles arrays from
-fakeregfile_64x64 and fakeregfile_32x46 only, because the router left spacing faults on M4
-beside every fakeregfile_128x64, whose power straps end 0.024 um from its pin ends. Once a unit's clock tree is built, its ports are timed from the unit's own earliest register
-leaf (`syn/port_timing.tcl`). Inputs may change from 50 ps after that leaf, outputs hold until
-50 ps after it, and the 625 ps setup delays at the ports count from the same leaf, so every unit's
-outputs promise the hold that its neighbours' inputs assume. This holds only if the chip's clock
-tree brings the earliest register leaf of every unit to one latency, at least the largest
-earliest leaf of any unit. No skew between the units' earliest leaves is budgeted and no run
-times a path across two units, so hold at a unit boundary is claimed only under that alignment.
-One fixed reference for all units was tried on the register file at 467 ps (the depth unit's
-earliest leaf): it took 1,688 hold buffers and still failed hold by 268 ps at BC.
+Every net was routed in each unit of the table. The RAM wrapper tiles arrays from fakeregfile_64x64
+and fakeregfile_32x46 only, because the router left spacing faults on M4 beside every
+fakeregfile_128x64, whose power straps end 0.024 um from its pin ends. Once a unit's clock tree is
+built, its ports are timed from the unit's own earliest register leaf (`syn/port_timing.tcl`).
+Inputs may change from 50 ps after that leaf, outputs hold until 50 ps after it, and the 625 ps
+setup delays at the ports count from the same leaf, so every unit's outputs promise the hold that
+its neighbours' inputs assume. This holds only if the chip's clock tree brings the earliest register
+leaf of every unit to one latency, at least the largest earliest leaf of any unit. No skew between
+the units' earliest leaves is budgeted and no run times a path across two units, so hold at a unit
+boundary is claimed only under that alignment. One fixed reference for all units was tried on the
+register file at 467 ps (the depth unit's earliest leaf): it took 1,688 hold buffers and still
+failed hold by 268 ps at BC.
 
 The equivalence job names
 the reset (rst_ni held low for two clocks), because without it the checker found no relation
@@ -330,49 +294,47 @@ write pair, read enable and read pair. The unit then routed with every net and n
 its detailed routing taking 8.1 GB.
 
 The depth unit's six RAM FIFOs take 146 fakeregfile_32x46 macros, 23 or 25 side by side for each
-entry of 1,044 or 1,123 bits, and every pin of these macros is on its left edge. With the 2 um
-halos of the other units, macros placed next to each other leave 4 um gaps on their pin sides,
-and global routing stopped on congestion beside the FIFO to blend. Each FIFO's macros now stand
-in a row of their own, with a channel of 7.5 to 8.7 um free of cells on the pin side of every
-macro (`syn/depth_macros.tcl`), and the unit is laid out at 40% utilization instead of 45%. The
-FIFOs keep their 32 entries. The output FIFOs need about 20 to cover credits that come back up
-to 19 cycles after admission, far beyond the 4,096 bits that the wrapper builds from flops, and
-each macro is 32 deep anyway, so a shallower FIFO would save no macro. The routed depth unit is proved equal to its RTL.
+entry of 1,044 or 1,123 bits, and every pin of these macros is on its left edge. With the 2 um halos
+of the other units, macros placed next to each other leave 4 um gaps on their pin sides, and global
+routing stopped on congestion beside the FIFO to blend. Each FIFO's macros now stand in a row of
+their own, with a channel of 7.5 to 8.7 um free of cells on the pin side of every macro
+(`syn/depth_macros.tcl`), and the unit is laid out at 40% utilization instead of 45%. The FIFOs keep
+their 32 entries. The output FIFOs need about 20 to cover credits that come back up to 19 cycles
+after admission, far beyond the 4,096 bits that the wrapper builds from flops, and each macro is 32
+deep anyway, so a shallower FIFO would save no macro. The routed depth unit is proved equal to its
+RTL.
 
 The whole design's netlist leaves reset with every valid, ready, interrupt and AXI and APB
 handshake output known when it starts from unknown state (`make gate-reset`), and it runs the
-top-level `triangle` scene like the RTL (`make gate-triangle`, 144 groups in 3288 cycles).
-One build of the 3.4 million-cell netlist does not fit in memory here, so the gate-level run
-cuts the netlist by unit into four parts, builds each on plain cell models written from the
-Liberty functions, and joins them in a generated C++ model behind the block's ports.
-`make gate-cells` checks every plain cell model against the kit's model, and `make
-gate-split-check` checks the join against one build of the whole binner netlist.
-On the netlist of `make synth` at 6e24dad, the current RTL, `make gate-reset` passed (reset
-checked after 220 cycles) and `make gate-triangle` ran the scene like the RTL (144 groups in 3032
-cycles), as they did at 67bddef and 7e2a874; `make gate-cells` and `make gate-split-check` were
-not run on them. `make gate-reset` and
-`make gate-triangle` passed on the netlist of `make synth` at commit
-82198d9, the release RTL (reset checked after 220 cycles, 144 groups in 3288 cycles), as they did on
-those of 8f1f5ec and 3e8adb5. `make gate-cells` (134,952 outputs compared, no error) and `make
-gate-split-check` (2000 cycles against one build of the whole binner netlist, no error) passed on
-the same commit.
+top-level `triangle` scene like the RTL (`make gate-triangle`). One build of the 3.6 million-cell
+netlist does not fit in memory here, so the gate-level run cuts the netlist by unit into four
+parts, builds each on plain cell models written from the Liberty functions, and joins them in a
+generated C++ model behind the block's ports. `make gate-cells` checks every plain cell model
+against the kit's model, and `make gate-split-check` checks the join against one build of the
+whole binner netlist.
+
+On the netlist of `make synth` at 4e396fc, the current RTL, `make gate-reset` passed (reset
+checked after 220 cycles) and `make gate-triangle` ran the scene like the RTL (144 groups in
+3160 cycles). `make gate-cells` (134,952 outputs compared, no error) and `make
+gate-split-check` (2000 cycles against one build of the whole binner netlist, no error) last ran
+on the release netlist (82198d9) and were not run since, because the cell library and the way the
+netlist is cut have not changed.
 
 ### Verification
 
-The figures below are from one run of `.ci/run` on a clean clone of commit 280365b (the RTL of
-the current commit) with an empty home folder, in 85 minutes. Every step passed but the coverage
-report, which refused the three new cover points because the test plan did not list them yet.
-The plan now lists them, and `make coverage-report` passed on the same run's data. The longest
-test was `top_slot_layers` at 423 s against its 900 s limit.
+The figures below are from one run of `.ci/run` on a clean clone of commit 595eb72 (the RTL of
+the current commit) with an empty home folder, in 83 minutes, while synthesis and a unit layout
+ran beside it. Every step passed. The longest test was `top_slot_layers` at 334 s against its
+900 s limit.
 
 | Check | Result | Make target |
 |---|---|---|
-| Lint | every file list clean with Verilator and slang (141 s) | `make lint` |
-| Tests | 100 unit and top-level tests pass, `top_load_gap` and `top_perf_small` fail as listed (1983 s) | `make test` |
-| Elaboration | no latch, loop, undriven or multiply driven net, and no index past an array's end (6 s) | `make elab` |
-| Mutants | 25 killed, 3 proved equivalent by SymbiYosys miters, 2 waived (2754 s) | `make mutants` |
-| Formal | scoreboard order and free list proved unbounded, whole scoreboard to depth 15, switch bounded wait proved unbounded; each property also runs in simulation, in Verilator and in four states, with the scoreboard's block ready input tied high (106 s) | `make formal` |
-| Coverage | 98.2% of lines, 97.5% of branches, 51 of 51 cover points reached | `make test COVERAGE=yes`, `make coverage-report` |
+| Lint | every file list clean with Verilator and slang (102 s) | `make lint` |
+| Tests | 101 unit and top-level tests pass, `top_load_gap` fails as listed (2567 s) | `make test` |
+| Elaboration | no latch, loop, undriven or multiply driven net, and no index past an array's end (4 s) | `make elab` |
+| Mutants | 25 killed, 3 proved equivalent by SymbiYosys miters, 2 waived (2085 s) | `make mutants` |
+| Formal | scoreboard order and free list proved unbounded, whole scoreboard to depth 15, switch bounded wait proved unbounded; each property also runs in simulation, in Verilator and in four states, with the scoreboard's block ready input tied high (87 s) | `make formal` |
+| Coverage | 98.2% of lines, 97.5% of branches, 52 of 52 cover points reached | `make test COVERAGE=yes`, `make coverage-report` |
 
 `doc/verification.rst` is the test plan.
 
@@ -381,19 +343,19 @@ test was `top_slot_layers` at 423 s against its 900 s limit.
 Each line of `dv/known_issues.txt` is a failing test, a missed target, a missing feature or a
 weakness of the testbench, with its reason. The main ones:
 
-- Tiles that load colour and depth rasterize at 13.54 pixels per clock against 14.4, with the
+- Tiles that load colour and depth rasterize at 13.59 pixels per clock against 14.4, with the
   time lost to stalls inside the tiles, which were not traced.
-- Small triangles in one-layer 32x32 tiles keep the 16-cycle tile gap in most scenes, but one
-  write-masked scene of the test's seeds opens 22 cycles and extra seeds 18 to 20, and
-  depth-tested small triangles, which still wait at the rasterizer, open up to 25.
-- Whole-design synthesis misses 3.125 ns before repair by 4.4 ps on a path unchanged since the
-  release.
-- The long random runs but for one seed and a mutant draw over the lines added since the
-  release have not been repeated, and whole-design synthesis endpoints move by up to 170 ps
-  between runs.
 - Scattered small triangles on 1920x1080 bin at 0.193 per clock against 0.5, bound by list
   write bandwidth.
-- The scoreboard's wait bound is checked only in simulation, and blended passes to the same samples
-  of one word run at one per 7 clocks (10 in RGBA16F).
+- Whole-design synthesis misses 3.125 ns by 65.1 ps before repair in two unchanged units, and
+  the spread between runs of nearly the same RTL is larger than the margin it had.
+- The group port cannot show whether a depth-tested group was tested early or late, so the
+  top-level tests accept either where timing decides it.
+- The fetcher's read-ahead leaves out tiles of one list line, which no scene aims at.
+- The long random runs but for one seed and a mutant draw over the lines added since the
+  release have not been repeated.
+- The scoreboard's wait bound and its hold of groups in blocks that are not ready are checked
+  only in simulation, and blended passes to the same samples of one word run at one per 7 clocks
+  (10 in RGBA16F).
 - No mutant breaks the resolve unit's order table, so its top-level checks have not been seen to
   fail.
