@@ -26,12 +26,23 @@ PNR_FLOW_ARGS_dm_tile_buffer ?= PLACE_PINS_ARGS="-min_distance 1 -min_distance_i
 
 .PHONY: pnr pnr-unit pnr-synth pnr-flow pnr-report pnr-eq
 
+# make pnr alone is the release's layout sign-off: every unit laid out and proved equal to its
+# RTL, then make synth's netlist of the whole design through reset from X and the triangle scene
+PNR_GATE_NETLIST := $(SYNTH_DIR)/dm_tbr.v
+
 ifeq ($(PNR_TOP),)
 pnr:
 	@failed=""; \
 	for unit in $(PNR_UNITS); do \
 	  $(MAKE) pnr-unit PNR_TOP=$$unit BUILD=$(BUILD) || failed="$$failed $$unit"; \
 	done; \
+	if [ -f $(PNR_GATE_NETLIST) ]; then \
+	  $(MAKE) gate-reset BUILD=$(BUILD) GATE_NETLIST=$(PNR_GATE_NETLIST) || failed="$$failed gate-reset"; \
+	  $(MAKE) gate-triangle BUILD=$(BUILD) GATE_NETLIST=$(PNR_GATE_NETLIST) || failed="$$failed gate-triangle"; \
+	else \
+	  echo "pnr: $(PNR_GATE_NETLIST) is missing, so the gate-level checks cannot run (run make synth first)"; \
+	  failed="$$failed gate-reset gate-triangle"; \
+	fi; \
 	$(PYTHON) tools/pnr_report.py $(addprefix $(PNR_ROOT)/,$(PNR_UNITS)) || true; \
 	if [ -n "$$failed" ]; then echo "pnr: failed in$$failed"; false; fi
 else
@@ -52,6 +63,7 @@ pnr-unit:
 	@echo "$(or $(PNR_PARAMS),full size)" > $(PNR_DIR)/size
 	@$(MAKE) pnr-synth BUILD=$(BUILD) PNR_TOP=$(PNR_TOP)
 	@$(MAKE) pnr-flow BUILD=$(BUILD) PNR_TOP=$(PNR_TOP)
+	@$(MAKE) pnr-eq BUILD=$(BUILD) PNR_TOP=$(PNR_TOP) || true
 	@$(PYTHON) tools/pnr_report.py $(PNR_DIR)
 
 pnr-synth:

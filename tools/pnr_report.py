@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Print the layout figures of each unit folder under build/pnr; a missing or unparsed report fails."""
+"""Print the layout figures of each unit folder under build/pnr; a missing or unparsed report fails,
+and so does a unit whose routed netlist is not proved equal to its RTL."""
 
 import json
 import os
@@ -83,7 +84,8 @@ def unit_figures(folder):
         # A proof with x as don't-care is marked; the result file names its findings
         figures["equivalence"] = result.split()[0] + ("*" if "golden_x dont_care" in result else "")
     figures["pass"] = (figures["drc"] == 0 and figures["unrouted"] == 0
-                       and min(slacks.values()) >= 0)
+                       and min(slacks.values()) >= 0
+                       and figures["equivalence"].startswith("equivalent"))
     return figures
 
 
