@@ -277,6 +277,7 @@ module dm_scoreboard
   // -----------------------------------------------------------------------------------------
 
   logic pick_valid;
+  logic [TAGS-1:0] grant;
   tag_t pick_tag;
   logic release_valid_q;
   tag_t release_tag_q;
@@ -303,6 +304,8 @@ module dm_scoreboard
       .issue_quad_valid_i(iss_quad_valid),
       .issue_qx_i        (iss_qx),
       .issue_qy_i        (iss_qy),
+      .pick_valid_i      (pick_valid),
+      .pick_grant_i      (grant),
       .release_valid_i   (release_valid_q),
       .release_tag_i     (release_tag_q),
       .waiting_o         (waiting)
@@ -312,7 +315,6 @@ module dm_scoreboard
   // Pick
   // -----------------------------------------------------------------------------------------
 
-  logic [TAGS-1:0] grant;
   logic pick_room;
   logic queue_valid;
   logic queue_ready;

@@ -16,8 +16,8 @@ module fv_scoreboard_order
     input logic [QUADS_PER_GROUP-1:0]      issue_quad_valid_i,
     input logic [QUADS_PER_GROUP-1:0][1:0] issue_qx_i,
     input logic [QUADS_PER_GROUP-1:0][1:0] issue_qy_i,
-    input logic                            release_valid_i,
-    input logic [          TAG_W-1:0]      release_tag_i
+    input logic                            pick_valid_i,
+    input logic [          TAG_W-1:0]      pick_tag_i
 );
 
   logic init_q = 1'b1;
@@ -30,6 +30,21 @@ module fv_scoreboard_order
   end
 
   assign rst_n = !init_q;
+
+  // A pick becomes the next clock's release, as in the scoreboard
+  logic release_valid_q;
+  logic [TAG_W-1:0] release_tag_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      release_valid_q <= 1'b0;
+    end else begin
+      release_valid_q <= pick_valid_i;
+    end
+    if (pick_valid_i) begin
+      release_tag_q <= pick_tag_i;
+    end
+  end
 
   dm_scoreboard_order #(
       .TAGS   (TAGS),
@@ -44,8 +59,10 @@ module fv_scoreboard_order
       .issue_quad_valid_i(issue_quad_valid_i),
       .issue_qx_i        (issue_qx_i),
       .issue_qy_i        (issue_qy_i),
-      .release_valid_i   (release_valid_i),
-      .release_tag_i     (release_tag_i),
+      .pick_valid_i      (pick_valid_i),
+      .pick_grant_i      (TAGS'(1) << pick_tag_i),
+      .release_valid_i   (release_valid_q),
+      .release_tag_i     (release_tag_q),
       .waiting_o         (waiting)
   );
 
@@ -62,8 +79,8 @@ module fv_scoreboard_order
       .issue_quad_valid_i(issue_quad_valid_i),
       .issue_qx_i        (issue_qx_i),
       .issue_qy_i        (issue_qy_i),
-      .release_valid_i   (release_valid_i),
-      .release_tag_i     (release_tag_i),
+      .release_valid_i   (release_valid_q),
+      .release_tag_i     (release_tag_q),
       .waiting_o         (waiting)
   );
 
@@ -84,6 +101,7 @@ module fv_scoreboard_order
   logic [QUADS_PER_GROUP-1:0] bad_tail;
   logic [QUADS_PER_GROUP-1:0] bad_group;
   logic [TAGS-1:0] bad_age;
+  logic bad_release;
 
   // Issue order among the groups in flight, and the blockers it implies
   always_comb begin
@@ -179,6 +197,21 @@ module fv_scoreboard_order
     end
   end
 
+  // The release's locations were read a clock ahead and still match the tables
+  always_comb begin
+    bad_release = 1'b0;
+    if (release_valid_q) begin
+      for (int unsigned t = 0; t < TAGS; t++) begin
+        if (release_tag_q == TAG_W'(t)) begin
+          bad_release = u_dut.release_has_loc_q != u_dut.has_loc_q[t];
+          for (int unsigned q = 0; q < QUADS_PER_GROUP; q++) begin
+            bad_release = bad_release || (u_dut.release_loc_q[q] != u_dut.loc_q[t][q]);
+          end
+        end
+      end
+    end
+  end
+
   // The lemmas are immediate so that they hold of the present state. Clocked assertions are
   // sampled through a register in the proof, which would cost the induction a step.
   if (LEMMAS) begin : gen_lemmas
@@ -188,6 +221,7 @@ module fv_scoreboard_order
         l_counts: assert (bad_count == '0);
         l_tails: assert (bad_tail == '0);
         l_groups: assert (bad_group == '0);
+        l_release: assert (!bad_release);
       end
     end
   end
