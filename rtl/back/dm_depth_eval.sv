@@ -254,7 +254,6 @@ module dm_depth_eval
   // Stage four: anchor value of the five partial terms, kept in carry-save form so that the
   // stage has no carry chain
   logic nan_q4;
-  logic msaa4_q4;
   logic clamp_q4;
   z_t anchor_sum_q4;
   z_t anchor_carry_q4;
@@ -275,7 +274,6 @@ module dm_depth_eval
 
   always_ff @(posedge clk_i) begin
     nan_q4 <= nan_q3;
-    msaa4_q4 <= msaa4_q3;
     clamp_q4 <= clamp_q3;
     anchor_sum_q4 <= anchor_whole.sum;
     anchor_carry_q4 <= anchor_whole.carry;
@@ -303,8 +301,6 @@ module dm_depth_eval
   fix_t dx_q6;
   fix_t dy_q5;
   fix_t dy_q6;
-  logic msaa4_q5;
-  logic msaa4_q6;
 
   always_ff @(posedge clk_i) begin
     anchor_sum_q5 <= anchor_sum_q4;
@@ -315,22 +311,18 @@ module dm_depth_eval
     dx_q6 <= dx_q5;
     dy_q5 <= dy_q4;
     dy_q6 <= dy_q5;
-    msaa4_q5 <= msaa4_q4;
-    msaa4_q6 <= msaa4_q5;
   end
 
   z_t anchor_sum_at[Slices];
   z_t anchor_carry_at[Slices];
   fix_t dx_at[Slices];
   fix_t dy_at[Slices];
-  logic msaa4_at[Slices];
 
   always_comb begin
     anchor_sum_at   = '{anchor_sum_q4, anchor_sum_q5, anchor_sum_q6};
     anchor_carry_at = '{anchor_carry_q4, anchor_carry_q5, anchor_carry_q6};
     dx_at           = '{dx_q4, dx_q5, dx_q6};
     dy_at           = '{dy_q4, dy_q5, dy_q6};
-    msaa4_at        = '{msaa4_q4, msaa4_q5, msaa4_q6};
   end
 
   // Stages five to seven: anchor value and the per-column, per-row and per-sample multiples.
@@ -474,7 +466,20 @@ module dm_depth_eval
   end
 
   // The sample offsets are zero without 4x sampling. The mode gates the slopes rather than the
-  // offset sums, which have far more loads.
+  // offset sums, which have far more loads, and it does so ahead of the stage-four registers, so
+  // the offset adders see registered slopes only.
+  fix_t dx_sample_q[Slices];
+  fix_t dy_sample_q[Slices];
+
+  always_ff @(posedge clk_i) begin
+    dx_sample_q[0] <= dx_q3 & {FixW{msaa4_q3}};
+    dy_sample_q[0] <= dy_q3 & {FixW{msaa4_q3}};
+    for (int unsigned s = 1; s < Slices; s++) begin
+      dx_sample_q[s] <= dx_sample_q[s-1];
+      dy_sample_q[s] <= dy_sample_q[s-1];
+    end
+  end
+
   for (genvar i = 0; i < SAMPLES_PER_PIXEL; i++) begin : gen_sample_offset
     sliced_t x_first;
     sliced_t x_second;
@@ -489,8 +494,8 @@ module dm_depth_eval
       for (int unsigned s = 0; s < Slices; s++) begin
         terms_t x_at;
         terms_t y_at;
-        x_at = offset_terms(dx_at[s] & {FixW{msaa4_at[s]}}, OffX[i]);
-        y_at = offset_terms(dy_at[s] & {FixW{msaa4_at[s]}}, OffY[i]);
+        x_at = offset_terms(dx_sample_q[s], OffX[i]);
+        y_at = offset_terms(dy_sample_q[s], OffY[i]);
         if (s == 0) begin
           x_carry = x_at.carry;
           y_carry = y_at.carry;
@@ -609,19 +614,26 @@ module dm_depth_eval
     );
   end
 
-  // Stages seven to nine: pixel values
-  sliced_t [QUADS_PER_GROUP-1:0][PIXELS_PER_QUAD-1:0] pixel;
-  sliced_t [SAMPLES_PER_PIXEL-1:0] sample_q;
+  sliced_t [QUADS_PER_GROUP-1:0][SAMPLES_PER_QUAD-1:0] value;
 
-  always_ff @(posedge clk_i) begin
-    sample_q <= sample;
-  end
+  // Stages seven to nine: pixel values. Each pixel sum is registered once for each of its
+  // samples, and the sample offsets once for each quad, so that no register feeds more than four
+  // of the value adders. Synthesis of the whole design built these adders far slower behind the
+  // shared registers than the unit alone.
+  sliced_t [QUADS_PER_GROUP-1:0][PIXELS_PER_QUAD-1:0][SAMPLES_PER_PIXEL-1:0] pixel;
 
   for (genvar k = 0; k < QUADS_PER_GROUP; k++) begin : gen_pixel_quad
+    (* dont_touch = "true" *) sliced_t [SAMPLES_PER_PIXEL-1:0] sample_q;
+
+    always_ff @(posedge clk_i) begin
+      sample_q <= sample;
+    end
+
     for (genvar p = 0; p < PIXELS_PER_QUAD; p++) begin : gen_pixel
       dm_depth_sum #(
           .SliceW(SliceW),
-          .Slices(Slices)
+          .Slices(Slices),
+          .COPIES(SAMPLES_PER_PIXEL)
       ) u_pixel (
           .clk_i  (clk_i),
           .a_i    (pixel_sum[k][p]),
@@ -629,21 +641,15 @@ module dm_depth_eval
           .carry_i(1'b0),
           .sum_o  (pixel[k][p])
       );
-    end
-  end
 
-  // Stages eight to ten: sample values
-  sliced_t [QUADS_PER_GROUP-1:0][SAMPLES_PER_QUAD-1:0] value;
-
-  for (genvar k = 0; k < QUADS_PER_GROUP; k++) begin : gen_value_quad
-    for (genvar p = 0; p < PIXELS_PER_QUAD; p++) begin : gen_value_pixel
+      // Stages eight to ten: sample values
       for (genvar i = 0; i < SAMPLES_PER_PIXEL; i++) begin : gen_value
         dm_depth_sum #(
             .SliceW(SliceW),
             .Slices(Slices)
         ) u_value (
             .clk_i  (clk_i),
-            .a_i    (pixel[k][p]),
+            .a_i    (pixel[k][p][i]),
             .b_i    (sample_q[i]),
             .carry_i(1'b0),
             .sum_o  (value[k][4*p+i])

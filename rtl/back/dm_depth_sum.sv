@@ -2,20 +2,22 @@
 //
 // Slice s of the operands must arrive s cycles after slice zero, and slice s of the sum leaves
 // one cycle after its operands, so sums chained one after another keep the same skew. The carry
-// out of the top slice is dropped.
+// out of the top slice is dropped. COPIES registers of the sum are kept apart for a caller that
+// spreads its readers over them.
 
 `include "dm_assert.svh"
 
 module dm_depth_sum #(
     parameter int unsigned SliceW = 40,
-    parameter int unsigned Slices = 3
+    parameter int unsigned Slices = 3,
+    parameter int unsigned COPIES = 1
 ) (
     input logic clk_i,
 
     input  logic [Slices-1:0][SliceW-1:0] a_i,
     input  logic [Slices-1:0][SliceW-1:0] b_i,
     input  logic                          carry_i,
-    output logic [Slices-1:0][SliceW-1:0] sum_o
+    output logic [COPIES-1:0][Slices-1:0][SliceW-1:0] sum_o
 );
 
   logic [Slices-2:0] carry_q;
@@ -40,8 +42,20 @@ module dm_depth_sum #(
         .sum_o (total)
     );
 
-    always_ff @(posedge clk_i) begin
-      sum_o[s] <= total[SliceW-1:0];
+    if (COPIES == 1) begin : gen_one
+      always_ff @(posedge clk_i) begin
+        sum_o[0][s] <= total[SliceW-1:0];
+      end
+    end else begin : gen_copies
+      for (genvar c = 0; c < COPIES; c++) begin : gen_copy
+        (* dont_touch = "true" *) logic [SliceW-1:0] sum_q;
+
+        always_ff @(posedge clk_i) begin
+          sum_q <= total[SliceW-1:0];
+        end
+
+        assign sum_o[c][s] = sum_q;
+      end
     end
 
     if (s + 1 < Slices) begin : gen_carry
@@ -54,6 +68,6 @@ module dm_depth_sum #(
     end
   end
 
-  `DM_STATIC_ASSERT(gen_slices_check, Slices >= 2)
+  `DM_STATIC_ASSERT(gen_slices_check, Slices >= 2 && COPIES >= 1)
 
 endmodule
