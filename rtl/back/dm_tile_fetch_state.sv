@@ -93,7 +93,9 @@ module dm_tile_fetch_state
 
   ring_line_t                             line_tag_q     [Lines];
   logic       [     GenW-1:0]             line_gen_q     [Lines];
-  logic       [     RefW-1:0]             line_ref_q     [Lines];
+  logic       [     RefW-1:0]             line_gained_q  [Lines];
+  logic       [     RefW-1:0]             line_lost_q    [Lines];
+  logic       [    Lines-1:0]             line_free;
   logic       [    Lines-1:0]             line_valid_q;
   logic       [    Lines-1:0]             line_pending_q;
   logic       [    Lines-1:0]             line_err_q;
@@ -246,13 +248,13 @@ module dm_tile_fetch_state
     s1_victim_ok = 1'b0;
     s1_victim = '0;
     for (int l = Lines - 1; l >= 0; l--) begin
-      if ((line_ref_q[l] == '0) && !line_pending_q[l]) begin
+      if (line_free[l] && !line_pending_q[l]) begin
         s1_victim_ok = 1'b1;
         s1_victim = line_idx_t'(l);
       end
     end
     for (int l = Lines - 1; l >= 0; l--) begin
-      if ((line_ref_q[l] == '0) && !line_pending_q[l] &&
+      if (line_free[l] && !line_pending_q[l] &&
           !(line_valid_q[l] && (line_gen_q[l] == gen_q))) begin
         s1_victim = line_idx_t'(l);
       end
@@ -362,6 +364,20 @@ module dm_tile_fetch_state
   // Line state
   // ---------------------------------------------------------------------------------------------
 
+  // A line gains a reference from the item that hits or fills it and loses one at each release,
+  // and it is free while both counts are equal. The lookup comes late out of the side RAM, so a
+  // hit is taken from the hit vector rather than the encoded line, and it only enables a count.
+  // A single count stepped up or down was built as one adder with the lookup at its carry in.
+  logic [Lines-1:0] ref_gain;
+  logic [Lines-1:0] ref_lose;
+
+  for (genvar l = 0; l < Lines; l++) begin : gen_ref
+    assign ref_gain[l] = (s1_lookup && !s1_bad && s1_hit_vec[l])
+        || (s1_miss_go && (s1_victim == line_idx_t'(l)));
+    assign ref_lose[l] = release_i && (release_line_i == line_idx_t'(l));
+    assign line_free[l] = (line_gained_q[l] == line_lost_q[l]);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       line_lane_q    <= '0;
@@ -374,7 +390,8 @@ module dm_tile_fetch_state
       for (int unsigned l = 0; l < Lines; l++) begin
         line_tag_q[l] <= '0;
         line_gen_q[l] <= '0;
-        line_ref_q[l] <= '0;
+        line_gained_q[l] <= '0;
+        line_lost_q[l] <= '0;
       end
     end else begin
       if (s1_done && (s1_meta_q.kind == ITEM_BEGIN) && new_job_q) begin
@@ -409,9 +426,12 @@ module dm_tile_fetch_state
         end
       end
       for (int unsigned l = 0; l < Lines; l++) begin
-        line_ref_q[l] <= line_ref_q[l]
-            + RefW'(s1_done && s1_lookup && !s1_bad && (ann_line_o == line_idx_t'(l)))
-            - RefW'(release_i && (release_line_i == line_idx_t'(l)));
+        if (ref_gain[l]) begin
+          line_gained_q[l] <= line_gained_q[l] + 1'b1;
+        end
+        if (ref_lose[l]) begin
+          line_lost_q[l] <= line_lost_q[l] + 1'b1;
+        end
       end
     end
   end
@@ -456,7 +476,7 @@ module dm_tile_fetch_state
 
   `DM_ASSERT_STABLE_HS(a_sreq_stable, sreq_valid_o, sreq_ready_i, sreq_o)
   `DM_ASSERT_STABLE_HS(a_sperr_stable, sperr_valid_o, sperr_ready_i, sperr_o)
-  `DM_ASSERT_NEVER(a_release_unreferenced, release_i && (line_ref_q[release_line_i] == '0))
+  `DM_ASSERT_NEVER(a_release_unreferenced, release_i && line_free[release_line_i])
   `DM_ASSERT_NEVER(a_hit_twice, $countones(s1_hit_vec) > 1)
 
 endmodule
