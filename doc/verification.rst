@@ -600,7 +600,9 @@ units, which exist for this purpose only. A proof by k-induction holds for every
 
 The scoreboard's ordering is proved in parts. The order tables are proved on their own for
 every depth: a group waits exactly while an older group in flight shares one of its quad
-locations. The free list is proved on its own: no index is handed out twice, and an index
+locations. Its harness drives the pick, which becomes the next clock's release as in the
+scoreboard, and the induction's lemmas include that the release's locations, read a clock
+ahead, match the tables. The free list is proved on its own: no index is handed out twice, and an index
 given back is offered again. The whole scoreboard is then checked to a bounded depth with
 every input free, which covers tags, reservations, returns, retire beats and data, and retire
 order per location. The depth is long enough for two groups at one location to be issued,
