@@ -4,7 +4,7 @@ LAYPNR   ?= $(shell command -v laypnr 2>/dev/null)
 EQCHECK  ?= eqcheck
 POPPY    ?= poppy
 
-# Smallest first, so a full run reports the most units early
+# Mostly small units first, so a full run reports the most units early
 PNR_UNITS ?= dm_regs dm_cmd dm_tile_sched dm_binner dm_mem_switch dm_scoreboard dm_list_writer \
              dm_tile_buffer dm_pa dm_setup dm_interp dm_blend dm_tile_fetch dm_raster dm_depth dm_resolve
 PNR_TOP   ?=
@@ -24,7 +24,7 @@ PNR_PARAMS = $(PNR_PARAMS_$(PNR_TOP))
 # which need pins on every track of its smaller die
 PNR_FLOW_ARGS_dm_tile_buffer ?= PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks"
 
-.PHONY: pnr pnr-unit pnr-synth pnr-flow pnr-report pnr-eq
+.PHONY: pnr pnr-unit pnr-synth pnr-synth-current pnr-flow pnr-report pnr-eq
 
 # make pnr alone is the release's layout sign-off: every unit laid out and proved equal to its
 # RTL, then make synth's netlist of the whole design through reset from X and the triangle scene
@@ -36,18 +36,25 @@ pnr:
 	for unit in $(PNR_UNITS); do \
 	  $(MAKE) pnr-unit PNR_TOP=$$unit BUILD=$(BUILD) || failed="$$failed $$unit"; \
 	done; \
-	if [ -f $(PNR_GATE_NETLIST) ]; then \
+	if $(MAKE) pnr-synth-current BUILD=$(BUILD); then \
 	  $(MAKE) gate-reset BUILD=$(BUILD) GATE_NETLIST=$(PNR_GATE_NETLIST) || failed="$$failed gate-reset"; \
 	  $(MAKE) gate-triangle BUILD=$(BUILD) GATE_NETLIST=$(PNR_GATE_NETLIST) || failed="$$failed gate-triangle"; \
 	else \
-	  echo "pnr: $(PNR_GATE_NETLIST) is missing, so the gate-level checks cannot run (run make synth first)"; \
-	  failed="$$failed gate-reset gate-triangle"; \
+	  failed="$$failed synth gate-reset gate-triangle"; \
 	fi; \
 	$(PYTHON) tools/pnr_report.py $(addprefix $(PNR_ROOT)/,$(PNR_UNITS)) || true; \
 	if [ -n "$$failed" ]; then echo "pnr: failed in$$failed"; false; fi
 else
 pnr: pnr-unit
 endif
+
+# The whole design's netlist must come from a passing make synth of the RTL and settings here
+pnr-synth-current:
+	@test -f $(PNR_GATE_NETLIST) || \
+	  { echo "pnr: $(PNR_GATE_NETLIST) is missing, so the gate-level checks cannot run (run make synth)"; false; }
+	@test "$$(cat $(SYNTH_DIR)/dm_tbr.commit 2>/dev/null)" = "$$($(SYNTH_COMMIT))" || \
+	  { echo "pnr: $(PNR_GATE_NETLIST) is not of the current RTL and settings (run make synth)"; false; }
+	@$(PYTHON) tools/synth_result.py $(SYNTH_DIR)/dm_tbr
 
 # A row names the last commit that changed the RTL or the layout settings, so a commit to the
 # tools alone leaves it as it was

@@ -82,7 +82,10 @@ def unit_figures(folder):
     if os.path.isfile(eq_result):
         result = read_text(eq_result)
         # A proof with x as don't-care is marked; the result file names its findings
-        figures["equivalence"] = result.split()[0] + ("*" if "golden_x dont_care" in result else "")
+        words = result.split()
+        if not words:
+            raise ReportError(f"{eq_result} is empty")
+        figures["equivalence"] = words[0] + ("*" if "golden_x dont_care" in result else "")
     figures["pass"] = (figures["drc"] == 0 and figures["unrouted"] == 0
                        and min(slacks.values()) >= 0
                        and figures["equivalence"].startswith("equivalent"))
