@@ -74,8 +74,9 @@ with the machine, as do the team's synthesis tools.
 | `make coverage` | Every test built again with line, branch and cover-point counters, checked against 90% |
 | `make test COVERAGE=yes`, then `make coverage-report` | The same checks with the counters in the test builds, as CI runs them |
 | `make synth` | Synthesis of the whole design, or of one unit with `SYNTH_TOP=dm_<unit>` |
-| `make pnr PNR_TOP=dm_<unit>` | Synthesis, then the router under the stock OpenROAD flow for ASAP7, one unit at a time from `syn/config.mk` and `syn/constraints.sdc`; `make pnr` alone runs every unit in turn |
-| `make pnr-eq PNR_TOP=dm_<unit>` | The equivalence checker proves the routed netlist equal to the RTL |
+| `make pnr PNR_TOP=dm_<unit>` | Synthesis, then the router under the stock OpenROAD flow for ASAP7, one unit at a time from `syn/config.mk` and `syn/constraints.sdc`, then the equivalence checker on the routed netlist |
+| `make pnr` | The release's layout sign-off: every unit as above in turn, then `make gate-reset` and `make gate-triangle` on the netlist of `make synth`, so run `make synth` first |
+| `make pnr-eq PNR_TOP=dm_<unit>` | The equivalence checker alone, on a unit laid out before |
 | `make gate-reset`, `make gate-triangle` | The whole design's netlist from unknown state through reset, and the top-level `triangle` scene on gates |
 
 `make synth`, `make pnr` and the gate-level targets run outside CI.
@@ -107,21 +108,22 @@ behind the shader). The tile fetcher reads the next tile's first list line ahead
 tile's last lines. Other changes shorten paths without changing a cycle or a value at the units'
 ports.
 
-The current RTL is that of commit 4e396fc, and later commits change only tests and documents. It
-misses 3.125 ns in whole-design synthesis before repair by 65.1 ps, in two units that the last
-changes did not touch (see Synthesis). Every unit is laid out under the current port timing with no
-negative slack and proved equal to its RTL, and the netlist passes `make gate-reset` and `make
-gate-triangle` (see Layout). The rates below were measured by `make test` on 595eb72. The
-extra-seed runs and `top_long_random` seed 14 since the release were made on 7bdc84a (see the test
-plan's section on extra seeds), the other long random scenes have not been repeated since the
-release, and the mutant table has no rows on the lines added since the release.
+The current RTL is that of commit a1674b5, and later commits change only the layout make files and
+documents. It meets 3.125 ns in whole-design synthesis before repair with 142.1 ps to spare (see
+Synthesis). Every unit is laid out at a1674b5 with no negative slack and proved equal to its RTL,
+and the netlist of `make synth` passes `make gate-reset` and `make gate-triangle` (see Layout). The
+rates below were measured by `make test` on 595eb72, and the run on 089468c (RTL a1674b5) gave the
+same load-gap figures and small-triangle rates inside the ranges given. The extra-seed runs and
+`top_long_random` seed 14 since the release were made on 7bdc84a (see the test plan's section on
+extra seeds), the other long random scenes have not been repeated since the release, and the mutant
+table has no rows on the lines added since the release.
 
 The current RTL has every feature of the requirements and no known data corruption or hang.
-Three measured figures miss their targets, and each is a line in `dv/known_issues.txt` with what
-bounds it: whole-design synthesis (65.1 ps short of 3.125 ns), the raster rate on tiles that load
-colour and depth (13.59 against 14.4 pixels per clock) and the front end on scattered small
-triangles (0.193 against 0.5 per clock, bound by list write bandwidth). The switch's read ports are
-busy 0.85 to 0.92 of the cycles on random lines, which is listed too.
+Two measured figures miss their targets, and each is a line in `dv/known_issues.txt` with what
+bounds it: the raster rate on tiles that load colour and depth (13.59 against 14.4 pixels per
+clock) and the front end on scattered small triangles (0.193 against 0.5 per clock, bound by list
+write bandwidth). The switch's read ports are busy 0.85 to 0.92 of the cycles on random lines,
+which is listed too.
 
 ### Measured rates
 
@@ -197,16 +199,17 @@ Slack is at the slow corner and 3.125 ns, by ideal clocks with wires estimated f
 before any repair, and a negative figure fails the target. Synthesis also prints an estimate
 after buffering and placement, but the tables keep the stricter figure.
 
-The current RTL (`make synth` at commit 4e396fc) comes to 3.63 million cells, 672 thousand of them
-registers, area 746,350 um2 (726 s of CPU, 11.0 GB), and misses 3.125 ns before repair by 65.1 ps,
-with a total negative slack of -532.0 ps over 22 endpoints. Five are carry registers of the depth
-unit's plane evaluation, fed from a pixel sum, and 17 are the scoreboard's order table counts, fed
-from the release tag, at -25.9 ps. Neither unit changed in the last runs. Synthesis's own estimate
-after buffering and placement meets the clock with 8 ps to spare. The run at adf0073, whose RTL
-differs only in how the fetcher's read-ahead window reads its line registers, met the clock with
-2.3 ps to spare, and earlier runs gave the same two endpoints +123.3 ps and +31.8 ps. Endpoints of
-unchanged units move by more than that margin between runs, because synthesis sizes cells by its
-own layout estimate rather than by the figure it reports. The miss is listed as a known issue.
+The current RTL (`make synth` at commit a1674b5) comes to 3.68 million cells, 681 thousand of them
+registers, area 751,550 um2, and meets 3.125 ns before repair with 142.1 ps to spare. The worst
+endpoints are blend's RGBA16F product registers, at +142.1 to +142.4 ps in each of the four runs
+made while these paths were mended. The three paths that missed in earlier runs of the whole design now have structural
+margin rather than the luck of one run: the depth unit's value adders take registered copies of
+their operands, each feeding at most four adders, the scoreboard reads a release's locations a
+clock ahead from the pick, and the tile fetcher counts a state line's references as gains and
+losses, so the late lookup only enables a count. Synthesis sizes cells by its own layout estimate
+rather than by the figure reported here, and a small change of the text draws the cells anew, so
+endpoints of unchanged units can move by 100 ps or more between runs. Its estimate after
+buffering and placement meets the clock with 8 ps to spare.
 
 Each unit alone (`make synth SYNTH_TOP=dm_<unit>`), run on the unit's RTL as of the commit
 given:
@@ -219,28 +222,43 @@ given:
 | dm_binner | +863 ps | 46 k | 05edbc5 |
 | dm_list_writer | +483.4 ps | 147 k | 7e8ea74 |
 | dm_tile_sched | +580 ps | 22 k | 4ee8336 |
-| dm_tile_fetch | +99.9 ps | 112 k | 4e396fc |
+| dm_tile_fetch | +25.6 ps | 113 k | a1674b5 |
 | dm_raster | +579 ps | 143 k | 3dfac46 |
-| dm_depth | +68.9 ps | 314 k | 942243e |
+| dm_depth | +202.4 ps | 368 k | a1674b5 |
 | dm_interp | +226 ps | 529 k | 3026bbc |
-| dm_scoreboard | +404.4 ps | 127 k | 67bddef |
+| dm_scoreboard | +596.8 ps | 125 k | a1674b5 |
 | dm_tile_buffer | +563 ps | 252 k | f9cfbde |
 | dm_blend | +130 ps | 950 k | 433b5dd |
 | dm_resolve | +119 ps | 389 k | 38ef201 |
 | dm_mem_switch | +1211 ps | 86 k | 73fb2ca |
 | dm_regs | +1242 ps | 3 k | 73fb2ca |
 
+The tile fetcher alone has its worst endpoints at the state lines' reference counts (+25.6 ps),
+where synthesis of the unit alone takes a count's late enable into its increment. In the whole
+design these endpoints lie outside the 300 worst, all of which are at +142.1 ps or more.
+
 ### Layout
 
-Every row was laid out under the port timing described below, from a commit whose RTL and layout
-settings for that unit are those of the current RTL (4e396fc). No ECO or metal change is used. The
+Every row is from `make pnr` on a clean checkout of the current RTL (a1674b5), under the port
+timing described below. The first run (the make files of cea7a70) laid out and proved 15 units and passed `make
+gate-reset`, and then stopped in the resolve unit's layout and in the gate-level build when the
+build disk filled up. `make synth` and then `make pnr PNR_UNITS=dm_resolve` on the same RTL with
+the make files of 089468c gave the resolve row and the gate-level results below. No ECO or metal change is used. The
 scoreboard's repairs keep 10 ps of hold margin (`syn/config.mk`), because without it its BC hold
 failed by 0.2 ps at one RAM macro data pin at e0a51bd.
 
-Each unit is laid out alone from `syn/config.mk` and `syn/constraints.sdc` (`make pnr
-PNR_TOP=dm_<unit>`), at WC and BC, and its routed netlist is proved equal to its RTL (`make
-pnr-eq PNR_TOP=dm_<unit>`). Four units are laid out at reduced size through parameters of their
-own RTL that keep every stage: the interpolator with four pixels of arithmetic (`Pixels=4`)
+The whole design is 3.68 million cells, far past the 40,000 at which the requirements allow a
+layout unit by unit, so each of the 16 units is laid out alone from `syn/config.mk` and
+`syn/constraints.sdc` (`make pnr PNR_TOP=dm_<unit>`), at WC and BC, and its routed netlist is
+proved equal to its RTL in the same target. A unit fails on an unrouted net, a DRC violation, a
+negative setup or hold slack at either corner, or a netlist not proved equal. `make pnr` runs every
+unit in turn, then `make gate-reset` and `make gate-triangle` on the netlist that `make synth`
+wrote, and fails if any of these fails or that netlist is missing, missed the clock or is not of
+the current RTL, so `make synth` runs first. The layouts keep about 60 GB in `build/pnr`, and the gate-level
+build needs more room beside them. The top module's own logic (the reset synchronizer,
+the group gate between the rasterizer and the depth unit, and the connections) belongs to no unit,
+so it is laid out in no run. It is timed inside the whole design by `make synth` and simulated at
+gate level. Four units are laid out at reduced size through parameters of their own RTL that keep every stage: the interpolator with four pixels of arithmetic (`Pixels=4`)
 instead of sixteen, blend with four lanes of arithmetic per bank word (`Lanes=4`) instead of
 sixteen, the tile buffer with one colour and one depth-stencil bank (`Banks=1`, 80 of its 320
 RAM macros) and the list writer with 128-word tail table banks (`TableWords=128`, 149 of its 389
@@ -248,22 +266,22 @@ macros). Slacks are in ps.
 
 | Unit | Size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Equivalence | Commit |
 |---|---|---|---|---|---|---|---|---|---|---|
-| dm_regs | full | 3,913 | 542 | +1381.3 | +55.5 | +1682.9 | +15.0 | 0 | equal | 18f9107 |
-| dm_cmd | full | 24,603 | 4,054 | +813.7 | +52.6 | +1646.8 | +1.0 | 0 | equal | e0a51bd |
-| dm_binner | full | 53,386 | 8,174 | +1267.4 | +25.0 | +1784.4 | +10.5 | 0 | equal | 18f9107 |
-| dm_pa | full | 272,392 | 38,268 | +1145.1 | +34.7 | +1888.8 | +5.9 | 0 | equal | b62edd9 |
-| dm_setup | full | 354,393 | 51,307 | +1056.8 | +45.1 | +1993.5 | +15.2 | 0 | equal | b62edd9 |
-| dm_interp | `Pixels=4` | 170,808 | 28,037 | +691.0 | +30.4 | +1614.5 | +12.9 | 0 | equal | 3026bbc |
-| dm_tile_sched | full | 29,154 | 6,896 | +1019.5 | +41.8 | +1650.7 | +15.4 | 0 | equal | 18f9107 |
-| dm_mem_switch | full | 108,938 | 26,143 | +1483.3 | +17.0 | +1680.7 | +14.7 | 0 | equal | e0a51bd |
-| dm_scoreboard | full | 157,917 | 36,283 | +1538.6 | +37.8 | +2042.2 | +12.4 | 0 | equal | 67bddef |
-| dm_tile_fetch | full | 147,740 | 46,072 | +721.6 | +48.4 | +1652.5 | +12.0 | 0 | equal | 4e396fc |
-| dm_tile_buffer | `Banks=1` | 117,949 | 33,781 | +1589.5 | +29.6 | +1727.0 | +10.9 | 0 | equal | ad59672 |
-| dm_list_writer | `TableWords=128` | 153,757 | 36,960 | +1364.9 | +42.5 | +2062.5 | +1.4 | 0 | equal | 7e8ea74 |
-| dm_raster | full | 163,983 | 26,805 | +967.5 | +38.8 | +2037.6 | +2.4 | 0 | equal | e0a51bd |
-| dm_blend | `Lanes=4` | 340,380 | 43,801 | +687.4 | +37.7 | +1628.4 | +18.4 | 0 | equal | 429297b |
-| dm_resolve | full | 500,910 | 75,140 | +701.4 | +18.6 | +1630.5 | +16.0 | 0 | equal | 7e2a874 |
-| dm_depth | full | 381,413 | 65,615 | +522.0 | +25.6 | +1564.3 | +11.0 | 0 | equal | 942243e |
+| dm_regs | full | 3,913 | 542 | +1381.3 | +55.5 | +1682.9 | +15.0 | 0 | equal | a1674b5 |
+| dm_cmd | full | 24,603 | 4,054 | +813.7 | +52.6 | +1646.8 | +1.0 | 0 | equal | a1674b5 |
+| dm_binner | full | 53,386 | 8,174 | +1267.4 | +25.0 | +1784.4 | +10.5 | 0 | equal | a1674b5 |
+| dm_pa | full | 272,392 | 38,268 | +1145.1 | +34.7 | +1888.8 | +5.9 | 0 | equal | a1674b5 |
+| dm_setup | full | 354,393 | 51,307 | +1056.8 | +45.1 | +1993.5 | +15.2 | 0 | equal | a1674b5 |
+| dm_interp | `Pixels=4` | 170,808 | 28,037 | +691.0 | +30.4 | +1614.5 | +12.9 | 0 | equal | a1674b5 |
+| dm_tile_sched | full | 29,154 | 6,896 | +1019.5 | +41.8 | +1650.7 | +15.4 | 0 | equal | a1674b5 |
+| dm_mem_switch | full | 108,938 | 26,143 | +1483.3 | +17.0 | +1680.7 | +14.7 | 0 | equal | a1674b5 |
+| dm_scoreboard | full | 156,795 | 36,288 | +1518.7 | +39.2 | +2033.7 | +11.0 | 0 | equal | a1674b5 |
+| dm_tile_fetch | full | 144,198 | 45,981 | +724.2 | +40.1 | +1658.8 | +8.9 | 0 | equal | a1674b5 |
+| dm_tile_buffer | `Banks=1` | 117,949 | 33,781 | +1589.5 | +29.6 | +1727.0 | +10.9 | 0 | equal | a1674b5 |
+| dm_list_writer | `TableWords=128` | 153,757 | 36,960 | +1364.9 | +42.5 | +2062.5 | +1.4 | 0 | equal | a1674b5 |
+| dm_raster | full | 163,983 | 26,805 | +967.5 | +38.8 | +2037.6 | +2.4 | 0 | equal | a1674b5 |
+| dm_blend | `Lanes=4` | 340,380 | 43,801 | +687.4 | +37.7 | +1628.4 | +18.4 | 0 | equal | a1674b5 |
+| dm_resolve | full | 500,910 | 75,140 | +701.4 | +18.6 | +1630.5 | +16.0 | 0 | equal | a1674b5 |
+| dm_depth | full | 437,988 | 72,483 | +508.5 | +13.3 | +1493.3 | +7.0 | 0 | equal | a1674b5 |
 
 Every net was routed in each unit of the table. The RAM wrapper tiles arrays from fakeregfile_64x64
 and fakeregfile_32x46 only, because the router left spacing faults on M4 beside every
@@ -313,17 +331,17 @@ generated C++ model behind the block's ports. `make gate-cells` checks every pla
 against the kit's model, and `make gate-split-check` checks the join against one build of the
 whole binner netlist.
 
-On the netlist of `make synth` at 4e396fc, the current RTL, `make gate-reset` passed (reset
+On the netlist of `make synth` at a1674b5, the current RTL, `make gate-reset` passed (reset
 checked after 220 cycles) and `make gate-triangle` ran the scene like the RTL (144 groups in
-3160 cycles). `make gate-cells` (134,952 outputs compared, no error) and `make
+3160 cycles), both as steps of `make pnr`. `make gate-cells` (134,952 outputs compared, no error) and `make
 gate-split-check` (2000 cycles against one build of the whole binner netlist, no error) last ran
 on the release netlist (82198d9) and were not run since, because the cell library and the way the
 netlist is cut have not changed.
 
 ### Verification
 
-The figures below are from one run of `.ci/run` on a clean clone of commit 595eb72 (the RTL of
-the current commit) with an empty home folder, in 83 minutes, while synthesis and a unit layout
+The figures below are from one run of `.ci/run` on a clean clone of commit 595eb72 (RTL 4e396fc)
+with an empty home folder, in 83 minutes, while synthesis and a unit layout
 ran beside it. Every step passed. The longest test was `top_slot_layers` at 334 s against its
 900 s limit.
 
@@ -347,8 +365,6 @@ weakness of the testbench, with its reason. The main ones:
   time lost to stalls inside the tiles, which were not traced.
 - Scattered small triangles on 1920x1080 bin at 0.193 per clock against 0.5, bound by list
   write bandwidth.
-- Whole-design synthesis misses 3.125 ns by 65.1 ps before repair in two unchanged units, and
-  the spread between runs of nearly the same RTL is larger than the margin it had.
 - The group port cannot show whether a depth-tested group was tested early or late, so the
   top-level tests accept either where timing decides it.
 - The fetcher's read-ahead leaves out tiles of one list line, which no scene aims at.
