@@ -52,7 +52,7 @@ endif
 pnr-synth-current:
 	@test -f $(PNR_GATE_NETLIST) || \
 	  { echo "pnr: $(PNR_GATE_NETLIST) is missing, so the gate-level checks cannot run (run make synth)"; false; }
-	@test "$$(cat $(SYNTH_DIR)/dm_tbr.commit 2>/dev/null)" = "$$($(SYNTH_COMMIT))" || \
+	@test "$$(cat $(SYNTH_DIR)/dm_tbr.commit 2>/dev/null)" = "$$($(RTL_COMMIT))" || \
 	  { echo "pnr: $(PNR_GATE_NETLIST) is not of the current RTL and settings (run make synth)"; false; }
 	@$(PYTHON) tools/synth_result.py $(SYNTH_DIR)/dm_tbr
 
@@ -65,8 +65,7 @@ pnr-unit:
 	@test -d "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME does not name the OpenROAD flow"; false; }
 	@rm -rf $(PNR_DIR)
 	@mkdir -p $(PNR_DIR)/synth
-	@git log -1 --format=%h HEAD -- rtl syn > $(PNR_DIR)/commit
-	@git diff --quiet HEAD -- rtl syn || echo "$$(cat $(PNR_DIR)/commit)+changes" > $(PNR_DIR)/commit
+	@$(RTL_COMMIT) > $(PNR_DIR)/commit
 	@echo "$(or $(PNR_PARAMS),full size)" > $(PNR_DIR)/size
 	@$(MAKE) pnr-synth BUILD=$(BUILD) PNR_TOP=$(PNR_TOP)
 	@$(MAKE) pnr-flow BUILD=$(BUILD) PNR_TOP=$(PNR_TOP)

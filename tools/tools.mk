@@ -20,8 +20,9 @@ SYNTH_LIBS  = $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
               $(ASAP7_LIB)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
               $(sort $(wildcard $(ASAP7_LIB)/fakeram*.lib $(ASAP7_LIB)/fakeregfile*.lib))
 
-# The last commit that changed the RTL or the settings, marked when the worktree differs from it
-SYNTH_COMMIT = { git log -1 --format=%h HEAD -- rtl syn; git diff --quiet HEAD -- rtl syn || echo +changes; } | tr -d '\n'
+# The last commit that changed the RTL or the settings, marked when the worktree differs from it.
+# Synthesis and each unit layout record it beside their results.
+RTL_COMMIT = { git log -1 --format=%h HEAD -- rtl syn; git diff --quiet HEAD -- rtl syn || echo +changes; } | tr -d '\n'
 
 synth:
 	@test -f $(SYNTH_LIST) || { echo "synth: $(SYNTH_LIST) is missing"; false; }
@@ -30,7 +31,7 @@ synth:
 	done
 	@mkdir -p $(SYNTH_DIR)
 	@rm -f $(SYNTH_DIR)/$(SYNTH_TOP).run.json $(SYNTH_DIR)/$(SYNTH_TOP).slack $(SYNTH_DIR)/$(SYNTH_TOP).commit
-	@$(SYNTH_COMMIT) > $(SYNTH_DIR)/$(SYNTH_TOP).commit
+	@$(RTL_COMMIT) > $(SYNTH_DIR)/$(SYNTH_TOP).commit
 	@$(PYTHON) $(SCRIPTS)/filelist.py sources $(SYNTH_LIST) > $(SYNTH_DIR)/sources.txt
 	@$(PYTHON) $(SCRIPTS)/filelist.py incdirs $(SYNTH_LIST) > $(SYNTH_DIR)/incdirs.txt
 	@echo "synth: $(SYNTH_TOP) at 3.125 ns (log: $(SYNTH_DIR)/$(SYNTH_TOP).log)"
