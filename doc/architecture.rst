@@ -128,8 +128,8 @@ tiles and never reads ahead across it. Lines with a chunk read error, lines outs
 after a bad next-chunk pointer, and the lines after an earlier error of the current tile keep the
 reader in order. Record and state errors are found after the reader and do not stop it.
 
-The rasterizer waits at a tile start until the resolve unit has handed the tile its slot. The tile
-may start while the previous tile of its slot is still being stored, and then each of its groups
+The rasterizer starts a tile once the resolve unit has handed the tile its slot, or one tile ahead
+of that hand-over (see Tiles that start ahead of their slot). The tile may start while the previous tile of its slot is still being stored, and then each of its groups
 must not touch its block until the block has been read out, cleared and, if the tile loads, loaded.
 No group waits for its block at the rasterizer. Every group goes on to the shader and waits in the
 scoreboard before it retires, and a group that tests depth or stencil in a block that is not ready
@@ -247,12 +247,13 @@ Three rules keep this safe:
 
 * The slot is freed only once the tile before the current one has been read out in every block,
   the current tile's clear has marked every block and its load has landed. A slot then holds at
-  most two tiles, the one being read out and the one rendering, so two clear-value sets and one
-  load generation bit per slot remain enough.
-* The resolve unit drops the scoreboard's tile-issued flag at the hand-over and remembers the
-  marker itself until the store takes the tile. Otherwise a next tile without groups, whose marker
-  follows within a few clocks, would find the flag still set, its marker would be lost and its
-  slot would never drain.
+  most two tiles that touch its words, the one being read out and the one rendering, so two
+  clear-value sets and one load generation bit per slot remain enough.
+* The scoreboard counts the issued markers of each slot, the resolve unit takes one off the count
+  at the hand-over and remembers the marker itself until the store takes the tile. The next
+  tile's marker may be issued before the hand-over, when that tile started ahead of its slot, or a
+  few clocks after it, when the tile has no groups. A flag would lose that marker, and the slot
+  would never drain.
 * The freed tile's blocks are held from the hand-over, not from the store's take, so the next
   tile's clear marks each block only after the store has read it out, however far behind the
   store is.
@@ -311,24 +312,26 @@ The report of a block rises once while a tile owns its slot and stays high until
 on, and the slot is handed on only at a clock in which every block of the tile is reported ready
 (the first of the three rules above). The registered report is therefore high in the clock after
 the hand-over at the latest, so every held group is released by then, before the slot's next tile
-is cleared, and never waits for that tile. No group is issued into a block in the first clock in
-which its report is low after a hand-over (``a_issue_after_fall`` in the scoreboard), because every
-group of the old tile was issued before its marker and the next tile's first group comes through
-the prepare stage, the rasterizer and the depth pipeline, about 20 clocks later.
+is cleared, and never waits for that tile. A group that the registered report and generation
+find ready is never issued in the first clock in which the current ones no longer do
+(``a_issue_after_fall`` in the scoreboard). Every group of the old tile was issued before its
+marker, and a group of the next tile fails the generation check until that tile's ``tile_loaded``
+pulse, which comes after the hand-over.
 
-The block's in-flight count takes every group at issue, so it may hold the groups of two tiles,
-those of the old tile, which drain, and the held groups of the new one. A second count per block
-holds the number of held groups. All held groups of a block are released in the same clock, so it
-is cleared when the registered report is high. While the current report is low, the resolve unit's
-drain check sees the in-flight count less the held count, so the store of the old tile never waits
-for the new tile's groups, which wait for that store. While it is high, the check sees the whole
-count, so the new tile's store waits for every group of its own, held ones included. The check
-takes the current report rather than the registered one, so that it counts the held groups from
-the clock the block is ready, and the held count is already zero in the clock after a hand-over,
-when the current report is low again and the old tile's released groups must still be counted.
-Commits of the two tiles never interleave in a block. The old tile's groups in it have all
-committed before it is read out, and the new tile's held groups retire only after that, so one
-count serves both.
+The block's in-flight count takes every group at issue, so it may hold the groups of the tile that
+owns the slot, some of them held, and the held groups of a tile that started ahead. A held count
+per block and generation holds the number of held groups of each. The held groups of one
+generation in a block are released in the same clock, so their count is cleared when the
+registered report is high for that generation. The resolve unit's drain check sees the in-flight
+count less every held count whose generation the block is not currently ready for. The store of
+the old tile then never waits for the new tile's groups, which wait for that store, and the new
+tile's store waits for every group of its own, held ones included. The check takes the current
+report and generation rather than the registered ones, so that it counts the held groups from the
+clock the block is ready, and the held count is already zero in the clock after a hand-over, when
+the current report is low again and the old tile's released groups must still be counted. Commits
+of two tiles never interleave in a block. The old tile's groups in it have all committed before it
+is read out, and the new tile's held groups retire only after that, so one in-flight count serves
+every tile.
 
 No wait forms a cycle. A held group waits for the store of the old tile, which waits only for the
 old tile's groups. Those were issued before the held group and hold their tags and holding slots,
@@ -360,6 +363,51 @@ the group's buffer and pair to the resolve unit in every clock in which a group 
 that is not ready (``gate_wait_i``). The resolve unit registers the report, and the store takes it
 into account only when it picks its next pair in the clock after, so it is a hint that steers the
 pick toward the pair that the next tile's groups enter while they stream past.
+
+Tiles that start ahead of their slot
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The hand-over closes a loop through the back end. Tile N's marker leaves the rasterizer and is
+issued in the scoreboard about 20 clocks later, behind the gate and the depth pipeline. The resolve
+unit then hands the slot on and prepares tile N + 2, and the rasterizer could start that tile only
+after its ``tile_loaded`` pulse, 26 clocks after the marker in all. In a layout with one slot per
+buffer, tile N + 1 alone had to fill those clocks. A tile of a few small triangles fills 3 to 9 of
+them, so the group port sat idle for up to 23 clocks after it. Layouts with more slots lost clocks
+in the same way whenever the tiles between two tiles of one slot were that short.
+
+So a tile may start one tile ahead of its slot. The rasterizer starts a tile after the tile's own
+``tile_loaded`` pulse, as before, or when the previous tile of its slot started in the same layout
+run and has had its pulse. Its groups then pass the gate and the depth pipeline while the slot still
+belongs to the previous tile, and the scoreboard holds them until the slot has been handed to their
+tile and their block is ready for it. A slot then has at most three tiles in flight: the one being
+read out, the one that owns it, and one that started ahead and touches no tile-buffer word yet.
+
+The block report alone cannot tell these tiles apart, because before the hand-over it belongs to
+the tile that owns the slot. We give every tile a generation, the number of earlier tiles of its
+slot modulo two. The gate and the scoreboard each count the markers of each slot that have passed
+them, so a group's generation follows from the order of the stream and is not carried in the
+group. The top level keeps the generation of the tile last reported loaded in each slot, toggled by
+each ``tile_loaded`` pulse. A block is ready for a group only when its report is high and the
+group's generation equals that of the last tile loaded in the group's slot. A group of a tile that
+started ahead fails the check until its tile has been handed the slot and its block has been read
+out, cleared and loaded, and a group of the owning tile sees the block report as before. A tile
+starts ahead only behind the previous tile of its slot in the same layout, so the two cover the
+same blocks and one bit tells them apart. The first tile of each slot after reset and after a
+change of layout waits for its own pulse, so that a block of the old layout is never taken as
+ready for a tile of the new one. A depth-tested group of a tile that started ahead goes late, like
+any group that meets a block that is not ready.
+
+The held groups of the owning tile in a block are released when the block becomes ready, and
+those of the tile that started ahead stay held, which is why the scoreboard keeps a held count per
+generation. Its marker may be issued before the hand-over of its slot, which is why the scoreboard
+counts markers. The marker count never exceeds two, because a third tile of the slot cannot start
+before the second has had its pulse, and that pulse follows the hand-over that takes the first
+marker off the count.
+
+No wait forms a cycle. A group that started ahead waits for its slot's hand-over, and that waits
+for the owning tile's marker, which was issued before the group, for the owning tile's clear and
+load, and for the read-out of the tile before, whose groups are older still. Groups that started
+ahead may take every free tag, which stops the rasterizer, but nothing they wait for needs a tag.
 
 Tile transfer at bank width
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
