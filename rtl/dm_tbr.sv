@@ -335,6 +335,7 @@ module dm_tbr
   logic [SLOT_W-1:0] clear_mark_slot;
   logic [BLOCKS_PER_TILE_MAX-1:0] clear_mark_blocks;
   logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_ready;
+  logic [NUM_TILE_SLOTS-1:0] slot_gen_q;
   tb_clear_t clear_set;
 
   // Status gathering
@@ -558,17 +559,37 @@ module dm_tbr
 
   // A tile may start while the previous tile of its slot is still being stored, and no group
   // waits here for its block. A group that tests depth or stencil in a block that the resolve unit
-  // has not yet reported read out, cleared and loaded is sent on late, so that it first reads the
-  // block in its late test after retire, and the scoreboard holds every such group until the report.
+  // has not yet reported read out, cleared and loaded for the group's own tile is sent on late, so
+  // that it first reads the block in its late test after retire, and the scoreboard holds every
+  // such group until the report. A tile may start one tile ahead of its slot's hand-over, so the
+  // report counts only once the slot's last loaded tile is the group's own. Each slot's
+  // generation flips with each tile_loaded pulse, and a group's generation with each marker of its
+  // slot that has passed here.
+  logic [NUM_TILE_SLOTS-1:0] gate_gen_q;
+  logic   raster_gen;
   logic   raster_tests_depth;
   logic   raster_unready;
   logic   raster_late;
   logic   raster_late_q;
   group_t depth_group;
 
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_gen_q <= '1;
+      gate_gen_q <= '0;
+    end else begin
+      slot_gen_q <= slot_gen_q ^ tile_loaded;
+      if (raster_valid && raster_ready && raster_group.tile_last) begin
+        gate_gen_q[raster_group.slot] <= !gate_gen_q[raster_group.slot];
+      end
+    end
+  end
+
+  assign raster_gen = gate_gen_q[raster_group.slot];
   assign raster_tests_depth = raster_group.state.depth_test || raster_group.state.stencil_enable;
   assign raster_unready = !raster_group.tile_last
-      && !block_ready[raster_group.slot[0]][raster_group.block_in_tile];
+      && !(block_ready[raster_group.slot[0]][raster_group.block_in_tile]
+           && slot_gen_q[raster_group.slot] == raster_gen);
 
   // The block may become ready while the group waits at the depth unit's input, so its late bit
   // is kept until the group is taken, as the handshake needs the group to stay unchanged
@@ -688,6 +709,7 @@ module dm_tbr
       .commit_i           (commit),
       .block_busy_o       (block_busy),
       .block_ready_i      (block_ready),
+      .slot_gen_i         (slot_gen_q),
       .tile_issued_o      (tile_issued),
       .tile_issued_clear_i(tile_issued_clear),
       .tag_error_valid_o  (tag_error_valid),
@@ -948,12 +970,11 @@ module dm_tbr
                                       tile_loaded, slot_free, job_stored, clear_set_valid,
                                       clear_mark_valid})
 
-  // Slot hand-off. A slot is freed at its tile's marker, the scoreboard's flag is dropped in the
-  // same clock, and the next tile is reported loaded only after that.
+  // Slot hand-off. A slot is freed at its tile's marker, and the scoreboard's marker count is
+  // lowered in the same clock.
   for (genvar s = 0; s < NUM_TILE_SLOTS; s++) begin : gen_slot_checks
     `DM_ASSERT_IMPL(a_free_after_issue, slot_free[s], tile_issued[s] && tile_issued_clear[s])
     `DM_ASSERT_IMPL(a_issued_clear_with_free, tile_issued_clear[s], slot_free[s])
-    `DM_ASSERT_NEVER(a_loaded_while_issued, tile_loaded[s] && tile_issued[s])
   end
 
   // A group tested early reads its block only while the block is ready for its tile, and a block

@@ -3,7 +3,8 @@
 // Primitives go through setup and the block walk, every block is tested at all samples in one
 // pass of the coverage pipeline, and the tested blocks queue in front of the group former, which
 // sends one group per clock. The first block of a tile waits at the head of that queue for its
-// tile slot's load pulse, so the next tile's setup and walk overlap the wait for its slot.
+// tile slot's load pulse, or for the pulse of the slot's previous tile when that tile started in
+// the same layout, so a tile may start one tile ahead of its slot's hand-over.
 
 `include "dm_assert.svh"
 
@@ -29,7 +30,7 @@ module dm_raster
 
   localparam int unsigned BlockDepth = 16;
   localparam int unsigned PrimDepth = 16;
-  localparam int unsigned LoadCountW = 2;
+  localparam int unsigned LoadCountW = 3;
 
   // Input register
   logic     in_valid;
@@ -125,22 +126,33 @@ module dm_raster
 
   // Tile starts at the queue head wait for their slot's load pulse. A tile starts with its
   // first queued block and ends with its marker, which is the first block of a tile without
-  // groups.
-  logic [LoadCountW-1:0] loaded_q[NUM_TILE_SLOTS];
+  // groups. The count per slot is pulses less tile starts, so it is -1 while a tile runs ahead of
+  // its pulse. A tile may run ahead only behind a tile of its slot that started in the same
+  // layout run, because only then do the two cover the same blocks and a generation bit tells
+  // them apart downstream.
+  logic signed [LoadCountW-1:0] loaded_q[NUM_TILE_SLOTS];
+  slot_layout_t run_layout_q;
+  logic [NUM_TILE_SLOTS-1:0] run_slots_q;
   logic tile_open_q;
+  logic head_same_run;
   logic head_loaded;
+  logic head_ahead;
   logic head_valid;
   logic head_take;
   logic begin_take;
 
-  assign head_loaded = (loaded_q[q_cov.tile.slot] != '0);
-  assign head_valid  = q_valid && (tile_open_q || head_loaded);
-  assign head_take   = head_valid && q_ready;
-  assign begin_take  = head_take && !tile_open_q;
+  assign head_same_run = (q_cov.tile.layout == run_layout_q) && run_slots_q[q_cov.tile.slot];
+  assign head_loaded = (loaded_q[q_cov.tile.slot] > 0);
+  assign head_ahead = (loaded_q[q_cov.tile.slot] == 0) && head_same_run;
+  assign head_valid = q_valid && (tile_open_q || head_loaded || head_ahead);
+  assign head_take = head_valid && q_ready;
+  assign begin_take = head_take && !tile_open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tile_open_q <= 1'b0;
+      tile_open_q  <= 1'b0;
+      run_layout_q <= '0;
+      run_slots_q  <= '0;
       for (int s = 0; s < NUM_TILE_SLOTS; s++) begin
         loaded_q[s] <= '0;
       end
@@ -148,6 +160,17 @@ module dm_raster
       if (head_take) begin
         tile_open_q <= !q_cov.marker;
       end
+
+      // Layout run
+      if (begin_take) begin
+        if (q_cov.tile.layout != run_layout_q) begin
+          run_layout_q <= q_cov.tile.layout;
+          run_slots_q  <= NUM_TILE_SLOTS'(1) << q_cov.tile.slot;
+        end else begin
+          run_slots_q[q_cov.tile.slot] <= 1'b1;
+        end
+      end
+
       for (int s = 0; s < NUM_TILE_SLOTS; s++) begin
         loaded_q[s] <= loaded_q[s] + LoadCountW'(tile_loaded_i[s]) -
             LoadCountW'(begin_take && (q_cov.tile.slot == SLOT_W'(s)));
@@ -214,8 +237,10 @@ module dm_raster
   // Checks
   `DM_ASSERT_NEVER(a_block_overflow, cov_keep && !q_in_ready)
   for (genvar s = 0; s < NUM_TILE_SLOTS; s++) begin : gen_load_checks
-    `DM_ASSERT_NEVER(a_load_overflow, tile_loaded_i[s] && (&loaded_q[s]))
+    `DM_ASSERT_NEVER(a_load_overflow, tile_loaded_i[s] && (loaded_q[s] == 3))
+    `DM_ASSERT_NEVER(a_ahead_twice, loaded_q[s] < -1)
   end
+  `DM_COVER(c_tile_ahead, begin_take && head_ahead)
   `DM_ASSERT_STABLE_HS(a_grp_stable, grp_valid_o, grp_ready_i, grp_o)
   `DM_ASSERT_KNOWN(a_ctrl_known, {prim_valid_i, grp_ready_i, tile_loaded_i})
   `DM_COVER(c_prim_fifo_deep, p_count > 8)

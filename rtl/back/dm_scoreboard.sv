@@ -6,8 +6,9 @@
 // group whose beats are all back and that is the oldest at each of its quad locations is picked
 // by a round-robin arbiter and sent out as one retire beat per target. A group issued into a
 // block that is not yet ready for its tile is held from retire until the resolve unit reports the
-// block ready. Otherwise retire depends on nothing but retire_ready_i, so late groups always
-// drain even when every tag is taken.
+// block ready and the slot's last loaded tile is the group's own, which generation bits tell.
+// Otherwise retire depends on nothing but retire_ready_i, so late groups always drain even when
+// every tag is taken.
 
 `include "dm_assert.svh"
 
@@ -50,6 +51,7 @@ module dm_scoreboard
     input  block_commit_t                                                 commit_i,
     output logic          [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_busy_o,
     input  logic          [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_ready_i,
+    input  logic          [  NUM_TILE_SLOTS-1:0]                          slot_gen_i,
     output logic          [  NUM_TILE_SLOTS-1:0]                          tile_issued_o,
     input  logic          [  NUM_TILE_SLOTS-1:0]                          tile_issued_clear_i,
 
@@ -94,19 +96,30 @@ module dm_scoreboard
   assign iss_marker = iss_valid_q && iss_q.tile_last;
   assign iss_group  = iss_valid_q && !iss_q.tile_last;
 
-  // Block ready reports, registered. A group issued into a block whose report is low is held.
+  // Block ready reports and the generation of each slot's last loaded tile, registered. A group's
+  // generation counts the markers of its slot issued before it. A group issued into a block whose
+  // report is low, or whose slot has not yet been loaded for the group's tile, is held.
   logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_ready_q;
+  logic [NUM_TILE_SLOTS-1:0] slot_gen_q;
+  logic [NUM_TILE_SLOTS-1:0] issue_gen_q;
+  logic iss_gen;
   logic iss_held;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       block_ready_q <= '1;
+      slot_gen_q    <= '1;
+      issue_gen_q   <= '0;
     end else begin
       block_ready_q <= block_ready_i;
+      slot_gen_q    <= slot_gen_i;
+      if (iss_marker) issue_gen_q[iss_q.slot] <= !issue_gen_q[iss_q.slot];
     end
   end
 
-  assign iss_held = iss_group && !block_ready_q[iss_q.slot[0]][iss_q.block_in_tile];
+  assign iss_gen  = issue_gen_q[iss_q.slot];
+  assign iss_held = iss_group && !(block_ready_q[iss_q.slot[0]][iss_q.block_in_tile]
+      && slot_gen_q[iss_q.slot] == iss_gen);
 
   // -----------------------------------------------------------------------------------------
   // Per-tag state
@@ -117,6 +130,8 @@ module dm_scoreboard
   logic [TAGS-1:0] held_q;
   logic [TAGS-1:0] held_buffer_q;
   logic [BLOCK_IN_TILE_W-1:0] held_block_q[TAGS];
+  logic [SLOT_W-1:0] held_slot_q[TAGS];
+  logic [TAGS-1:0] held_gen_q;
   logic [TAGS-1:0] unheld;
   logic [TARGET_IDX_W:0] targets_q[TAGS];
   logic [MAX_TARGETS-1:0] returned_q[TAGS];
@@ -134,7 +149,8 @@ module dm_scoreboard
 
   for (genvar t = 0; t < TAGS; t++) begin : gen_ready
     assign complete[t] = (returned_q[t] == target_mask(targets_q[t]));
-    assign unheld[t] = block_ready_q[held_buffer_q[t]][held_block_q[t]];
+    assign unheld[t] = block_ready_q[held_buffer_q[t]][held_block_q[t]]
+        && slot_gen_q[held_slot_q[t]] == held_gen_q[t];
     assign ready[t] = inflight_q[t] && !started_q[t] && !waiting[t] && !held_q[t] && complete[t];
   end
 
@@ -157,6 +173,8 @@ module dm_scoreboard
     if (iss_group) begin
       held_buffer_q[iss_q.tag] <= iss_q.slot[0];
       held_block_q[iss_q.tag]  <= iss_q.block_in_tile;
+      held_slot_q[iss_q.tag]   <= iss_q.slot;
+      held_gen_q[iss_q.tag]    <= iss_gen;
     end
   end
 
@@ -568,10 +586,15 @@ module dm_scoreboard
   // Block counts and tile state
   // -----------------------------------------------------------------------------------------
 
+  // Held groups are counted per block and generation, those of the tile that owns the slot apart
+  // from those of a tile that started ahead of it. Every held group of one generation in a block
+  // is released together, so its count clears at once. The block's slot is that of its last
+  // group, because held groups of two slots never share a block.
   logic [BlockCountWidth-1:0] block_count_q[NUM_TILE_BUFFERS][BLOCKS_PER_TILE_MAX];
-  logic [BlockCountWidth-1:0] block_held_q[NUM_TILE_BUFFERS][BLOCKS_PER_TILE_MAX];
+  logic [BlockCountWidth-1:0] block_held_q[NUM_TILE_BUFFERS][BLOCKS_PER_TILE_MAX][2];
+  logic [SLOT_W-1:0] block_slot_q[NUM_TILE_BUFFERS][BLOCKS_PER_TILE_MAX];
   logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_busy_q;
-  logic [NUM_TILE_SLOTS-1:0] tile_issued_q;
+  logic [1:0] markers_q[NUM_TILE_SLOTS];
   logic group_issued_q;
   logic busy_q;
 
@@ -579,12 +602,16 @@ module dm_scoreboard
     if (!rst_ni) begin
       for (int unsigned b = 0; b < NUM_TILE_BUFFERS; b++) begin
         for (int unsigned k = 0; k < BLOCKS_PER_TILE_MAX; k++) begin
-          block_count_q[b][k] <= '0;
-          block_held_q[b][k]  <= '0;
+          block_count_q[b][k]   <= '0;
+          block_held_q[b][k][0] <= '0;
+          block_held_q[b][k][1] <= '0;
+          block_slot_q[b][k]    <= SLOT_W'(b);
         end
       end
+      for (int unsigned s = 0; s < NUM_TILE_SLOTS; s++) begin
+        markers_q[s] <= '0;
+      end
       block_busy_q   <= '0;
-      tile_issued_q  <= '0;
       group_issued_q <= 1'b0;
       busy_q         <= 1'b0;
     end else begin
@@ -592,37 +619,50 @@ module dm_scoreboard
         for (int unsigned k = 0; k < BLOCKS_PER_TILE_MAX; k++) begin
           logic inc;
           logic dec;
+          logic [SLOT_W-1:0] slot;
           logic [BlockCountWidth-1:0] next;
-          logic [BlockCountWidth-1:0] held_next;
+          logic [BlockCountWidth-1:0] held_next[2];
+          logic [BlockCountWidth-1:0] held_seen;
           inc  = iss_group && (iss_q.slot[0] == 1'(b)) &&
                  (iss_q.block_in_tile == BLOCK_IN_TILE_W'(k));
           dec  = commit_valid_i && (commit_i.buffer == 1'(b)) &&
                  (commit_i.block_in_tile == BLOCK_IN_TILE_W'(k));
+          slot = inc ? iss_q.slot : block_slot_q[b][k];
           next = block_count_q[b][k] + BlockCountWidth'(inc) - BlockCountWidth'(dec);
-          // Every held group of a block is released together, so the count clears at once
-          held_next = block_ready_q[b][k] ? '0
-              : block_held_q[b][k] + BlockCountWidth'(inc && iss_held);
+          held_seen = '0;
+          for (int unsigned g = 0; g < 2; g++) begin
+            held_next[g] = (block_ready_q[b][k] && slot_gen_q[slot] == 1'(g)) ? '0
+                : block_held_q[b][k][g] + BlockCountWidth'(inc && iss_held && iss_gen == 1'(g));
+            // The store of the tile before must not wait for held groups of a generation that
+            // the block is not ready for. The current report is used, so that the groups count
+            // from the clock their block is ready.
+            if (!(block_ready_i[b][k] && slot_gen_i[slot] == 1'(g))) begin
+              held_seen = held_seen + held_next[g];
+            end
+            block_held_q[b][k][g] <= held_next[g];
+          end
           block_count_q[b][k] <= next;
-          block_held_q[b][k]  <= held_next;
-          // While the block is not ready its held groups belong to the next tile, and the
-          // store of the tile before must not wait for them
-          block_busy_q[b][k]  <= (next != (block_ready_i[b][k] ? '0 : held_next));
+          block_slot_q[b][k]  <= slot;
+          block_busy_q[b][k]  <= (next != held_seen);
         end
       end
+
+      // Issued markers per slot. The marker of a tile that started ahead may be issued before
+      // resolve takes its previous tile's marker off at the hand-over, so two may be counted.
       for (int unsigned s = 0; s < NUM_TILE_SLOTS; s++) begin
-        if (iss_marker && (iss_q.slot == SLOT_W'(s))) begin
-          tile_issued_q[s] <= 1'b1;
-        end else if (tile_issued_clear_i[s]) begin
-          tile_issued_q[s] <= 1'b0;
-        end
+        markers_q[s] <= markers_q[s] + 2'(iss_marker && (iss_q.slot == SLOT_W'(s)))
+            - 2'(tile_issued_clear_i[s]);
       end
       group_issued_q <= iss_group;
       busy_q         <= (|inflight_q) || iss_valid_q || issue_valid_i;
     end
   end
 
+  for (genvar s = 0; s < NUM_TILE_SLOTS; s++) begin : gen_tile_issued
+    assign tile_issued_o[s] = (markers_q[s] != '0);
+  end
+
   assign block_busy_o   = block_busy_q;
-  assign tile_issued_o  = tile_issued_q;
   assign group_issued_o = group_issued_q;
   assign busy_o         = busy_q;
 
@@ -639,9 +679,15 @@ module dm_scoreboard
   `DM_ASSERT(a_slots_bounded, slots_free_q <= (HOLD_SLOT_W + 1)'(SLOTS))
   `DM_ASSERT_IMPL(a_retire_in_flight, c_valid_q, inflight_q[c_tag_q] && started_q[c_tag_q])
   `DM_ASSERT_NEVER(a_pick_overflow, release_valid_q && !queue_in_ready)
-  `DM_ASSERT_NEVER(a_issue_after_fall, iss_group
-                   && block_ready_q[iss_q.slot[0]][iss_q.block_in_tile]
-                   && !block_ready_i[iss_q.slot[0]][iss_q.block_in_tile])
+  `DM_ASSERT_NEVER(a_issue_after_fall, iss_group && !iss_held
+                   && !(block_ready_i[iss_q.slot[0]][iss_q.block_in_tile]
+                        && slot_gen_i[iss_q.slot] == iss_gen))
+  for (genvar s = 0; s < NUM_TILE_SLOTS; s++) begin : gen_marker_checks
+    `DM_ASSERT_NEVER(a_marker_overflow, iss_marker && (iss_q.slot == SLOT_W'(s))
+                     && (markers_q[s] == 2'd2) && !tile_issued_clear_i[s])
+    `DM_ASSERT_NEVER(a_marker_underflow, tile_issued_clear_i[s] && (markers_q[s] == '0))
+  end
+  `DM_COVER(c_two_markers, markers_q[0] == 2'd2)
   `DM_COVER(c_group_held, iss_held)
   `DM_COVER(c_group_released, |(held_q & unheld))
   `DM_ASSERT_STABLE_HS(a_retire_stable, retire_valid_o, retire_ready_i, retire_o)
@@ -655,7 +701,8 @@ module dm_scoreboard
                        (block_count_q[b][k] == '0) &&
                        !(iss_group && (iss_q.slot[0] == 1'(b)) &&
                          (iss_q.block_in_tile == BLOCK_IN_TILE_W'(k))))
-      `DM_ASSERT(a_held_counted, block_held_q[b][k] <= block_count_q[b][k])
+      `DM_ASSERT(a_held_counted, 32'(block_held_q[b][k][0]) + 32'(block_held_q[b][k][1])
+                                 <= 32'(block_count_q[b][k]))
     end
   end
 
