@@ -564,7 +564,10 @@ module dm_tbr
   // such group until the report. A tile may start one tile ahead of its slot's hand-over, so the
   // report counts only once the slot's last loaded tile is the group's own. Each slot's
   // generation flips with each tile_loaded pulse, and a group's generation with each marker of its
-  // slot that has passed here.
+  // slot that has passed here. The slot's generation flips two clocks after the pulse, so a group
+  // of a tile that started ahead passes no earlier after the pulse than a group of a tile that
+  // waited for it, whose first group leaves the rasterizer two clocks after the pulse.
+  logic [NUM_TILE_SLOTS-1:0] tile_loaded_q;
   logic [NUM_TILE_SLOTS-1:0] gate_gen_q;
   logic   raster_gen;
   logic   raster_tests_depth;
@@ -575,10 +578,12 @@ module dm_tbr
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
+      tile_loaded_q <= '0;
       slot_gen_q <= '1;
       gate_gen_q <= '0;
     end else begin
-      slot_gen_q <= slot_gen_q ^ tile_loaded;
+      tile_loaded_q <= tile_loaded;
+      slot_gen_q <= slot_gen_q ^ tile_loaded_q;
       if (raster_valid && raster_ready && raster_group.tile_last) begin
         gate_gen_q[raster_group.slot] <= !gate_gen_q[raster_group.slot];
       end
