@@ -141,8 +141,10 @@ Groups take a tag and holding slots from the scoreboard before they enter the de
 only when the pipeline's output has room, so the pipeline never stalls on its early output. A group
 that loses all its coverage gives both back. Groups retire from the scoreboard in per-location
 order, one beat per render target, go through the late test where needed and then to blend. A group
-issued while its block's registered ready report is low is held until the report is high, and a
-group that tests depth or stencil and passed the gate before its block was ready is tested late.
+issued while its block is not ready for it is held until the block is, and a group that tests
+depth or stencil and passed the gate before its block was ready for it is tested late. A block is
+ready for a group when its ready report is high and the slot's last loaded tile is the group's own
+(see Tiles that start ahead of their slot).
 Blend reports each group's commit back to the scoreboard, which lowers the group's block count only
 then. The resolve unit stores a block once the tile's last group has been issued and no group of the
 tile is left in the block. The slot goes to its next tile at the tile's marker, once the slot's
@@ -207,7 +209,7 @@ indexed by buffer and block: the scoreboard's in-flight counts, the depth unit's
 counts and hierarchical-Z ranges, and the resolve unit's ready flags, load-line counts and
 read-out marks. A buffer has 16 blocks in every layout and the slots of a layout share them out,
 so none of this state grows. What belongs to a tile rather than a block moves from the buffer
-to the slot. That is the scoreboard's tile-issued flag and, in the resolve unit, the waiting and
+to the slot. That is the scoreboard's marker count and, in the resolve unit, the waiting and
 free flags, the generation and owner generation and the clear and mark bookkeeping. A slot is
 cleared block by block as the old rule cleared a buffer, and it is freed at its tile's marker as
 described below.
@@ -268,9 +270,9 @@ clear for the blocks cleared at once and at the mark for each later block, rathe
 buffer's next group. The old tile may still write its late blocks after the new tile's first group
 has been tested, but it never writes a block after that block's clear.
 
-In the 16x16 loading scene a tile holds back only the tile two after it in its slot, until it has
-been read out about 57 + 180 + 43 = 280 clocks after it started (raster, drain and the read-out of
-its first pair). Eight slots then allow two tiles per slot every 280 clocks, one every 18 clocks,
+In the 16x16 loading scene a tile holds back the groups of the tile two after it in its slot, and
+the start of the tile three after it, until it has been read out about 57 + 180 + 43 = 280 clocks
+after it started (raster, drain and the read-out of its first pair). Eight slots then allow two tiles per slot every 280 clocks, one every 18 clocks,
 and the tile's own 57 clocks of raster set the rate.
 
 Groups that wait behind the shader
@@ -290,7 +292,8 @@ any other group. Its trip through the depth pipeline, the interpolator and the s
 the wait, and the rasterizer does not stop for it. The rule is the same in every layout.
 
 The rasterizer's gate lets every group pass. It sets the group's ``late`` bit when the draw state
-tests depth or stencil and the resolve unit's current ready report of the group's block is low, and
+tests depth or stencil and its block is not ready for it, by the resolve unit's current ready report
+and the slot's generation, and
 the depth unit sends a group with that bit set down its late path, as it does for a draw that may
 discard. Such a group skips the early test and the hierarchical Z check, goes to the shader with
 its coverage in the depth range, and raises the pending-late count of each of its quad locations.
@@ -302,9 +305,10 @@ is ready leaves no trace in the old tile's depth state. Every
 later group at one of its locations goes late behind it, by the rule for pending late groups, so
 the depth and stencil writes at each sample stay in submission order. The group takes its tag and
 holding slots and is shaded as usual. The scoreboard registers the resolve unit's
-ready report per block and marks a group held when it is issued into a block whose registered
-report is low. A held group takes no part in the retire pick, and its beats wait in the holding
-RAM. It becomes a candidate again in the clock its block's registered report is high, like a group
+ready report per block and the slot generations, and marks a group held when it is issued into a
+block that the registered ones do not find ready for it. A held group takes no part in the retire
+pick, and its beats wait in the holding RAM. It becomes a candidate again in the clock the
+registered ones find its block ready for it, like a group
 whose last beat has just come back. Groups behind it at one of its locations wait for it in
 per-location order as before.
 
@@ -396,6 +400,26 @@ same blocks and one bit tells them apart. The first tile of each slot after rese
 change of layout waits for its own pulse, so that a block of the old layout is never taken as
 ready for a tile of the new one. A depth-tested group of a tile that started ahead goes late, like
 any group that meets a block that is not ready.
+
+A few details decide correctness:
+
+* A tile starts when its first block, or its marker when it has no groups, leaves the head of the
+  rasterizer's block queue. A layout run is the sequence of tile starts of one slot layout (tile
+  size and deep flag), across passes, jobs and partial renders, and any other layout or a reset
+  ends it.
+* After reset every slot's loaded generation is one, that of a tile before the first, so no group
+  of a slot's first tile is ready before that tile's pulse.
+* The scoreboard keeps two things per slot: a generation bit that flips with each issued marker of
+  the slot and is never lowered, and the count of issued markers that the resolve unit lowers at
+  each hand-over. The gate keeps only the generation bit.
+* The slot's loaded generation flips two clocks after the ``tile_loaded`` pulse. The first group of
+  a tile that waited for its pulse leaves the rasterizer two clocks after the pulse, so a group of
+  a tile that started ahead passes the gate no earlier after the pulse than before, and the
+  generation flips long after the old tile's reports fell at the hand-over.
+* An empty tile never reaches the rasterizer. The empty last tile of a job reaches the fetcher as a
+  descriptor without entries, which the fetcher turns into an item of its own and does not pass on.
+* A group that started ahead raises pending-late counts, which are kept per location and shared by
+  every tile of the block. That only makes later groups at the location late.
 
 The held groups of the owning tile in a block are released when the block becomes ready, and
 those of the tile that started ahead stay held, which is why the scoreboard keeps a held count per
