@@ -35,6 +35,8 @@ module tb_scoreboard;
   logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_busy;
   logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_ready;
   logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] ready_registered;
+  logic [NUM_TILE_SLOTS-1:0] slot_gen;
+  logic [NUM_TILE_SLOTS-1:0] gen_registered;
   logic [NUM_TILE_SLOTS-1:0] tile_issued;
   logic [NUM_TILE_SLOTS-1:0] tile_issued_clear;
   logic tag_error_valid;
@@ -64,6 +66,7 @@ module tb_scoreboard;
       .commit_i           (commit),
       .block_busy_o       (block_busy),
       .block_ready_i      (block_ready),
+      .slot_gen_i         (slot_gen),
       .tile_issued_o      (tile_issued),
       .tile_issued_clear_i(tile_issued_clear),
       .tag_error_valid_o  (tag_error_valid),
@@ -103,10 +106,14 @@ module tb_scoreboard;
   bit m_held[NUM_TAGS];
   bit m_released[NUM_TAGS];
   longint m_eligible_since[NUM_TAGS];
-  int m_held_count[NUM_TILE_BUFFERS][BLOCKS_PER_TILE_MAX];
+  bit m_gen[NUM_TAGS];
+  bit m_counted[NUM_TAGS];
+  bit m_held_by_gen[NUM_TAGS];
+  int m_tile[NUM_TAGS];
   int id_tile[int unsigned];
   int unsigned held_groups;
   int unsigned held_retired;
+  int unsigned held_dropped;
   int unsigned held_behind_old;
   int unsigned held_at_handover;
   int unsigned issued_at_rise;
@@ -114,6 +121,20 @@ module tb_scoreboard;
   int unsigned handovers;
   int unsigned handovers_at_rise;
   logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] ready_before;
+
+  // Generations. A group's generation is the parity of the markers of its slot issued before
+  // it, and slot_gen is that of the slot's last loaded tile. A slot is owned while the two agree.
+  logic [NUM_TILE_SLOTS-1:0] m_issue_gen;
+  int m_markers_out[NUM_TILE_SLOTS];
+  longint pulse_due[NUM_TILE_SLOTS];
+  bit gen_follow = 1'b1;
+  int unsigned pulses;
+  int unsigned held_by_gen;
+  int unsigned held_by_gen_retired;
+  int unsigned left_out_while_ready;
+  int unsigned two_markers;
+  int unsigned ahead_tiles;
+  int retire_bound = RetireBound;
 
   // Tile stream: tiles take the layout's slots in turn, and the resolve model hands a slot to
   // its next tile once the tile's marker is issued and every block of it is ready
@@ -129,10 +150,16 @@ module tb_scoreboard;
   int ras_slot;
   int ras_left;
   logic [BLOCKS_PER_TILE_MAX-1:0] ras_blocks;
+  int ras_tile;
+  int ahead_rate = 75;
+  bit tile_may_start_ahead;
   int owner_tile[NUM_TILE_SLOTS];
+  bit owner_gen[NUM_TILE_SLOTS];
   bit owner_marker[NUM_TILE_SLOTS];
+  bit ahead_marker[NUM_TILE_SLOTS];
   longint owner_start[NUM_TILE_SLOTS];
   bit store_pending[NUM_TILE_BUFFERS][BLOCKS_PER_TILE_MAX];
+  int store_slot[NUM_TILE_BUFFERS][BLOCKS_PER_TILE_MAX];
   longint store_done[NUM_TILE_BUFFERS][BLOCKS_PER_TILE_MAX];
 
   // Stimulus controls
@@ -194,6 +221,16 @@ module tb_scoreboard;
     return g;
   endfunction
 
+  // A random slot whose groups would not be held for their generation, or -1
+  function automatic int owned_slot();
+    int candidates[$];
+    for (int s = 0; s < NUM_TILE_SLOTS; s++) begin
+      if (slot_gen[s] == m_issue_gen[s]) candidates.push_back(s);
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(0, candidates.size() - 1)];
+  endfunction
+
   function automatic int pick_block(logic [BLOCKS_PER_TILE_MAX-1:0] blocks);
     int candidates[$];
     for (int k = 0; k < BLOCKS_PER_TILE_MAX; k++) if (blocks[k]) candidates.push_back(k);
@@ -201,6 +238,9 @@ module tb_scoreboard;
   endfunction
 
   task automatic model_reset();
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (m_inflight[t] && m_held[t]) held_dropped++;
+    end
     for (int t = 0; t < NUM_TAGS; t++) begin
       m_inflight[t] = 1'b0;
       m_taken[t] = 1'b0;
@@ -212,13 +252,19 @@ module tb_scoreboard;
     for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
       for (int k = 0; k < BLOCKS_PER_TILE_MAX; k++) begin
         m_block_count[b][k] = 0;
-        m_held_count[b][k] = 0;
         store_pending[b][k] = 1'b0;
       end
     end
     for (int t = 0; t < NUM_TAGS; t++) begin
       m_held[t] = 1'b0;
       m_released[t] = 1'b0;
+      m_counted[t] = 1'b0;
+    end
+    m_issue_gen = '0;
+    for (int s = 0; s < NUM_TILE_SLOTS; s++) begin
+      m_markers_out[s] = 0;
+      m_markers[s] = 0;
+      pulse_due[s] = 0;
     end
     id_tile.delete();
     tile_mode = 1'b0;
@@ -235,11 +281,6 @@ module tb_scoreboard;
     ret_order.delete();
     issue_hist.delete();
     marker_hist.delete();
-    m_tile_issued = '0;
-    for (int s = 0; s < NUM_TILE_SLOTS; s++) begin
-      issued_sets[s]   = 0;
-      issued_clears[s] = 0;
-    end
   endtask
 
   // ---------------------------------------------------------------------------------------
@@ -271,14 +312,17 @@ module tb_scoreboard;
       end
       if (issue_valid && !issue.tile_last) begin
         bit held;
+        bit ready;
+        bit gen;
         bit behind_old;
         int tile;
-        // The registered report at the issue stage, a clock after this one, is this clock's
-        // report. Reading it a clock earlier would differ only at a fall, which groups keep clear
-        // of, and at a rise, where it changes no check.
-        held = !block_ready[issue.slot[0]][issue.block_in_tile];
+        // The registered report and generation at the issue stage, a clock after this one, are
+        // this clock's
+        gen = m_issue_gen[issue.slot];
+        ready = block_ready[issue.slot[0]][issue.block_in_tile];
+        held = !(ready && slot_gen[issue.slot] == gen);
         behind_old = 1'b0;
-        tile = tile_mode ? owner_tile[issue.slot] : -1;
+        tile = tile_mode ? ras_tile : -1;
         m_taken[issue.tag] = 1'b0;
         m_inflight[issue.tag] = 1'b1;
         m_group[issue.tag] = issue;
@@ -286,6 +330,10 @@ module tb_scoreboard;
         m_returning[issue.tag] = 1'b0;
         m_returned[issue.tag] = 1'b0;
         m_held[issue.tag] = held;
+        m_held_by_gen[issue.tag] = held && ready;
+        m_gen[issue.tag] = gen;
+        m_counted[issue.tag] = 1'b0;
+        m_tile[issue.tag] = tile;
         m_released[issue.tag] = 1'b0;
         m_eligible_since[issue.tag] = -1;
         for (int q = 0; q < QUADS_PER_GROUP; q++) begin
@@ -303,10 +351,19 @@ module tb_scoreboard;
         if (held) begin
           held_groups++;
           if (behind_old) held_behind_old++;
+          if (ready) held_by_gen++;
         end
         if (!held && !ready_registered[issue.slot[0]][issue.block_in_tile]) issued_at_rise++;
         next_id++;
         issued_groups++;
+      end
+      if (issue_valid && issue.tile_last) begin
+        m_issue_gen[issue.slot] = !m_issue_gen[issue.slot];
+        m_markers_out[issue.slot]++;
+        pulse_due[issue.slot] = cycle + $urandom_range(2, 10);
+      end
+      for (int s = 0; s < NUM_TILE_SLOTS; s++) begin
+        if (tile_issued_clear[s]) m_markers_out[s]--;
       end
 
       // Drive the next cycle from the registered outputs after the edge
@@ -324,13 +381,20 @@ module tb_scoreboard;
         tag_free.targets <= (TARGET_IDX_W + 1)'(pending_frees[0] >> 8);
         pending_frees.delete(0);
       end else if (depth_enable && tile_mode) begin
-        // The rasterizer waits at a tile start until the tile has its slot
+        // The rasterizer waits at a tile start until the tile has its slot, or starts one tile
+        // ahead once the slot's owner is loaded
         if (!ras_active && tile_next < tile_count) begin
           int s;
+          bit loaded;
+          bit ahead;
           s = tile_next % tile_slots;
-          if (owner_tile[s] == tile_next && cycle >= owner_start[s]) begin
+          loaded = (slot_gen[s] == owner_gen[s]);
+          ahead = tile_may_start_ahead && owner_tile[s] + tile_slots == tile_next;
+          if (loaded && (owner_tile[s] == tile_next || ahead)) begin
             logic [BLOCKS_PER_TILE_MAX-1:0] blocks;
+            if (ahead) ahead_tiles++;
             ras_active = 1'b1;
+            ras_tile = tile_next;
             ras_slot = s;
             ras_left = (directed_tile_groups.size() > 0) ? directed_tile_groups.pop_front() :
                                                            $urandom_range(0, tile_groups_max);
@@ -350,6 +414,7 @@ module tb_scoreboard;
               if (ras_blocks == '0) ras_blocks = blocks;
             end
             tile_next++;
+            tile_may_start_ahead = ($urandom_range(0, 99) < ahead_rate);
           end
         end
         if (ras_active && $urandom_range(0, 99) < issue_rate) begin
@@ -362,7 +427,8 @@ module tb_scoreboard;
             m.slot = SLOT_W'(ras_slot);
             issue_valid <= 1'b1;
             issue <= m;
-            owner_marker[ras_slot] = 1'b1;
+            if (ras_tile == owner_tile[ras_slot]) owner_marker[ras_slot] = 1'b1;
+            else ahead_marker[ras_slot] = 1'b1;
             ras_active = 1'b0;
           end else if (tag_avail && slots_free >= (HOLD_SLOT_W + 1)'(targets)) begin
             tag_take <= 1'b1;
@@ -384,26 +450,50 @@ module tb_scoreboard;
         end
       end else if (depth_enable && $urandom_range(0, 99) < issue_rate) begin
         int targets;
+        int slot;
         targets = (forced_targets != 0) ? forced_targets : $urandom_range(1, MAX_TARGETS);
-        if ($urandom_range(0, 99) < marker_rate) begin
+        // Random groups share blocks across slots, so none may be held here. A slot takes a
+        // marker only while it is owned and counts fewer than two.
+        slot = owned_slot();
+        if (slot < 0) begin
+          blocked_cycles++;
+        end else if ($urandom_range(0, 99) < marker_rate) begin
           group_t m;
           m = '0;
           m.tile_last = 1'b1;
-          m.slot = SLOT_W'($urandom);
-          issue_valid <= 1'b1;
-          issue <= m;
+          m.slot = SLOT_W'(slot);
+          if (m_markers_out[slot] < 2) begin
+            issue_valid <= 1'b1;
+            issue <= m;
+          end
         end else if (tag_avail && slots_free >= (HOLD_SLOT_W + 1)'(targets)) begin
           tag_take <= 1'b1;
           tag_take_targets <= (TARGET_IDX_W + 1)'(targets);
           if ($urandom_range(0, 99) < free_rate) begin
             pending_frees.push_back(int'(tag_next) | (targets << 8));
           end else begin
+            group_t g;
+            g = random_group(tag_next, targets);
+            if (!force_same_loc) g.slot = SLOT_W'(slot);
             issue_valid <= 1'b1;
-            issue <= random_group(tag_next, targets);
+            issue <= g;
           end
         end else begin
           blocked_cycles++;
         end
+      end
+
+      // Outside the tile stream each slot that is not owned is loaded a few clocks after its marker
+      if (gen_follow && !tile_mode) begin
+        logic [NUM_TILE_SLOTS-1:0] gen_next;
+        gen_next = slot_gen;
+        for (int s = 0; s < NUM_TILE_SLOTS; s++) begin
+          if (slot_gen[s] != m_issue_gen[s] && cycle >= pulse_due[s]) begin
+            gen_next[s] = m_issue_gen[s];
+            pulses++;
+          end
+        end
+        if (gen_next != slot_gen) slot_gen <= gen_next;
       end
 
       // Holding slot accounting
@@ -531,10 +621,11 @@ module tb_scoreboard;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      // Held groups are released by the registered report of this cycle
+      // Held groups are released by the registered report and generation of this cycle
       for (int t = 0; t < NUM_TAGS; t++) begin
         if (m_inflight[t] && m_held[t] && !m_released[t] &&
-            ready_registered[m_group[t].slot[0]][m_group[t].block_in_tile])
+            ready_registered[m_group[t].slot[0]][m_group[t].block_in_tile] &&
+            gen_registered[m_group[t].slot] == m_gen[t])
           m_released[t] = 1'b1;
       end
 
@@ -549,8 +640,8 @@ module tb_scoreboard;
             errors++;
           end
           if (m_inflight[t] && m_held[t] && !m_released[t]) begin
-            $display("ERROR: held tag %0d retired before buffer %0d block %0d was reported ready",
-                     t, m_group[t].slot[0], m_group[t].block_in_tile);
+            $display("ERROR: held tag %0d (generation %0b) retired before slot %0d block %0d was ready for it",
+                     t, m_gen[t], m_group[t].slot, m_group[t].block_in_tile);
             errors++;
           end
           for (int q = 0; q < QUADS_PER_GROUP; q++) begin
@@ -603,6 +694,7 @@ module tb_scoreboard;
           m_retire_tag = -1;
           retired_groups++;
           if (m_held[t]) held_retired++;
+          if (m_held_by_gen[t]) held_by_gen_retired++;
           if (id_tile.exists(m_id[t])) id_tile.delete(m_id[t]);
           commits.push_back({m_group[t].slot[0], m_group[t].block_in_tile});
           commit_due.push_back(cycle + $urandom_range(1, 20));
@@ -626,9 +718,9 @@ module tb_scoreboard;
           m_eligible_since[t] = -1;
         end else if (m_eligible_since[t] < 0) begin
           m_eligible_since[t] = cycle;
-        end else if (cycle - m_eligible_since[t] == RetireBound) begin
+        end else if (cycle - m_eligible_since[t] == retire_bound) begin
           $display("ERROR: tag %0d (held %0b) not retired %0d clocks after it could", t, m_held[t],
-                   RetireBound);
+                   retire_bound);
           errors++;
         end
       end
@@ -655,52 +747,73 @@ module tb_scoreboard;
 
   int issue_hist[$];
   int marker_hist[$];
-  logic [NUM_TILE_SLOTS-1:0] m_tile_issued;
+  int m_markers[NUM_TILE_SLOTS];
   int unsigned issued_sets[NUM_TILE_SLOTS];
   int unsigned issued_clears[NUM_TILE_SLOTS];
 
   always @(posedge clk) ready_registered <= rst_n ? block_ready : '1;
+  always @(posedge clk) gen_registered <= rst_n ? slot_gen : '1;
 
   always @(posedge clk) begin
     int e;
     logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] ready_now;
+    logic [NUM_TILE_SLOTS-1:0] gen_now;
     ready_now = block_ready;
+    gen_now = slot_gen;
     ready_before = ready_registered;
     if (rst_n) begin
       // After the edge that ends cycle n the outputs show issues up to n-1 and commits and
-      // clears up to n; a marker and a clear in one clock leave the bit set
-      // Bit 6 of an entry marks a held group
-      issue_hist.push_back((issue_valid && !issue.tile_last) ?
-          {!block_ready[issue.slot[0]][issue.block_in_tile], 1'b1, issue.slot[0],
-           issue.block_in_tile} : 0);
-      marker_hist.push_back((issue_valid && issue.tile_last) ? {1'b1, issue.slot} : 0);
+      // clears up to n. Entries hold the issued tag or the marker's slot.
+      issue_hist.push_back((issue_valid && !issue.tile_last) ? int'(issue.tag) : -1);
+      marker_hist.push_back((issue_valid && issue.tile_last) ? int'(issue.slot) : -1);
       if (commit_valid) m_block_count[commit.buffer][commit.block_in_tile]--;
       for (int s = 0; s < NUM_TILE_SLOTS; s++) begin
         if (tile_issued_clear[s]) begin
-          m_tile_issued[s] = 1'b0;
+          m_markers[s]--;
           issued_clears[s]++;
         end
       end
       if (issue_hist.size() > 1) begin
         e = issue_hist.pop_front();
-        if (e != 0) m_block_count[(e>>4)&1][e&15]++;
-        if (e & 64) m_held_count[(e>>4)&1][e&15]++;
+        if (e >= 0) begin
+          m_block_count[m_group[e].slot[0]][m_group[e].block_in_tile]++;
+          m_counted[e] = 1'b1;
+        end
         e = marker_hist.pop_front();
-        if (e != 0) begin
-          m_tile_issued[e&7] = 1'b1;
-          issued_sets[e&7]++;
+        if (e >= 0) begin
+          m_markers[e]++;
+          issued_sets[e]++;
         end
       end
       #0.2;
       if (rst_n && issue_hist.size() == 1) begin
-        // Held groups stay out of the drain check while their block is not ready
+        int left_out[NUM_TILE_BUFFERS][BLOCKS_PER_TILE_MAX];
+
+        // Held groups of a generation that their block is not ready for stay out of the drain
+        // check, by this clock's report and generation
+        for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
+          for (int k = 0; k < BLOCKS_PER_TILE_MAX; k++) left_out[b][k] = 0;
+        end
+        for (int t = 0; t < NUM_TAGS; t++) begin
+          if (m_inflight[t] && m_counted[t] && m_held[t] && !m_released[t]) begin
+            int b;
+            int k;
+            b = m_group[t].slot[0];
+            k = m_group[t].block_in_tile;
+            if (!(ready_now[b][k] && gen_now[m_group[t].slot] == m_gen[t])) begin
+              left_out[b][k]++;
+              if (ready_now[b][k]) left_out_while_ready++;
+            end
+          end
+        end
+
         for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
           for (int k = 0; k < BLOCKS_PER_TILE_MAX; k++) begin
             int drain_count;
-            drain_count = m_block_count[b][k] - (ready_now[b][k] ? 0 : m_held_count[b][k]);
+            drain_count = m_block_count[b][k] - left_out[b][k];
             if (block_busy[b][k] != (drain_count != 0)) begin
-              $display("ERROR: block_busy[%0d][%0d] = %0b, model %0d groups, %0d held, ready %0b",
-                       b, k, block_busy[b][k], m_block_count[b][k], m_held_count[b][k],
+              $display("ERROR: block_busy[%0d][%0d] = %0b, model %0d groups, %0d held left out, ready %0b",
+                       b, k, block_busy[b][k], m_block_count[b][k], left_out[b][k],
                        ready_now[b][k]);
               errors++;
             end
@@ -710,41 +823,81 @@ module tb_scoreboard;
             end
           end
         end
-        if (tile_issued != m_tile_issued) begin
-          $display("ERROR: tile_issued = %b, model %b", tile_issued, m_tile_issued);
-          errors++;
-        end
-      end
-      // Resolve model: clear a slot's bit once it is set and the slot's blocks are idle
-      tile_issued_clear <= '0;
-      if (rst_n && tile_mode) resolve_tiles();
-      if (rst_n && resolve_enable) begin
+
         for (int s = 0; s < NUM_TILE_SLOTS; s++) begin
-          if (tile_issued[s] && (block_busy[s%2] & slot_blocks(resolve_layout, SLOT_W'(s))) == '0
-              && $urandom_range(0, 3) == 0) begin
-            tile_issued_clear[s] <= 1'b1;
+          if (m_markers[s] < 0 || m_markers[s] > 2) begin
+            $display("ERROR: slot %0d counts %0d markers", s, m_markers[s]);
+            errors++;
+          end
+          if (m_markers[s] == 2) two_markers++;
+          if (tile_issued[s] != (m_markers[s] != 0)) begin
+            $display("ERROR: tile_issued[%0d] = %0b with %0d markers in the model", s,
+                     tile_issued[s], m_markers[s]);
+            errors++;
           end
         end
+      end
+      // Resolve model: clear a slot's marker once the count shows it and the slot's blocks are
+      // idle. Inputs are written whole, because the simulator loses all but the last of several
+      // bit writes with a variable index in one step.
+      if (rst_n) begin
+        logic [NUM_TILE_SLOTS-1:0] clear_next;
+        clear_next = '0;
+        if (tile_mode) resolve_tiles(clear_next);
+        if (resolve_enable) begin
+          for (int s = 0; s < NUM_TILE_SLOTS; s++) begin
+            if (tile_issued[s] && (block_busy[s%2] & slot_blocks(resolve_layout, SLOT_W'(s))) == '0
+                && $urandom_range(0, 3) == 0) begin
+              clear_next[s] = 1'b1;
+            end
+          end
+        end
+        tile_issued_clear <= clear_next;
       end
     end
   end
 
-  // Hand-over, store and clear of tile slots. A slot goes to its next tile at a clock in which its
-  // marker is in and every block of it is ready. Each block then stores the old tile once it is
-  // not busy, and is reported ready to the new tile after the read-out and clear.
-  task automatic resolve_tiles();
+  // Groups in a block of a slot's tile or of a later tile, which have not retired
+  function automatic int new_tile_groups(int b, int k);
+    int count;
+    int s;
+    s = store_slot[b][k];
+    count = 0;
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (m_inflight[t] && m_counted[t] && m_group[t].slot == SLOT_W'(s) &&
+          m_group[t].block_in_tile == BLOCK_IN_TILE_W'(k) && m_tile[t] >= owner_tile[s])
+        count++;
+    end
+    return count;
+  endfunction
+
+  // Load, hand-over, store and clear of tile slots. The tile that owns a slot is loaded a few
+  // clocks after its hand-over, which sets the slot's generation. The slot goes to its next tile
+  // at a clock in which the owner is loaded, its marker is in and every block of it is ready.
+  // Each block then stores the old tile once it is not busy, and is reported ready to the new
+  // tile after the read-out and clear.
+  task automatic resolve_tiles(inout logic [NUM_TILE_SLOTS-1:0] clear_next);
+    logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] ready_next;
+    logic [NUM_TILE_SLOTS-1:0] gen_next;
+    ready_next = block_ready;
+    gen_next = slot_gen;
     for (int s = 0; s < tile_slots; s++) begin
       logic [BLOCKS_PER_TILE_MAX-1:0] blocks;
       int b;
       blocks = slot_blocks(tile_layout, SLOT_W'(s));
       b = s % 2;
-      if (owner_marker[s] && tile_issued[s] && owner_tile[s] + tile_slots < tile_count &&
-          (block_ready[b] & blocks) == blocks && $urandom_range(0, 1) == 0) begin
+      if (slot_gen[s] != owner_gen[s] && cycle >= owner_start[s]) begin
+        gen_next[s] = owner_gen[s];
+        pulses++;
+      end else if (owner_marker[s] && tile_issued[s] && owner_tile[s] + tile_slots < tile_count &&
+                   slot_gen[s] == owner_gen[s] && (block_ready[b] & blocks) == blocks &&
+                   $urandom_range(0, 1) == 0) begin
         owner_tile[s] += tile_slots;
-        owner_marker[s] = 1'b0;
-        // No group may enter a block in the clock after its report fell
+        owner_gen[s] = !owner_gen[s];
+        owner_marker[s] = ahead_marker[s];
+        ahead_marker[s] = 1'b0;
         owner_start[s] = cycle + $urandom_range(2, 8);
-        tile_issued_clear[s] <= 1'b1;
+        clear_next[s] = 1'b1;
         handovers++;
         if ((blocks & ~ready_before[b]) != '0) handovers_at_rise++;
         for (int t = 0; t < NUM_TAGS; t++) begin
@@ -754,11 +907,10 @@ module tb_scoreboard;
         end
         for (int k = 0; k < BLOCKS_PER_TILE_MAX; k++) begin
           if (blocks[k]) begin
-            block_ready[b][k] <= 1'b0;
+            ready_next[b][k] = 1'b0;
             store_pending[b][k] = 1'b1;
+            store_slot[b][k] = s;
             store_done[b][k] = -1;
-            // The old tile's held groups were released at its rise and now count as its own
-            m_held_count[b][k] = 0;
           end
         end
       end
@@ -767,8 +919,10 @@ module tb_scoreboard;
     for (int b = 0; b < NUM_TILE_BUFFERS; b++) begin
       for (int k = 0; k < BLOCKS_PER_TILE_MAX; k++) begin
         if (store_pending[b][k]) begin
+          int new_count;
           int old_count;
-          old_count = m_block_count[b][k] - m_held_count[b][k];
+          new_count = new_tile_groups(b, k);
+          old_count = m_block_count[b][k] - new_count;
           if (store_done[b][k] < 0) begin
             if (!block_busy[b][k]) begin
               if (old_count != 0) begin
@@ -777,19 +931,21 @@ module tb_scoreboard;
                 errors++;
               end
               store_done[b][k] = cycle + $urandom_range(1, 12);
-            end else if (old_count == 0 && m_held_count[b][k] != 0) begin
+            end else if (old_count == 0 && new_count != 0) begin
               $display("ERROR: store of buffer %0d block %0d waits for %0d held groups", b, k,
-                       m_held_count[b][k]);
+                       new_count);
               errors++;
             end
           end else if (cycle >= store_done[b][k]) begin
-            block_ready[b][k] <= 1'b1;
+            ready_next[b][k] = 1'b1;
             store_pending[b][k] = 1'b0;
-            if (m_held_count[b][k] != 0) rises_with_held++;
+            if (new_count != 0) rises_with_held++;
           end
         end
       end
     end
+    block_ready <= ready_next;
+    slot_gen <= gen_next;
   endtask
 
   // ---------------------------------------------------------------------------------------
@@ -823,6 +979,7 @@ module tb_scoreboard;
     commit <= '0;
     tile_issued_clear <= '0;
     block_ready <= '1;
+    slot_gen <= '1;
   endtask
 
   task automatic do_reset(int cycles);
@@ -831,6 +988,75 @@ module tb_scoreboard;
     repeat (cycles) @(posedge clk);
     model_reset();
     #0.5 rst_n <= 1'b1;
+  endtask
+
+  // One marker, and with clear_with a clear of its slot in the clock that the marker is counted
+  task automatic drive_marker(int slot, bit clear_with);
+    @(posedge clk);
+    #0.5;
+    issue_valid <= 1'b1;
+    issue <= '0;
+    issue.tile_last <= 1'b1;
+    issue.slot <= SLOT_W'(slot);
+    @(posedge clk);
+    #0.5 issue_valid <= 1'b0;
+    if (clear_with) tile_issued_clear[slot] <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic drive_clear(int slot);
+    @(posedge clk);
+    #0.5 tile_issued_clear[slot] <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  // A group of one target on the next offered tag
+  task automatic drive_group(int slot, int block, output int tag);
+    group_t g;
+    @(posedge clk);
+    #0.5;
+    while (!tag_avail || slots_free == '0) begin
+      @(posedge clk);
+      #0.5;
+    end
+    tag = int'(tag_next);
+    g = random_group(tag_next, 1);
+    g.slot = SLOT_W'(slot);
+    g.block_in_tile = BLOCK_IN_TILE_W'(block);
+    tag_take <= 1'b1;
+    tag_take_targets <= 1;
+    issue_valid <= 1'b1;
+    issue <= g;
+    @(posedge clk);
+    #0.5;
+    tag_take <= 1'b0;
+    issue_valid <= 1'b0;
+  endtask
+
+  task automatic expect_issued(int slot, bit value, string what);
+    repeat (2) @(posedge clk);
+    #0.3;
+    if (tile_issued[slot] != value) begin
+      $display("ERROR: %s: tile_issued[%0d] = %0b", what, slot, tile_issued[slot]);
+      errors++;
+    end
+  endtask
+
+  task automatic expect_block(int block, bit value, string what);
+    #0.3;
+    if (block_busy[0][block] != value) begin
+      $display("ERROR: %s: block_busy[0][%0d] = %0b", what, block, block_busy[0][block]);
+      errors++;
+    end
+  endtask
+
+  task automatic expect_in_flight(int tags[2], bit value, string what);
+    foreach (tags[i]) begin
+      if (m_inflight[tags[i]] != value) begin
+        $display("ERROR: %s: tag %0d in flight %0b", what, tags[i], m_inflight[tags[i]]);
+        errors++;
+      end
+    end
   endtask
 
   task automatic wait_drained(int limit, string what);
@@ -850,7 +1076,19 @@ module tb_scoreboard;
     end
   endtask
 
+  // Every slot must be loaded for its next tile and count no marker at the start
   task automatic start_tiles(tile_size_e tile_size, bit deep, int count);
+    int n;
+    n = 0;
+    while ((slot_gen != m_issue_gen || tile_issued != '0) && n < 2000) begin
+      @(posedge clk);
+      n++;
+    end
+    if (slot_gen != m_issue_gen || tile_issued != '0) begin
+      $display("ERROR: slots not ready for the tiles: slot_gen %b, generations %b, tile_issued %b",
+               slot_gen, m_issue_gen, tile_issued);
+      errors++;
+    end
     tile_layout.tile_size = tile_size;
     tile_layout.deep = deep;
     resolve_layout = tile_layout;
@@ -858,9 +1096,12 @@ module tb_scoreboard;
     tile_count = count;
     tile_next = 0;
     ras_active = 1'b0;
+    tile_may_start_ahead = ($urandom_range(0, 99) < ahead_rate);
     for (int s = 0; s < NUM_TILE_SLOTS; s++) begin
       owner_tile[s] = s;
+      owner_gen[s] = slot_gen[s];
       owner_marker[s] = 1'b0;
+      ahead_marker[s] = 1'b0;
       owner_start[s] = 0;
     end
     resolve_enable = 1'b0;
@@ -916,6 +1157,11 @@ module tb_scoreboard;
     error_reports = 0;
     held_groups = 0;
     held_retired = 0;
+    held_dropped = 0;
+    for (int s = 0; s < NUM_TILE_SLOTS; s++) begin
+      issued_sets[s]   = 0;
+      issued_clears[s] = 0;
+    end
     held_behind_old = 0;
     held_at_handover = 0;
     issued_at_rise = 0;
@@ -1025,45 +1271,138 @@ module tb_scoreboard;
     end
     force_same_loc = 1'b0;
 
-    // Markers of every slot in turn, then clears in another order, each bit on its own
+    // Marker counts of every slot: two markers cleared one at a time, then a marker in the
+    // clock of a clear at counts of one and two
     begin
-      logic [NUM_TILE_SLOTS-1:0] expected;
-      int order[NUM_TILE_SLOTS];
+      int n;
+      n = 0;
+      while (tile_issued != '0 && n < 2000) begin
+        @(posedge clk);
+        n++;
+      end
       resolve_enable = 1'b0;
-      repeat (5) @(posedge clk);
-      expected = tile_issued;
+      repeat (3) @(posedge clk);
+      if (tile_issued != '0) begin
+        $display("ERROR: tile_issued = %b before the marker counts", tile_issued);
+        errors++;
+      end
       for (int s = 0; s < NUM_TILE_SLOTS; s++) begin
-        order[s] = (s * 3 + 5) % NUM_TILE_SLOTS;
-        @(posedge clk);
-        #0.5;
-        issue_valid <= 1'b1;
-        issue <= '0;
-        issue.tile_last <= 1'b1;
-        issue.slot <= SLOT_W'(s);
-        @(posedge clk);
-        #0.5 issue_valid <= 1'b0;
-        repeat (3) @(posedge clk);
-        expected[s] = 1'b1;
-        if (tile_issued != expected) begin
-          $display("ERROR: after the marker of slot %0d tile_issued = %b, expected %b", s,
-                   tile_issued, expected);
-          errors++;
-        end
+        int slot;
+        slot = (s * 3 + 5) % NUM_TILE_SLOTS;
+        drive_marker(slot, 1'b0);
+        expect_issued(slot, 1'b1, "first marker");
+        drive_marker(slot, 1'b0);
+        expect_issued(slot, 1'b1, "second marker");
+        drive_clear(slot);
+        expect_issued(slot, 1'b1, "clear of the first of two markers");
+        drive_clear(slot);
+        expect_issued(slot, 1'b0, "clear of the second marker");
+        drive_marker(slot, 1'b0);
+        drive_marker(slot, 1'b1);
+        expect_issued(slot, 1'b1, "marker and clear in one clock at one marker");
+        drive_marker(slot, 1'b0);
+        drive_marker(slot, 1'b1);
+        expect_issued(slot, 1'b1, "marker and clear in one clock at two markers");
+        drive_clear(slot);
+        expect_issued(slot, 1'b1, "clear from two markers");
+        drive_clear(slot);
+        expect_issued(slot, 1'b0, "clear of the last marker");
       end
-      foreach (order[i]) begin
+      resolve_enable = 1'b1;
+    end
+
+    // Two generations in one block of slot 2. The owner's groups are held while the block is
+    // read out, and the groups of the tile that started ahead wait for the slot's load as well.
+    begin
+      int older[2];
+      int newer[2];
+      int n;
+      bit gen;
+      return_rate = 100;
+      retire_rate = 100;
+      bogus_rate = 0;
+      n = 0;
+      while ((tile_issued != '0 || slot_gen != m_issue_gen) && n < 2000) begin
         @(posedge clk);
-        #0.5 tile_issued_clear <= '0;
-        tile_issued_clear[order[i]] <= 1'b1;
-        @(posedge clk);
-        #0.5 tile_issued_clear <= '0;
-        repeat (2) @(posedge clk);
-        expected[order[i]] = 1'b0;
-        if (tile_issued != expected) begin
-          $display("ERROR: after the clear of slot %0d tile_issued = %b, expected %b", order[i],
-                   tile_issued, expected);
-          errors++;
-        end
+        n++;
       end
+      resolve_enable = 1'b0;
+      gen_follow = 1'b0;
+      retire_bound = 40;
+      gen = slot_gen[2];
+      if (gen != m_issue_gen[2] || tile_issued != '0) begin
+        $display("ERROR: slot 2 not loaded for its tile before the generation case");
+        errors++;
+      end
+
+      @(posedge clk);
+      #0.5 block_ready[0][6] <= 1'b0;
+      for (int i = 0; i < 2; i++) drive_group(2, 6, older[i]);
+      drive_marker(2, 1'b0);
+      for (int i = 0; i < 2; i++) drive_group(2, 6, newer[i]);
+      repeat (40) @(posedge clk);
+      expect_block(6, 1'b0, "both generations held while the block is not ready");
+      expect_in_flight(older, 1'b1, "groups of the owner before the block is ready");
+      expect_in_flight(newer, 1'b1, "groups of the next tile before the block is ready");
+
+      // The report rises for the owner only
+      #0.5 block_ready[0][6] <= 1'b1;
+      @(posedge clk);
+      expect_block(6, 1'b1, "the owner's held groups counted from the clock of the rise");
+      n = 0;
+      while ((m_inflight[older[0]] || m_inflight[older[1]] || commits.size() != 0) && n < 200) begin
+        @(posedge clk);
+        n++;
+      end
+      repeat (3) @(posedge clk);
+      expect_in_flight(older, 1'b0, "groups of the owner once the block is ready");
+      expect_block(6, 1'b0, "the next tile's groups left out while the block is ready");
+      repeat (40) @(posedge clk);
+      expect_in_flight(newer, 1'b1, "groups of the next tile while the slot holds the owner");
+
+      // The slot is loaded with the next tile
+      #0.5 slot_gen[2] <= !gen;
+      @(posedge clk);
+      expect_block(6, 1'b1, "the next tile's groups counted from the clock of the load");
+      n = 0;
+      while ((m_inflight[newer[0]] || m_inflight[newer[1]] || commits.size() != 0) && n < 200) begin
+        @(posedge clk);
+        n++;
+      end
+      repeat (3) @(posedge clk);
+      expect_in_flight(newer, 1'b0, "groups of the next tile once the slot is loaded");
+      expect_block(6, 1'b0, "every group committed");
+
+      // A tile that starts ahead while the block is ready, loaded before the block is ready again
+      drive_marker(2, 1'b0);
+      expect_issued(2, 1'b1, "two markers of slot 2");
+      drive_group(2, 6, newer[0]);
+      newer[1] = newer[0];
+      repeat (40) @(posedge clk);
+      expect_in_flight(newer, 1'b1, "a group of the tile ahead with its block ready");
+      expect_block(6, 1'b0, "a group of the tile ahead left out with its block ready");
+      #0.5 block_ready[0][6] <= 1'b0;
+      drive_clear(2);
+      expect_issued(2, 1'b1, "one of two markers of slot 2 cleared");
+      #0.5 slot_gen[2] <= gen;
+      repeat (40) @(posedge clk);
+      expect_in_flight(newer, 1'b1, "a group of the loaded tile before its block is ready");
+      expect_block(6, 1'b0, "a group of the loaded tile left out before its block is ready");
+      #0.5 block_ready[0][6] <= 1'b1;
+      @(posedge clk);
+      expect_block(6, 1'b1, "a group of the loaded tile counted from the clock of the rise");
+      n = 0;
+      while ((m_inflight[newer[0]] || commits.size() != 0) && n < 200) begin
+        @(posedge clk);
+        n++;
+      end
+      repeat (3) @(posedge clk);
+      expect_in_flight(newer, 1'b0, "a group of the loaded tile once its block is ready");
+      drive_clear(2);
+      expect_issued(2, 1'b0, "both markers of slot 2 cleared");
+
+      retire_bound = RetireBound;
+      gen_follow = 1'b1;
       resolve_enable = 1'b1;
     end
 
@@ -1154,13 +1493,102 @@ module tb_scoreboard;
                retired_groups - retired_before);
     end
 
-    $display("held groups: %0d issued, %0d retired, %0d behind the old tile", held_groups,
-             held_retired, held_behind_old);
+    // Reset in tile traffic with a tile started ahead and two markers in a slot, then a marker in
+    // the first clock after reset and a group on the first tag offered, held by the reset
+    // generation although its block is ready
+    begin
+      int tag[2];
+      int n;
+      bit reached;
+      forced_targets = 0;
+      issue_rate = 80;
+      return_rate = 50;
+      retire_rate = 70;
+      bogus_rate = 2;
+      free_rate = 5;
+      hold_returns = 1'b0;
+      tile_groups_max = 12;
+      start_tiles(TILE_16X16, 1'b0, 100000);
+      n = 0;
+      reached = 1'b0;
+      while (!reached && n < 20000) begin
+        @(posedge clk);
+        #0.3;
+        n++;
+        for (int t = 0; t < NUM_TAGS; t++) begin
+          if (m_inflight[t] && m_held[t] && !m_released[t] &&
+              m_tile[t] > owner_tile[m_group[t].slot] && m_markers[m_group[t].slot] == 2)
+            reached = 1'b1;
+        end
+      end
+      if (!reached) begin
+        $display("ERROR: no slot with two markers and a held group of a tile ahead");
+        errors++;
+      end
+
+      depth_enable = 1'b0;
+      gen_follow = 1'b0;
+      retire_bound = 40;
+      return_rate = 100;
+      retire_rate = 100;
+      #0.1 rst_n <= 1'b0;
+      drive_idle();
+      repeat (3) @(posedge clk);
+      model_reset();
+      #0.5 rst_n <= 1'b1;
+      issue_valid <= 1'b1;
+      issue <= '0;
+      issue.tile_last <= 1'b1;
+      issue.slot <= SLOT_W'(1);
+      drive_group(0, 3, tag[0]);
+      tag[1] = tag[0];
+      expect_issued(1, 1'b1, "a marker in the first clock after reset");
+      if (tile_issued != 8'b0000_0010) begin
+        $display("ERROR: tile_issued = %b after reset and one marker", tile_issued);
+        errors++;
+      end
+      repeat (40) @(posedge clk);
+      expect_in_flight(tag, 1'b1, "a group before the first load after reset");
+      if (block_busy[0][3]) begin
+        $display("ERROR: buffer 0 block 3 busy with a group held before the first load");
+        errors++;
+      end
+      #0.5 slot_gen[0] <= 1'b0;
+      @(posedge clk);
+      #0.3;
+      if (!block_busy[0][3]) begin
+        $display("ERROR: buffer 0 block 3 not busy in the clock of the first load");
+        errors++;
+      end
+      n = 0;
+      while ((m_inflight[tag[0]] || commits.size() != 0) && n < 200) begin
+        @(posedge clk);
+        n++;
+      end
+      repeat (3) @(posedge clk);
+      expect_in_flight(tag, 1'b0, "a group after the first load");
+      retire_bound = RetireBound;
+      gen_follow = 1'b1;
+      resolve_enable = 1'b1;
+      repeat (50) @(posedge clk);
+    end
+
+    $display("held groups: %0d issued, %0d retired, %0d dropped by reset, %0d behind the old tile",
+             held_groups, held_retired, held_dropped, held_behind_old);
     $display("held groups: %0d in flight at a hand-over, %0d rises with held groups",
              held_at_handover, rises_with_held);
     $display("hand-overs: %0d, %0d of them in the clock after a rise, %0d groups issued at a rise",
              handovers, handovers_at_rise, issued_at_rise);
-    if (held_retired != held_groups || held_behind_old == 0 || held_at_handover == 0 ||
+    $display("generations: %0d tiles ahead, %0d groups held by generation alone (%0d retired), %0d loads",
+             ahead_tiles, held_by_gen, held_by_gen_retired, pulses);
+    $display("generations: %0d slot clocks at two markers, %0d held groups left out of a ready block",
+             two_markers, left_out_while_ready);
+    if (ahead_tiles == 0 || held_by_gen == 0 || held_by_gen_retired == 0 || two_markers == 0 ||
+        left_out_while_ready == 0) begin
+      $display("ERROR: generations not exercised");
+      errors++;
+    end
+    if (held_retired + held_dropped != held_groups || held_behind_old == 0 || held_at_handover == 0 ||
         rises_with_held == 0 || handovers_at_rise == 0 || issued_at_rise == 0) begin
       $display("ERROR: held groups not exercised");
       errors++;
