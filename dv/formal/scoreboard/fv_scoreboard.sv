@@ -45,6 +45,36 @@ module fv_scoreboard
 
   assign rst_n = !init_q;
 
+  // Block reports are tied high and each slot's generation is driven to that of the next group
+  // the scoreboard issues in the slot, so no group is ever held. The hold by block report and by
+  // generation, the held counts, block_busy_o and tile_issued_o are therefore not proved here.
+  logic marker_q;
+  logic [SLOT_W-1:0] marker_slot_q;
+  logic [NUM_TILE_SLOTS-1:0] issue_gen_q;
+  logic [NUM_TILE_SLOTS-1:0] slot_gen;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      marker_q    <= 1'b0;
+      issue_gen_q <= '0;
+    end else begin
+      marker_q <= issue_valid_i && issue_i.tile_last;
+      if (issue_valid_i) begin
+        marker_slot_q <= issue_i.slot;
+      end
+      if (marker_q) begin
+        issue_gen_q[marker_slot_q] <= !issue_gen_q[marker_slot_q];
+      end
+    end
+  end
+
+  always_comb begin
+    slot_gen = issue_gen_q;
+    if (marker_q) begin
+      slot_gen[marker_slot_q] = !issue_gen_q[marker_slot_q];
+    end
+  end
+
   dm_scoreboard #(
       .TAGS   (TAGS),
       .SLOTS  (SLOTS),
@@ -71,6 +101,7 @@ module fv_scoreboard
       .commit_i           (commit_i),
       .block_busy_o       (block_busy),
       .block_ready_i      ('1),
+      .slot_gen_i         (slot_gen),
       .tile_issued_o      (tile_issued),
       .tile_issued_clear_i(tile_issued_clear_i),
       .tag_error_valid_o  (tag_error_valid),

@@ -29,6 +29,7 @@ module tb_scoreboard_check;
   logic commit_valid;
   block_commit_t commit;
   logic [NUM_TILE_BUFFERS-1:0][BLOCKS_PER_TILE_MAX-1:0] block_busy;
+  logic [NUM_TILE_SLOTS-1:0] slot_gen;
   logic [NUM_TILE_SLOTS-1:0] tile_issued;
   logic [NUM_TILE_SLOTS-1:0] tile_issued_clear;
   logic tag_error_valid;
@@ -63,6 +64,7 @@ module tb_scoreboard_check;
       .commit_i           (commit),
       .block_busy_o       (block_busy),
       .block_ready_i      ('1),
+      .slot_gen_i         (slot_gen),
       .tile_issued_o      (tile_issued),
       .tile_issued_clear_i(tile_issued_clear),
       .tag_error_valid_o  (tag_error_valid),
@@ -70,6 +72,34 @@ module tb_scoreboard_check;
       .group_issued_o     (group_issued),
       .busy_o             (busy)
   );
+
+  // As in the proof harness, block reports are high and each slot's generation is that of the next
+  // group issued in it, so no group is held
+  logic marker_q;
+  logic [SLOT_W-1:0] marker_slot_q;
+  logic [NUM_TILE_SLOTS-1:0] issue_gen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marker_q    <= 1'b0;
+      issue_gen_q <= '0;
+    end else begin
+      marker_q <= issue_valid && issue.tile_last;
+      if (issue_valid) begin
+        marker_slot_q <= issue.slot;
+      end
+      if (marker_q) begin
+        issue_gen_q[marker_slot_q] <= !issue_gen_q[marker_slot_q];
+      end
+    end
+  end
+
+  always_comb begin
+    slot_gen = issue_gen_q;
+    if (marker_q) begin
+      slot_gen[marker_slot_q] = !issue_gen_q[marker_slot_q];
+    end
+  end
 
   fv_scoreboard_check u_check (
       .clk_i             (clk),
@@ -149,6 +179,7 @@ module tb_scoreboard_check;
   logic [MAX_TARGETS-1:0] sent[NUM_TAGS];
   int unsigned ready_at[NUM_TAGS];
   block_commit_t commits[$];
+  int unsigned markers[NUM_TILE_SLOTS];
   int unsigned cycle;
 
   // Traffic mix, changed every few thousand cycles
@@ -278,9 +309,15 @@ module tb_scoreboard_check;
         ready_at[pick] = cycle + 1;
       end
     end else if (chance(3)) begin
-      issue_valid = 1'b1;
-      issue = random_group('0, 1);
-      issue.tile_last = 1'b1;
+      group_t marker;
+      marker = random_group('0, 1);
+      marker.tile_last = 1'b1;
+      // A slot never counts more than two markers
+      if (markers[marker.slot] < 2) begin
+        issue_valid = 1'b1;
+        issue = marker;
+        markers[marker.slot]++;
+      end
     end
 
     // Return one beat, in any order, now and then a stray or repeated one
@@ -321,7 +358,12 @@ module tb_scoreboard_check;
       commit_valid = 1'b1;
       commit = commits.pop_front();
     end
-    tile_issued_clear = NUM_TILE_SLOTS'($urandom) & {NUM_TILE_SLOTS{chance(5)}};
+    if (chance(5)) begin
+      tile_issued_clear = NUM_TILE_SLOTS'($urandom) & tile_issued;
+      foreach (markers[s]) begin
+        if (tile_issued_clear[s]) markers[s]--;
+      end
+    end
 
     retire_ready = chance(retire_percent);
   endtask
@@ -354,6 +396,9 @@ module tb_scoreboard_check;
     errors_seen = 0;
     most_taken = 0;
     slots_empty = 0;
+    foreach (markers[s]) begin
+      markers[s] = 0;
+    end
     foreach (state[t]) begin
       state[t] = TAG_FREE;
       targets[t] = '0;
@@ -380,13 +425,17 @@ module tb_scoreboard_check;
       drive();
     end
 
-    // Everything drained and given back
+    // Everything drained and given back. A stray beat of the last cycles is reported after them.
     @(posedge clk);
+    observe();
     #1;
     tag_take = 1'b0;
     issue_valid = 1'b0;
     ret_valid = 1'b0;
-    repeat (8) @(posedge clk);
+    repeat (8) begin
+      @(posedge clk);
+      observe();
+    end
     $display("retired %0d groups, most tags taken %0d, slots exhausted in %0d cycles, %0d tag errors",
              retired, most_taken, slots_empty, errors_seen);
     if (slots_free != (HOLD_SLOT_W + 1)'(HOLD_SLOTS) || busy) begin
