@@ -183,8 +183,8 @@ tag_avail_o    A free tag is offered
 tag_o          The offered tag
 slots_free_o   Holding slots not reserved, 0 to 128
 block_busy_o   Per buffer and block of the buffer: groups issued and not yet committed by blend,
-               leaving out held groups while the block's ready report is low
-tile_issued_o  Per slot: the tile's marker has been issued and resolve has not cleared the bit
+               leaving out the held groups of each generation the block is not ready for
+tile_issued_o  Per slot: markers issued and not yet cleared by resolve, one or two
 group_issued_o One clock pulse for each issued group that is not a marker
 busy_o         Any group is in flight
 ============== ===================================================================================
@@ -195,8 +195,14 @@ Issue
 The depth unit reports each group on ``issue`` in the cycle it sends it toward the shader, and
 each marker group there too. The scoreboard never stalls issue. A non-marker group becomes in
 flight with its ``tag``. Its quad locations, ``targets`` and the whole group are recorded, and
-its block's count rises. A marker sets ``tile_issued_o[slot]``. Resolve clears the bit with
-``tile_issued_clear``. When both happen on one slot in the same clock the bit is set.
+its block's count rises. A group's generation is the number of markers of its slot issued before
+it, modulo two, counted from reset.
+
+Each slot has a marker count that a marker raises and ``tile_issued_clear`` lowers. When both
+happen on one slot in the same clock the count is unchanged. ``tile_issued_o[slot]`` is high while
+the count is not zero. The count can reach two, because a tile that started ahead of its slot may
+issue its marker before resolve takes the previous tile's marker off at the hand-over. A third
+marker without a clear in the same clock, and a clear at a count of zero, are not allowed.
 
 The per-block count of (``slot[0]``, block_in_tile) falls when blend reports the group's commit, not
 at retire, so a block is never stored while a retired group is still on its way to the tile
@@ -222,13 +228,23 @@ retire in any order. The oldest group in flight that is not held can always reti
 scoreboard cannot deadlock, and its retire output never waits for a tag, a slot or any other input
 than ``retire_ready_i`` and, for a held group, its block's ready report.
 
-``block_ready_i`` is the resolve unit's ready report per buffer and block (``block_ready_o``), and
-the scoreboard registers it. A group issued into a block whose registered report is low is held.
-A held group does not retire, even when it is complete, until the registered report of its block
-is high. All held groups of a block are released in that clock. The groups that wait for it at its
-locations keep their order behind it. While ``block_ready_i`` of a block is low, ``block_busy_o``
-leaves out the block's held groups. They belong to the slot's next tile, and the store of the tile
-before must not wait for them. From the clock the report is high they count.
+``block_ready_i`` is the resolve unit's ready report per buffer and block (``block_ready_o``).
+``slot_gen_i`` is, per slot, the generation of the tile last reported loaded, which flips at each
+``tile_loaded`` pulse and is all ones after reset. The scoreboard registers both. A block is ready
+for a group when its report is high and ``slot_gen_i`` of the group's slot equals the group's
+generation. A group issued into a block that the registered report and generation do not make
+ready for it is held. A held group does not retire, even when it is complete, until a clock in
+which the registered report of its block is high and the registered generation of its slot
+equals its own. All held groups of one generation in a block are released in that clock. The
+groups that wait for it at its locations keep their order behind it. So when a block becomes
+ready, the held groups of the tile that owns the slot are released, and those of a tile that
+started ahead stay held until the slot is loaded for that tile.
+
+Held groups are counted per block and generation. ``block_busy_o`` of a block is high when the
+block's count of groups in flight differs from the sum of its held groups of each generation that
+the block is not ready for by the current ``block_ready_i`` and ``slot_gen_i``. The store of the
+tile before therefore never waits for the held groups of a later tile, and held groups count from
+the clock their block is ready for them. Held groups of two slots must never share a block.
 
 A retiring group sends one ``retire_t`` beat per target, targets 0 to ``targets`` - 1 in order,
 back to back at up to one beat per clock. Each beat carries the group as issued, the target
@@ -238,6 +254,8 @@ the last target.
 Reset
 ~~~~~
 
-Reset frees every tag and slot and clears every count and bit. Groups in flight are forgotten,
-and a beat that comes back after reset for a tag that is no longer in flight is reported as a
+Reset frees every tag and slot and clears every count and bit. The registered block reports
+reset to high, the registered slot generations to all ones and every group generation to zero,
+so a group issued before ``slot_gen_i`` of its slot first changes is held. Groups in flight are
+forgotten, and a beat that comes back after reset for a tag that is no longer in flight is reported as a
 tag error.
