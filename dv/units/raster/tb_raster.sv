@@ -1,5 +1,6 @@
 // Rasterizer testbench: random tiles and triangles against the C++ coverage and group model,
-// shared-edge checks, tile slots and their load pulses, reset in traffic and rate measurements
+// shared-edge checks, tile slots and their load pulses, tiles that start ahead of their slot,
+// reset in traffic and rate measurements
 
 module tb_raster;
   import dm_tbr_pkg::*;
@@ -139,12 +140,16 @@ module tb_raster;
   int valid_rate = 70;
   int ready_rate = 70;
   int loaded_delay = 20;
+  int pulses_ahead = 2;
   int loaded_due[NUM_TILE_SLOTS];
   int pulses_sent[NUM_TILE_SLOTS];
   int begins_queued[NUM_TILE_SLOTS];
   int pulses_seen[NUM_TILE_SLOTS];
   int tiles_out[NUM_TILE_SLOTS];
   int tile_slots[$];
+  int tile_layouts[$];
+  int entries_through[$];
+  int groups_matched = 0;
   int pulses_total = 0;
   bit tile_open = 0;
   int tiles_ended = 0;
@@ -157,6 +162,12 @@ module tb_raster;
   bit [15:0] blocks_seen[3][2][NUM_TILE_SLOTS] = '{default: '0};
   longint pulse_cycle = 0;
   longint start_latency_max = 0;
+  int ahead_starts = 0;
+  bit ahead_expected = 0;
+  int ahead_missed = 0;
+  // Layout run of the start rule, as seen at the output
+  int run_layout = -1;
+  bit [NUM_TILE_SLOTS-1:0] run_slots = '0;
   longint pixels_out = 0;
   longint groups_out = 0;
   longint first_out = -1;
@@ -196,6 +207,16 @@ module tb_raster;
 
   function automatic bit tile_deep(tile_t d);
     return tile_layer_count(d) > 4;
+  endfunction
+
+  function automatic int tile_layout(tile_t d);
+    return 2 * int'(d.tile_size) + int'(tile_deep(d));
+  endfunction
+
+  // A tile starts on a pulse of its own, or on none when the previous tile of its slot started
+  // in the same layout run and that tile's pulse is in
+  function automatic bit may_start(int pulses_less_starts, bit same_run);
+    return (pulses_less_starts > 0) || (pulses_less_starts == 0 && same_run);
   endfunction
 
   // Slots of a layout over both buffers: a buffer holds 1024 quad words of a layer's share
@@ -279,6 +300,7 @@ module tb_raster;
     tokens.push_back(tok);
     begins_queued[t.slot]++;
     tile_slots.push_back(t.slot);
+    tile_layouts.push_back(tile_layout(t.desc));
     ref_tile(t.tx, t.ty, t.size, t.msaa4, t.width, t.height);
     tile_count++;
   endtask
@@ -290,6 +312,7 @@ module tb_raster;
     tok.tile = t.desc;
     tokens.push_back(tok);
     ref_tile_end();
+    entries_through.push_back(groups_matched + ref_count());
   endtask
 
   // Adds one triangle; returns 0 when it is degenerate and was not added
@@ -549,9 +572,9 @@ module tb_raster;
       end
       grp_ready   <= ($urandom_range(0, 99) < ready_rate);
 
-      // Load pulses in tile order per slot, at most two ahead of the slot's tiles whose groups
-      // have started. With late pulses, a tile's pulse comes a fixed time after every earlier
-      // tile has ended, as when the resolve unit frees a slot late.
+      // Load pulses in tile order per slot, at most pulses_ahead ahead of the slot's tiles whose
+      // groups have started. With late pulses, a tile's pulse comes a fixed time after every
+      // earlier tile has ended, as when the resolve unit frees a slot late.
       tile_loaded <= '0;
       if (!auto_pulses) begin
         tile_loaded <= manual_pulse;
@@ -575,7 +598,8 @@ module tb_raster;
         end
       end else begin
         for (int s = 0; s < NUM_TILE_SLOTS; s++) begin
-          if (pulses_sent[s] < begins_queued[s] && pulses_sent[s] < tiles_out[s] + 2) begin
+          if (pulses_sent[s] < begins_queued[s] &&
+              pulses_sent[s] < tiles_out[s] + pulses_ahead) begin
             if (loaded_due[s] <= 0) begin
               tile_loaded[s] <= 1'b1;
               pulses_sent[s]++;
@@ -636,6 +660,7 @@ module tb_raster;
       errors++;
       return;
     end
+    groups_matched++;
     groups_out++;
     if (grp.tile_last != 1'(last) || grp.late || grp.tag != '0) begin
       $display("ERROR: tile_last %0b late %0b tag %0d, expected tile_last %0d", grp.tile_last,
@@ -740,9 +765,13 @@ module tb_raster;
   end
 
   // Every group and marker carries its tile's slot, and a tile's first group, or its marker
-  // when it has none, leaves only after its slot's pulse
+  // when it has none, leaves only once the start rule lets the tile start. The pulses counted
+  // here may include some that came after the start, which never makes a start look early.
   task automatic check_tile_start();
     int slot;
+    int layout;
+    int pulses_less_starts;
+    bit same_run;
     if (tiles_ended >= tile_slots.size()) begin
       $display("ERROR: group beyond the tiles sent");
       errors++;
@@ -754,15 +783,28 @@ module tb_raster;
       errors++;
     end
     if (!tile_open) begin
-      tiles_out[slot]++;
-      if (tiles_out[slot] > pulses_seen[slot]) begin
-        $display("ERROR: tile %0d of slot %0d starts with %0d load pulses seen", tiles_out[slot],
-                 slot, pulses_seen[slot]);
+      layout = tile_layouts[tiles_ended];
+      pulses_less_starts = pulses_seen[slot] - tiles_out[slot];
+      same_run = (layout == run_layout) && run_slots[slot];
+      if (!may_start(pulses_less_starts, same_run)) begin
+        $display(
+            "ERROR: tile %0d (slot %0d, layout %0d, %0s) starts with %0d pulses for %0d earlier tiles of its slot",
+            tiles_ended, slot, layout, same_run ? "in its slot's run" : "new in the run",
+            pulses_seen[slot], tiles_out[slot]);
         errors++;
       end
-      if (late_pulses && cycle - pulse_cycle > start_latency_max) begin
+      if (pulses_less_starts == 0) ahead_starts++;
+      if (ahead_expected && same_run && pulses_less_starts > 0) ahead_missed++;
+
+      // Only a tile that must wait for its own pulse shows the start latency
+      if (late_pulses && !same_run && cycle - pulse_cycle > start_latency_max) begin
         start_latency_max = cycle - pulse_cycle;
       end
+
+      tiles_out[slot]++;
+      if (layout != run_layout) run_slots = '0;
+      run_layout = layout;
+      run_slots[slot] = 1'b1;
     end
     tile_open = !grp.tile_last;
     if (grp.tile_last) tiles_ended++;
@@ -795,6 +837,11 @@ module tb_raster;
       tiles_out[s] = 0;
     end
     tile_slots.delete();
+    tile_layouts.delete();
+    entries_through.delete();
+    groups_matched = 0;
+    run_layout = -1;
+    run_slots = '0;
     pulses_total = 0;
     late_due = 0;
     manual_pulse = '0;
@@ -802,14 +849,23 @@ module tb_raster;
     tiles_ended = 0;
   endtask
 
-  task automatic do_reset();
+  // Tokens and pulses set up between the two halves are seen in the first clock after reset
+  task automatic reset_enter();
     #0.1 rst_n <= 1'b0;
     prim_valid  <= 1'b0;
     grp_ready   <= 1'b0;
     tile_loaded <= '0;
     repeat (3) @(posedge clk);
     clear_state();
+  endtask
+
+  task automatic reset_leave();
     #0.5 rst_n <= 1'b1;
+  endtask
+
+  task automatic do_reset();
+    reset_enter();
+    reset_leave();
   endtask
 
   task automatic wait_done(int limit, string what);
@@ -838,6 +894,26 @@ module tb_raster;
         else random_prim(t);
       end
       end_tile(t);
+    end
+  endtask
+
+  // Runs of tiles in one layout, with random slots
+  task automatic layout_runs(int runs, int max_prims);
+    for (int r = 0; r < runs; r++) begin
+      tile_info_t first;
+      first = new_tile(rand_range(0, 2), rand_range(0, 1), -1, 0, 0, 0);
+      for (int i = rand_range(1, 8); i > 0; i--) begin
+        tile_info_t t;
+        int n;
+        t = new_tile(first.size, first.msaa4, -1, 0, 0, 0);
+        t.desc.targets = first.desc.targets;
+        t.desc.formats = first.desc.formats;
+        t = set_slot(t, rand_range(0, slot_count(t.desc) - 1));
+        begin_tile(t);
+        n = rand_range(0, max_prims);
+        for (int k = 0; k < n; k++) random_prim(t);
+        end_tile(t);
+      end
     end
   endtask
 
@@ -942,10 +1018,160 @@ module tb_raster;
     auto_pulses = 1;
   endtask
 
+  // Tile of a fixed layout: 1x with two targets, or deep at 4x with three FP16 targets (six
+  // layers), which a 32x32 tile cannot hold
+  function automatic tile_info_t layout_tile(int size, int deep, int slot);
+    tile_info_t t;
+    t = new_tile(size, deep, rand_range(0, 15), rand_range(0, 15), 2048, 2048);
+    t.desc.targets = deep ? 3'd3 : 3'd2;
+    for (int i = 0; i < MAX_TARGETS; i++) t.desc.formats[i] = deep ? FMT_RGBA16F : FMT_RGBA8;
+    return set_slot(t, slot);
+  endfunction
+
+  // Groups and marker, or the marker alone
+  task automatic directed_tile(int size, int deep, int slot, bit has_groups);
+    tile_info_t t;
+    t = layout_tile(size, deep, slot);
+    if (has_groups) begin
+      covered_tile(t);
+    end else begin
+      begin_tile(t);
+      end_tile(t);
+    end
+  endtask
+
+  task automatic send_pulse(int slot);
+    manual_pulse[slot] = 1'b1;
+    repeat (2) @(posedge clk);
+  endtask
+
+  // The first token is taken in the first clock after reset
+  task automatic leave_with_start();
+    int queued;
+    queued = tokens.size();
+    prim_valid = 1'b1;
+    prim = tokens[0];
+    reset_leave();
+    @(posedge clk);
+    #0.15;
+    if (tokens.size() != queued - 1) begin
+      $display("ERROR: tile start not taken in the first clock after reset");
+      errors++;
+    end
+  endtask
+
+  // After the traffic settles, exactly the first `started` tiles since reset have started and
+  // every group and marker of theirs is out, and the start rule lets the next tile wait
+  task automatic expect_started(int started, string what);
+    int next_slot;
+    int expected_groups;
+    repeat (400) @(posedge clk);
+    if (tiles_ended != started || tile_open) begin
+      $display("ERROR: %s: %0d tiles ended (one more open %0b), expected %0d", what, tiles_ended,
+               tile_open, started);
+      errors++;
+    end
+    expected_groups = (started == 0) ? 0 : entries_through[started-1];
+    if (groups_matched != expected_groups) begin
+      $display("ERROR: %s: %0d groups and markers out, expected %0d", what, groups_matched,
+               expected_groups);
+      errors++;
+    end
+    if (tiles_ended < tile_slots.size()) begin
+      next_slot = tile_slots[tiles_ended];
+      if (may_start(
+              pulses_seen[next_slot] - tiles_out[next_slot],
+              tile_layouts[tiles_ended] == run_layout && run_slots[next_slot]
+          )) begin
+        $display("ERROR: %s: tile %0d of slot %0d may start and has not", what, tiles_ended,
+                 next_slot);
+        errors++;
+      end
+    end
+  endtask
+
+  // Starts with pulses withheld, early, and across layout changes and resets. Layouts: 16x16
+  // (L1), 16x16 deep (L2) and 32x16 (L3).
+  task automatic ahead_tiles();
+    int groups_before;
+    auto_pulses = 0;
+    do_reset();
+
+    // First tile of a slot waits for its own pulse, the second starts on the first's
+    directed_tile(2, 0, 0, 1);
+    directed_tile(2, 0, 0, 1);
+    directed_tile(2, 0, 0, 0);
+    directed_tile(2, 0, 1, 1);
+    expect_started(0, "first tile after reset without its pulse");
+    send_pulse(1);
+    expect_started(0, "pulse of a later tile's slot");
+    send_pulse(0);
+    expect_started(2, "second tile of a slot ahead of its pulse");
+    send_pulse(0);
+    expect_started(4, "third tile of a slot on the second's pulse");
+
+    // Deep flag changes, first in another slot, with the slot's count at zero
+    send_pulse(0);
+    send_pulse(1);
+    directed_tile(2, 1, 1, 1);
+    directed_tile(2, 1, 0, 1);
+    directed_tile(2, 1, 0, 1);
+    expect_started(5, "first tile of a slot after a deep-flag change");
+    send_pulse(0);
+    expect_started(7, "tile ahead after a deep-flag change");
+    send_pulse(0);
+
+    // Tile size changes and back, so the slot's last tile has this layout but another run
+    directed_tile(1, 0, 1, 1);
+    directed_tile(2, 1, 0, 1);
+    expect_started(7, "first tile of a slot after a tile-size change");
+    send_pulse(1);
+    expect_started(8, "first tile of a slot in a new run of an earlier layout");
+    send_pulse(0);
+    expect_started(9, "tile of a new run on its own pulse");
+
+    // Three pulses ahead of their tiles, then one tile more starts ahead
+    send_pulse(2);
+    send_pulse(2);
+    send_pulse(2);
+    for (int i = 0; i < 5; i++) directed_tile(2, 1, 2, i != 2);
+    expect_started(13, "three early pulses");
+    send_pulse(2);
+    expect_started(14, "tile ahead after early pulses");
+
+    // Reset while a tile that started ahead sends its groups, with a tile of the same layout
+    // and slot in the first clock after reset
+    groups_before = groups_matched;
+    directed_tile(2, 1, 2, 1);
+    send_pulse(2);
+    while (groups_matched == groups_before) @(posedge clk);
+    reset_enter();
+    directed_tile(2, 1, 2, 1);
+    directed_tile(2, 1, 2, 1);
+    leave_with_start();
+    expect_started(0, "first tile after a reset in a layout run");
+    send_pulse(2);
+    expect_started(2, "tile ahead after reset");
+
+    // Reset with a tile and its pulse in the first clock after it
+    reset_enter();
+    for (int i = 0; i < 3; i++) directed_tile(2, 0, 3, 1);
+    tile_loaded[3] = 1'b1;
+    pulses_sent[3]++;
+    pulses_total++;
+    leave_with_start();
+    expect_started(2, "pulse in the first clock after reset");
+    send_pulse(3);
+    expect_started(3, "last tile after reset");
+
+    auto_pulses = 1;
+  endtask
+
   initial begin
     int seed;
     longint small_tris;
     real rate;
+    int late_ahead;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     prim_valid = 1'b0;
@@ -961,6 +1187,23 @@ module tb_raster;
     random_tiles(250, 12);
     wait_done(400000, "random tiles");
 
+    // Layout runs with each pulse late and at most one ahead of the tiles out, so that tiles
+    // often start ahead, with a reset in traffic
+    pulses_ahead = 1;
+    loaded_delay = 60;
+    layout_runs(30, 6);
+    repeat (1000) @(posedge clk);
+    do_reset();
+    layout_runs(30, 6);
+    wait_done(400000, "layout runs");
+    pulses_ahead = 2;
+    loaded_delay = 20;
+    $display("layout runs: %0d tile starts on the previous tile's pulse", ahead_starts);
+    if (ahead_starts == 0) begin
+      $display("ERROR: no tile started ahead of its pulse in the layout runs");
+      errors++;
+    end
+
     // Homogeneous records mixed with screen-path pairs
     raster_homog_seed(seed);
     homog_tiles(60);
@@ -972,6 +1215,11 @@ module tb_raster;
     check_slot_blocks();
     own_pulse_wait();
     $display("slot tiles: buffer blocks of every slot in five layouts, and a start on its own pulse");
+
+    // Start rule with pulses given by hand
+    ahead_tiles();
+    wait_done(20000, "tiles ahead");
+    $display("tiles ahead: %0d tile starts on the previous tile's pulse in all", ahead_starts);
 
     // Large triangles: one triangle over every tile, 32x32 single sample, no back-pressure
     valid_rate   = 100;
@@ -1000,26 +1248,31 @@ module tb_raster;
       errors++;
     end
 
-    // Late pulses: the next tile's primitives wait while its buffer is not ready, so its setup
-    // and walk must be done by the time the pulse comes
+    // Late pulses, each a fixed time after every earlier tile has ended. In one layout every
+    // tile starts ahead of its pulse, because the slot's previous tile has had its own. Then the
+    // layout changes at every tile, so each tile waits for its pulse, and its setup and walk
+    // must be done by the time the pulse comes.
     late_pulses = 1;
-    start_latency_max = 0;
     late_due = pulse_wait;
-    for (int i = 0; i < 16; i++) begin
-      tile_info_t t;
-      int x[3];
-      int y[3];
-      t = new_tile(0, 0, i % 16, 0, 2048, 2048);
-      begin_tile(t);
-      x = '{-2100 * 256, 6200 * 256, -100 * 256};
-      y = '{-100 * 256, -100 * 256, 6200 * 256};
-      void'(add_prim(t, x, y, -1));
-      end_tile(t);
-    end
-    wait_done(100000, "late pulses");
+    ahead_expected = 1;
+    ahead_missed = 0;
+    late_ahead = ahead_starts;
+    for (int i = 0; i < 16; i++) covered_tile(new_tile(0, 0, i % 16, 0, 2048, 2048));
+    wait_done(100000, "late pulses in one layout");
+    ahead_expected = 0;
+    late_ahead = ahead_starts - late_ahead;
+    start_latency_max = 0;
+    for (int i = 0; i < 16; i++) covered_tile(new_tile(i % 2, 0, i % 16, 0, 2048, 2048));
+    wait_done(100000, "late pulses in changing layouts");
     late_pulses = 0;
-    $display("late pulses: first group at most %0d clocks after the load pulse (target %0d)",
-             start_latency_max, StartTarget);
+    $display(
+        "late pulses: %0d of 16 tiles in one layout started ahead, and after a change of layout the first group came at most %0d clocks after the load pulse (target %0d)",
+        late_ahead, start_latency_max, StartTarget);
+    if (ahead_missed != 0) begin
+      $display("ERROR: %0d tiles waited for their own pulse behind a loaded tile of their slot",
+               ahead_missed);
+      errors++;
+    end
     if (start_latency_max > StartTarget) begin
       $display("ERROR: tile start too slow after a late load pulse");
       errors++;
