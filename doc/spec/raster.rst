@@ -20,10 +20,15 @@ the slot's bits in the block index where the tile size and layer count leave it 
 tile buffer organisation in the pixel pipeline section).
 
 The rasterizer takes ``BK_TILE_BEGIN`` at once and sets up and walks the tile's primitives, but
-the tile's first group, or its marker group when the tile has none, waits until the resolve unit
-has made the tile's slot ready. It counts the ``tile_loaded`` pulses of each slot and takes
-one for each tile of that slot, so a pulse may come before or after the tile start. Groups of
-earlier tiles are not held up by this wait.
+the tile's first group, or its marker group when the tile has none, waits until the tile may
+start. For each slot the rasterizer counts the ``tile_loaded`` pulses less the tile starts. A
+pulse may come before or after its tile's start, and at most three come ahead of the slot's
+starts, so the count lies between -1 and 3. A tile may start when the count of its slot is
+positive, or when it is zero and the previous tile of the same slot started in the same layout
+run. A layout run is the sequence of tile starts since the last start of a tile with another slot
+layout (tile size and deep flag), and reset ends it. The first tile of each slot after reset and
+after every change of layout therefore waits for its own pulse, and at most one tile per slot
+starts ahead of its pulse. Groups of earlier tiles are not held up by this wait.
 
 A ``BK_PRIM`` with a screen or a homogeneous record is rasterized against the current tile, and
 both kinds go at the same rate. A ``BK_PRIM`` with ``read_error`` set produces nothing (the
