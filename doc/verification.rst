@@ -152,7 +152,9 @@ Unit tests
        hole open, each case counted as reached
    * - ``raster``
      - 1 2 3
-     - Coverage and groups against the model, shared edges, homogeneous records, reset, rate
+     - Coverage and groups against the model, shared edges, homogeneous records, reset, rate,
+       and every tile start against the start rule, with pulses withheld, early and late, across
+       changes of layout and resets
    * - ``interp``
      - 1 2 3
      - Depth exactly and barycentrics within the bound against a double-precision model,
@@ -762,6 +764,8 @@ The cover points of the RTL are these.
      - A render handed a slot in another layout than the previous render's (``tile_sched``)
    * - ``dm_raster.c_prim_fifo_deep``
      - More than eight primitives queued in the rasterizer
+   * - ``dm_raster.c_tile_ahead``
+     - A tile started ahead of its own ``tile_loaded`` pulse (``raster``)
    * - ``dm_depth.c_group_with_beat``
      - A rasterized group and a retired beat admitted in one clock
    * - ``dm_tbr.c_group_passes_unready``
