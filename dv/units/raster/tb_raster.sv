@@ -1090,8 +1090,7 @@ module tb_raster;
     end
   endtask
 
-  // Starts with pulses withheld, early, and across layout changes and resets. Layouts: 16x16
-  // (L1), 16x16 deep (L2) and 32x16 (L3).
+  // Tile starts with pulses withheld or early, across changes of layout and resets
   task automatic ahead_tiles();
     int groups_before;
     auto_pulses = 0;
