@@ -658,8 +658,12 @@ module dm_scoreboard
     end
   end
 
+  // A slot's oldest counted marker is reported only once the registered generation is that of its
+  // tile. A tile that started ahead can have its marker issued before its load pulse, and its
+  // hand-over must not come before its held groups can be released, which needs that generation.
   for (genvar s = 0; s < NUM_TILE_SLOTS; s++) begin : gen_tile_issued
-    assign tile_issued_o[s] = (markers_q[s] != '0);
+    assign tile_issued_o[s] = (markers_q[s] != '0)
+        && (slot_gen_q[s] == (issue_gen_q[s] ^ markers_q[s][0]));
   end
 
   assign block_busy_o   = block_busy_q;
