@@ -314,8 +314,11 @@ per-location order as before.
 
 The report of a block rises once while a tile owns its slot and stays high until the slot is handed
 on, and the slot is handed on only at a clock in which every block of the tile is reported ready
-(the first of the three rules above). The registered report is therefore high in the clock after
-the hand-over at the latest, so every held group is released by then, before the slot's next tile
+(the first of the three rules above). The scoreboard reports the owner's marker to the resolve unit
+only once its registered generation of the slot is the owner's, so a tile that started ahead and
+had its marker issued before its own load pulse is not handed on before that. The registered report
+and generation are therefore the owner's in the clock after the hand-over at the latest, so every
+held group is released by then, before the slot's next tile
 is cleared, and never waits for that tile. A group that the registered report and generation
 find ready is never issued in the first clock in which the current ones no longer do
 (``a_issue_after_fall`` in the scoreboard). Every group of the old tile was issued before its

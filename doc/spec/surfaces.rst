@@ -103,8 +103,9 @@ for every block of the slot, so a tile that loads is stored only after every lin
 been written into the tile buffer.
 
 ``tile_loaded_o[slot]`` pulses once per TCMD_RENDER, from a register, in the clock after the
-tile's ``clear_set_valid_o`` pulse, whether the tile loads or not. The rasterizer may then start
-on the tile, and its groups wait block by block as described under slot hand-off.
+tile's ``clear_set_valid_o`` pulse, whether the tile loads or not. From then on the tile owns the
+slot's blocks, and its groups wait block by block as described under slot hand-off. The rasterizer
+may have started the tile before the pulse, one tile ahead of the slot (see the rasterizer).
 
 Tile stores
 ^^^^^^^^^^^
@@ -156,12 +157,12 @@ The slot is freed when all of the following hold:
   written.
 
 In the clock after that, ``tile_issued_clear_o[slot]`` and ``slot_free_o[slot]`` pulse once each
-from registers, and the slot may be handed to its next TCMD_RENDER. The resolve unit drops the
-scoreboard's flag at the hand-off and keeps the freed tile's marker itself until the store takes
-the tile. The next tile may have no group at all, and its marker can then be issued within a few
-clocks, so the scoreboard's flag must be free for it. The second condition keeps at most two tiles
-in a slot, the one being read out and the one being rendered, which is what the two clear-value
-sets and the one load generation bit of a slot allow. For example, tile A's marker hands its slot
+from registers, and the slot may be handed to its next TCMD_RENDER. The resolve unit lowers the
+scoreboard's marker count at the hand-off and keeps the freed tile's marker itself until the store
+takes the tile. The next tile's marker may already be counted, when that tile started ahead of the
+slot, or may follow within a few clocks, when the tile has no group. The second condition keeps at
+most two tiles in a slot that touch its words, the one being read out and the one being rendered,
+which is what the two clear-value sets and the one load generation bit of a slot allow. For example, tile A's marker hands its slot
 to B. If B is empty, B's marker follows at once, but the slot goes to C only once A has been read
 out, since C's clear would otherwise take the clear set that A's words still read as.
 
