@@ -928,3 +928,87 @@ finding was a fault of the RTL.
      - Low
      - Kept. The one-line case is listed in the known issues. The gaps are measured.
      - ``top_perf_small`` (seeds 1 to 9)
+
+Tile start ahead review
+-----------------------
+
+A tile may now start one tile ahead of its slot's hand-over, and a block is ready for a group only
+when its report is high and the slot's last loaded tile is the group's own. The change was written
+into the architecture first and reviewed from the documents alone, without the RTL, by a reviewer
+who had no part in it. The reviewer found no fault in the mechanism and four in the documents, which
+were then corrected. A top-level test then found a fault that the review had not (A9).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - A1
+     - The unit specifications still described a tile-issued flag, a hold by the block report
+       alone and a rasterizer that waits for its own pulse. A model written from them loses the
+       marker of an empty tile that started ahead, blends a group of a tile that started ahead
+       into the owner's words, and tests it early against the owner's depth.
+     - High as written
+     - The rasterizer, scoreboard and resolve sections and the architecture state the start rule,
+       the generations and the marker count.
+     - ``raster``, ``scoreboard``, ``top_perf_small``
+   * - A2
+     - The loaded generation after reset was not given. Reset to zero, the first tile of a slot
+       fails its own check, is handed on without its held groups and loses them to the next tile.
+     - High as written
+     - Every slot's loaded generation is one after reset, that of a tile before the first.
+     - ``scoreboard`` (reset case), ``top_rand_init``, ``top_slot_reset``
+   * - A3
+     - One marker counter for both the generation and the hand-over would change the generation
+       of a tile's later groups at the hand-over.
+     - Medium as written
+     - The scoreboard keeps a generation bit per slot that is never lowered and a separate marker
+       count. The gate keeps only the generation bit.
+     - ``scoreboard`` (two markers)
+   * - A4
+     - The empty last tile of a job reaches the fetcher. If it reached the rasterizer, its marker
+       would flip a generation with no load pulse.
+     - Medium as written, not in the RTL
+     - The fetcher turns the empty descriptor into an item of its own that never leaves it. The
+       architecture says so.
+     - ``tile_fetch``, ``top_triangle``
+   * - A5
+     - The clocks between the pulse, the generation and the first group were not stated. A group
+       that started ahead could pass the gate a clock earlier after the pulse than any group did
+       before.
+     - Low
+     - The generation flips two clocks after the pulse, when the first group of a tile that
+       waited for its pulse reaches the gate.
+     - ``top_perf_small``, ``top_slot_clears``
+   * - A6
+     - What starts a tile and what ends a layout run were not defined.
+     - Low
+     - A tile starts when its first block or marker leaves the block queue. A run is the starts
+       of one slot layout across passes and jobs, ended by another layout or by reset.
+     - ``raster`` (directed layout changes)
+   * - A7
+     - The gate's pair hint is also sent for groups of a tile that started ahead.
+     - Low
+     - Kept. Such a group waits for the same blocks of its slot to be read out, so the hint
+       names a pair that its tile needs.
+     - None needed
+   * - A8
+     - The drain check now adds the held counts of two generations and picks the slot's
+       generation per block.
+     - Low
+     - Timed in synthesis and in the scoreboard's layout.
+     - ``make synth``, ``make pnr PNR_TOP=dm_scoreboard``
+   * - A9
+     - Found by ``top_slot_clears``, not by the review. A tile of one group starts ahead, and its
+       group and marker are issued before its load pulse. The resolve unit hands the slot on a
+       clock after preparing the tile, before the scoreboard's registered generation reaches the
+       tile. The held group is never released in time, and the tile's store reads the block out
+       without it.
+     - High
+     - The scoreboard reports a slot's oldest marker only once its registered generation is that
+       of the marker's tile.
+     - ``top_slot_clears``, ``scoreboard`` (marker report)

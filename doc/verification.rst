@@ -779,6 +779,9 @@ The cover points of the RTL are these.
        (``scoreboard``, ``top_held_groups``)
    * - ``dm_scoreboard.c_group_released``
      - A held group released by its block's report (``scoreboard``, ``top_held_groups``)
+   * - ``dm_scoreboard.c_two_markers``
+     - Two markers of slot 0 counted, the owner's and that of a tile that started ahead
+       (``scoreboard``, ``top_perf_small``)
    * - ``dm_tbr.c_buffer_two_tiles``
      - A tile reported loaded while another slot of its buffer holds a loaded tile whose marker
        has not reached the scoreboard (``top_load_gap_small``)
