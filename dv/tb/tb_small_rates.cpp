@@ -4,6 +4,7 @@
 #include <algorithm>
 #include <cmath>
 #include <functional>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -47,13 +48,15 @@ class GapMeter {
   uint64_t max = 0;
   uint64_t sum = 0;
   uint64_t over = 0;
-  uint64_t left_out = 0;  // clocks between tiles with every tag in flight
+  uint64_t left_out = 0;       // clocks between tiles with every tag in flight
+  unsigned gap_in_flight = 0;  // most tags in flight at the start of a clock between tiles
   std::vector<Gap> long_gaps;
   unsigned in_flight() const { return in_flight_; }
 
  private:
   void clock() {
     const bool starved = in_flight_ == kTags;
+    const unsigned at_start = in_flight_;
 
     // Return beats
     const ReturnPins& beat = env_.shader_in.ret;
@@ -66,6 +69,7 @@ class GapMeter {
     const GroupPins& group = env_.group_out;
     if (!group.valid || !env_.shader_in.grp_ready) {
       if (groups == 0) return;
+      waiting_in_flight_ = std::max(waiting_in_flight_, at_start);
       if (starved) {
         starved_ += 1;
       } else {
@@ -83,6 +87,7 @@ class GapMeter {
       sum += idle_;
       max = std::max(max, idle_);
       left_out += starved_;
+      gap_in_flight = std::max(gap_in_flight, waiting_in_flight_);
       if (idle_ > kGapTarget) {
         over++;
         long_gaps.push_back({tile & 0xFFFF, tile >> 16, idle_});
@@ -91,6 +96,7 @@ class GapMeter {
     tile_ = tile;
     idle_ = 0;
     starved_ = 0;
+    waiting_in_flight_ = 0;
   }
 
   Env& env_;
@@ -102,7 +108,89 @@ class GapMeter {
   uint64_t tile_ = 0;
   uint64_t idle_ = 0;
   uint64_t starved_ = 0;
+  unsigned waiting_in_flight_ = 0;
 };
+
+// Groups taken in a block while the shader still holds groups of the previous tile of their slot
+// in that block. Slots are counted off the tile changes at the port, so this holds only for a
+// run out of reset in which every non-empty tile has groups there.
+class SlotMeter {
+ public:
+  SlotMeter(Env& env, unsigned blocks_x, unsigned blocks_y, unsigned slots)
+      : env_(env), blocks_x_(blocks_x), blocks_y_(blocks_y), slots_(slots) {}
+
+  void attach() {
+    inner_ = env_.on_cycle;
+    env_.on_cycle = [this] {
+      if (inner_) inner_();
+      clock();
+    };
+  }
+  void detach() { env_.on_cycle = inner_; }
+
+  uint64_t tiles = 0;
+  uint64_t behind = 0;
+
+ private:
+  struct Flight {
+    uint64_t where = 0;  // tile << 8 | block of the tile
+    uint8_t beats = 0;
+  };
+
+  void clock() {
+    const ReturnPins& beat = env_.shader_in.ret;
+    if (beat.valid && env_.ret_ready) {
+      Flight& flight = flight_[beat.tag & 127];
+      if (flight.beats > 0 && --flight.beats == 0) at_shader_[flight.where]--;
+    }
+
+    const GroupPins& group = env_.group_out;
+    if (!group.valid || !env_.shader_in.grp_ready) return;
+    const uint64_t key = (uint64_t(group.block_y / blocks_y_) << 16) | (group.block_x / blocks_x_);
+    if (tiles == 0 || key != key_) {
+      key_ = key;
+      tiles++;
+    }
+    const uint64_t tile = tiles - 1;
+    const unsigned block = (group.block_y % blocks_y_) * blocks_x_ + group.block_x % blocks_x_;
+    if (tile >= slots_) {
+      const auto old = at_shader_.find(((tile - slots_) << 8) | block);
+      if (old != at_shader_.end() && old->second > 0) behind++;
+    }
+
+    Flight& flight = flight_[group.tag & 127];
+    if (flight.beats > 0) at_shader_[flight.where]--;
+    flight.where = (tile << 8) | block;
+    flight.beats = group.targets;
+    at_shader_[flight.where]++;
+  }
+
+  Env& env_;
+  unsigned blocks_x_;
+  unsigned blocks_y_;
+  unsigned slots_;
+  std::function<void()> inner_;
+  Flight flight_[kTags] = {};
+  std::map<uint64_t, unsigned> at_shader_;
+  uint64_t key_ = 0;
+};
+
+// Slots a layout hands out in turn
+unsigned slot_count(const dm::PassState& pass) {
+  unsigned layers = 0;
+  for (const dm::TargetConfig& t : pass.target) {
+    if (t.enable) layers += pass.msaa4 ? dm::format_bytes(t.format) / 4 : 1;
+  }
+  const bool deep = layers > 4;
+  switch (pass.tile_size) {
+    case dm::TILE_32X16:
+      return deep ? 2 : 4;
+    case dm::TILE_16X16:
+      return deep ? 4 : 8;
+    default:
+      return 2;
+  }
+}
 
 // Figures of one scene at the group port
 struct Figure {
@@ -116,6 +204,14 @@ struct Figure {
   uint64_t over = 0;
   double max_bary = 0.0;
   uint64_t bary_pixels = 0;
+  uint64_t triangles = 0;
+  uint64_t groups = 0;
+  uint64_t model_groups = 0;
+  uint64_t tiles = 0;       // non-empty tiles of the model
+  uint64_t port_tiles = 0;  // tiles with groups at the port
+  uint32_t partial_renders = 0;
+  unsigned gap_in_flight = 0;
+  uint64_t behind = 0;  // groups taken behind the previous tile of their slot
 };
 
 // The shader takes every group at once, so the figures are those of the block
@@ -275,8 +371,11 @@ Figure measure(Context& c, const EnvConfig& config, const TestScene& t, const st
   uint32_t tile_w = 32, tile_h = 32;
   tile_extent(pass.tile_size, &tile_w, &tile_h);
   GapMeter meter(env, tile_w / 8, tile_h / 8);
+  SlotMeter slots(env, tile_w / 8, tile_h / 8, slot_count(pass));
   meter.attach();
+  slots.attach();
   run.run_to_idle();
+  slots.detach();
   meter.detach();
   run.check();
 
@@ -295,6 +394,14 @@ Figure measure(Context& c, const EnvConfig& config, const TestScene& t, const st
   f.over = meter.over;
   f.max_bary = g.max_bary_error;
   f.bary_pixels = g.bary_pixels;
+  f.triangles = g.triangles;
+  f.groups = g.groups;
+  f.model_groups = run.expected().groups.size();
+  f.tiles = run.expected().counters[dm::CNT_TILES];
+  f.port_tiles = slots.tiles;
+  f.partial_renders = run.expected().passes.at(0).partial_renders;
+  f.gap_in_flight = meter.gap_in_flight;
+  f.behind = slots.behind;
 
   Errors::note("perf: small triangles, %s: %.3f triangles per clock (%llu triangles in %.0f "
                "cycles), target %.1f",
@@ -369,6 +476,163 @@ void judge(const std::vector<Figure>& figures) {
   if (!missed.empty()) Errors::report("perf: targets missed: %s", missed.c_str());
 }
 
+// Dense and sparse tiles in turn over 256x128, in the order the tiles are walked. Every
+// period-th tile from the first gets 100 to 160 triangles and the others 1 to sparse_most. All
+// triangles go into one draw in a shuffled order. Colour is neither loaded nor stored, so the
+// tiles' groups alone pace the scene.
+constexpr uint32_t kTilesWidth = 256;
+constexpr uint32_t kTilesHeight = 128;
+
+struct Alternation {
+  const char* name;
+  const char* what;
+  uint8_t tile_size;
+  unsigned period;
+  unsigned sparse_most;
+  bool depth;
+  bool behind;  // groups must reach blocks that the previous tile of their slot still holds
+};
+
+// Tiles of a bin share its list, so the three 16x16 tiles beside a dense tile walk its whole
+// list, and the dense tile has drained before the next dense tile of its slot starts. That scene
+// therefore only prints its count of groups behind the previous tile of their slot.
+const Alternation kAlternations[] = {
+    {"dense and sparse tiles", "32x32, dense and sparse in turn", dm::TILE_32X32, 2, 15, false,
+     false},
+    {"dense and sparse tiles, depth tested", "32x32, dense and sparse in turn, depth LESS",
+     dm::TILE_32X32, 2, 15, true, true},
+    {"dense tiles among sparse 16x16 tiles", "16x16, one dense in eight", dm::TILE_16X16, 8, 3,
+     false, false},
+};
+
+// Offset of a triangle corner in its 8x8 block, 1 to 4 pixels in 1/256 steps. A corner on a
+// pixel centre can add a fourth pixel column or row and so a second group, so half-pixel
+// offsets move one step.
+double block_offset(Random& random) {
+  uint32_t steps = 256 + random.below(3 * 256 + 1);
+  if (steps % 256 == 128) steps++;
+  return steps / 256.0;
+}
+
+TestScene alternating_scene(Random& random, const Alternation& a, uint64_t* triangles) {
+  TestScene t;
+  t.scene.name = a.name;
+  t.scene.memory = dm::Memory(random.next() | 1);
+  dm::SceneBuilder b(t.scene);
+  dm::PassState pass = rgba8_pass(random, 0, kTilesWidth, kTilesHeight);
+  pass.tile_size = a.tile_size;
+  pass.target[0].load_op = dm::LOAD_DONT_CARE;
+  pass.target[0].store_op = dm::STORE_NONE;
+  if (a.depth) depth_discarded(random, pass);
+  const uint32_t w = pass.width, h = pass.height;
+  uint32_t tile_w = 32, tile_h = 32;
+  tile_extent(pass.tile_size, &tile_w, &tile_h);
+  b.pass_begin(pass);
+  dm::DrawState state = plain_state(w, h, 1);
+  if (a.depth) depth_less(state);
+  b.draw_state(state);
+
+  // Tiles in walk order: bins row by row, the tiles of a bin row by row
+  struct Corner {
+    double x;
+    double y;
+  };
+  std::vector<Corner> corners;
+  const uint32_t columns = 32 / tile_w, rows = 32 / tile_h;
+  unsigned walked = 0;
+  for (uint32_t by = 0; by < h / 32; by++) {
+    for (uint32_t bx = 0; bx < w / 32; bx++) {
+      for (uint32_t r = 0; r < rows; r++) {
+        for (uint32_t c = 0; c < columns; c++) {
+          const uint32_t tx = bx * columns + c, ty = by * rows + r;
+          const bool dense = walked++ % a.period == 0;
+          const int64_t count = dense ? random.range(100, 160) : random.range(1, a.sparse_most);
+          for (int64_t k = 0; k < count; k++) {
+            const uint32_t u = random.below(tile_w / 8), v = random.below(tile_h / 8);
+            const double x = tx * tile_w + 8.0 * u + block_offset(random);
+            const double y = ty * tile_h + 8.0 * v + block_offset(random);
+            corners.push_back({x, y});
+          }
+        }
+      }
+    }
+  }
+  for (size_t k = corners.size(); k > 1; k--) {
+    std::swap(corners[k - 1], corners[random.below(uint32_t(k))]);
+  }
+
+  // With the depth test each triangle lies nearer than every one before it, so all pass
+  std::vector<dm::Vertex> list;
+  const size_t count = corners.size();
+  for (size_t k = 0; k < count; k++) {
+    const double x = corners[k].x, y = corners[k].y;
+    const float z = a.depth ? float(0.9 - 0.8 * double(k) / double(count)) : 0.5f;
+    const uint32_t index = uint32_t(3 * k);
+    list.push_back(vertex_at(index, x, y, w, h, z));
+    list.push_back(vertex_at(index + 1, x + 3.0, y + 0.5, w, h, z));
+    list.push_back(vertex_at(index + 2, x + 1.0, y + 3.0, w, h, z));
+  }
+  b.draw(dm::TOPO_TRI_LIST, list);
+  b.pass_end();
+  *triangles = count;
+  return t;
+}
+
+// Gap of every alternating scene, with the reach of each
+void judge_alternations(const std::vector<Figure>& figures, uint64_t seed) {
+  std::string missed;
+  double max_bary = 0.0;
+  uint64_t bary_pixels = 0;
+  for (size_t k = 0; k < figures.size(); k++) {
+    const Figure& f = figures[k];
+    const Alternation& a = kAlternations[k];
+    Errors::note("perf: small triangles, %s: seed %llu, %llu triangles, %.3f triangles per "
+                 "clock (printed only), largest gap %llu, mean %.1f, %llu of %llu changes "
+                 "above %llu, at most %u tags in flight in a gap, %llu groups taken behind the "
+                 "previous tile of their slot",
+                 f.what.c_str(), (unsigned long long)seed, (unsigned long long)f.triangles, f.rate,
+                 (unsigned long long)f.max_gap, f.mean_gap, (unsigned long long)f.over,
+                 (unsigned long long)f.changes, (unsigned long long)kGapTarget, f.gap_in_flight,
+                 (unsigned long long)f.behind);
+
+    if (f.model_groups != f.triangles || f.groups != f.triangles) {
+      Errors::report("small triangles, %s: %llu groups at the port and %llu in the model for "
+                     "%llu triangles, where each triangle must give one group",
+                     f.what.c_str(), (unsigned long long)f.groups,
+                     (unsigned long long)f.model_groups, (unsigned long long)f.triangles);
+    }
+    if (f.partial_renders != 0) {
+      Errors::report("small triangles, %s: the model renders the pass with %u partial renders",
+                     f.what.c_str(), f.partial_renders);
+    }
+    if (f.port_tiles != f.tiles) {
+      Errors::report("small triangles, %s: %llu tiles with groups at the port, %llu non-empty "
+                     "tiles in the model",
+                     f.what.c_str(), (unsigned long long)f.port_tiles,
+                     (unsigned long long)f.tiles);
+    }
+    if (a.behind && f.behind == 0) {
+      Errors::report("small triangles, %s: no group was taken into a block that the previous "
+                     "tile of its slot still held at the shader",
+                     f.what.c_str());
+    }
+    if (f.changes == 0 || f.max_gap > kGapTarget) {
+      missed += (missed.empty() ? "" : ", ") + f.what;
+    }
+    max_bary = std::max(max_bary, f.max_bary);
+    bary_pixels += f.bary_pixels;
+  }
+
+  if (bary_pixels == 0) Errors::report("perf: no rendered pixel was held to the barycentric bound");
+  if (max_bary > std::ldexp(1.0, -14)) {
+    Errors::report("perf: barycentric error %.3g above 2^-14 in the alternating scenes", max_bary);
+  }
+  if (!missed.empty()) {
+    Errors::report("perf: tile gap above %llu cycles on small triangles in: %s",
+                   (unsigned long long)kGapTarget, missed.c_str());
+  }
+}
+
 }  // namespace
 
 void test_perf_small(Context& c) {
@@ -424,6 +688,15 @@ void test_perf_small(Context& c) {
     figures.push_back(measure(c, block_config(c.config), t, setting.what, kBlockTriangles));
   }
   judge(figures);
+
+  // Dense tiles after sparse ones
+  std::vector<Figure> alternations;
+  for (const Alternation& a : kAlternations) {
+    uint64_t triangles = 0;
+    const TestScene t = alternating_scene(c.random, a, &triangles);
+    alternations.push_back(measure(c, block_config(c.config), t, a.what, triangles));
+  }
+  judge_alternations(alternations, c.seed);
 }
 
 }  // namespace tb
