@@ -329,7 +329,13 @@ surfaces of valid passes, and list writes only their rings.
        counted (``SOP_INCR_WRAP``, ``CMP_ALWAYS``) and no depth test, and depth tested over
        256x64 in a deep 4x layout of 32x16 tiles with an RGBA8 and two RGBA16F targets. The
        rate of the deep scene is printed only, because the rate target is set for one colour
-       target
+       target. Three more scenes put dense and sparse tiles in turn over 256x128 in walk order,
+       with colour neither loaded nor stored, as 32x32 tiles of 100 to 160 and 1 to 15 block
+       triangles, the same depth tested, and 16x16 tiles with one dense tile in eight and 1 to 3
+       triangles in the others. Their gaps are judged as above and their rates printed, and each
+       fails unless every triangle gives one group in a pass of one job, the depth-tested scene
+       also unless some group is taken into a block that the previous tile of its slot still
+       holds at the shader
    * - ``load_gap``
      - The tile gap of the ``perf_raster_40`` scene with every 32x32 tile loading colour and
        depth, and colour alone, each at shader latencies 40 and 120, and every one of the four
