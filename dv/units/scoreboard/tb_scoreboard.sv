@@ -264,6 +264,8 @@ module tb_scoreboard;
     for (int s = 0; s < NUM_TILE_SLOTS; s++) begin
       m_markers_out[s] = 0;
       m_markers[s] = 0;
+      counted_gens[s].delete();
+      counted_parity[s] = 1'b0;
       pulse_due[s] = 0;
     end
     id_tile.delete();
@@ -483,12 +485,14 @@ module tb_scoreboard;
         end
       end
 
-      // Outside the tile stream each slot that is not owned is loaded a few clocks after its marker
+      // Outside the tile stream each slot that is not owned is loaded a few clocks after its
+      // marker, and only once resolve has cleared the marker
       if (gen_follow && !tile_mode) begin
         logic [NUM_TILE_SLOTS-1:0] gen_next;
         gen_next = slot_gen;
         for (int s = 0; s < NUM_TILE_SLOTS; s++) begin
-          if (slot_gen[s] != m_issue_gen[s] && cycle >= pulse_due[s]) begin
+          if (slot_gen[s] != m_issue_gen[s] && m_markers_out[s] == 0 &&
+              cycle >= pulse_due[s]) begin
             gen_next[s] = m_issue_gen[s];
             pulses++;
           end
@@ -748,6 +752,9 @@ module tb_scoreboard;
   int issue_hist[$];
   int marker_hist[$];
   int m_markers[NUM_TILE_SLOTS];
+  bit counted_gens[NUM_TILE_SLOTS][$];
+  bit counted_parity[NUM_TILE_SLOTS];
+  int unsigned markers_before_load;
   int unsigned issued_sets[NUM_TILE_SLOTS];
   int unsigned issued_clears[NUM_TILE_SLOTS];
 
@@ -771,6 +778,7 @@ module tb_scoreboard;
         if (tile_issued_clear[s]) begin
           m_markers[s]--;
           issued_clears[s]++;
+          if (counted_gens[s].size() != 0) void'(counted_gens[s].pop_front());
         end
       end
       if (issue_hist.size() > 1) begin
@@ -783,6 +791,8 @@ module tb_scoreboard;
         if (e >= 0) begin
           m_markers[e]++;
           issued_sets[e]++;
+          counted_gens[e].push_back(counted_parity[e]);
+          counted_parity[e] = !counted_parity[e];
         end
       end
       #0.2;
@@ -824,15 +834,22 @@ module tb_scoreboard;
           end
         end
 
+        // A slot reports its oldest counted marker once the registered generation is that of the
+        // marker's tile
         for (int s = 0; s < NUM_TILE_SLOTS; s++) begin
+          bit issued;
+          bit oldest_gen;
           if (m_markers[s] < 0 || m_markers[s] > 2) begin
             $display("ERROR: slot %0d counts %0d markers", s, m_markers[s]);
             errors++;
           end
           if (m_markers[s] == 2) two_markers++;
-          if (tile_issued[s] != (m_markers[s] != 0)) begin
-            $display("ERROR: tile_issued[%0d] = %0b with %0d markers in the model", s,
-                     tile_issued[s], m_markers[s]);
+          oldest_gen = (counted_gens[s].size() != 0) ? counted_gens[s][0] : 1'b0;
+          issued = (m_markers[s] != 0) && (gen_registered[s] == oldest_gen);
+          if (m_markers[s] != 0 && !issued) markers_before_load++;
+          if (tile_issued[s] != issued) begin
+            $display("ERROR: tile_issued[%0d] = %0b with %0d markers, oldest %0b, slot %0b", s,
+                     tile_issued[s], m_markers[s], oldest_gen, gen_registered[s]);
             errors++;
           end
         end
@@ -1042,6 +1059,24 @@ module tb_scoreboard;
     end
   endtask
 
+  // Loads a slot with the tile of one generation, and checks that its marker is reported from the
+  // clock after, once the scoreboard has registered the load
+  task automatic load_slot(int slot, bit gen, string what);
+    @(posedge clk);
+    #0.5 slot_gen[slot] <= gen;
+    #0.3;
+    if (tile_issued[slot]) begin
+      $display("ERROR: %s: tile_issued[%0d] high in the clock of the load", what, slot);
+      errors++;
+    end
+    @(posedge clk);
+    #0.3;
+    if (!tile_issued[slot]) begin
+      $display("ERROR: %s: tile_issued[%0d] low after the load", what, slot);
+      errors++;
+    end
+  endtask
+
   task automatic expect_block(int block, bit value, string what);
     #0.3;
     if (block_busy[0][block] != value) begin
@@ -1114,10 +1149,15 @@ module tb_scoreboard;
     n = 0;
     while (n < limit) begin
       bit storing;
+      bit handing_over;
       storing = 1'b0;
       for (int b = 0; b < NUM_TILE_BUFFERS; b++)
         for (int k = 0; k < BLOCKS_PER_TILE_MAX; k++) storing |= store_pending[b][k];
-      if (tile_next == tile_count && !ras_active && !storing) break;
+
+      // A slot still owes its hand-over while a later tile of it is to come
+      handing_over = 1'b0;
+      for (int s = 0; s < tile_slots; s++) handing_over |= owner_tile[s] + tile_slots < tile_count;
+      if (tile_next == tile_count && !ras_active && !storing && !handing_over) break;
       @(posedge clk);
       n++;
     end
@@ -1271,43 +1311,63 @@ module tb_scoreboard;
     end
     force_same_loc = 1'b0;
 
-    // Marker counts of every slot: two markers cleared one at a time, then a marker in the
-    // clock of a clear at counts of one and two
+    // Marker counts of every slot, with each slot loaded by hand. A marker is reported only while
+    // the slot holds its tile, so the hand-over of an owner with a marker of the tile ahead
+    // counted, and a marker issued before its own tile's load, both wait for the load.
     begin
       int n;
+      bit gen;
       n = 0;
-      while (tile_issued != '0 && n < 2000) begin
+      while ((tile_issued != '0 || slot_gen != m_issue_gen) && n < 2000) begin
         @(posedge clk);
         n++;
       end
       resolve_enable = 1'b0;
+      gen_follow = 1'b0;
       repeat (3) @(posedge clk);
-      if (tile_issued != '0) begin
-        $display("ERROR: tile_issued = %b before the marker counts", tile_issued);
+      if (tile_issued != '0 || slot_gen != m_issue_gen) begin
+        $display("ERROR: tile_issued = %b, slot_gen %b, generations %b before the marker counts",
+                 tile_issued, slot_gen, m_issue_gen);
         errors++;
       end
       for (int s = 0; s < NUM_TILE_SLOTS; s++) begin
         int slot;
         slot = (s * 3 + 5) % NUM_TILE_SLOTS;
+        gen = slot_gen[slot];
         drive_marker(slot, 1'b0);
         expect_issued(slot, 1'b1, "first marker");
         drive_marker(slot, 1'b0);
         expect_issued(slot, 1'b1, "second marker");
+
+        // Hand-over with the marker of the tile ahead counted
         drive_clear(slot);
-        expect_issued(slot, 1'b1, "clear of the first of two markers");
+        expect_issued(slot, 1'b0, "clear of the first of two markers, before the next load");
+        repeat (5) @(posedge clk);
+        load_slot(slot, !gen, "clear of the first of two markers");
         drive_clear(slot);
         expect_issued(slot, 1'b0, "clear of the second marker");
+
+        // The owner's marker before its own load
         drive_marker(slot, 1'b0);
+        expect_issued(slot, 1'b0, "a marker before the load of its tile");
+        repeat (5) @(posedge clk);
+        load_slot(slot, gen, "a marker at the load of its tile");
+
         drive_marker(slot, 1'b1);
-        expect_issued(slot, 1'b1, "marker and clear in one clock at one marker");
+        expect_issued(slot, 1'b0, "marker and clear in one clock at one marker, before the load");
+        load_slot(slot, !gen, "marker and clear in one clock at one marker");
         drive_marker(slot, 1'b0);
+        expect_issued(slot, 1'b1, "second marker of the loaded tile and the tile ahead");
         drive_marker(slot, 1'b1);
-        expect_issued(slot, 1'b1, "marker and clear in one clock at two markers");
+        expect_issued(slot, 1'b0, "marker and clear in one clock at two markers, before the load");
+        load_slot(slot, gen, "marker and clear in one clock at two markers");
         drive_clear(slot);
-        expect_issued(slot, 1'b1, "clear from two markers");
+        expect_issued(slot, 1'b0, "clear from two markers, before the load");
+        load_slot(slot, !gen, "clear from two markers");
         drive_clear(slot);
         expect_issued(slot, 1'b0, "clear of the last marker");
       end
+      gen_follow = 1'b1;
       resolve_enable = 1'b1;
     end
 
@@ -1360,7 +1420,10 @@ module tb_scoreboard;
       repeat (40) @(posedge clk);
       expect_in_flight(newer, 1'b1, "groups of the next tile while the slot holds the owner");
 
-      // The slot is loaded with the next tile
+      // The slot is handed over and loaded with the next tile
+      expect_issued(2, 1'b1, "the owner's marker");
+      drive_clear(2);
+      expect_issued(2, 1'b0, "the owner's marker cleared at the hand-over");
       #0.5 slot_gen[2] <= !gen;
       @(posedge clk);
       expect_block(6, 1'b1, "the next tile's groups counted from the clock of the load");
@@ -1375,16 +1438,18 @@ module tb_scoreboard;
 
       // A tile that starts ahead while the block is ready, loaded before the block is ready again
       drive_marker(2, 1'b0);
-      expect_issued(2, 1'b1, "two markers of slot 2");
+      expect_issued(2, 1'b1, "the marker of the loaded tile");
       drive_group(2, 6, newer[0]);
       newer[1] = newer[0];
+      drive_marker(2, 1'b0);
+      expect_issued(2, 1'b1, "two markers of slot 2");
       repeat (40) @(posedge clk);
       expect_in_flight(newer, 1'b1, "a group of the tile ahead with its block ready");
       expect_block(6, 1'b0, "a group of the tile ahead left out with its block ready");
       #0.5 block_ready[0][6] <= 1'b0;
       drive_clear(2);
-      expect_issued(2, 1'b1, "one of two markers of slot 2 cleared");
-      #0.5 slot_gen[2] <= gen;
+      expect_issued(2, 1'b0, "one of two markers of slot 2 cleared, before the load");
+      load_slot(2, gen, "one of two markers of slot 2 cleared");
       repeat (40) @(posedge clk);
       expect_in_flight(newer, 1'b1, "a group of the loaded tile before its block is ready");
       expect_block(6, 1'b0, "a group of the loaded tile left out before its block is ready");
@@ -1542,9 +1607,14 @@ module tb_scoreboard;
       issue.slot <= SLOT_W'(1);
       drive_group(0, 3, tag[0]);
       tag[1] = tag[0];
-      expect_issued(1, 1'b1, "a marker in the first clock after reset");
-      if (tile_issued != 8'b0000_0010) begin
+      expect_issued(1, 1'b0, "a marker in the first clock after reset, before the first load");
+      if (tile_issued != '0) begin
         $display("ERROR: tile_issued = %b after reset and one marker", tile_issued);
+        errors++;
+      end
+      load_slot(1, 1'b0, "a marker in the first clock after reset");
+      if (tile_issued != 8'b0000_0010) begin
+        $display("ERROR: tile_issued = %b after reset, one marker and its load", tile_issued);
         errors++;
       end
       repeat (40) @(posedge clk);
@@ -1583,8 +1653,10 @@ module tb_scoreboard;
              ahead_tiles, held_by_gen, held_by_gen_retired, pulses);
     $display("generations: %0d slot clocks at two markers, %0d held groups left out of a ready block",
              two_markers, left_out_while_ready);
+    $display("generations: %0d slot clocks with a marker counted before the load of its tile",
+             markers_before_load);
     if (ahead_tiles == 0 || held_by_gen == 0 || held_by_gen_retired == 0 || two_markers == 0 ||
-        left_out_while_ready == 0) begin
+        left_out_while_ready == 0 || markers_before_load == 0) begin
       $display("ERROR: generations not exercised");
       errors++;
     end
