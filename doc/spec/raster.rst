@@ -189,7 +189,7 @@ tag_o          The offered tag
 slots_free_o   Holding slots not reserved, 0 to 128
 block_busy_o   Per buffer and block of the buffer: groups issued and not yet committed by blend,
                leaving out the held groups of each generation the block is not ready for
-tile_issued_o  Per slot: markers issued and not yet cleared by resolve, one or two
+tile_issued_o  Per slot: the marker of the slot's loaded tile is counted (see Issue)
 group_issued_o One clock pulse for each issued group that is not a marker
 busy_o         Any group is in flight
 ============== ===================================================================================
@@ -204,10 +204,18 @@ its block's count rises. A group's generation is the number of markers of its sl
 it, modulo two, counted from reset.
 
 Each slot has a marker count that a marker raises and ``tile_issued_clear`` lowers. When both
-happen on one slot in the same clock the count is unchanged. ``tile_issued_o[slot]`` is high while
-the count is not zero. The count can reach two, because a tile that started ahead of its slot may
-issue its marker before resolve takes the previous tile's marker off at the hand-over. A third
-marker without a clear in the same clock, and a clear at a count of zero, are not allowed.
+happen on one slot in the same clock the count is unchanged. The count can reach two, because a
+tile that started ahead of its slot may issue its marker before resolve takes the previous tile's
+marker off at the hand-over. A third marker without a clear in the same clock, and a clear at a
+count of zero, are not allowed.
+
+A marker's generation is that of the groups of its tile. ``tile_issued_o[slot]`` is high when the
+count is not zero and the registered generation of the slot (see Retire) equals the generation of
+the oldest marker counted, which is the slot's next group generation minus the count, modulo two.
+A marker counted before its tile is loaded is therefore reported only from the clock after
+``slot_gen_i`` shows the load, and so is the marker of a tile that started ahead once the slot has
+been handed over to it. This keeps resolve from handing the slot on before the scoreboard can
+release the tile's held groups.
 
 The per-block count of (``slot[0]``, block_in_tile) falls when blend reports the group's commit, not
 at retire, so a block is never stored while a retired group is still on its way to the tile
