@@ -781,10 +781,11 @@ The cover points of the RTL are these.
      - A group that tests depth or stencil passing the gate while its block is not ready, and so
        sent on late (``top_held_groups``, ``top_perf_small``)
    * - ``dm_scoreboard.c_group_held``
-     - A group issued into a block whose registered ready report is low, and so held
+     - A group issued into a block that the registered ready report and slot generation do not
+       find ready for it, and so held
        (``scoreboard``, ``top_held_groups``)
    * - ``dm_scoreboard.c_group_released``
-     - A held group released by its block's report (``scoreboard``, ``top_held_groups``)
+     - A held group released once its block is ready for it (``scoreboard``, ``top_held_groups``)
    * - ``dm_scoreboard.c_two_markers``
      - Two markers of slot 0 counted, the owner's and that of a tile that started ahead
        (``scoreboard``, ``top_perf_small``)
