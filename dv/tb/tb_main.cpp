@@ -2661,6 +2661,7 @@ int main(int argc, char** argv) {
       {"perf_raster_40", [](Context& c) { test_perf_raster(c, kRasterShaderLatency); }},
       {"perf_raster_120", [](Context& c) { test_perf_raster(c, kSlowShaderLatency); }},
       {"perf_small", test_perf_small},
+      {"perf_small_tiles", test_perf_small_tiles},
       {"load_gap", test_load_gap},
       {"load_gap_resume", test_load_gap_resume},
       {"load_gap_small", test_load_gap_small},

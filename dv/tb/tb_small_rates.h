@@ -11,5 +11,6 @@ namespace tb {
 // tested in a deep 4x layout of 32x16 tiles. Then dense and sparse tiles in turn over 256x128,
 // in 32x32 tiles plain and depth tested, and in 16x16 tiles with one dense tile in eight.
 void test_perf_small(Context& c);
+void test_perf_small_tiles(Context& c);
 
 }  // namespace tb

@@ -91,9 +91,13 @@ top_perf_front_scattered_TIMEOUT := 1200
 # one-pixel triangles, and triangles of one 8x8 block each drawn opaque, blended, with a partial
 # write mask and with a random blend state. The block scene again with every triangle depth
 # tested, opaque or blended, with the depth discarded or stored, stencil tested, and depth tested
-# in a deep 4x layout of three targets, whose rate is printed only. Dense tiles between sparse
-# ones, in 32x32 tiles drawn plain and depth tested and in 16x16 tiles one dense in eight.
+# in a deep 4x layout of three targets, whose rate is printed only. Dense 32x32 tiles between
+# sparse ones.
 $(eval $(call top_test,perf_small,1 2 3))
+
+# Dense tiles between sparse ones, in 32x32 tiles depth tested and in 16x16 tiles one dense in
+# eight
+$(eval $(call top_test,perf_small_tiles,1 2 3))
 
 # The tile gap and raster rate again with the colour target, and with colour and depth, loaded in
 # every tile, the gap at the resumes of a partial render, and the gap on 16x16 tiles that load
