@@ -43,9 +43,10 @@ export MACRO_PLACEMENT_TCL = $(SYN_DIR)/depth_macros.tcl
 export MACRO_ROWS_HALO_X   = 5
 endif
 
-# The scoreboard's metadata RAM data pins come within a fraction of a ps of
-# their hold limit at BC after routing, so its repairs keep 10 ps of hold margin.
-ifeq ($(PNR_TOP),dm_scoreboard)
+# The RAM macro data pins of the scoreboard's metadata and of the rasterizer's
+# primitive FIFO come within a fraction of a ps of their hold limit at BC after
+# routing, so the repairs of these units keep 10 ps of hold margin.
+ifneq ($(filter dm_scoreboard dm_raster,$(PNR_TOP)),)
 export HOLD_SLACK_MARGIN = 10
 endif
 

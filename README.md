@@ -105,7 +105,9 @@ writers of its own lanes. No group waits for its block at the rasterizer: a grou
 scoreboard until its block is ready for its tile, and a group that tests depth or stencil in a
 block that is not ready yet is tested late (see the architecture's section on groups that wait
 behind the shader). The tile fetcher reads the next tile's first list line ahead of the current
-tile's last lines. Other changes shorten paths without changing a cycle or a value at the units'
+tile's last lines. A tile may start one tile ahead of its slot's hand-over, and its groups wait in
+the scoreboard until the slot's last loaded tile is their own (see the architecture's section on
+tiles that start ahead of their slot). Other changes shorten paths without changing a cycle or a value at the units'
 ports.
 
 The current RTL is that of commit a1674b5, and later commits change only the layout make files and
@@ -133,7 +135,10 @@ first beat after a latency drawn uniformly from L/2 + 1 to 3L/2 + 1 clocks, wher
 named in the row, or 40 in the small-triangle rows. The front-end rate runs from the first vertex
 taken to the last write of the pass's records and list chunks, and the raster rates from the first
 to the last group at the group port. The small-triangle scenes also leave out clocks that start with
-all 128 tags in flight (none occurred).
+all 128 tags in flight (none occurred). Where blending binds the back end, as with overlapping
+blended small triangles at one per 7 clocks on one word, the rasterizer waits at a change of tile
+until an older tile of its slot has drained and been read out. Those clocks are not counted as a
+tile gap either, and no scene measures them.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -182,7 +187,8 @@ walked ahead and scattered a bank row per clock. With these, 16x16 tiles that lo
 tiles between their first load request and their last store response. Tiles that load colour and
 depth rasterize at 13.59 pixels per clock, with a read-out of 251.3 cycles a tile at the ports, and
 the time is lost to stalls inside the tiles. Small triangles in one-layer 32x32 tiles keep the gap
-because no group waits for its block at the rasterizer and the fetcher reads the next tile's first
+where the back end keeps up with them, because no group waits for its block at the rasterizer, a
+tile may start one tile ahead of its slot's hand-over, and the fetcher reads the next tile's first
 list line ahead. On extra seeds 4 to 9, run on ba88cff, whose fetcher differs from the current one
 only in register forms that change no cycle, every small-triangle gap was at most 16 (16 once,
 on one-pixel triangles) and every rate at least 0.565. Within a pass, loads and stores are ordered
