@@ -1012,3 +1012,13 @@ were then corrected. A top-level test then found a fault that the review had not
      - The scoreboard reports a slot's oldest marker only once its registered generation is that
        of the marker's tile.
      - ``top_slot_clears``, ``scoreboard`` (marker report)
+   * - A10
+     - The reviewer's recount of the loop. In a layout of one slot a buffer a tile needs the load
+       pulse of the tile two before it in its slot, which comes about 26 clocks after the marker
+       of the tile before that. Three tiles in a row that rasterize in under 10 clocks together
+       still leave a gap above 16. One short tile between long ones leaves none, and layouts of
+       more slots need seven or more such tiles in a row.
+     - Medium
+     - None in this change. Closing it needs more than one tile ahead per slot and wider
+       generations. Listed in the known issues.
+     - ``top_perf_small`` (one short tile between dense ones)

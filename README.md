@@ -110,22 +110,27 @@ the scoreboard until the slot's last loaded tile is their own (see the architect
 tiles that start ahead of their slot). Other changes shorten paths without changing a cycle or a value at the units'
 ports.
 
-The current RTL is that of commit a1674b5, and later commits change only the layout make files and
-documents. It meets 3.125 ns in whole-design synthesis before repair with 142.1 ps to spare (see
-Synthesis). Every unit is laid out at a1674b5 with no negative slack and proved equal to its RTL,
-and the netlist of `make synth` passes `make gate-reset` and `make gate-triangle` (see Layout). The
-rates below were measured by `make test` on 595eb72, and the run on 089468c (RTL a1674b5) gave the
-same load-gap figures and small-triangle rates inside the ranges given. The extra-seed runs and
-`top_long_random` seed 14 since the release were made on 7bdc84a (see the test plan's section on
-extra seeds), the other long random scenes have not been repeated since the release, and the mutant
-table has no rows on the lines added since the release.
+The current RTL is that of commit 7b85020, and later commits change only layout settings and
+documents. Since a1674b5 only the rasterizer, the scoreboard and the top level's block gate have
+changed. Whole-design synthesis misses 3.125 ns before repair by 7.6 ps, at an endpoint of the tile
+fetcher, a unit that did not change (see Synthesis). The rasterizer and the scoreboard are laid out
+at the current RTL and every other unit at a1674b5, each with no negative slack and proved equal to
+its RTL, and the netlist of `make synth` at 7b85020 passes `make gate-reset` and `make
+gate-triangle` (see Layout). The rates below were measured by `make test` on 595eb72, and the runs
+on f9072c6, whose RTL is the current one, gave the same load-gap figures and small-triangle rates
+inside the ranges given. The extra-seed runs and `top_long_random` seed 14 since the release were
+made on 7bdc84a (see the test plan's section on extra seeds), the other long random scenes have not
+been repeated since the release, and the mutant table has no rows on the lines added since the
+release.
 
 The current RTL has every feature of the requirements and no known data corruption or hang.
-Two measured figures miss their targets, and each is a line in `dv/known_issues.txt` with what
+Some measured figures miss their targets, and each is a line in `dv/known_issues.txt` with what
 bounds it: the raster rate on tiles that load colour and depth (13.59 against 14.4 pixels per
-clock) and the front end on scattered small triangles (0.193 against 0.5 per clock, bound by list
-write bandwidth). The switch's read ports are busy 0.85 to 0.92 of the cycles on random lines,
-which is listed too.
+clock), the front end on scattered small triangles (0.193 against 0.5 per clock, bound by list
+write bandwidth), the tile gap in two scenes of dense tiles between sparse ones (depth tested in
+32x32 tiles, and in 16x16 tiles that walk their bin's whole list) and whole-design synthesis by
+7.6 ps. The switch's read ports are busy 0.85 to 0.92 of the cycles on random lines, which is
+listed too.
 
 ### Measured rates
 
@@ -166,6 +171,9 @@ tile gap either, and no scene measures them.
 | Gap between 32x32 tiles of small triangles inside 8x8 blocks, blended, write-masked or with a random blend state | at most 16 cycles | at most 2 | `make test TESTS=top_perf_small` |
 | Gap between 32x32 tiles of small triangles inside 8x8 blocks, depth or stencil tested | at most 16 cycles | at most 7 | `make test TESTS=top_perf_small` |
 | Gap between deep 4x 32x16 tiles of small depth-tested triangles, three targets (rate 0.063 to 0.064, printed) | at most 16 cycles | at most 11 | `make test TESTS=top_perf_small` |
+| Gap between 32x32 tiles of 100 to 160 and of 1 to 15 small triangles in turn | at most 16 cycles | 16, 6 and 14 (seeds 1 to 3) | `make test TESTS=top_perf_small` |
+| The same, depth tested | at most 16 cycles | 68 (missed), 16 and 8 (seeds 1 to 3) | `make test TESTS=top_perf_small_tiles` |
+| Gap between 16x16 tiles, one of 100 to 160 small triangles in eight, the others of 1 to 3 | at most 16 cycles | 258, 252 and 292 (missed) | `make test TESTS=top_perf_small_tiles` |
 | Barycentric error against double precision | 2^-14 | 2^-23.7 | `make test TESTS=top_perf_front_bins` and the other five `top_perf_*` tests |
 | Setup alone | 0.5 triangles per clock | 1.000 | `make test TESTS=setup` |
 | Binner walk | 4 bins per clock | 3.98 | `make test TESTS=binner` |
@@ -205,17 +213,17 @@ Slack is at the slow corner and 3.125 ns, by ideal clocks with wires estimated f
 before any repair, and a negative figure fails the target. Synthesis also prints an estimate
 after buffering and placement, but the tables keep the stricter figure.
 
-The current RTL (`make synth` at commit a1674b5) comes to 3.68 million cells, 681 thousand of them
-registers, area 751,550 um2, and meets 3.125 ns before repair with 142.1 ps to spare. The worst
-endpoints are blend's RGBA16F product registers, at +142.1 to +142.4 ps in each of the four runs
-made while these paths were mended. The three paths that missed in earlier runs of the whole design now have structural
-margin rather than the luck of one run: the depth unit's value adders take registered copies of
-their operands, each feeding at most four adders, the scoreboard reads a release's locations a
-clock ahead from the pick, and the tile fetcher counts a state line's references as gains and
-losses, so the late lookup only enables a count. Synthesis sizes cells by its own layout estimate
-rather than by the figure reported here, and a small change of the text draws the cells anew, so
-endpoints of unchanged units can move by 100 ps or more between runs. Its estimate after
-buffering and placement meets the clock with 8 ps to spare.
+The current RTL (`make synth` at commit 7b85020) comes to 3.67 million cells, 681 thousand of them
+registers, area 750,894 um2, and misses 3.125 ns before repair by 7.6 ps at one endpoint, a bit of
+the tile fetcher's reference count of a state line (`line_gained_q`), whose path starts at the read
+row register of the state side RAM. The next endpoint has 5.5 ps to spare, and blend's RGBA16F
+product registers follow at +142.1 ps as before. The tile fetcher did not change, and at a1674b5,
+before the rasterizer, scoreboard and gate changed, none of its endpoints was among the 300 worst.
+Synthesis sizes cells by its own layout estimate rather than by the figure reported here, and a
+small change of the text draws the cells anew, so endpoints of unchanged units can move by 100 ps or
+more between runs. A second attempt kept the bits that a reference gain flips in a register, so
+that the late lookup only selects them, and missed by 156.6 ps at the fetcher's state request
+register instead, so it was not kept. The miss is listed as a known issue with its best figure.
 
 Each unit alone (`make synth SYNTH_TOP=dm_<unit>`), run on the unit's RTL as of the commit
 given:
@@ -372,7 +380,13 @@ weakness of the testbench, with its reason. The main ones:
   write bandwidth.
 - The group port cannot show whether a depth-tested group was tested early or late, so the
   top-level tests accept either where timing decides it.
-- The fetcher's read-ahead leaves out tiles of one list line, which no scene aims at.
+- The fetcher's read-ahead leaves out tiles of one list line. The dense-and-sparse scene aims at
+  them and meets the tile gap, with 16 cycles on one seed.
+- Two scenes of dense tiles between sparse ones miss the tile gap: depth tested in 32x32 tiles
+  (68 on one seed of three, not traced), and in 16x16 tiles, which walk their bin's whole list.
+  Three short tiles in a row can leave a gap above 16 in a layout of one slot a buffer (by
+  arithmetic, not measured).
+- Whole-design synthesis misses 3.125 ns by 7.6 ps in the tile fetcher, which did not change.
 - The long random runs but for one seed and a mutant draw over the lines added since the
   release have not been repeated.
 - The scoreboard's wait bound and its hold of groups in blocks that are not ready are checked
