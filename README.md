@@ -237,10 +237,10 @@ given:
 | dm_list_writer | +483.4 ps | 147 k | 7e8ea74 |
 | dm_tile_sched | +580 ps | 22 k | 4ee8336 |
 | dm_tile_fetch | +25.6 ps | 113 k | a1674b5 |
-| dm_raster | +579 ps | 143 k | 3dfac46 |
+| dm_raster | +581.3 ps | 143 k | 7b85020 |
 | dm_depth | +202.4 ps | 368 k | a1674b5 |
 | dm_interp | +226 ps | 529 k | 3026bbc |
-| dm_scoreboard | +596.8 ps | 125 k | a1674b5 |
+| dm_scoreboard | +251.4 ps | 130 k | 7b85020 |
 | dm_tile_buffer | +563 ps | 252 k | f9cfbde |
 | dm_blend | +130 ps | 950 k | 433b5dd |
 | dm_resolve | +119 ps | 389 k | 38ef201 |
@@ -253,13 +253,15 @@ design these endpoints lie outside the 300 worst, all of which are at +142.1 ps 
 
 ### Layout
 
-Every row is from `make pnr` on a clean checkout of the current RTL (a1674b5), under the port
-timing described below. The first run (the make files of cea7a70) laid out and proved 15 units and passed `make
+The rasterizer and scoreboard rows are from `make pnr PNR_TOP=dm_<unit>` on the current RTL, and
+every other row is from `make pnr` on a clean checkout of a1674b5, whose RTL of those units is the
+current one, all under the port timing described below. The first run at a1674b5 (the make files of cea7a70) laid out and proved 15 units and passed `make
 gate-reset`, and then stopped in the resolve unit's layout and in the gate-level build when the
 build disk filled up. `make synth` and then `make pnr PNR_UNITS=dm_resolve` on the same RTL with
 the make files of 089468c gave the resolve row and the gate-level results below. No ECO or metal change is used. The
-scoreboard's repairs keep 10 ps of hold margin (`syn/config.mk`), because without it its BC hold
-failed by 0.2 ps at one RAM macro data pin at e0a51bd.
+repairs of the scoreboard and the rasterizer keep 10 ps of hold margin (`syn/config.mk`), because
+without it the scoreboard's BC hold failed by 0.2 ps at one RAM macro data pin at e0a51bd, and the
+rasterizer's by 0.3 ps at a data pin of its primitive FIFO's RAM macro at b99e195.
 
 The whole design is 3.68 million cells, far past the 40,000 at which the requirements allow a
 layout unit by unit, so each of the 16 units is laid out alone from `syn/config.mk` and
@@ -288,11 +290,11 @@ macros). Slacks are in ps.
 | dm_interp | `Pixels=4` | 170,808 | 28,037 | +691.0 | +30.4 | +1614.5 | +12.9 | 0 | equal | a1674b5 |
 | dm_tile_sched | full | 29,154 | 6,896 | +1019.5 | +41.8 | +1650.7 | +15.4 | 0 | equal | a1674b5 |
 | dm_mem_switch | full | 108,938 | 26,143 | +1483.3 | +17.0 | +1680.7 | +14.7 | 0 | equal | a1674b5 |
-| dm_scoreboard | full | 156,795 | 36,288 | +1518.7 | +39.2 | +2033.7 | +11.0 | 0 | equal | a1674b5 |
+| dm_scoreboard | full | 160,253 | 37,044 | +1539.5 | +34.8 | +2038.8 | +17.0 | 0 | equal | b99e195 |
 | dm_tile_fetch | full | 144,198 | 45,981 | +724.2 | +40.1 | +1658.8 | +8.9 | 0 | equal | a1674b5 |
 | dm_tile_buffer | `Banks=1` | 117,949 | 33,781 | +1589.5 | +29.6 | +1727.0 | +10.9 | 0 | equal | a1674b5 |
 | dm_list_writer | `TableWords=128` | 153,757 | 36,960 | +1364.9 | +42.5 | +2062.5 | +1.4 | 0 | equal | a1674b5 |
-| dm_raster | full | 163,983 | 26,805 | +967.5 | +38.8 | +2037.6 | +2.4 | 0 | equal | a1674b5 |
+| dm_raster | full | 164,912 | 26,899 | +982.9 | +34.8 | +2005.5 | +14.7 | 0 | equal | 8a895d2 |
 | dm_blend | `Lanes=4` | 340,380 | 43,801 | +687.4 | +37.7 | +1628.4 | +18.4 | 0 | equal | a1674b5 |
 | dm_resolve | full | 500,910 | 75,140 | +701.4 | +18.6 | +1630.5 | +16.0 | 0 | equal | a1674b5 |
 | dm_depth | full | 437,988 | 72,483 | +508.5 | +13.3 | +1493.3 | +7.0 | 0 | equal | a1674b5 |
@@ -345,9 +347,10 @@ generated C++ model behind the block's ports. `make gate-cells` checks every pla
 against the kit's model, and `make gate-split-check` checks the join against one build of the
 whole binner netlist.
 
-On the netlist of `make synth` at a1674b5, the current RTL, `make gate-reset` passed (reset
+On the netlist of `make synth` at 7b85020, the current RTL, `make gate-reset` passed (reset
 checked after 220 cycles) and `make gate-triangle` ran the scene like the RTL (144 groups in
-3160 cycles), both as steps of `make pnr`. `make gate-cells` (134,952 outputs compared, no error) and `make
+3160 cycles). They were run directly on that netlist, not as steps of `make pnr`, which refuses a
+netlist that missed the clock. `make gate-cells` (134,952 outputs compared, no error) and `make
 gate-split-check` (2000 cycles against one build of the whole binner netlist, no error) last ran
 on the release netlist (82198d9) and were not run since, because the cell library and the way the
 netlist is cut have not changed.
