@@ -357,18 +357,18 @@ netlist is cut have not changed.
 
 ### Verification
 
-The figures below are from one run of `.ci/run` on a clean clone of commit 089468c (RTL a1674b5)
-with an empty home folder, in 113 minutes, while whole-design synthesis, a unit layout and the
-gate-level build ran beside it. Every step passed.
+The figures below are from one run of `.ci/run` on a clean clone of commit 0f38b6c (the current
+RTL) with an empty home folder, in 57 minutes. Every step passed. Later commits change only
+documents.
 
 | Check | Result | Make target |
 |---|---|---|
-| Lint | every file list clean with Verilator and slang (177 s) | `make lint` |
-| Tests | 101 unit and top-level tests pass, `top_load_gap` fails as listed (3674 s) | `make test` |
-| Elaboration | no latch, loop, undriven or multiply driven net, and no index past an array's end (6 s) | `make elab` |
-| Mutants | 25 killed, 3 proved equivalent by SymbiYosys miters, 2 waived (2835 s) | `make mutants` |
-| Formal | scoreboard order and free list proved unbounded, whole scoreboard to depth 15, switch bounded wait proved unbounded; each property also runs in simulation, in Verilator and in four states, with the scoreboard's block ready input tied high (140 s) | `make formal` |
-| Coverage | 98.2% of lines, 97.4% of branches, 52 of 52 cover points reached | `make test COVERAGE=yes`, `make coverage-report` |
+| Lint | every file list clean with Verilator and slang (91 s) | `make lint` |
+| Tests | 101 unit and top-level tests pass, `top_load_gap` and `top_perf_small_tiles` fail as listed (1643 s) | `make test` |
+| Elaboration | no latch, loop, undriven or multiply driven net, and no index past an array's end (4 s) | `make elab` |
+| Mutants | 25 killed, 3 proved equivalent by SymbiYosys miters, 2 waived (1532 s) | `make mutants` |
+| Formal | scoreboard order and free list proved unbounded, whole scoreboard to depth 15, switch bounded wait proved unbounded; each property also runs in simulation, in Verilator and in four states, with the scoreboard's block ready input tied high and its slot generations driven so that no group is held (64 s) | `make formal` |
+| Coverage | 98.2% of lines, 97.5% of branches, 54 of 54 cover points reached | `make test COVERAGE=yes`, `make coverage-report` |
 
 `doc/verification.rst` is the test plan.
 
